@@ -1,0 +1,803 @@
+.. ===========================================================================
+.. interface.rst : Clarksdale-TTC port and register specification
+.. ===========================================================================
+
+==============================================
+Clarksdale-TTC Interface Specification
+==============================================
+
+Clarksdale-TTC is the digital core of a 256-channel front-end ASIC for a muon
+trigger chamber. It takes four samples per channel per core cycle from the
+sampler macros and one 16-bit fast-command frame per bunch crossing. It
+delivers per-channel deskew in 0.624 ns bins, bunch-crossing assignment,
+3-of-4 trigger primitives at a constant latency, level-1 events on a 32-bit
+stream, test-pulse sample words and timing-scan histograms. The block runs on
+one 400.8 MHz clock with one synchronous active-low reset.
+
+This document is the contract for the RTL, the reference model and the
+tests. Where the RTL and this document disagree, this document decides which
+is fixed.
+
+1 Parameters and Conventions
+============================
+
+The block is parameterized by the number of 16-channel boards. The default is
+the product configuration. Unit tests and proofs use 4 boards.
+
+.. table:: Top-level parameters
+
+   ============  =======  ==========================================
+   Parameter     Default  Meaning
+   ============  =======  ==========================================
+   N_BOARDS      16       Discriminator boards, 16 channels each
+   N_CH          256      Channels, ``16 * N_BOARDS``
+   N_STRIPS      64       Strips per layer, ``N_CH / 4``
+   ============  =======  ==========================================
+
+All ports are sampled and driven on the rising edge of ``clk``. A "port cycle"
+is one clock cycle as seen at the ports. Times in this document are port
+cycles unless a unit's internal cycle is named. A time written (X, p) is the
+port cycle of phase p of crossing X (section 2). Counters are saturating
+16-bit unless stated. Reserved bits read as 0 and are ignored on write.
+
+2 Time Base
+===========
+
+2.1 Phase counter and crossings
+-------------------------------
+
+A bunch crossing is ten core cycles (24.95 ns). The cycle in which
+``i_bc_strobe`` is high is phase 0 of a crossing, and the phase counts 0 to 9.
+After reset the block does nothing until the first cycle with
+``i_bc_strobe`` high. That cycle is phase 0 of crossing index 0. Samples and
+frames presented before it are ignored.
+
+The phase counter then runs freely. A strobe in a cycle whose phase would not
+be 0, or a missing strobe in a cycle whose phase would be 0, sets the sticky
+``STROBE_ERR`` flag and increments ``STROBE_ERR_CNT``. A strobe at a wrong
+phase restarts the counter, so that cycle is phase 0 of the next crossing.
+Data in the crossings either side of an irregular strobe are not specified.
+
+2.2 Crossing index and bunch number
+-----------------------------------
+
+Two counts label crossings and must not be confused.
+
+.. table:: Crossing counts
+
+   ===============  =====  ==========================================================
+   Count            Width  Behaviour
+   ===============  =====  ==========================================================
+   Crossing index   16     0 at the first crossing after reset, +1 every crossing,
+                           wraps modulo 65,536. Addresses every ring. Comparisons
+                           between indices use the signed 16-bit difference.
+   BCID             12     Bunch counter, 0 to 3563. 0 at crossing index 0,
+                           +1 every crossing, 3563 wraps to 0, realigned by BCR.
+   ===============  =====  ==========================================================
+
+The BCID of crossing index X, written BCID(X), is the bunch counter's value
+during crossing X of the input stream. Data about an older crossing carry the
+BCID it had, even when a BCR resynchronization has moved the counter since.
+
+2.3 Sample words and bins
+-------------------------
+
+Each channel presents 4 sample bits per cycle. The word of channel ``c`` in
+phase ``k`` of crossing ``R`` holds bins ``4k`` to ``4k+3`` of crossing R, bit 0
+earliest. A crossing therefore holds 40 bins of 0.624 ns. The absolute bin
+number of bin ``f`` of crossing ``R`` is ``40*R + f``. Within a channel the
+bit stream is continuous across words and crossings.
+
+2.4 Orbit boundary
+------------------
+
+The orbit boundary is the crossing of the input stream whose BCID is 0,
+whether the counter wrapped from 3563 or was set by a BCR. The timing unit
+marks it for the configuration commit (section 13.4).
+
+3 Ports
+=======
+
+The top-level module is ``ctc_top``. Its ports are listed in the following
+table. Widths use the parameters of section 1.
+
+.. table:: Top-level ports of ctc_top
+
+   =================  =====  ==============  =================================================
+   Port               Dir    Width           Function
+   =================  =====  ==============  =================================================
+   clk                in     1               Core clock, 400.8 MHz
+   rst_n              in     1               Synchronous reset, active low
+   i_bc_strobe        in     1               High in phase 0 of every crossing
+   i_samples          in     4*N_CH          Channel sample words, channel c at [4c+3:4c]
+   s_fcmd_valid       in     1               Frame present, sampled in phase 0 only
+   s_fcmd_frame       in     16              Fast-command frame (section 4)
+   i_i2c_addr         in     7               I2C target address, static pins
+   i_scl              in     1               I2C clock, asynchronous
+   i_sda              in     1               I2C data in, asynchronous
+   o_sda_oe           out    1               Pull SDA low when 1 (open drain)
+   m_trig_valid       out    1               Trigger primitive present, one cycle per crossing
+   m_trig_bcid        out    12              BCID of the primitive's crossing
+   m_trig_count       out    3               Candidates, 0 to 4
+   m_trig_strip       out    24              Candidate i strip at [6i+5:6i]
+   m_trig_layers      out    16              Candidate i layer mask at [4i+3:4i]
+   m_trig_overflow    out    1               More than 4 candidates existed
+   m_data             out    32              Readout word
+   m_data_valid       out    1               Readout word present
+   m_data_last        out    1               Last word of an event (trailer)
+   m_data_ready       in     1               Serializer accepts the word
+   m_busy             out    1               Free event slots at or below BUSY_THRESHOLD
+   m_tp_samples       out    4*N_BOARDS      Test-pulse strobe samples, board b at [4b+3:4b]
+   =================  =====  ==============  =================================================
+
+``m_data`` follows the usual valid/ready rules. A word transfers in a cycle
+with ``m_data_valid`` and ``m_data_ready`` both high. Once ``m_data_valid`` is
+high it stays high and ``m_data`` and ``m_data_last`` stay stable until the
+transfer. Only reset drops it early. ``m_trig_*`` and ``m_tp_samples`` have
+no backpressure.
+
+4 Fast Commands
+===============
+
+4.1 Frame code
+--------------
+
+The deserializer presents one frame per crossing. ``s_fcmd_valid`` and
+``s_fcmd_frame`` are sampled in phase 0 only. The crossing in which a frame is
+sampled is its decode crossing. A crossing with ``s_fcmd_valid`` low in phase
+0 has no frame.
+
+The frame is an extended Hamming code of 11 data bits and 5 check bits.
+Frame bit ``i`` is code position ``i``. Position 0 holds the overall parity,
+positions 1, 2, 4 and 8 hold the Hamming check bits, and the data bits d0 to
+d10 sit at positions 3, 5, 6, 7, 9, 10, 11, 12, 13, 14 and 15 in that
+order. The check bit at position 2^j is the XOR of every other position whose
+index has bit j set. The overall parity makes the XOR of all 16 bits zero.
+
+The decoder forms the syndrome (the XOR of the indices of all set positions
+1 to 15) and the XOR of all 16 bits. The outcomes are given in the following
+table.
+
+.. table:: Frame check outcomes
+
+   ========  ===========  ==================================================
+   Syndrome  Total XOR    Outcome
+   ========  ===========  ==================================================
+   0         0            Clean frame
+   any       1            Single error at position "syndrome" (0 is the
+                          overall parity bit), corrected, ``FRAME_SBE_CNT`` +1
+   nonzero   0            Double error. The frame is dropped whole,
+                          ``FRAME_DBE_CNT`` +1 and sticky ``FRAME_DBE`` set
+   ========  ===========  ==================================================
+
+4.2 Data bits
+-------------
+
+The data bits are listed in the following table. Every command bit is
+independent, so any combination can share a frame, including a frame of an
+addressed write.
+
+.. table:: Frame data bits
+
+   =====  =========  ==============================================
+   Bit    Name       Meaning
+   =====  =========  ==============================================
+   d0     L1A        Level-1 accept
+   d1     BCR        Bunch counter reset
+   d2     ECR        Event counter reset
+   d3     TP         Test pulse
+   d4     CAL        Calibration burst
+   d5     WR_VALID   Frame carries a write nibble
+   d6     WR_FIRST   First frame of an addressed write
+   d10:7  WR_NIBBLE  Write nibble, d10 most significant
+   =====  =========  ==============================================
+
+4.3 Addressed writes
+--------------------
+
+An addressed write is eight frames in consecutive crossings, each with
+WR_VALID set and the first also with WR_FIRST. Their nibbles are the address
+bits 15:12, 11:8, 7:4, 3:0 and then the data bits 15:12, 11:8, 7:4, 3:0. The
+write is applied to the register space in the decode crossing of the eighth
+frame, before phase 9, exactly as an I2C write (section 13).
+
+A sequence is broken by a crossing without a frame, a dropped frame, a frame
+without WR_VALID, or a new WR_FIRST before eight frames. A broken sequence is
+discarded, ``WRITE_ERR_CNT`` increments once and sticky ``WRITE_ERR`` is set.
+A WR_FIRST frame always starts a new sequence. A WR_VALID frame without
+WR_FIRST outside a sequence is discarded and counted the same way.
+
+4.4 Command delays and release
+------------------------------
+
+L1A passes the L1A delay (``L1A_DELAY``, 0 to 15 crossings). BCR, ECR, TP and
+CAL each pass skew A or skew B (``SKEW_A``, ``SKEW_B``, 0 to 15 crossings),
+chosen per command by ``SKEW_SEL``.
+
+A command decoded in crossing d is stamped with the target crossing
+``t = d + delay``, using the delay in force at d. Each command type has an
+in-order release queue of 16 entries. A command is released in crossing
+``r = max(t, r_prev + 1)``, where ``r_prev`` is the release crossing of the
+previous command of the same type. No command is lost, repeated or
+reordered when a delay changes. Release happens before phase 5 of crossing r.
+
+Within one release crossing the commands act in this order: BCR, ECR, L1A,
+TP, CAL.
+
+4.5 Level-1 accept
+------------------
+
+An L1A stamped with target t carries the following, all fixed at decode with
+the settings in force in crossing d:
+
+* triggered crossing ``T = t - L1_LATENCY``;
+* window first crossing ``F = T - WIN_PRE`` and window length ``WIN_LEN``.
+
+The L1ID is assigned at release. It is the event counter's value after any
+ECR released in the same crossing, and the counter then increments modulo
+2^24. L1IDs are therefore consecutive in release order, which is decode
+order, except across an ECR.
+
+4.6 Bunch counter, BCR and ECR
+------------------------------
+
+A BCR released in crossing r makes BCID(r+1) = 0. If the bunch counter is
+locked and BCID(r) is not 3563, the orbit-error flag ``ORBIT_ERR`` is set and
+``ORBIT_ERR_CNT`` increments. The first BCR after reset locks the counter
+without an error. ``BC_LOCKED`` reads the lock.
+
+An ECR released in crossing r loads the event counter with ``ECR_RESET``, as
+in force in crossing r. An L1A released in the same crossing takes that value.
+The event counter is 0 after reset.
+
+5 Edge Extraction
+=================
+
+5.1 Leading edges and hits
+--------------------------
+
+Each channel keeps its last sample bit. The last sample is 0 after reset and
+the first word processed is the one in phase 0 of crossing 0. A masked channel
+(``CH_MASK``) is treated as an all-zero sample stream, so it produces nothing.
+The mask and the dead time in force for a word are those of its crossing.
+
+A leading edge is a 1 whose previous sample is 0. A word holds at most two.
+They are taken in bin order. An edge inside the dead time of the channel's
+active hit sets that hit's double-pulse flag. The first edge outside it starts
+a new hit. A later edge in the same word as a hit's start sets that hit's
+double flag, whatever the dead time. At most one hit starts per channel per
+cycle.
+
+For a hit starting at absolute bin ``t0`` with dead time D (0 to 63 bins),
+an edge at absolute bin ``t`` is inside the dead time when ``t0 < t`` and
+``t <= t0 + D``.
+
+5.2 Time over threshold and completion
+--------------------------------------
+
+The trailing edge is the first 0 after ``t0``. At absolute bin ``te`` the
+time over threshold is ``ToT = min(te - t0, 63)``. With no trailing edge by
+bin ``t0 + 63`` the ToT is 63.
+
+A hit is complete at the end of the first word whose last bin ``b`` satisfies
+both ``b >= min(te, t0 + 63)`` and ``b >= t0 + D``. Until then it is the
+channel's active hit. Its ToT and double flag are final at completion. A new
+hit can start in the word in which the previous one completes. A hit is
+always complete by the word holding bin ``t0 + 63``.
+
+6 Deskew and Crossing Assignment
+================================
+
+6.1 Corrected time
+------------------
+
+A hit of channel c with raw crossing R and raw fine time f (0 to 39) has the
+corrected time ``40*R + f + FINE_OFF[c] + PHASE + 40*COARSE_OFF[c]``, using the
+values in force in crossing R. No divider is used. With
+``s = f + FINE_OFF[c] + PHASE`` (0 to 117):
+
+.. table:: Carry rule
+
+   ==============  =====
+   s               carry
+   ==============  =====
+   0 to 39         0
+   40 to 79        1
+   80 to 117       2
+   ==============  =====
+
+The assigned crossing is ``A = R + COARSE_OFF[c] + carry`` and the corrected
+fine time is ``s - 40*carry``. The BCID of a hit is BCID(A), which wraps from
+3563 to 0 like the counter.
+
+6.2 Pending queues
+------------------
+
+Each channel has a pending queue of 6 entries. An entry holds the assigned
+crossing, the corrected fine time, the ToT, a completion bit and the double
+flag. The queue operation of a hit happens at the port cycle of its word,
+(R, k). For the queue, the order within that cycle is: the record close
+(section 6.4), then the completion of the channel's active hit, then the
+leading edge.
+
+A leading edge of assigned crossing A finds one of three cases:
+
+1. The channel holds an entry of crossing A. The hit merges into it. The
+   entry's double flag is set and its fine time and ToT are kept. The merged
+   hit's own completion is discarded.
+2. Otherwise, fewer than 6 entries are held. A new entry is pushed.
+3. Otherwise, the hit is dropped. ``DROP_CNT`` of the channel's board
+   increments and the record of crossing A gets its overflow flag. The
+   dropped hit's completion is discarded.
+
+A completion updates the ToT and double flag of the entry its hit pushed.
+
+An entry of crossing A is removed by the record close at (A+3, 0). An entry
+therefore lives at most 21 crossings. At 2% occupancy a queue of 6 drops
+about one hit in a million.
+
+6.3 Trigger map
+---------------
+
+The trigger map of crossing A has bit c set when channel c holds an entry of
+crossing A. Every hit of crossing A is pushed by (A, 9), so the map is final
+after that. It feeds the coincidence unit.
+
+6.4 Crossing record
+-------------------
+
+The record close of crossing A happens at (A+3, 0). Every hit of crossing A
+is complete by then. It removes every entry of crossing A and forms the
+crossing record, one per crossing, also when empty. The record fields are
+given in the following table. Slot j holds the j-th hit in channel order.
+
+.. table:: Crossing record layout (REC_W = N_CH + 439 bits)
+
+   ======================  =====  ===========================================
+   Field                   Width  Content
+   ======================  =====  ===========================================
+   MAP                     N_CH   Bit c: channel c has an entry of crossing A
+   SLOT[j], j = 0 to 31    13     [5:0] fine, [11:6] ToT, [12] double;
+                                  slot j at N_CH + 13j, zero when unused
+   BCID                    12     BCID(A), at N_CH + 416
+   COUNT                   9      Hits in MAP, 0 to N_CH, at N_CH + 428
+   TRUNC                   1      COUNT > 32, at N_CH + 437
+   OVERFLOW                1      A hit of crossing A was dropped, at N_CH + 438
+   ======================  =====  ===========================================
+
+The channel of slot j is the position of the j-th set bit of MAP. The fine
+time of every removed entry, of all channels and not only the 32 kept,
+feeds the fine-time histogram (section 12).
+
+7 Trigger Primitives
+====================
+
+7.1 Road finding
+----------------
+
+The trigger map is four layers of N_STRIPS strips, with channel
+``c = layer * N_STRIPS + strip``. For road width W (``ROAD_WIDTH``, 0 to 2),
+layer l matches at strip s when any strip from ``max(0, s-W)`` to
+``min(N_STRIPS-1, s+W)`` of layer l is hit. Road s fires when at least 3
+layers match.
+
+Each run of adjacent firing roads is cut, from its lowest strip, into
+segments of ``2W+1`` roads, the last one possibly shorter. A segment of
+length L starting at strip s0 gives one candidate at strip
+``s0 + (L-1)/2``, rounded down, with the mask of the layers matching at that
+strip. A track with one hit per layer fires at most 2W+1 roads, so it is
+never split, and two tracks whose roads touch still give two candidates.
+
+7.2 Primitive output
+--------------------
+
+Up to 4 candidates leave per crossing, lowest strip first, and
+``m_trig_overflow`` is set when more existed. Unused candidate fields are 0.
+One primitive leaves for every crossing, also when empty, with
+``m_trig_valid`` high for one cycle at ``(A, 0) + K``, where
+``K = 24`` cycles for every crossing A (``CTC_TRIG_LATENCY``). A hit on a
+channel at coarse offset 15 therefore leaves no more than 18 crossings after
+its raw crossing starts. ``ROAD_WIDTH`` in force is the one of crossing A.
+
+8 Level-1 Buffer and Matching
+=============================
+
+8.1 Level-1 buffer
+------------------
+
+Every crossing record is written into a ring of 512 entries addressed by the
+low 9 bits of its crossing index. A record is stored as ``ceil(REC_W/64)``
+words of 64 bits, each with 8 check bits of the (72,64) code of section 8.2.
+One record is written per crossing at a fixed cycle. Every record of
+crossing X is written by (X+5, 0).
+
+8.2 SECDED code
+---------------
+
+The (72,64) code is an extended Hamming code. Positions 1 to 71 form a
+Hamming code with check bits at positions 1, 2, 4, 8, 16, 32 and 64 and the
+64 data bits in the other positions in ascending order (data bit 0 at
+position 3). Position 0 holds the overall parity of positions 1 to 71. The
+stored word holds code position i at bit i. A single error in any of the 72
+bits is corrected and counted in ``L1_SBE_CNT``. A double error is counted in
+``L1_DBE_CNT`` and flags the record (section 10).
+
+8.3 Windows
+-----------
+
+An L1A released in crossing r with triggered crossing T reads the window of
+``WIN_LEN`` records from ``F = T - WIN_PRE``. The legal settings are
+``1 <= WIN_LEN <= 5`` and ``0 <= WIN_PRE <= WIN_LEN - 1``, so T is always in
+the window. The default is ``WIN_LEN = 3``, ``WIN_PRE = 1`` (T-1, T, T+1).
+
+``L1_LATENCY`` is legal from 16 to 480 crossings (default 400). Over that
+range every window record is written before it is read and is not yet
+overwritten, for L1As in every crossing.
+
+8.4 No-data records
+-------------------
+
+The level-1 buffer counts records written since reset. A window record of a
+crossing not written since reset (crossing index below 0 in signed terms, or
+not yet in the ring) is replaced by an empty record with the no-data flag. It
+is not decoded and counts no error. Its BCID is 0.
+
+8.5 Three-bunch counts
+----------------------
+
+For every L1A, busy or not, the matcher also counts per board the hits
+(bits of MAP) of records T-1, T and T+1, and passes them with T to the scan
+monitor as one update (section 12.1). No-data records count 0.
+
+9 Derandomizer and Busy
+=======================
+
+9.1 Event slots
+---------------
+
+The derandomizer holds 16 event slots. An L1A released in crossing r takes a
+slot at (r, 9) if one is free. A slot is free again once its event's trailer
+has transferred, for decisions made two cycles or more after the transfer.
+An L1A that finds no free slot yields a busy event, which is header only.
+``BUSY_EVENT_CNT`` counts busy events.
+
+``m_busy`` is high when the number of free slots is at most
+``BUSY_THRESHOLD`` (default 2). It follows the slot count with a delay of at
+most 2 cycles.
+
+9.2 Descriptor queue and busy runs
+----------------------------------
+
+Events leave in L1A order through a descriptor queue of 128 entries. 112
+entries serve single events, busy or not. When 112 entries are in use, a
+busy L1A joins a busy run held at the queue's tail. A run holds the first
+L1ID, its BCID and a 32-bit count. An L1A joins the tail run when its L1ID is
+the run's next one (first + count, modulo 2^24). Otherwise, for example after
+an ECR, it opens a new run in one of the 16 reserved entries.
+
+When all 128 entries are in use and the L1ID does not follow the tail run,
+the L1A still joins it and the sticky ``RUN_LOST`` flag is set. This needs
+more than 15 ECRs within one stall. The packer expands a run into one busy
+event per L1ID, the BCID marked unavailable after the first.
+
+Which busy L1As become runs depends on the packer's progress, so the split
+between busy single events and runs is not specified beyond these rules.
+Every L1ID still appears exactly once and in order.
+
+10 Event Format
+===============
+
+10.1 Event structure
+--------------------
+
+An event is two header words, one block per window crossing that is not
+suppressed, and a trailer. A block is a crossing word, then one hit word per
+kept slot, then the 8 map words when TRUNC is set. A crossing is suppressed
+when COUNT is 0 and none of its NODATA, DBE and OVERFLOW flags is set. A
+busy event is the two header words and the trailer.
+
+A record with a double error is sent as its crossing word with COUNT 0 and
+DBE set, with no hit or map words. A single error is corrected and sets the
+header's SBE flag.
+
+10.2 Words
+----------
+
+The event words are given in the following table.
+
+.. table:: Event words
+
+   ========  ==========================================================================
+   Word      Bits
+   ========  ==========================================================================
+   Header 0  [31:28] 0xA, [27:24] 0, [23:0] L1ID
+   Header 1  [31:28] 0xB, [27] BUSY, [26] BCID_NA, [25] NODATA, [24] DBE, [23] SBE,
+             [22] TRUNC, [21] OVERFLOW, [20:15] 0, [14:12] WIN_LEN (0 when busy),
+             [11:0] BCID of T (0 when BCID_NA)
+   Crossing  [31:28] 0xC, [27:25] position in window (0 first), [24] NODATA, [23] DBE,
+             [22] TRUNC, [21] OVERFLOW, [20:12] COUNT, [11:0] BCID
+   Hit       [31:28] 0x8, [27:25] 0, [24] DOUBLE, [23:16] channel, [15:14] 0,
+             [13:8] fine time, [7:6] 0, [5:0] ToT
+   Map       MAP[32j+31:32j], j = 0 to 7 (N_CH/32 words)
+   Trailer   [31:28] 0xE, [27:16] L1ID[11:0], [15:0] words in the event, trailer
+             included
+   ========  ==========================================================================
+
+The header flags NODATA, DBE, TRUNC and OVERFLOW are the OR over the window's
+records. BCID_NA is set when record T is a no-data record and on every event
+of a busy run but the first. ``m_data_last`` is high on the trailer only.
+
+11 Test Pulses
+==============
+
+A TP released in crossing r fires one pulse on every board set in
+``TP_BOARD_MASK``. A CAL released in crossing r fires a burst of
+``CAL_COUNT`` pulses on the same boards, pulse n (from 0) scheduled at
+``r + n*CAL_SPACING``. The board delays, the mask and the width in force in
+crossing r are latched for the whole pulse or burst.
+
+A pulse scheduled at crossing p rises on board b at absolute bin
+``40*(p + 1 + TP_COARSE[b]) + TP_FINE[b]`` and lasts ``TP_WIDTH`` bins.
+``m_tp_samples`` carries bins 4k to 4k+3 of a crossing in its phase k, bit 0
+earliest, with the same timing as ``i_samples``.
+
+The generator is busy from a TP's or CAL's release crossing r to
+``r + 10 + (n_last * CAL_SPACING)`` inclusive, where n_last is 0 for a TP
+and ``CAL_COUNT - 1`` for a CAL. A TP or CAL released while busy is ignored,
+``TP_IGNORED_CNT`` increments and sticky ``TP_IGNORED`` is set.
+
+12 Timing-Scan Monitor
+======================
+
+12.1 Histograms
+---------------
+
+The monitor keeps three histograms, each in two banks. Counters saturate.
+
+.. table:: Histograms
+
+   ===========  ======================  =====  ===============================================
+   Histogram    Bins                    Width  Increment
+   ===========  ======================  =====  ===============================================
+   Fine time    N_CH x 40               16     +1 at (channel, corrected fine time) for every
+                                               entry removed by a record close
+   BCID         3564                    16     + hits of board HIST_BOARD in record A, at
+                                               BCID(A)
+   Three-bunch  N_BOARDS x 4            24     Per board: hits in T-1, T, T+1, and +1 L1A
+   ===========  ======================  =====  ===============================================
+
+The fine-time histogram counts every hit at 2% occupancy plus one 256-hit
+crossing in every 64 crossings. Hits beyond its capacity increment
+``HIST_LOST_CNT``, never silently.
+
+12.2 Banks and swap
+-------------------
+
+One bank counts (active) and the other holds a frozen result. A swap is
+requested with ``CMD.SWAP``. It takes effect at the first crossing S with
+``BCID(S) = 0`` whose record close (S+3, 0) is at least 16 cycles after the
+request completed. Records of crossings before S count in the old bank and
+those from S on in the new one. The three-bunch counts of an L1A go to the
+new bank when ``T >= S``. ``SWAP_XING`` reads S.
+
+The old bank becomes readable when its queued increments have drained, and
+``FROZEN_VALID`` is then set. Software reads it and writes ``CMD.RELEASE``,
+which clears ``FROZEN_VALID`` and sweeps the bank to zero. A swap requested
+while a frozen bank is valid or being swept waits, and ``SWAP_PENDING``
+reads 1. It then takes effect by the same rule, counted from the end of the
+sweep. A release with no frozen bank is ignored. A swap and a release in one
+write act release first.
+
+After reset both banks are swept. ``HIST_READY`` is set when the sweep ends.
+Records closed before that are not counted.
+
+12.3 Readout
+------------
+
+The frozen bank is read through the register space (section 13.6). Reads of
+a histogram while ``FROZEN_VALID`` is 0 return 0.
+
+13 Configuration
+================
+
+13.1 Sources and order
+----------------------
+
+Two sources write the 16-bit register space: the I2C target and
+fast-command addressed writes. When both complete in one cycle, the I2C
+write is applied first and the fast-command write second, so on one address
+the fast-command value remains.
+
+13.2 I2C target
+---------------
+
+SCL and SDA pass a two-flop synchronizer and a filter that takes a new level
+after 4 equal samples. The target answers the 7-bit address on
+``i_i2c_addr`` at up to 1 MHz SCL. It drives SDA only by ``o_sda_oe``.
+
+.. table:: I2C transactions
+
+   ======  =========================================================================
+   Kind    Sequence (target bits in brackets)
+   ======  =========================================================================
+   Write   S, addr+W, [A], P15:8, [A], P7:0, [A], { D15:8, [A], D7:0, [A] } ..., P
+   Read    S, addr+W, [A], P15:8, [A], P7:0, [A], Sr, addr+R, [A],
+           { [D15:8], A, [D7:0], A or N } ..., P
+   ======  =========================================================================
+
+P is the register pointer and D the data. Every data word written goes to the
+pointer, which then increments. A lone trailing byte is discarded. A read
+without a pointer phase uses the current pointer. Each word read increments
+the pointer, and a NACK ends the read. A foreign address is not acknowledged.
+While reset is asserted, and until the first filtered START after it, the
+target acknowledges nothing. A write is complete at the acknowledge of its
+low byte.
+
+13.3 Register kinds
+-------------------
+
+Static registers have a shadow copy with parity and a triplicated active
+copy. Writes go to the shadow. Reads of the address return the shadow, and
+reads of the address with bit 15 set return the voted active value. Command
+registers are self-clearing strobes that read 0. Status registers are read
+only. Writes to read-only or unmapped addresses are ignored, and reads of
+unmapped addresses return 0.
+
+Every static field has a legal range, enforced at the shadow write as the
+register map states. A refused write leaves the shadow unchanged. A clamped
+write stores the nearest legal value. Both increment ``RANGE_ERR_CNT``, so an
+active value is always legal.
+
+13.4 Commit
+-----------
+
+``CMD.COMMIT`` arms a commit. It takes effect at the next orbit boundary B
+whose phase-0 cycle comes at least 16 cycles after the request completed. A
+fast-command commit completed in crossing X therefore takes effect at the
+first boundary after X. The shadow parity is checked once, at B. If any
+register's parity is wrong the commit is refused whole, ``COMMIT_REFUSED``
+and ``COMMIT_REFUSED_CNT`` are set, and the commit is disarmed. Otherwise
+``COMMIT_CNT`` increments and every static register takes its shadow value,
+as follows.
+
+.. table:: First items that use committed values
+
+   ================================  ==================================================
+   Registers                         New value used by
+   ================================  ==================================================
+   CH_CFG, PHASE, DEAD_TIME          Words (samples) of crossings B and later
+   L1A_DELAY, SKEW_*, L1_LATENCY,    Frames decoded in crossings B and later
+   WINDOW
+   ECR_RESET                         ECRs released in crossings B and later
+   TP_*, CAL_*                       TPs and CALs released in crossings B and later
+   ROAD_WIDTH                        Primitives of crossings B and later
+   HIST_BOARD                        Records of crossings B and later
+   BUSY_THRESHOLD                    From (B, 0)
+   ================================  ==================================================
+
+A shadow write completed before (B, 0) - 16 cycles is part of that commit. A
+shadow write completed at or after (B, 0) is held until every unit has taken
+the commit and applied after it, so it belongs to the next commit. Between
+the two the outcome is free.
+
+13.5 Triplication and scrub
+---------------------------
+
+Each active register is held in three copies with a majority vote. Every
+cycle a copy that disagrees with the vote is rewritten, and ``SCRUB_CNT``
+increments once per register repaired. A single upset in one copy never
+reaches the outputs. The three copies sit in separate modules kept apart
+through synthesis and layout.
+
+13.6 Register map
+-----------------
+
+Addresses are 16 bits and data 16 bits. The map is given in the following
+table. Kind S is static, C command, R status. Counters are 16-bit saturating
+and are cleared with any sticky flag by ``CMD.CLEAR``.
+
+.. table:: Register map
+
+   ==============  ======================  ====  =======  ===============================================
+   Address         Name                    Kind  Reset    Fields, range and out-of-range write
+   ==============  ======================  ====  =======  ===============================================
+   0x0000          CHIP_ID                 R     0xC7C1   Identifier
+   0x0001          VERSION                 R     0x0100   Version
+   0x0002          CMD                     C     0        [0] COMMIT, [1] SWAP, [2] RELEASE, [3] CLEAR
+   0x0003          CFG_STATUS              R     0        [0] COMMIT_PENDING, [1] COMMIT_REFUSED,
+                                                          [2] RANGE_ERR (sticky)
+   0x0004          SCRUB_CNT               R     0        Registers repaired by the scrub
+   0x0005          RANGE_ERR_CNT           R     0        Refused or clamped writes
+   0x0006          COMMIT_CNT              R     0        Commits taken
+   0x0007          COMMIT_REFUSED_CNT      R     0        Commits refused
+   0x0010          PHASE                   S     0        [5:0] 0 to 39, refused above
+   0x0011          DEAD_TIME               S     4        [5:0] 0 to 63
+   0x0012          L1A_DELAY               S     0        [3:0] 0 to 15
+   0x0013          SKEW_A                  S     0        [3:0] 0 to 15
+   0x0014          SKEW_B                  S     0        [3:0] 0 to 15
+   0x0015          SKEW_SEL                S     0xC      [0] BCR, [1] ECR, [2] TP, [3] CAL; 1 selects B
+   0x0016          L1_LATENCY              S     400      [8:0] 16 to 480, clamped
+   0x0017          WINDOW                  S     0x0013   [2:0] WIN_LEN 1 to 5 clamped, then [6:4]
+                                                          WIN_PRE clamped to WIN_LEN - 1
+   0x0018          ECR_RESET_LO            S     0        [15:0] event counter reset value
+   0x0019          ECR_RESET_HI            S     0        [7:0] bits 23:16
+   0x001A          ROAD_WIDTH              S     1        [1:0] 0 to 2, clamped
+   0x001B          BUSY_THRESHOLD          S     2        [4:0] 0 to 16, clamped
+   0x001C          TP_BOARD_MASK           S     0xFFFF   [15:0] one bit per board
+   0x001D          TP_WIDTH                S     8        [5:0] 1 to 63, clamped
+   0x001E          CAL_COUNT               S     1        [7:0] 1 to 255, clamped
+   0x001F          CAL_SPACING             S     16       [7:0] 1 to 255, clamped
+   0x0020          HIST_BOARD              S     0        [3:0] board of the BCID histogram
+   0x0030+b        TP_DELAY[b]             S     0        [5:0] fine 0 to 39, [10:8] coarse 0 to 7;
+                                                          refused when fine is above 39
+   0x0100+c        CH_CFG[c]               S     0        [5:0] FINE_OFF 0 to 39, [11:8] COARSE_OFF,
+                                                          [15] CH_MASK; refused when FINE_OFF > 39
+   0x0200          TIMING_STATUS           R     0        [0] RUNNING, [1] BC_LOCKED, [2] STROBE_ERR,
+                                                          [3] ORBIT_ERR, [4] FRAME_DBE, [5] WRITE_ERR
+   0x0201          FRAME_SBE_CNT           R     0        Corrected frames
+   0x0202          FRAME_DBE_CNT           R     0        Dropped frames
+   0x0203          WRITE_ERR_CNT           R     0        Broken write sequences
+   0x0204          ORBIT_ERR_CNT           R     0        BCRs at a wrong count
+   0x0205          STROBE_ERR_CNT          R     0        Irregular strobes
+   0x0206          BCID                    R     0        Current bunch counter
+   0x0207          EVCNT_LO                R     0        Event counter [15:0]
+   0x0208          EVCNT_HI                R     0        Event counter [23:16]
+   0x0209          XING                    R     0        Current crossing index
+   0x0210+b        DROP_CNT[b]             R     0        Hits dropped on full queues, board b
+   0x0220          L1_SBE_CNT              R     0        Corrected level-1 words
+   0x0221          L1_DBE_CNT              R     0        Uncorrectable level-1 words
+   0x0228          READOUT_STATUS          R     0x1000   [0] RUN_LOST, [1] m_busy, [12:8] free slots
+   0x0229          BUSY_EVENT_CNT          R     0        Busy events
+   0x0230          TP_IGNORED_CNT          R     0        TPs and CALs ignored while busy
+   0x0231          TP_STATUS               R     0        [0] generator busy, [1] TP_IGNORED
+   0x0238          SCAN_STATUS             R     0        [0] HIST_READY, [1] FROZEN_VALID,
+                                                          [2] SWAP_PENDING, [3] SWEEP_BUSY, [4] HIST_LOST
+   0x0239          HIST_LOST_CNT           R     0        Fine-time increments lost
+   0x023A          SWAP_XING               R     0        Crossing index S of the last swap
+   0x0400+8b+k     TRIPLE[b][k]            R     0        Frozen three-bunch counters of board b:
+                                                          k = 0/1 T-1 low/high, 2/3 T, 4/5 T+1,
+                                                          6/7 L1As (high word holds bits 23:16)
+   0x1000+n        BCID_HIST[n]            R     0        Frozen BCID histogram, n = 0 to 3563
+   0x4000+64c+f    FINE_HIST[c][f]         R     0        Frozen fine-time histogram, f = 0 to 39
+   0x8000+a        ACTIVE[a]               R     --       Voted active value of static register a
+   ==============  ======================  ====  =======  ===============================================
+
+14 Reset
+========
+
+Reset returns every register, configuration included, to its reset value,
+empties every queue and abandons events in flight. While ``rst_n`` is low no
+port accepts a transfer: samples and frames are ignored, I2C is not
+acknowledged, ``m_data_valid``, ``m_trig_valid`` and ``m_tp_samples`` are 0
+and ``m_busy`` is 0. After reset the block waits for the first strobe
+(section 2.1). The first event after reset starts with a fresh header, and
+its L1ID is 0 unless an ECR preceded it. The RAM contents are not reset and
+no control state depends on RAM contents written before reset. An L1A in the
+first crossing after reset is served, its window records being no-data
+records (section 8.4).
+
+15 Requests That Meet
+=====================
+
+The following table gives the outcome wherever two requests meet on one
+resource.
+
+.. table:: Outcomes of meeting requests
+
+   ================================================  ==========================================
+   Case                                              Outcome
+   ================================================  ==========================================
+   I2C and fast-command write in one cycle            I2C first, fast command second (13.1)
+   Shadow write and commit boundary                   Before (B,0)-16: included; at or after
+                                                      (B,0): next commit; between: free (13.4)
+   Commit request and boundary                        At least 16 cycles before (B,0): at B (13.4)
+   Swap and release in one write                      Release first (12.2)
+   Two commands of one type targeting one crossing    Released in successive crossings (4.4)
+   Commands of several types in one release crossing  BCR, ECR, L1A, TP, CAL (4.4)
+   ECR and L1A released in one crossing               L1A takes the reset value (4.6)
+   TP or CAL during a pulse or burst                  Ignored and counted (11)
+   Two hits of one channel in one crossing            Merged, double flag (6.2)
+   Close, completion and leading edge in one cycle    Close, completion, edge (6.2)
+   L1A in the first crossing after reset              Served with no-data records (8.4)
+   L1A with no free slot                              Busy header-only event (9.1)
+   ================================================  ==========================================

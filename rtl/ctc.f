@@ -1,0 +1,29 @@
++incdir+rtl
+// Shared primitives
+rtl/ctc_sync.v
+rtl/ctc_secded_enc.v
+rtl/ctc_secded_dec.v
+rtl/ctc_ram_sp.v
+rtl/ctc_ram_1r1w.v
+// Timing
+rtl/ctc_timing.v
+// Configuration
+rtl/ctc_cfg.v
+// Edge extraction
+rtl/ctc_edge.v
+// Deskew
+rtl/ctc_deskew.v
+// Coincidence
+rtl/ctc_coinc.v
+// Level-1 buffer and matcher
+rtl/ctc_l1buf.v
+rtl/ctc_match.v
+// Derandomizer and packer
+rtl/ctc_derand.v
+rtl/ctc_pack.v
+// Test pulses
+rtl/ctc_tpgen.v
+// Scan monitor
+rtl/ctc_scanmon.v
+// Top
+rtl/ctc_top.v

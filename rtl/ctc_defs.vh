@@ -1,0 +1,244 @@
+// ===========================================================================
+// ctc_defs.vh : shared widths, fields and register addresses
+// ===========================================================================
+`ifndef CTC_DEFS_VH
+`define CTC_DEFS_VH
+
+// ---------------------------------------------------------------------------
+// Time base
+// ---------------------------------------------------------------------------
+`define CTC_PHASES            10
+`define CTC_PHASE_W           4
+`define CTC_BINS              40
+`define CTC_BIN_W             6
+`define CTC_XING_W            16
+`define CTC_BCID_W            12
+`define CTC_BCID_LAST         12'd3563
+`define CTC_BCID_HIST_DEPTH   32
+`define CTC_L1ID_W            24
+
+// ---------------------------------------------------------------------------
+// Fast-command frame: data bit numbers d0..d10
+// ---------------------------------------------------------------------------
+`define CTC_FRAME_W           16
+`define CTC_FC_DATA_W         11
+`define CTC_FC_L1A            0
+`define CTC_FC_BCR            1
+`define CTC_FC_ECR            2
+`define CTC_FC_TP             3
+`define CTC_FC_CAL            4
+`define CTC_FC_WR_VALID       5
+`define CTC_FC_WR_FIRST       6
+`define CTC_FC_NIBBLE_LSB     7
+`define CTC_FC_NIBBLE_W       4
+`define CTC_WR_FRAMES         8
+`define CTC_CMD_QUEUE_DEPTH   16
+
+// ---------------------------------------------------------------------------
+// Channel fields
+// ---------------------------------------------------------------------------
+`define CTC_CH_PER_BOARD      16
+`define CTC_FINE_W            6
+`define CTC_TOT_W             6
+`define CTC_TOT_MAX           6'd63
+`define CTC_COARSE_W          4
+`define CTC_DEAD_W            6
+`define CTC_FINE_LAST         6'd39
+
+// ---------------------------------------------------------------------------
+// Pending queues
+// ---------------------------------------------------------------------------
+`define CTC_PQ_DEPTH          6
+`define CTC_TAG_W             5
+`define CTC_CLOSE_XING        3
+
+// ---------------------------------------------------------------------------
+// Crossing record, REC_W = N_CH + 439
+// ---------------------------------------------------------------------------
+`define CTC_REC_SLOTS         32
+`define CTC_SLOT_W            13
+`define CTC_SLOT_FINE_LSB     0
+`define CTC_SLOT_TOT_LSB      6
+`define CTC_SLOT_DOUBLE       12
+`define CTC_COUNT_W           9
+`define CTC_REC_W(nch)        ((nch) + 439)
+`define CTC_REC_MAP_LSB       0
+`define CTC_REC_SLOT_LSB(nch) (nch)
+`define CTC_REC_BCID_LSB(nch) ((nch) + 416)
+`define CTC_REC_COUNT_LSB(nch) ((nch) + 428)
+`define CTC_REC_TRUNC(nch)    ((nch) + 437)
+`define CTC_REC_OVF(nch)      ((nch) + 438)
+
+// ---------------------------------------------------------------------------
+// Level-1 buffer
+// ---------------------------------------------------------------------------
+`define CTC_L1_DEPTH          512
+`define CTC_L1_ADDR_W         9
+`define CTC_ECC_DATA_W        64
+`define CTC_ECC_CODE_W        72
+`define CTC_L1_WORDS(nch)     (((nch) + 439 + 63) / 64)
+`define CTC_REC_FLAG_NODATA   0
+`define CTC_REC_FLAG_SBE      1
+`define CTC_REC_FLAG_DBE      2
+`define CTC_REC_FLAG_W        3
+
+// ---------------------------------------------------------------------------
+// Windows and latency
+// ---------------------------------------------------------------------------
+`define CTC_WIN_LEN_W         3
+`define CTC_WIN_MAX           5
+`define CTC_LAT_W             9
+`define CTC_LAT_MIN           9'd16
+`define CTC_LAT_MAX           9'd480
+
+// ---------------------------------------------------------------------------
+// Derandomizer and busy
+// ---------------------------------------------------------------------------
+`define CTC_SLOTS             16
+`define CTC_SLOT_ID_W         4
+`define CTC_DESC_DEPTH        128
+`define CTC_DESC_SINGLE       112
+`define CTC_RUN_CNT_W         32
+`define CTC_BUSY_THR_W        5
+
+// Event flags, in header-1 order from bit 27 down
+`define CTC_EVF_BUSY          6
+`define CTC_EVF_BCID_NA       5
+`define CTC_EVF_NODATA        4
+`define CTC_EVF_DBE           3
+`define CTC_EVF_SBE           2
+`define CTC_EVF_TRUNC         1
+`define CTC_EVF_OVF           0
+`define CTC_EVF_W             7
+
+// ---------------------------------------------------------------------------
+// Event words
+// ---------------------------------------------------------------------------
+`define CTC_WORD_W            32
+`define CTC_WT_HDR0           4'hA
+`define CTC_WT_HDR1           4'hB
+`define CTC_WT_XING           4'hC
+`define CTC_WT_HIT            4'h8
+`define CTC_WT_TRAILER        4'hE
+
+// ---------------------------------------------------------------------------
+// Trigger primitives
+// ---------------------------------------------------------------------------
+`define CTC_TRIG_LATENCY      24
+`define CTC_MAX_CAND          4
+`define CTC_STRIP_W           6
+`define CTC_LAYERS            4
+`define CTC_ROAD_W_W          2
+
+// ---------------------------------------------------------------------------
+// Test pulses
+// ---------------------------------------------------------------------------
+`define CTC_TP_COARSE_W       3
+`define CTC_TP_WIDTH_W        6
+`define CTC_CAL_W             8
+`define CTC_TP_BUSY_XINGS     10
+
+// ---------------------------------------------------------------------------
+// Histograms
+// ---------------------------------------------------------------------------
+`define CTC_HIST_W            16
+`define CTC_TRIPLE_W          24
+`define CTC_BCID_BINS         3564
+`define CTC_TB_COUNT_W        5
+`define CTC_SWAP_GUARD        16
+
+// ---------------------------------------------------------------------------
+// Commit groups: delay in cycles from the cycle after o_orbit
+// ---------------------------------------------------------------------------
+`define CTC_CDLY_EDGE         0
+`define CTC_CDLY_DESKEW       3
+`define CTC_CDLY_COINC        42
+`define CTC_CDLY_SCAN         64
+`define CTC_CDLY_MAX          64
+`define CTC_COMMIT_GUARD      16
+
+// ---------------------------------------------------------------------------
+// Register bus
+// ---------------------------------------------------------------------------
+`define CTC_REG_AW            16
+`define CTC_REG_DW            16
+`define CTC_REG_TIMEOUT       64
+`define CTC_CHIP_ID           16'hC7C1
+`define CTC_VERSION           16'h0100
+
+// ---------------------------------------------------------------------------
+// Register map
+// ---------------------------------------------------------------------------
+`define CTC_A_CHIP_ID         16'h0000
+`define CTC_A_VERSION         16'h0001
+`define CTC_A_CMD             16'h0002
+`define CTC_A_CFG_STATUS      16'h0003
+`define CTC_A_SCRUB_CNT       16'h0004
+`define CTC_A_RANGE_ERR_CNT   16'h0005
+`define CTC_A_COMMIT_CNT      16'h0006
+`define CTC_A_COMMIT_REF_CNT  16'h0007
+
+`define CTC_A_PHASE           16'h0010
+`define CTC_A_DEAD_TIME       16'h0011
+`define CTC_A_L1A_DELAY       16'h0012
+`define CTC_A_SKEW_A          16'h0013
+`define CTC_A_SKEW_B          16'h0014
+`define CTC_A_SKEW_SEL        16'h0015
+`define CTC_A_L1_LATENCY      16'h0016
+`define CTC_A_WINDOW          16'h0017
+`define CTC_A_ECR_RESET_LO    16'h0018
+`define CTC_A_ECR_RESET_HI    16'h0019
+`define CTC_A_ROAD_WIDTH      16'h001A
+`define CTC_A_BUSY_THRESHOLD  16'h001B
+`define CTC_A_TP_BOARD_MASK   16'h001C
+`define CTC_A_TP_WIDTH        16'h001D
+`define CTC_A_CAL_COUNT       16'h001E
+`define CTC_A_CAL_SPACING     16'h001F
+`define CTC_A_HIST_BOARD      16'h0020
+`define CTC_A_TP_DELAY        16'h0030
+`define CTC_A_CH_CFG          16'h0100
+
+`define CTC_A_TIMING_STATUS   16'h0200
+`define CTC_A_FRAME_SBE_CNT   16'h0201
+`define CTC_A_FRAME_DBE_CNT   16'h0202
+`define CTC_A_WRITE_ERR_CNT   16'h0203
+`define CTC_A_ORBIT_ERR_CNT   16'h0204
+`define CTC_A_STROBE_ERR_CNT  16'h0205
+`define CTC_A_BCID            16'h0206
+`define CTC_A_EVCNT_LO        16'h0207
+`define CTC_A_EVCNT_HI        16'h0208
+`define CTC_A_XING            16'h0209
+`define CTC_A_DROP_CNT        16'h0210
+`define CTC_A_L1_SBE_CNT      16'h0220
+`define CTC_A_L1_DBE_CNT      16'h0221
+`define CTC_A_READOUT_STATUS  16'h0228
+`define CTC_A_BUSY_EVENT_CNT  16'h0229
+`define CTC_A_TP_IGNORED_CNT  16'h0230
+`define CTC_A_TP_STATUS       16'h0231
+`define CTC_A_SCAN_STATUS     16'h0238
+`define CTC_A_HIST_LOST_CNT   16'h0239
+`define CTC_A_SWAP_XING       16'h023A
+`define CTC_A_TRIPLE          16'h0400
+`define CTC_A_BCID_HIST       16'h1000
+`define CTC_A_FINE_HIST       16'h4000
+`define CTC_A_ACTIVE          16'h8000
+
+// Command register bits
+`define CTC_CMD_COMMIT        0
+`define CTC_CMD_SWAP          1
+`define CTC_CMD_RELEASE       2
+`define CTC_CMD_CLEAR         3
+
+// Static register reset values
+`define CTC_RST_DEAD_TIME     6'd4
+`define CTC_RST_SKEW_SEL      4'hC
+`define CTC_RST_L1_LATENCY    9'd400
+`define CTC_RST_WIN_LEN       3'd3
+`define CTC_RST_WIN_PRE       3'd1
+`define CTC_RST_ROAD_WIDTH    2'd1
+`define CTC_RST_BUSY_THR      5'd2
+`define CTC_RST_TP_WIDTH      6'd8
+`define CTC_RST_CAL_COUNT     8'd1
+`define CTC_RST_CAL_SPACING   8'd16
+
+`endif
