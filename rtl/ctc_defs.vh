@@ -125,6 +125,7 @@
 // Trigger primitives
 // ---------------------------------------------------------------------------
 `define CTC_TRIG_LATENCY      24
+`define CTC_MAP_DELAY         16
 `define CTC_MAX_CAND          4
 `define CTC_STRIP_W           6
 `define CTC_LAYERS            4
