@@ -1,0 +1,2 @@
+rtl/ctc_sync.v
+dv/unit/wrappers/tb_sync.sv
