@@ -1,0 +1,1106 @@
+// ===========================================================================
+// ctc_model_pkg.sv : transaction-level reference model of the block
+// ===========================================================================
+package ctc_model_pkg;
+
+  // -------------------------------------------------------------------------
+  // Constants
+  // -------------------------------------------------------------------------
+  localparam int PHASES       = 10;
+  localparam int BINS         = 40;
+  localparam int BCID_LAST    = 3563;
+  localparam int L1ID_MOD     = 1 << 24;
+  localparam int PQ_DEPTH     = 6;
+  localparam int REC_SLOTS    = 32;
+  localparam int CLOSE_XINGS  = 3;
+  localparam int TRIG_LATENCY = 24;
+  localparam int MAX_CAND     = 4;
+  localparam int EVENT_SLOTS  = 16;
+  localparam int COMMIT_GUARD = 16;
+  localparam int TOT_MAX      = 63;
+  localparam int MAX_CH       = 256;
+
+  // Fast-command data bits
+  localparam int FC_L1A      = 0;
+  localparam int FC_BCR      = 1;
+  localparam int FC_ECR      = 2;
+  localparam int FC_TP       = 3;
+  localparam int FC_CAL      = 4;
+  localparam int FC_WR_VALID = 5;
+  localparam int FC_WR_FIRST = 6;
+
+  // Command types, in release order
+  localparam int CMD_BCR = 0;
+  localparam int CMD_ECR = 1;
+  localparam int CMD_L1A = 2;
+  localparam int CMD_TP  = 3;
+  localparam int CMD_CAL = 4;
+  localparam int CMD_TYPES = 5;
+
+  // Register addresses
+  localparam bit [15:0] A_CHIP_ID         = 16'h0000;
+  localparam bit [15:0] A_VERSION         = 16'h0001;
+  localparam bit [15:0] A_CMD             = 16'h0002;
+  localparam bit [15:0] A_CFG_STATUS      = 16'h0003;
+  localparam bit [15:0] A_SCRUB_CNT       = 16'h0004;
+  localparam bit [15:0] A_RANGE_ERR_CNT   = 16'h0005;
+  localparam bit [15:0] A_COMMIT_CNT      = 16'h0006;
+  localparam bit [15:0] A_COMMIT_REF_CNT  = 16'h0007;
+  localparam bit [15:0] A_PHASE           = 16'h0010;
+  localparam bit [15:0] A_DEAD_TIME       = 16'h0011;
+  localparam bit [15:0] A_L1A_DELAY       = 16'h0012;
+  localparam bit [15:0] A_SKEW_A          = 16'h0013;
+  localparam bit [15:0] A_SKEW_B          = 16'h0014;
+  localparam bit [15:0] A_SKEW_SEL        = 16'h0015;
+  localparam bit [15:0] A_L1_LATENCY      = 16'h0016;
+  localparam bit [15:0] A_WINDOW          = 16'h0017;
+  localparam bit [15:0] A_ECR_RESET_LO    = 16'h0018;
+  localparam bit [15:0] A_ECR_RESET_HI    = 16'h0019;
+  localparam bit [15:0] A_ROAD_WIDTH      = 16'h001A;
+  localparam bit [15:0] A_BUSY_THRESHOLD  = 16'h001B;
+  localparam bit [15:0] A_TP_BOARD_MASK   = 16'h001C;
+  localparam bit [15:0] A_TP_WIDTH        = 16'h001D;
+  localparam bit [15:0] A_CAL_COUNT       = 16'h001E;
+  localparam bit [15:0] A_CAL_SPACING     = 16'h001F;
+  localparam bit [15:0] A_HIST_BOARD      = 16'h0020;
+  localparam bit [15:0] A_TP_DELAY        = 16'h0030;
+  localparam bit [15:0] A_CH_CFG          = 16'h0100;
+  localparam bit [15:0] A_TIMING_STATUS   = 16'h0200;
+  localparam bit [15:0] A_FRAME_SBE_CNT   = 16'h0201;
+  localparam bit [15:0] A_FRAME_DBE_CNT   = 16'h0202;
+  localparam bit [15:0] A_WRITE_ERR_CNT   = 16'h0203;
+  localparam bit [15:0] A_ORBIT_ERR_CNT   = 16'h0204;
+  localparam bit [15:0] A_STROBE_ERR_CNT  = 16'h0205;
+  localparam bit [15:0] A_BCID            = 16'h0206;
+  localparam bit [15:0] A_EVCNT_LO        = 16'h0207;
+  localparam bit [15:0] A_EVCNT_HI        = 16'h0208;
+  localparam bit [15:0] A_XING            = 16'h0209;
+  localparam bit [15:0] A_DROP_CNT        = 16'h0210;
+  localparam bit [15:0] A_L1_SBE_CNT      = 16'h0220;
+  localparam bit [15:0] A_L1_DBE_CNT      = 16'h0221;
+  localparam bit [15:0] A_READOUT_STATUS  = 16'h0228;
+  localparam bit [15:0] A_BUSY_EVENT_CNT  = 16'h0229;
+  localparam bit [15:0] A_TP_IGNORED_CNT  = 16'h0230;
+  localparam bit [15:0] A_TP_STATUS       = 16'h0231;
+  localparam bit [15:0] A_ACTIVE          = 16'h8000;
+
+  localparam int CMD_BIT_COMMIT = 0;
+  localparam int CMD_BIT_SWAP   = 1;
+  localparam int CMD_BIT_CLEAR  = 3;
+
+  // Event word types
+  localparam bit [3:0] WT_HDR0    = 4'hA;
+  localparam bit [3:0] WT_HDR1    = 4'hB;
+  localparam bit [3:0] WT_XING    = 4'hC;
+  localparam bit [3:0] WT_HIT     = 4'h8;
+  localparam bit [3:0] WT_TRAILER = 4'hE;
+
+  // =========================================================================
+  // Fast-command frame code
+  // =========================================================================
+  class ctc_frame_code;
+
+    static function int data_position(int i);
+      int positions[11] = '{3, 5, 6, 7, 9, 10, 11, 12, 13, 14, 15};
+      return positions[i];
+    endfunction
+
+    static function bit [15:0] encode(bit [10:0] data);
+      bit [15:0] frame;
+      frame = '0;
+      for (int i = 0; i < 11; i++) frame[data_position(i)] = data[i];
+      for (int j = 0; j < 4; j++) begin
+        bit parity;
+        parity = 1'b0;
+        for (int p = 1; p < 16; p++)
+          if (p[j] && p != (1 << j)) parity ^= frame[p];
+        frame[1 << j] = parity;
+      end
+      frame[0] = ^frame[15:1];
+      return frame;
+    endfunction
+
+    // outcome: 0 clean, 1 corrected single error, 2 dropped double error
+    static function int decode(bit [15:0] frame, output bit [10:0] data);
+      int syndrome;
+      bit total;
+      bit [15:0] fixed;
+      syndrome = 0;
+      for (int p = 1; p < 16; p++) if (frame[p]) syndrome ^= p;
+      total = ^frame;
+      fixed = frame;
+      data  = '0;
+      if (total) fixed[syndrome] = ~fixed[syndrome];
+      for (int i = 0; i < 11; i++) data[i] = fixed[data_position(i)];
+      if (total) return 1;
+      if (syndrome != 0) return 2;
+      return 0;
+    endfunction
+
+  endclass
+
+  // =========================================================================
+  // Register space
+  // =========================================================================
+  // A settings object is one version of the static registers, keyed by
+  // address. The configuration keeps the shadow and the committed versions.
+  class ctc_settings;
+    bit [15:0] value[int];
+
+    function ctc_settings copy();
+      ctc_settings c = new();
+      foreach (value[a]) c.value[a] = value[a];
+      return c;
+    endfunction
+
+    function bit [15:0] get(int address);
+      if (value.exists(address)) return value[address];
+      return '0;
+    endfunction
+
+    function int phase();          return get(A_PHASE) & 16'h3F;             endfunction
+    function int dead_time();      return get(A_DEAD_TIME) & 16'h3F;         endfunction
+    function int l1a_delay();      return get(A_L1A_DELAY) & 16'hF;          endfunction
+    function int skew(int sel);    return get(sel ? A_SKEW_B : A_SKEW_A) & 16'hF; endfunction
+    function int skew_sel();       return get(A_SKEW_SEL) & 16'hF;           endfunction
+    function int l1_latency();     return get(A_L1_LATENCY) & 16'h1FF;       endfunction
+    function int win_len();        return get(A_WINDOW) & 16'h7;             endfunction
+    function int win_pre();        return (get(A_WINDOW) >> 4) & 16'h7;      endfunction
+    function int ecr_reset();      return {get(A_ECR_RESET_HI) & 16'hFF, get(A_ECR_RESET_LO)}; endfunction
+    function int road_width();     return get(A_ROAD_WIDTH) & 16'h3;         endfunction
+    function int busy_threshold(); return get(A_BUSY_THRESHOLD) & 16'h1F;    endfunction
+    function int fine_off(int c);  return get(A_CH_CFG + c) & 16'h3F;        endfunction
+    function int coarse_off(int c);return (get(A_CH_CFG + c) >> 8) & 16'hF;  endfunction
+    function bit ch_mask(int c);   return get(A_CH_CFG + c) >> 15;           endfunction
+
+    // Command type to its delay, for a decode with these settings
+    function int cmd_delay(int kind);
+      case (kind)
+        CMD_L1A: return l1a_delay();
+        CMD_BCR: return skew(skew_sel() >> 0 & 1);
+        CMD_ECR: return skew(skew_sel() >> 1 & 1);
+        CMD_TP:  return skew(skew_sel() >> 2 & 1);
+        default: return skew(skew_sel() >> 3 & 1);
+      endcase
+    endfunction
+  endclass
+
+  class ctc_config;
+    int n_boards;
+    int n_ch;
+    ctc_settings shadow;
+    ctc_settings version[$];
+    longint      version_from[$];
+    int          range_err_cnt;
+    bit          range_err;
+    int          commit_cnt;
+    bit          commit_armed;
+    bit          commit_fast;
+    longint      commit_xing;
+    longint      commit_lo;
+    longint      commit_hi;
+    longint      write_lo;
+    longint      write_hi;
+    int          scrub_cnt;
+    string       warnings[$];
+
+    function new(int n_boards);
+      this.n_boards = n_boards;
+      this.n_ch     = 16 * n_boards;
+      reset();
+    endfunction
+
+    function void reset();
+      shadow = new();
+      shadow.value[A_PHASE]          = 0;
+      shadow.value[A_DEAD_TIME]      = 4;
+      shadow.value[A_L1A_DELAY]      = 0;
+      shadow.value[A_SKEW_A]         = 0;
+      shadow.value[A_SKEW_B]         = 0;
+      shadow.value[A_SKEW_SEL]       = 16'hC;
+      shadow.value[A_L1_LATENCY]     = 400;
+      shadow.value[A_WINDOW]         = 16'h0013;
+      shadow.value[A_ECR_RESET_LO]   = 0;
+      shadow.value[A_ECR_RESET_HI]   = 0;
+      shadow.value[A_ROAD_WIDTH]     = 1;
+      shadow.value[A_BUSY_THRESHOLD] = 2;
+      shadow.value[A_TP_BOARD_MASK]  = 16'hFFFF;
+      shadow.value[A_TP_WIDTH]       = 8;
+      shadow.value[A_CAL_COUNT]      = 1;
+      shadow.value[A_CAL_SPACING]    = 16;
+      shadow.value[A_HIST_BOARD]     = 0;
+      for (int b = 0; b < n_boards; b++) shadow.value[A_TP_DELAY + b] = 0;
+      for (int c = 0; c < n_ch; c++) shadow.value[A_CH_CFG + c] = 0;
+      version.delete();
+      version_from.delete();
+      version.push_back(shadow.copy());
+      version_from.push_back(0);
+      range_err_cnt = 0;
+      range_err     = 0;
+      commit_cnt    = 0;
+      commit_armed  = 0;
+      write_lo      = -1000;
+      write_hi      = -1000;
+      scrub_cnt     = 0;
+    endfunction
+
+    function bit is_static(int address);
+      return shadow.value.exists(address);
+    endfunction
+
+    // Settings in force in crossing x
+    function ctc_settings at(longint x);
+      for (int i = version.size() - 1; i > 0; i--)
+        if (version_from[i] <= x) return version[i];
+      return version[0];
+    endfunction
+
+    function void count_range_error();
+      if (range_err_cnt < 65535) range_err_cnt++;
+      range_err = 1;
+    endfunction
+
+    // Shadow write with the legal ranges of the register map
+    function void write_static(int address, bit [15:0] data);
+      bit [15:0] v;
+      int len, pre;
+      if (address == A_PHASE) begin
+        v = data & 16'h3F;
+        if (v > 39) begin count_range_error(); return; end
+      end else if (address == A_DEAD_TIME) v = data & 16'h3F;
+      else if (address inside {A_L1A_DELAY, A_SKEW_A, A_SKEW_B, A_SKEW_SEL}) v = data & 16'hF;
+      else if (address == A_L1_LATENCY) begin
+        v = data & 16'h1FF;
+        if (v < 16)  begin v = 16;  count_range_error(); end
+        if (v > 480) begin v = 480; count_range_error(); end
+      end else if (address == A_WINDOW) begin
+        bit clamped;
+        clamped = 0;
+        len = data & 16'h7;
+        pre = (data >> 4) & 16'h7;
+        if (len < 1) begin len = 1; clamped = 1; end
+        if (len > 5) begin len = 5; clamped = 1; end
+        if (pre > len - 1) begin pre = len - 1; clamped = 1; end
+        if (clamped) count_range_error();
+        v = (pre << 4) | len;
+      end else if (address == A_ECR_RESET_LO) v = data;
+      else if (address == A_ECR_RESET_HI) v = data & 16'hFF;
+      else if (address == A_ROAD_WIDTH) begin
+        v = data & 16'h3;
+        if (v > 2) begin v = 2; count_range_error(); end
+      end else if (address == A_BUSY_THRESHOLD) begin
+        v = data & 16'h1F;
+        if (v > 16) begin v = 16; count_range_error(); end
+      end else if (address == A_TP_BOARD_MASK) v = data;
+      else if (address == A_TP_WIDTH) begin
+        v = data & 16'h3F;
+        if (v < 1) begin v = 1; count_range_error(); end
+      end else if (address inside {A_CAL_COUNT, A_CAL_SPACING}) begin
+        v = data & 16'hFF;
+        if (v < 1) begin v = 1; count_range_error(); end
+      end else if (address == A_HIST_BOARD) v = data & 16'hF;
+      else if (address >= A_TP_DELAY && address < A_TP_DELAY + 16) begin
+        v = data & 16'h073F;
+        if ((v & 16'h3F) > 39) begin count_range_error(); return; end
+      end else begin
+        v = data & 16'h8F3F;
+        if ((v & 16'h3F) > 39) begin count_range_error(); return; end
+      end
+      shadow.value[address] = v;
+    endfunction
+
+    // A shadow write completed somewhere in the cycles lo to hi
+    function void note_write(longint lo, longint hi);
+      write_lo = lo;
+      write_hi = hi;
+    endfunction
+
+    // A commit request completed in the cycles lo to hi; a fast-command
+    // request also names its decode crossing
+    function void arm_commit(longint lo, longint hi, bit fast, longint x);
+      commit_armed = 1;
+      commit_lo    = lo;
+      commit_hi    = hi;
+      commit_fast  = fast;
+      commit_xing  = x;
+    endfunction
+
+    // Orbit boundary of crossing x, whose phase 0 is cycle cb. Placements
+    // that the commit rule leaves free are reported, so that a test never
+    // depends on them.
+    function bit boundary(longint x, longint cb);
+      if (!commit_armed) return 0;
+      if (commit_fast) begin
+        if (x <= commit_xing) return 0;
+        if (x <= commit_xing + 2)
+          warnings.push_back($sformatf("fast-command commit of crossing %0d meets boundary %0d", commit_xing, x));
+      end else begin
+        if (cb < commit_lo + COMMIT_GUARD) return 0;
+        if (cb < commit_hi + COMMIT_GUARD)
+          warnings.push_back($sformatf("commit request near boundary %0d", x));
+      end
+      if (write_hi >= cb - COMMIT_GUARD && write_lo < cb)
+        warnings.push_back($sformatf("shadow write in the free window of boundary %0d", x));
+      commit_armed = 0;
+      version.push_back(shadow.copy());
+      version_from.push_back(x);
+      if (commit_cnt < 65535) commit_cnt++;
+      while (version.size() > 8) begin
+        void'(version.pop_front());
+        void'(version_from.pop_front());
+      end
+      return 1;
+    endfunction
+  endclass
+
+  // =========================================================================
+  // Hits, records, primitives and events
+  // =========================================================================
+  class ctc_entry;
+    longint xing;
+    int     fine;
+    int     tot;
+    bit     double_flag;
+    bit     complete;
+  endclass
+
+  class ctc_hit;
+    longint    t0;
+    longint    start_word;
+    int        dead;
+    bit        trailing_seen;
+    longint    te;
+    bit        double_flag;
+    ctc_entry  entry;
+  endclass
+
+  class ctc_channel;
+    bit        last;
+    ctc_hit    active;
+    ctc_entry  queue[$];
+  endclass
+
+  class ctc_record;
+    longint   xing;
+    bit       nodata;
+    bit [MAX_CH-1:0] map;
+    int       count;
+    int       slot_ch[REC_SLOTS];
+    int       slot_fine[REC_SLOTS];
+    int       slot_tot[REC_SLOTS];
+    bit       slot_double[REC_SLOTS];
+    int       bcid;
+    bit       trunc;
+    bit       overflow;
+    int       sbe_words;
+    bit       dbe;
+
+    function new(longint xing);
+      this.xing = xing;
+      map = '0;
+      foreach (slot_ch[j]) begin
+        slot_ch[j] = 0; slot_fine[j] = 0; slot_tot[j] = 0; slot_double[j] = 0;
+      end
+    endfunction
+  endclass
+
+  class ctc_primitive;
+    longint     xing;
+    bit [11:0]  bcid;
+    bit [2:0]   count;
+    bit [23:0]  strip;
+    bit [15:0]  layers;
+    bit         overflow;
+
+    function string sprint();
+      return $sformatf("xing=%0d bcid=%0d count=%0d strip=%06h layers=%04h ovf=%0d",
+                       xing, bcid, count, strip, layers, overflow);
+    endfunction
+  endclass
+
+  class ctc_l1a;
+    longint decode;
+    longint target;
+    longint release_xing;
+    longint trig;
+    longint first;
+    int     win_len;
+    int     l1id;
+  endclass
+
+  class ctc_event;
+    int        l1id;
+    bit        busy;
+    longint    trig;
+    longint    release_xing;
+    bit [31:0] words[$];
+    // Header 1 of a busy event that sits in a run after its first L1ID
+    bit [31:0] run_header1;
+
+    function string sprint();
+      string s;
+      s = $sformatf("l1id=%06h busy=%0d T=%0d words=%0d:", l1id, busy, trig, words.size());
+      foreach (words[i]) s = {s, $sformatf(" %08h", words[i])};
+      return s;
+    endfunction
+  endclass
+
+  // =========================================================================
+  // Model
+  // =========================================================================
+  class ctc_model;
+    int         n_boards;
+    int         n_ch;
+    int         n_strips;
+    ctc_config  cfg;
+    longint     cycle0;
+    longint     xing_cycle;
+
+    // Time base
+    bit         running;
+    longint     xing;
+    int         bcid_of[longint];
+    int         bcid_next;
+    bit         bc_locked;
+    bit         orbit_err;
+    int         orbit_err_cnt;
+    int         evcnt;
+
+    // Frames and writes
+    int         frame_sbe_cnt;
+    int         frame_dbe_cnt;
+    bit         frame_dbe;
+    int         write_err_cnt;
+    bit         write_err;
+    int         write_count;
+    bit [31:0]  write_shift;
+
+    // Command release queues
+    ctc_l1a     cmd_queue[CMD_TYPES][$];
+    longint     last_release[CMD_TYPES];
+
+    // Channels and records
+    ctc_channel channel[];
+    ctc_record  record[longint];
+    bit         overflow_of[longint];
+    int         drop_cnt[16];
+    int         hits_pushed;
+    int         hits_merged;
+    int         hits_dropped;
+
+    // Outputs
+    ctc_primitive prim_queue[$];
+    ctc_l1a       released[$];
+    ctc_event     event_queue[$];
+    int           busy_event_cnt;
+    int           events_total;
+    int           l1_sbe_cnt;
+
+    // Event slots
+    int           slots_used;
+    longint       slot_free_cycle[$];
+
+    // Problems the stimulus caused in an unspecified window
+    string        warnings[$];
+
+    function new(int n_boards);
+      this.n_boards = n_boards;
+      n_ch     = 16 * n_boards;
+      n_strips = n_ch / 4;
+      cfg      = new(n_boards);
+      channel  = new[n_ch];
+      reset();
+    endfunction
+
+    // -----------------------------------------------------------------------
+    // Reset
+    // -----------------------------------------------------------------------
+    function void reset();
+      cfg.reset();
+      running       = 0;
+      xing          = 0;
+      bcid_of.delete();
+      bcid_next     = 0;
+      bc_locked     = 0;
+      orbit_err     = 0;
+      orbit_err_cnt = 0;
+      evcnt         = 0;
+      frame_sbe_cnt = 0;
+      frame_dbe_cnt = 0;
+      frame_dbe     = 0;
+      write_err_cnt = 0;
+      write_err     = 0;
+      write_count   = 0;
+      write_shift   = 0;
+      for (int k = 0; k < CMD_TYPES; k++) begin
+        cmd_queue[k].delete();
+        last_release[k] = -1000;
+      end
+      foreach (channel[c]) channel[c] = new();
+      record.delete();
+      overflow_of.delete();
+      foreach (drop_cnt[b]) drop_cnt[b] = 0;
+      prim_queue.delete();
+      released.delete();
+      event_queue.delete();
+      busy_event_cnt = 0;
+      l1_sbe_cnt     = 0;
+      slots_used     = 0;
+      slot_free_cycle.delete();
+    endfunction
+
+    function int sat16(int v);
+      return v > 65535 ? 65535 : v;
+    endfunction
+
+    function int bcid(longint x);
+      if (x < 0 || !bcid_of.exists(x)) return 0;
+      return bcid_of[x];
+    endfunction
+
+    // -----------------------------------------------------------------------
+    // One crossing of the input stream: its 40-bit channel vectors and frame
+    // -----------------------------------------------------------------------
+    function void step_crossing(const ref bit [BINS-1:0] vec[], input bit frame_valid,
+                                input bit [15:0] frame, input longint cycle);
+      ctc_settings s;
+      if (!running) begin
+        running = 1;
+        xing    = 0;
+        cycle0  = cycle;
+      end else begin
+        xing++;
+      end
+      xing_cycle = cycle;
+
+      // Bunch counter and orbit boundary
+      bcid_of[xing] = bcid_next;
+      if (bcid_of.exists(xing - 1100)) bcid_of.delete(xing - 1100);
+      if (bcid_of[xing] == 0) void'(cfg.boundary(xing, cycle));
+      s = cfg.at(xing);
+
+      // Record close of crossing xing-3, then the words of this crossing
+      close_record(xing - CLOSE_XINGS);
+      for (int c = 0; c < n_ch; c++) process_channel(c, vec[c], s);
+      make_primitive(xing, s);
+
+      // Frame decode, then releases
+      decode_frame(frame_valid, frame, s);
+      release_commands(s);
+      if (bcid_next == -1) bcid_next = 0;
+      else bcid_next = (bcid_of[xing] == BCID_LAST) ? 0 : bcid_of[xing] + 1;
+    endfunction
+
+    // -----------------------------------------------------------------------
+    // Edge extraction and deskew, one channel over the ten words of a crossing
+    // -----------------------------------------------------------------------
+    function void process_channel(int c, bit [BINS-1:0] raw, ctc_settings s);
+      ctc_channel ch;
+      bit [BINS-1:0] v;
+      ch = channel[c];
+      v  = s.ch_mask(c) ? '0 : raw;
+      if (v == 0 && !ch.last && ch.active == null) return;
+      for (int k = 0; k < PHASES; k++) begin
+        longint w;
+        ctc_hit old_hit, new_hit;
+        w = longint'(xing) * PHASES + k;
+        old_hit = ch.active;
+        new_hit = null;
+        for (int i = 0; i < 4; i++) begin
+          longint t;
+          bit cur;
+          ctc_hit current;
+          t   = 4 * w + i;
+          cur = v[4 * k + i];
+          current = (new_hit != null) ? new_hit : old_hit;
+          if (current != null && !current.trailing_seen && !cur && t > current.t0) begin
+            current.trailing_seen = 1;
+            current.te = t;
+          end
+          if (cur && !ch.last) begin
+            if (new_hit != null) new_hit.double_flag = 1;
+            else if (old_hit != null &&
+                     (w == old_hit.start_word || (t > old_hit.t0 && t <= old_hit.t0 + old_hit.dead)))
+              old_hit.double_flag = 1;
+            else begin
+              new_hit = new();
+              new_hit.t0 = t;
+              new_hit.start_word = w;
+              new_hit.dead = s.dead_time();
+              new_hit.trailing_seen = 0;
+              new_hit.double_flag = 0;
+            end
+          end
+          ch.last = cur;
+        end
+
+        // Queue operations of this word: completion, then leading edge
+        if (old_hit != null) begin
+          if (hit_complete(old_hit, 4 * w + 3)) begin
+            complete_hit(old_hit);
+            ch.active = null;
+          end else if (new_hit != null) begin
+            warnings.push_back($sformatf("channel %0d word %0d: new hit while the old one is active", c, w));
+          end
+        end
+        if (new_hit != null) begin
+          push_hit(c, new_hit, s);
+          ch.active = new_hit;
+          if (hit_complete(new_hit, 4 * w + 3)) begin
+            complete_hit(new_hit);
+            ch.active = null;
+          end
+        end
+      end
+    endfunction
+
+    function bit hit_complete(ctc_hit h, longint b);
+      longint need;
+      need = h.t0 + TOT_MAX;
+      if (h.trailing_seen && h.te < need) need = h.te;
+      return b >= need && b >= h.t0 + h.dead;
+    endfunction
+
+    function void complete_hit(ctc_hit h);
+      int tot;
+      tot = h.trailing_seen ? int'(h.te - h.t0) : TOT_MAX;
+      if (tot > TOT_MAX) tot = TOT_MAX;
+      if (h.entry != null) begin
+        h.entry.tot = tot;
+        h.entry.double_flag |= h.double_flag;
+        h.entry.complete = 1;
+      end
+    endfunction
+
+    function void push_hit(int c, ctc_hit h, ctc_settings s);
+      int f, sum, carry;
+      longint a;
+      ctc_channel ch;
+      ch    = channel[c];
+      f     = int'(h.t0 - longint'(xing) * BINS);
+      sum   = f + s.fine_off(c) + s.phase();
+      carry = (sum >= 80) ? 2 : (sum >= 40) ? 1 : 0;
+      a     = xing + s.coarse_off(c) + carry;
+      foreach (ch.queue[i]) begin
+        if (ch.queue[i].xing == a) begin
+          ch.queue[i].double_flag = 1;
+          h.entry = null;
+          hits_merged++;
+          return;
+        end
+      end
+      if (ch.queue.size() < PQ_DEPTH) begin
+        ctc_entry e = new();
+        e.xing = a;
+        e.fine = sum - BINS * carry;
+        e.tot = 0;
+        e.double_flag = 0;
+        e.complete = 0;
+        ch.queue.push_back(e);
+        h.entry = e;
+        hits_pushed++;
+      end else begin
+        h.entry = null;
+        overflow_of[a] = 1;
+        if (drop_cnt[c / 16] < 65535) drop_cnt[c / 16]++;
+        hits_dropped++;
+      end
+    endfunction
+
+    // -----------------------------------------------------------------------
+    // Record close and trigger primitive
+    // -----------------------------------------------------------------------
+    function void close_record(longint x);
+      ctc_record r;
+      if (x < 0) return;
+      r = new(x);
+      r.nodata = 0;
+      r.bcid   = bcid(x);
+      r.count  = 0;
+      for (int c = 0; c < n_ch; c++) begin
+        ctc_channel ch;
+        ch = channel[c];
+        for (int i = 0; i < ch.queue.size(); i++) begin
+          if (ch.queue[i].xing == x) begin
+            if (!ch.queue[i].complete)
+              warnings.push_back($sformatf("channel %0d: entry of crossing %0d closed before completion", c, x));
+            r.map[c] = 1;
+            if (r.count < REC_SLOTS) begin
+              r.slot_ch[r.count]     = c;
+              r.slot_fine[r.count]   = ch.queue[i].fine;
+              r.slot_tot[r.count]    = ch.queue[i].tot;
+              r.slot_double[r.count] = ch.queue[i].double_flag;
+            end
+            r.count++;
+            ch.queue.delete(i);
+            i--;
+          end else if (ch.queue[i].xing < x) begin
+            warnings.push_back($sformatf("channel %0d: entry of crossing %0d left behind", c, ch.queue[i].xing));
+            ch.queue.delete(i);
+            i--;
+          end
+        end
+      end
+      r.trunc    = r.count > REC_SLOTS;
+      r.overflow = overflow_of.exists(x);
+      if (r.overflow) overflow_of.delete(x);
+      record[x] = r;
+      if (record.exists(x - 1100)) record.delete(x - 1100);
+    endfunction
+
+    function bit [MAX_CH-1:0] trigger_map(longint x);
+      bit [MAX_CH-1:0] m;
+      m = '0;
+      for (int c = 0; c < n_ch; c++)
+        foreach (channel[c].queue[i])
+          if (channel[c].queue[i].xing == x) m[c] = 1;
+      return m;
+    endfunction
+
+    function void make_primitive(longint x, ctc_settings s);
+      ctc_primitive p;
+      bit [MAX_CH-1:0] m;
+      m = trigger_map(x);
+      p = road_find(m, s.road_width());
+      p.xing = x;
+      p.bcid = bcid(x);
+      prim_queue.push_back(p);
+    endfunction
+
+    function ctc_primitive road_find(bit [MAX_CH-1:0] m, int w);
+      ctc_primitive p;
+      bit [3:0] match[64];
+      bit fire[64];
+      int n;
+      p = new();
+      p.count = 0; p.strip = 0; p.layers = 0; p.overflow = 0;
+      for (int s = 0; s < n_strips; s++) begin
+        int lo, hi;
+        lo = (s - w < 0) ? 0 : s - w;
+        hi = (s + w > n_strips - 1) ? n_strips - 1 : s + w;
+        match[s] = 0;
+        for (int l = 0; l < 4; l++)
+          for (int k = lo; k <= hi; k++)
+            if (m[l * n_strips + k]) match[s][l] = 1;
+        fire[s] = $countones(match[s]) >= 3;
+      end
+      n = 0;
+      for (int s = 0; s < n_strips; s++) begin
+        if (fire[s] && (s == 0 || !fire[s - 1])) begin
+          int e, s0;
+          e = s;
+          while (e + 1 < n_strips && fire[e + 1]) e++;
+          s0 = s;
+          while (s0 <= e) begin
+            int len, cand;
+            len = e - s0 + 1;
+            if (len > 2 * w + 1) len = 2 * w + 1;
+            cand = s0 + (len - 1) / 2;
+            if (n < MAX_CAND) begin
+              p.strip[6 * n +: 6]  = cand[5:0];
+              p.layers[4 * n +: 4] = match[cand];
+            end
+            n++;
+            s0 += len;
+          end
+        end
+      end
+      p.count    = (n > MAX_CAND) ? MAX_CAND : n;
+      p.overflow = n > MAX_CAND;
+      return p;
+    endfunction
+
+    // -----------------------------------------------------------------------
+    // Fast commands
+    // -----------------------------------------------------------------------
+    function void break_write();
+      if (write_count > 0) begin
+        if (write_err_cnt < 65535) write_err_cnt++;
+        write_err = 1;
+      end
+      write_count = 0;
+    endfunction
+
+    function void decode_frame(bit frame_valid, bit [15:0] frame, ctc_settings s);
+      bit [10:0] d;
+      int outcome;
+      if (!frame_valid) begin
+        break_write();
+        return;
+      end
+      outcome = ctc_frame_code::decode(frame, d);
+      if (outcome == 1 && frame_sbe_cnt < 65535) frame_sbe_cnt++;
+      if (outcome == 2) begin
+        if (frame_dbe_cnt < 65535) frame_dbe_cnt++;
+        frame_dbe = 1;
+        break_write();
+        return;
+      end
+
+      // Addressed write assembly
+      if (d[FC_WR_VALID]) begin
+        if (d[FC_WR_FIRST]) begin
+          break_write();
+          write_count = 1;
+          write_shift = {28'd0, d[10:7]};
+        end else if (write_count == 0) begin
+          if (write_err_cnt < 65535) write_err_cnt++;
+          write_err = 1;
+        end else begin
+          write_shift = {write_shift[27:0], d[10:7]};
+          write_count++;
+        end
+        if (write_count == 8) begin
+          write_count = 0;
+          apply_write(write_shift[31:16], write_shift[15:0], xing_cycle, xing_cycle + PHASES - 1);
+          if (write_shift[31:16] == A_CMD && write_shift[CMD_BIT_COMMIT])
+            cfg.arm_commit(xing_cycle, xing_cycle + PHASES - 1, 1, xing);
+        end
+      end else begin
+        break_write();
+      end
+
+      // Commands stamped with their targets
+      for (int k = 0; k < CMD_TYPES; k++) begin
+        int bit_no;
+        bit_no = (k == CMD_BCR) ? FC_BCR : (k == CMD_ECR) ? FC_ECR : (k == CMD_L1A) ? FC_L1A :
+                 (k == CMD_TP) ? FC_TP : FC_CAL;
+        if (d[bit_no]) begin
+          ctc_l1a cmd = new();
+          cmd.decode = xing;
+          cmd.target = xing + s.cmd_delay(k);
+          if (k == CMD_L1A) begin
+            cmd.trig    = cmd.target - s.l1_latency();
+            cmd.first   = cmd.trig - s.win_pre();
+            cmd.win_len = s.win_len();
+          end
+          if (cmd_queue[k].size() >= 16)
+            warnings.push_back($sformatf("crossing %0d: release queue %0d over 16", xing, k));
+          cmd_queue[k].push_back(cmd);
+        end
+      end
+    endfunction
+
+    // Register write from either source, completed in the cycles lo to hi;
+    // commits are armed by the caller
+    function void apply_write(bit [15:0] address, bit [15:0] data, longint lo, longint hi);
+      if (address == A_CMD) begin
+        if (data[CMD_BIT_CLEAR]) clear_counters();
+        return;
+      end
+      if (cfg.is_static(address)) begin
+        cfg.write_static(address, data);
+        cfg.note_write(lo, hi);
+      end
+    endfunction
+
+    // I2C write whose low-byte acknowledge fell in the cycles lo to hi
+    function void i2c_write(bit [15:0] address, bit [15:0] data, longint lo, longint hi);
+      apply_write(address, data, lo, hi);
+      if (address == A_CMD && data[CMD_BIT_COMMIT]) cfg.arm_commit(lo, hi, 0, xing);
+    endfunction
+
+    function void clear_counters();
+      cfg.range_err_cnt = 0;
+      cfg.range_err     = 0;
+      cfg.commit_cnt    = 0;
+      cfg.scrub_cnt     = 0;
+      frame_sbe_cnt     = 0;
+      frame_dbe_cnt     = 0;
+      frame_dbe         = 0;
+      write_err_cnt     = 0;
+      write_err         = 0;
+      orbit_err_cnt     = 0;
+      orbit_err         = 0;
+      foreach (drop_cnt[b]) drop_cnt[b] = 0;
+      l1_sbe_cnt        = 0;
+      busy_event_cnt    = 0;
+    endfunction
+
+    function void release_commands(ctc_settings s);
+      for (int k = 0; k < CMD_TYPES; k++) begin
+        ctc_l1a cmd;
+        longint r;
+        if (cmd_queue[k].size() == 0) continue;
+        cmd = cmd_queue[k][0];
+        r = cmd.target;
+        if (last_release[k] + 1 > r) r = last_release[k] + 1;
+        if (r > xing) continue;
+        void'(cmd_queue[k].pop_front());
+        last_release[k] = xing;
+        cmd.release_xing = xing;
+        case (k)
+          CMD_BCR: begin
+            if (bc_locked && bcid_of[xing] != BCID_LAST) begin
+              orbit_err = 1;
+              if (orbit_err_cnt < 65535) orbit_err_cnt++;
+            end
+            bc_locked = 1;
+            bcid_next = -1;
+          end
+          CMD_ECR: evcnt = s.ecr_reset();
+          CMD_L1A: begin
+            cmd.l1id = evcnt;
+            evcnt = (evcnt + 1) % L1ID_MOD;
+            released.push_back(cmd);
+          end
+          default: ;
+        endcase
+      end
+    endfunction
+
+    // -----------------------------------------------------------------------
+    // Event slots and events
+    // -----------------------------------------------------------------------
+    // Trailer of a slot-holding event transferred in this cycle
+    function void trailer_transferred(longint cycle);
+      slot_free_cycle.push_back(cycle + 2);
+    endfunction
+
+    function int free_slots(longint cycle);
+      int freed;
+      freed = 0;
+      foreach (slot_free_cycle[i]) if (slot_free_cycle[i] <= cycle) freed++;
+      return EVENT_SLOTS - slots_used + freed;
+    endfunction
+
+    function bit busy_at(longint cycle);
+      return free_slots(cycle) <= cfg.at(xing).busy_threshold();
+    endfunction
+
+    // Slot decisions at phase 9 of crossing r, in the given cycle
+    function void decide_slots(longint r, longint cycle);
+      while (slot_free_cycle.size() > 0 && slot_free_cycle[0] <= cycle) begin
+        void'(slot_free_cycle.pop_front());
+        slots_used--;
+      end
+      while (released.size() > 0 && released[0].release_xing <= r) begin
+        ctc_l1a cmd;
+        bit busy;
+        cmd  = released.pop_front();
+        busy = (slots_used >= EVENT_SLOTS);
+        if (!busy) slots_used++;
+        else if (busy_event_cnt < 65535) busy_event_cnt++;
+        event_queue.push_back(build_event(cmd, busy));
+        events_total++;
+      end
+    endfunction
+
+    function ctc_record window_record(longint x);
+      ctc_record r;
+      if (x < 0 || !record.exists(x)) begin
+        if (x >= 0) warnings.push_back($sformatf("record %0d read before it was closed", x));
+        r = new(x);
+        r.nodata = 1;
+        r.bcid = 0;
+        r.count = 0;
+        return r;
+      end
+      return record[x];
+    endfunction
+
+    function ctc_event build_event(ctc_l1a cmd, bit busy);
+      ctc_event  e;
+      ctc_record rt;
+      bit nodata, dbe, sbe, trunc, ovf, bcid_na;
+      int bcid_t;
+      bit [31:0] blocks[$];
+      e = new();
+      e.l1id = cmd.l1id;
+      e.busy = busy;
+      e.trig = cmd.trig;
+      e.release_xing = cmd.release_xing;
+      rt = window_record(cmd.trig);
+      bcid_na = rt.nodata;
+      bcid_t  = bcid_na ? 0 : rt.bcid;
+      e.words.push_back({WT_HDR0, 4'h0, cmd.l1id[23:0]});
+      if (busy) begin
+        e.words.push_back({WT_HDR1, 1'b1, bcid_na, 13'd0, 1'b0, 12'(bcid_t)});
+        e.run_header1 = {WT_HDR1, 1'b1, 1'b1, 13'd0, 1'b0, 12'd0};
+      end else begin
+        nodata = 0; dbe = 0; sbe = 0; trunc = 0; ovf = 0;
+        for (int p = 0; p < cmd.win_len; p++) begin
+          ctc_record r;
+          r = window_record(cmd.first + p);
+          nodata |= r.nodata;
+          dbe    |= r.dbe;
+          trunc  |= r.trunc;
+          ovf    |= r.overflow;
+          if (r.sbe_words > 0 && !r.nodata) begin
+            sbe = 1;
+            l1_sbe_cnt = sat16(l1_sbe_cnt + r.sbe_words);
+          end
+          if (r.count == 0 && !r.nodata && !r.dbe && !r.overflow) continue;
+          if (r.dbe) begin
+            blocks.push_back({WT_XING, 3'(p), 1'b0, 1'b1, 1'b0, 1'b0, 9'd0, 12'(r.bcid)});
+            continue;
+          end
+          blocks.push_back({WT_XING, 3'(p), r.nodata, 1'b0, r.trunc, r.overflow, 9'(r.count), 12'(r.bcid)});
+          for (int j = 0; j < r.count && j < REC_SLOTS; j++)
+            blocks.push_back({WT_HIT, 3'd0, r.slot_double[j], 8'(r.slot_ch[j]), 2'd0,
+                              6'(r.slot_fine[j]), 2'd0, 6'(r.slot_tot[j])});
+          if (r.trunc)
+            for (int j = 0; j < n_ch / 32; j++) blocks.push_back(r.map[32 * j +: 32]);
+        end
+        e.words.push_back({WT_HDR1, 1'b0, bcid_na, nodata, dbe, sbe, trunc, ovf, 6'd0,
+                           3'(cmd.win_len), 12'(bcid_t)});
+        foreach (blocks[i]) e.words.push_back(blocks[i]);
+      end
+      e.words.push_back({WT_TRAILER, cmd.l1id[11:0], 16'(e.words.size() + 1)});
+      return e;
+    endfunction
+
+    // -----------------------------------------------------------------------
+    // Register reads
+    // -----------------------------------------------------------------------
+    // Returns 1 with the expected value when the read is predictable in a
+    // quiet state; 0 when the value depends on timing the model leaves free.
+    function bit read_register(bit [15:0] address, output bit [15:0] value);
+      ctc_settings s;
+      s = cfg.at(xing);
+      value = 0;
+      if (address[15]) begin
+        if (cfg.is_static({1'b0, address[14:0]})) value = s.get({1'b0, address[14:0]});
+        return 1;
+      end
+      if (cfg.is_static(address)) begin
+        value = cfg.shadow.get(address);
+        return 1;
+      end
+      case (address)
+        A_CHIP_ID:        value = 16'hC7C1;
+        A_VERSION:        value = 16'h0100;
+        A_CMD:            value = 0;
+        A_CFG_STATUS:     value = {13'd0, cfg.range_err, 1'b0, cfg.commit_armed};
+        A_SCRUB_CNT:      value = sat16(cfg.scrub_cnt);
+        A_RANGE_ERR_CNT:  value = sat16(cfg.range_err_cnt);
+        A_COMMIT_CNT:     value = sat16(cfg.commit_cnt);
+        A_COMMIT_REF_CNT: value = 0;
+        A_TIMING_STATUS:  value = {10'd0, write_err, frame_dbe, orbit_err, 1'b0, bc_locked, running};
+        A_FRAME_SBE_CNT:  value = sat16(frame_sbe_cnt);
+        A_FRAME_DBE_CNT:  value = sat16(frame_dbe_cnt);
+        A_WRITE_ERR_CNT:  value = sat16(write_err_cnt);
+        A_ORBIT_ERR_CNT:  value = sat16(orbit_err_cnt);
+        A_STROBE_ERR_CNT: value = 0;
+        A_EVCNT_LO:       value = evcnt[15:0];
+        A_EVCNT_HI:       value = {8'd0, evcnt[23:16]};
+        A_L1_SBE_CNT:     value = sat16(l1_sbe_cnt);
+        A_L1_DBE_CNT:     value = 0;
+        A_BUSY_EVENT_CNT: value = sat16(busy_event_cnt);
+        A_BCID, A_XING, A_READOUT_STATUS, A_TP_IGNORED_CNT, A_TP_STATUS: return 0;
+        default: begin
+          if (address >= A_DROP_CNT && address < A_DROP_CNT + 16) begin
+            if (address - A_DROP_CNT < n_boards) value = sat16(drop_cnt[address - A_DROP_CNT]);
+            return 1;
+          end
+          // Scan monitor space and unmapped addresses are not predicted here
+          if (address >= 16'h0238) return 0;
+          value = 0;
+        end
+      endcase
+      return 1;
+    endfunction
+
+  endclass
+
+endpackage

@@ -1,0 +1,300 @@
+// ===========================================================================
+// tb_model.sv : directed self-checks of the reference model
+// ===========================================================================
+module tb_model;
+  import ctc_model_pkg::*;
+
+  localparam int N_BOARDS = 4;
+  localparam int N_CH     = 16 * N_BOARDS;
+
+  ctc_model       model;
+  bit [BINS-1:0]  vec[];
+  bit             frame_valid;
+  bit [15:0]      frame;
+  int             checks;
+  int             errors;
+  longint         cycle;
+
+  // -------------------------------------------------------------------------
+  // Helpers
+  // -------------------------------------------------------------------------
+  task automatic check(string what, longint seen, longint expected);
+    checks++;
+    if (seen !== expected) begin
+      errors++;
+      $error("%s: expected %0h, seen %0h", what, expected, seen);
+    end
+  endtask
+
+  function automatic bit [15:0] cmd_frame(bit l1a, bit bcr, bit ecr);
+    bit [10:0] d;
+    d = '0;
+    d[FC_L1A] = l1a;
+    d[FC_BCR] = bcr;
+    d[FC_ECR] = ecr;
+    return ctc_frame_code::encode(d);
+  endfunction
+
+  // One crossing with the pulses set up in vec, then clear them
+  task automatic crossing(bit valid = 0, bit [15:0] f = 16'h0);
+    model.step_crossing(vec, valid, f, cycle);
+    cycle += PHASES;
+    foreach (vec[c]) vec[c] = '0;
+  endtask
+
+  task automatic idle(int n);
+    repeat (n) crossing();
+  endtask
+
+  // Eight write frames of one addressed write, one per crossing
+  task automatic fc_write(bit [15:0] address, bit [15:0] data);
+    bit [31:0] word;
+    word = {address, data};
+    for (int i = 0; i < 8; i++) begin
+      bit [10:0] d;
+      d = '0;
+      d[FC_WR_VALID] = 1;
+      d[FC_WR_FIRST] = (i == 0);
+      d[10:7] = word[31 - 4 * i -: 4];
+      crossing(1, ctc_frame_code::encode(d));
+    end
+  endtask
+
+  initial begin
+    ctc_primitive p;
+    ctc_record    r;
+    ctc_event     e;
+    bit [10:0]    data;
+    bit [15:0]    value;
+    int           outcome;
+
+    $display("TEST STARTED tb_model");
+    vec   = new[N_CH];
+    model = new(N_BOARDS);
+    cycle = 100;
+
+    // -----------------------------------------------------------------------
+    // Frame code, worked by hand
+    // -----------------------------------------------------------------------
+    check("encode L1A", ctc_frame_code::encode(11'h001), 16'h000F);
+    check("encode all ones", ctc_frame_code::encode(11'h7FF), 16'hFFFF);
+    check("encode zero", ctc_frame_code::encode(11'h000), 16'h0000);
+    outcome = ctc_frame_code::decode(16'h002F, data);
+    check("single error outcome", outcome, 1);
+    check("single error data", data, 11'h001);
+    outcome = ctc_frame_code::decode(16'h000E, data);
+    check("parity bit error outcome", outcome, 1);
+    check("parity bit error data", data, 11'h001);
+    outcome = ctc_frame_code::decode(16'h006F, data);
+    check("double error outcome", outcome, 2);
+
+    // -----------------------------------------------------------------------
+    // One hit: channel 3, crossing 2, bins 17 to 21
+    // -----------------------------------------------------------------------
+    idle(2);
+    vec[3][21:17] = 5'h1F;
+    crossing();
+    p = model.prim_queue[$];
+    check("empty primitive count", p.count, 0);
+    idle(3);
+    r = model.record[2];
+    check("record map", r.map[63:0], 64'h8);
+    check("record count", r.count, 1);
+    check("slot channel", r.slot_ch[0], 3);
+    check("slot fine", r.slot_fine[0], 17);
+    check("slot tot", r.slot_tot[0], 5);
+    check("slot double", r.slot_double[0], 0);
+    check("record bcid", r.bcid, 2);
+
+    // Second edge inside the dead time (4): crossing 6, bins 4 and 8
+    vec[5][4] = 1;
+    vec[5][8] = 1;
+    // Two edges in one word: channel 6, bins 0 and 2
+    vec[6][0] = 1;
+    vec[6][2] = 1;
+    // Long pulse: channel 7, bins 5 to 39 and the next crossing
+    vec[7][39:5] = '1;
+    crossing();
+    vec[7] = '1;
+    crossing();
+    vec[7] = '1;
+    crossing();
+    idle(3);
+    r = model.record[6];
+    check("dead time map", r.map[63:0], 64'hE0);
+    check("dead time double", r.slot_double[0], 1);
+    check("dead time tot", r.slot_tot[0], 1);
+    check("same word double", r.slot_double[1], 1);
+    check("same word fine", r.slot_fine[1], 0);
+    check("long pulse tot", r.slot_tot[2], 63);
+    check("long pulse double", r.slot_double[2], 0);
+
+    // Second pulse just outside the dead time starts a hit that merges
+    vec[5][4] = 1;
+    vec[5][9] = 1;
+    crossing();
+    idle(3);
+    r = model.record[12];
+    check("merged count", r.count, 1);
+    check("merged double", r.slot_double[0], 1);
+    check("merged fine", r.slot_fine[0], 4);
+    check("merges", model.hits_merged, 1);
+
+    // -----------------------------------------------------------------------
+    // Configuration by fast-command writes and a BCR boundary
+    // -----------------------------------------------------------------------
+    fc_write(A_CH_CFG + 10, 16'h0F0A);   // fine 10, coarse 15
+    fc_write(A_CH_CFG + 11, 16'h000A);   // fine 10
+    fc_write(A_L1_LATENCY, 16'd500);     // clamped to 480
+    fc_write(A_PHASE, 16'd45);           // refused
+    fc_write(A_L1_LATENCY, 16'd16);
+    fc_write(A_CMD, 16'h0001);
+    check("range errors", model.cfg.range_err_cnt, 2);
+    void'(model.read_register(A_L1_LATENCY, value));
+    check("latency shadow", value, 16);
+    void'(model.read_register(A_ACTIVE | A_L1_LATENCY, value));
+    check("latency active before commit", value, 400);
+    void'(model.read_register(A_CFG_STATUS, value));
+    check("commit pending", value, 16'h5);
+    idle(3);
+    crossing(1, cmd_frame(0, 1, 0));     // BCR, skew A 0
+    // BCR released in this crossing, so the next one has BCID 0
+    crossing();
+    check("bcid after bcr", model.bcid(model.xing), 0);
+    void'(model.read_register(A_ACTIVE | A_L1_LATENCY, value));
+    check("latency active after commit", value, 16);
+    check("commit count", model.cfg.commit_cnt, 1);
+    check("orbit error on first bcr", model.orbit_err_cnt, 0);
+
+    // Carry: channel 11 at fine 10, bins 29 and 30 of two crossings
+    begin
+      longint x0;
+      x0 = model.xing + 1;
+      vec[11][29] = 1;
+      crossing();
+      vec[11][30] = 1;
+      crossing();
+      idle(4);
+      r = model.record[x0];
+      check("s=39 fine", r.slot_fine[0], 39);
+      check("s=39 map", r.map[11], 1);
+      r = model.record[x0 + 2];
+      check("s=40 fine", r.slot_fine[0], 0);
+      check("s=40 map", r.map[11], 1);
+      check("s=40 count", r.count, 1);
+    end
+
+    // Queue full: channel 10 at coarse 15, a hit in seven crossings
+    begin
+      longint x0;
+      x0 = model.xing + 1;
+      for (int i = 0; i < 7; i++) begin
+        vec[10][10] = 1;
+        crossing();
+      end
+      check("drops", model.drop_cnt[0], 1);
+      idle(20);
+      r = model.record[x0 + 15 + 6];
+      check("dropped overflow", r.overflow, 1);
+      check("dropped count", r.count, 0);
+      r = model.record[x0 + 15 + 5];
+      check("kept count", r.count, 1);
+      check("kept overflow", r.overflow, 0);
+    end
+
+    // -----------------------------------------------------------------------
+    // Roads: layers of 16 strips, width 1
+    // -----------------------------------------------------------------------
+    p = model.road_find(64'h0000_0020_0020_0020, 1);
+    check("three layers count", p.count, 1);
+    check("three layers strip", p.strip[5:0], 5);
+    check("three layers mask", p.layers[3:0], 4'h7);
+    p = model.road_find(64'h0000_0500_0500_0500, 1);
+    check("touching tracks count", p.count, 2);
+    check("touching tracks strip 0", p.strip[5:0], 8);
+    check("touching tracks strip 1", p.strip[11:6], 10);
+    check("touching tracks overflow", p.overflow, 0);
+    p = model.road_find(64'h0400_0400_0400_0400, 0);
+    check("width 0 strip", p.strip[5:0], 10);
+    check("width 0 mask", p.layers[3:0], 4'hF);
+    p = model.road_find(64'h5555_5555_5555_0000, 0);
+    check("many roads count", p.count, 4);
+    check("many roads overflow", p.overflow, 1);
+    check("many roads last strip", p.strip[23:18], 6);
+
+    // -----------------------------------------------------------------------
+    // L1A at latency 16 over a hit in its triggered crossing
+    // -----------------------------------------------------------------------
+    begin
+      longint xt;
+      int     bt;
+      idle(2);
+      xt = model.xing + 1;
+      vec[3][12] = 1;
+      crossing();
+      bt = model.bcid(xt);
+      idle(15);
+      crossing(1, cmd_frame(1, 0, 0));
+      model.decide_slots(model.xing, cycle);
+      check("events", model.event_queue.size(), 1);
+      e = model.event_queue.pop_front();
+      check("event size", e.words.size(), 5);
+      check("header 0", e.words[0], 32'hA000_0000);
+      check("header 1", e.words[1], {20'hB0000, 12'(bt)} | 32'h0000_3000);
+      check("crossing word", e.words[2], {4'hC, 3'd1, 4'd0, 9'd1, 12'(bt)});
+      check("hit word", e.words[3], {4'h8, 4'd0, 8'd3, 2'd0, 6'd12, 2'd0, 6'd1});
+      check("trailer", e.words[4], 32'hE000_0005);
+    end
+
+    // ECR with an L1A in the same frame takes the reset value
+    fc_write(A_ECR_RESET_LO, 16'hFFFE);
+    fc_write(A_ECR_RESET_HI, 16'h00FF);
+    fc_write(A_CMD, 16'h0001);
+    idle(3);
+    crossing(1, cmd_frame(0, 1, 0));
+    idle(2);
+    crossing(1, cmd_frame(1, 0, 1));
+    crossing();
+    crossing(1, cmd_frame(1, 0, 0));
+    crossing();
+    crossing(1, cmd_frame(1, 0, 0));
+    model.decide_slots(model.xing, cycle);
+    check("events after ecr", model.event_queue.size(), 3);
+    check("l1id after ecr", model.event_queue[0].l1id, 24'hFFFFFE);
+    check("l1id before wrap", model.event_queue[1].l1id, 24'hFFFFFF);
+    check("l1id after wrap", model.event_queue[2].l1id, 0);
+    check("orbit error", model.orbit_err_cnt, 1);
+
+    // Write errors: a lone nibble frame, then a sequence cut short
+    begin
+      bit [10:0] d;
+      d = '0;
+      d[FC_WR_VALID] = 1;
+      crossing(1, ctc_frame_code::encode(d));
+      d[FC_WR_FIRST] = 1;
+      crossing(1, ctc_frame_code::encode(d));
+      crossing();
+      check("write errors", model.write_err_cnt, 2);
+    end
+
+    // Busy: four slots are held, so the last four of sixteen L1As find none
+    model.event_queue.delete();
+    for (int i = 0; i < 16; i++) begin
+      crossing(1, cmd_frame(1, 0, 0));
+      crossing();
+      model.decide_slots(model.xing, cycle);
+    end
+    check("busy events", model.busy_event_cnt, 4);
+    check("busy flag", model.event_queue[$].busy, 1);
+    check("busy size", model.event_queue[$].words.size(), 3);
+
+    foreach (model.warnings[i]) $error("model warning: %s", model.warnings[i]);
+    foreach (model.cfg.warnings[i]) $error("model warning: %s", model.cfg.warnings[i]);
+    if (errors == 0 && model.warnings.size() == 0 && model.cfg.warnings.size() == 0)
+      $display("TEST PASSED tb_model checks=%0d", checks);
+    else
+      $display("TEST FAILED tb_model errors=%0d", errors);
+    $finish;
+  end
+
+endmodule
