@@ -567,7 +567,9 @@ The monitor keeps three histograms, each in two banks. Counters saturate.
    ===========  ======================  =====  ===============================================
 
 The fine-time histogram counts every hit at 2% occupancy plus one 256-hit
-crossing in every 64 crossings. Hits beyond its capacity increment
+crossing in every 64 crossings. Each channel can hold two increments waiting
+for the read-modify-write engines, and the engines serve channels holding two
+first. An increment that finds both places taken is lost and increments
 ``HIST_LOST_CNT``, never silently.
 
 12.2 Banks and swap
@@ -580,8 +582,9 @@ request completed. Records of crossings before S count in the old bank and
 those from S on in the new one. The three-bunch counts of an L1A go to the
 new bank when ``T >= S``. ``SWAP_XING`` reads S.
 
-The old bank becomes readable when its queued increments have drained, and
-``FROZEN_VALID`` is then set. Software reads it and writes ``CMD.RELEASE``,
+The old bank becomes readable when its queued increments have drained and
+the record of crossing S+512 has closed, because L1As of crossings before S
+arrive up to one level-1 latency later. ``FROZEN_VALID`` is then set. Software reads it and writes ``CMD.RELEASE``,
 which clears ``FROZEN_VALID`` and sweeps the bank to zero. A swap requested
 while a frozen bank is valid or being swept waits, and ``SWAP_PENDING``
 reads 1. It then takes effect by the same rule, counted from the end of the

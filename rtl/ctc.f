@@ -6,6 +6,8 @@ rtl/ctc_secded_dec.v
 rtl/ctc_ram_sp.v
 rtl/ctc_ram_1r1w.v
 // Timing
+rtl/ctc_timing_fcdec.v
+rtl/ctc_timing_relq.v
 rtl/ctc_timing.v
 // Configuration
 rtl/ctc_cfg.v
@@ -24,6 +26,7 @@ rtl/ctc_pack.v
 // Test pulses
 rtl/ctc_tpgen.v
 // Scan monitor
+rtl/ctc_scanmon_engine.v
 rtl/ctc_scanmon.v
 // Top
 rtl/ctc_top.v

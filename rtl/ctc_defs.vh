@@ -126,6 +126,7 @@
 // ---------------------------------------------------------------------------
 `define CTC_TRIG_LATENCY      24
 `define CTC_MAP_DELAY         16
+`define CTC_REC_DELAY         10
 `define CTC_MAX_CAND          4
 `define CTC_STRIP_W           6
 `define CTC_LAYERS            4
