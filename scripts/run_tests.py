@@ -2,7 +2,8 @@
 # =============================================================================
 # run_tests.py : run the test list and summarize
 # =============================================================================
-"""Run the tests of dv/tests.list in parallel and report each one.
+"""Run the tests of dv/tests.list and of every dv/*/tests.list and
+dv/unit/*/tests.list in parallel, and report each one.
 
 A test passes only when its command exits 0 and its log holds a line that
 starts with TEST PASSED and none with TEST FAILED. A crash, a time-out or a
@@ -11,6 +12,7 @@ missing tool is therefore a failure.
 
 import argparse
 import concurrent.futures
+import glob
 import os
 import shutil
 import subprocess
@@ -31,9 +33,23 @@ class Test:
         self.known_issue = known_issue
 
 
-def read_list(path):
+def list_files(main_list):
+    base = os.path.dirname(main_list)
+    extra = sorted(glob.glob(os.path.join(base, "*", "tests.list")))
+    extra += sorted(glob.glob(os.path.join(base, "unit", "*", "tests.list")))
+    return [main_list] + [path for path in extra if path != main_list]
+
+
+def read_list(paths):
     tests = []
     names = set()
+    for path in paths:
+        tests += read_one(path, names)
+    return tests
+
+
+def read_one(path, names):
+    tests = []
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             line = line.strip()
@@ -112,7 +128,7 @@ def main():
     parser.add_argument("--build", default=os.path.join("build", "test"))
     args = parser.parse_args()
 
-    tests = read_list(args.list)
+    tests = read_list(list_files(args.list))
     if args.only:
         wanted = args.only.split()
         missing = [name for name in wanted if name not in {t.name for t in tests}]
