@@ -10,6 +10,15 @@ rtl/ctc_timing_fcdec.v
 rtl/ctc_timing_relq.v
 rtl/ctc_timing.v
 // Configuration
+rtl/ctc_cfg_view.v
+rtl/ctc_cfg_legal.v
+rtl/ctc_cfg_regs.v
+rtl/ctc_cfg_commit.v
+rtl/ctc_cfg_tmr_copy.v
+rtl/ctc_cfg_vote.v
+rtl/ctc_cfg_scrub.v
+rtl/ctc_cfg_read.v
+rtl/ctc_cfg_i2c.v
 rtl/ctc_cfg.v
 // Edge extraction
 rtl/ctc_edge.v

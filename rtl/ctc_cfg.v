@@ -1,0 +1,335 @@
+// ===========================================================================
+// ctc_cfg.v : configuration unit
+// ===========================================================================
+`include "ctc_defs.vh"
+`include "ctc_cfg_map.vh"
+
+module ctc_cfg #(
+    parameter N_BOARDS = 16
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // I2C target
+    input  wire [6:0] i_i2c_addr,
+    input  wire       i_scl,
+    input  wire       i_sda,
+    output wire       o_sda_oe,
+
+    // Fast-command writes
+    input wire        s_wr_valid,
+    input wire [15:0] s_wr_addr,
+    input wire [15:0] s_wr_data,
+
+    // Time base
+    input wire i_run,
+    input wire i_orbit,
+
+    // Active configuration
+    output wire [  16*N_BOARDS-1:0] o_ch_mask,
+    output wire [6*16*N_BOARDS-1:0] o_ch_fine,
+    output wire [4*16*N_BOARDS-1:0] o_ch_coarse,
+    output wire [              5:0] o_phase,
+    output wire [              5:0] o_dead_time,
+    output wire [              3:0] o_l1a_delay,
+    output wire [              3:0] o_skew_a,
+    output wire [              3:0] o_skew_b,
+    output wire [              3:0] o_skew_sel,
+    output wire [   `CTC_LAT_W-1:0] o_l1_latency,
+    output wire [              2:0] o_win_len,
+    output wire [              2:0] o_win_pre,
+    output wire [  `CTC_L1ID_W-1:0] o_ecr_reset,
+    output wire [              1:0] o_road_width,
+    output wire [              4:0] o_busy_threshold,
+    output wire [     N_BOARDS-1:0] o_tp_board_mask,
+    output wire [   6*N_BOARDS-1:0] o_tp_fine,
+    output wire [   3*N_BOARDS-1:0] o_tp_coarse,
+    output wire [              5:0] o_tp_width,
+    output wire [              7:0] o_cal_count,
+    output wire [              7:0] o_cal_spacing,
+    output wire [              3:0] o_hist_board,
+
+    // Commands
+    output wire o_swap,
+    output wire o_release,
+    output wire o_clear,
+
+    // Register read bus
+    output wire        m_reg_rd,
+    output wire [15:0] m_reg_addr,
+    input  wire        s_reg_ack,
+    input  wire [15:0] s_reg_rdata
+);
+
+  localparam N_CH = 16 * N_BOARDS;
+  `include "ctc_cfg_fields.vh"
+
+  // -------------------------------------------------------------------------
+  // I2C target
+  // -------------------------------------------------------------------------
+  wire        i2c_wr_valid;
+  wire [15:0] i2c_wr_addr;
+  wire [15:0] i2c_wr_data;
+  wire        i2c_rd_valid;
+  wire [15:0] i2c_rd_addr;
+  wire        rd_valid;
+  wire [15:0] rd_data;
+
+  ctc_cfg_i2c u_i2c (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .i_addr    (i_i2c_addr),
+      .i_scl     (i_scl),
+      .i_sda     (i_sda),
+      .o_sda_oe  (o_sda_oe),
+      .m_wr_valid(i2c_wr_valid),
+      .m_wr_addr (i2c_wr_addr),
+      .m_wr_data (i2c_wr_data),
+      .m_rd_valid(i2c_rd_valid),
+      .m_rd_addr (i2c_rd_addr),
+      .s_rd_valid(rd_valid),
+      .s_rd_data (rd_data)
+  );
+
+  // -------------------------------------------------------------------------
+  // Shadow registers
+  // -------------------------------------------------------------------------
+  wire [    CFG_W-1:0] shadow;
+  wire [16*N_REGS-1:0] shadow_words;
+  wire                 parity_err;
+  wire                 hold;
+  wire                 commit;
+  wire                 clear;
+  wire                 range_err;
+  wire [         15:0] range_err_cnt;
+
+  ctc_cfg_regs #(
+      .N_BOARDS(N_BOARDS)
+  ) u_regs (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_i2c_valid    (i2c_wr_valid),
+      .s_i2c_addr     (i2c_wr_addr),
+      .s_i2c_data     (i2c_wr_data),
+      .s_fc_valid     (s_wr_valid),
+      .s_fc_addr      (s_wr_addr),
+      .s_fc_data      (s_wr_data),
+      .i_hold         (hold),
+      .o_shadow       (shadow),
+      .o_shadow_words (shadow_words),
+      .o_parity_err   (parity_err),
+      .o_commit       (commit),
+      .o_swap         (o_swap),
+      .o_release      (o_release),
+      .o_clear        (clear),
+      .o_range_err    (range_err),
+      .o_range_err_cnt(range_err_cnt)
+  );
+
+  assign o_clear = clear;
+
+  // -------------------------------------------------------------------------
+  // Commit
+  // -------------------------------------------------------------------------
+  wire        load_edge;
+  wire        load_deskew;
+  wire        load_coinc;
+  wire        load_scan;
+  wire        load_now;
+  wire        commit_pending;
+  wire        commit_refused;
+  wire [15:0] commit_cnt;
+  wire [15:0] refused_cnt;
+
+  ctc_cfg_commit u_commit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_run        (i_run),
+      .i_orbit      (i_orbit),
+      .i_commit     (commit),
+      .i_parity_err (parity_err),
+      .i_clear      (clear),
+      .o_load_edge  (load_edge),
+      .o_load_deskew(load_deskew),
+      .o_load_coinc (load_coinc),
+      .o_load_scan  (load_scan),
+      .o_load_now   (load_now),
+      .o_hold       (hold),
+      .o_pending    (commit_pending),
+      .o_refused    (commit_refused),
+      .o_commit_cnt (commit_cnt),
+      .o_refused_cnt(refused_cnt)
+  );
+
+  // Per-bit load enables from the group of each field
+  wire [CFG_W-1:0] load;
+
+  assign load[F_PHASE+:6]              = {6{load_deskew}};
+  assign load[F_DEAD_TIME+:6]          = {6{load_edge}};
+  assign load[F_L1A_DELAY+:4]          = {4{load_now}};
+  assign load[F_SKEW_A+:4]             = {4{load_now}};
+  assign load[F_SKEW_B+:4]             = {4{load_now}};
+  assign load[F_SKEW_SEL+:4]           = {4{load_now}};
+  assign load[F_L1_LATENCY+:9]         = {9{load_now}};
+  assign load[F_WIN_LEN+:3]            = {3{load_now}};
+  assign load[F_WIN_PRE+:3]            = {3{load_now}};
+  assign load[F_ECR_LO+:16]            = {16{load_now}};
+  assign load[F_ECR_HI+:8]             = {8{load_now}};
+  assign load[F_ROAD_WIDTH+:2]         = {2{load_coinc}};
+  assign load[F_BUSY_THR+:5]           = {5{load_now}};
+  assign load[F_TP_WIDTH+:6]           = {6{load_now}};
+  assign load[F_CAL_COUNT+:8]          = {8{load_now}};
+  assign load[F_CAL_SPACING+:8]        = {8{load_now}};
+  assign load[F_HIST_BOARD+:4]         = {4{load_scan}};
+  assign load[F_TP_MASK+:N_BOARDS]     = {N_BOARDS{load_now}};
+  assign load[F_TP_FINE+:6*N_BOARDS]   = {6 * N_BOARDS{load_now}};
+  assign load[F_TP_COARSE+:3*N_BOARDS] = {3 * N_BOARDS{load_now}};
+  assign load[F_CH_MASK+:N_CH]         = {N_CH{load_edge}};
+  assign load[F_CH_FINE+:6*N_CH]       = {6 * N_CH{load_deskew}};
+  assign load[F_CH_COARSE+:4*N_CH]     = {4 * N_CH{load_deskew}};
+
+  // -------------------------------------------------------------------------
+  // Triplicated active registers
+  // -------------------------------------------------------------------------
+  wire [CFG_W-1:0] copy_a;
+  wire [CFG_W-1:0] copy_b;
+  wire [CFG_W-1:0] copy_c;
+  wire [CFG_W-1:0] active;
+  wire [CFG_W-1:0] differ;
+
+  (* keep_hierarchy = "yes" *)
+  ctc_cfg_tmr_copy #(
+      .WIDTH      (CFG_W),
+      .RESET_VALUE(CFG_RESET)
+  ) u_copy_a (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .i_other_a(copy_b),
+      .i_other_b(copy_c),
+      .i_load   (load),
+      .i_shadow (shadow),
+      .o_copy   (copy_a)
+  );
+
+  (* keep_hierarchy = "yes" *)
+  ctc_cfg_tmr_copy #(
+      .WIDTH      (CFG_W),
+      .RESET_VALUE(CFG_RESET)
+  ) u_copy_b (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .i_other_a(copy_c),
+      .i_other_b(copy_a),
+      .i_load   (load),
+      .i_shadow (shadow),
+      .o_copy   (copy_b)
+  );
+
+  (* keep_hierarchy = "yes" *)
+  ctc_cfg_tmr_copy #(
+      .WIDTH      (CFG_W),
+      .RESET_VALUE(CFG_RESET)
+  ) u_copy_c (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .i_other_a(copy_a),
+      .i_other_b(copy_b),
+      .i_load   (load),
+      .i_shadow (shadow),
+      .o_copy   (copy_c)
+  );
+
+  ctc_cfg_vote #(
+      .WIDTH(CFG_W)
+  ) u_vote (
+      .i_copy_a(copy_a),
+      .i_copy_b(copy_b),
+      .i_copy_c(copy_c),
+      .o_vote  (active),
+      .o_differ(differ)
+  );
+
+  // -------------------------------------------------------------------------
+  // Scrub count
+  // -------------------------------------------------------------------------
+  wire [15:0] scrub_cnt;
+
+  ctc_cfg_scrub #(
+      .N_BOARDS(N_BOARDS)
+  ) u_scrub (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .i_differ   (differ),
+      .i_clear    (clear),
+      .o_scrub_cnt(scrub_cnt)
+  );
+
+  // -------------------------------------------------------------------------
+  // Register reads
+  // -------------------------------------------------------------------------
+  wire [16*N_REGS-1:0] active_words;
+  wire [     16*8-1:0] status_words;
+
+  ctc_cfg_view #(
+      .N_BOARDS(N_BOARDS)
+  ) u_active_view (
+      .i_cfg  (active),
+      .o_words(active_words)
+  );
+
+  assign status_words = {
+    refused_cnt,
+    commit_cnt,
+    range_err_cnt,
+    scrub_cnt,
+    {13'd0, range_err, commit_refused, commit_pending},
+    16'd0,
+    `CTC_VERSION,
+    `CTC_CHIP_ID
+  };
+
+  ctc_cfg_read #(
+      .N_BOARDS(N_BOARDS)
+  ) u_read (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_rd_valid    (i2c_rd_valid),
+      .s_rd_addr     (i2c_rd_addr),
+      .m_rd_valid    (rd_valid),
+      .m_rd_data     (rd_data),
+      .i_shadow_words(shadow_words),
+      .i_active_words(active_words),
+      .i_status_words(status_words),
+      .m_reg_rd      (m_reg_rd),
+      .m_reg_addr    (m_reg_addr),
+      .s_reg_ack     (s_reg_ack),
+      .s_reg_rdata   (s_reg_rdata)
+  );
+
+  // -------------------------------------------------------------------------
+  // Active outputs
+  // -------------------------------------------------------------------------
+  assign o_ch_mask        = active[F_CH_MASK+:N_CH];
+  assign o_ch_fine        = active[F_CH_FINE+:6*N_CH];
+  assign o_ch_coarse      = active[F_CH_COARSE+:4*N_CH];
+  assign o_phase          = active[F_PHASE+:6];
+  assign o_dead_time      = active[F_DEAD_TIME+:6];
+  assign o_l1a_delay      = active[F_L1A_DELAY+:4];
+  assign o_skew_a         = active[F_SKEW_A+:4];
+  assign o_skew_b         = active[F_SKEW_B+:4];
+  assign o_skew_sel       = active[F_SKEW_SEL+:4];
+  assign o_l1_latency     = active[F_L1_LATENCY+:9];
+  assign o_win_len        = active[F_WIN_LEN+:3];
+  assign o_win_pre        = active[F_WIN_PRE+:3];
+  assign o_ecr_reset      = {active[F_ECR_HI+:8], active[F_ECR_LO+:16]};
+  assign o_road_width     = active[F_ROAD_WIDTH+:2];
+  assign o_busy_threshold = active[F_BUSY_THR+:5];
+  assign o_tp_board_mask  = active[F_TP_MASK+:N_BOARDS];
+  assign o_tp_fine        = active[F_TP_FINE+:6*N_BOARDS];
+  assign o_tp_coarse      = active[F_TP_COARSE+:3*N_BOARDS];
+  assign o_tp_width       = active[F_TP_WIDTH+:6];
+  assign o_cal_count      = active[F_CAL_COUNT+:8];
+  assign o_cal_spacing    = active[F_CAL_SPACING+:8];
+  assign o_hist_board     = active[F_HIST_BOARD+:4];
+
+endmodule

@@ -1,0 +1,131 @@
+// ===========================================================================
+// ctc_cfg_legal.v : register decode and legal-range check of one write
+// ===========================================================================
+`include "ctc_defs.vh"
+
+module ctc_cfg_legal #(
+    parameter N_BOARDS = 16
+) (
+    input  wire [15:0] i_addr,
+    input  wire [15:0] i_data,
+    output wire [ 8:0] o_index,
+    output wire [15:0] o_value,
+    output wire        o_accept,
+    output wire        o_range_err,
+    output wire        o_cmd
+);
+
+  localparam N_CH = 16 * N_BOARDS;
+  `include "ctc_cfg_fields.vh"
+
+  // -------------------------------------------------------------------------
+  // Address decode
+  // -------------------------------------------------------------------------
+  localparam [4:0] BOARD_COUNT = N_BOARDS[4:0];
+  localparam [8:0] CHANNEL_COUNT = N_CH[8:0];
+  localparam [8:0] TP_DELAY_BASE = R_TP_DELAY[8:0];
+  localparam [8:0] CH_CFG_BASE = R_CH_CFG[8:0];
+  localparam [15:0] A_TP_DELAY = `CTC_A_TP_DELAY;
+  localparam [15:0] A_CH_CFG = `CTC_A_CH_CFG;
+  localparam [16:0] TP_MASK_ALL = (17'd1 << N_BOARDS) - 17'd1;
+
+  wire               mapped;
+  wire               is_global;
+  wire               is_tp_delay;
+  wire               is_ch_cfg;
+  wire        [ 4:0] global_index;
+  wire signed [31:0] global_number;
+
+  assign is_global = (i_addr >= `CTC_A_PHASE) && (i_addr <= `CTC_A_HIST_BOARD);
+  assign is_tp_delay = (i_addr[15:4] == A_TP_DELAY[15:4]) && ({1'b0, i_addr[3:0]} < BOARD_COUNT);
+  assign is_ch_cfg = (i_addr[15:8] == A_CH_CFG[15:8]) && ({1'b0, i_addr[7:0]} < CHANNEL_COUNT);
+  assign global_index = i_addr[4:0] - 5'h10;
+  assign global_number = $signed({27'd0, global_index});
+
+  assign mapped = is_global || is_tp_delay || is_ch_cfg;
+  assign o_cmd = (i_addr == `CTC_A_CMD);
+  assign o_index      = is_ch_cfg   ? CH_CFG_BASE + {1'b0, i_addr[7:0]} :
+                        is_tp_delay ? TP_DELAY_BASE + {5'd0, i_addr[3:0]} :
+                                      {4'd0, global_index};
+
+  // -------------------------------------------------------------------------
+  // Clamps and refusals
+  // -------------------------------------------------------------------------
+  wire [2:0] win_len;
+  wire [2:0] win_pre_max;
+  wire [2:0] win_pre;
+  wire       win_err;
+
+  assign win_len     = (i_data[2:0] == 3'd0) ? 3'd1 : (i_data[2:0] > 3'd5) ? 3'd5 : i_data[2:0];
+  assign win_pre_max = win_len - 3'd1;
+  assign win_pre     = (i_data[6:4] > win_pre_max) ? win_pre_max : i_data[6:4];
+  assign win_err     = (win_len != i_data[2:0]) || (win_pre != i_data[6:4]);
+
+  reg [15:0] value;
+  reg        refuse;
+  reg        clamp;
+
+  always @* begin
+    value  = 16'd0;
+    refuse = 1'b0;
+    clamp  = 1'b0;
+    if (is_ch_cfg) begin
+      value  = {i_data[15], 3'd0, i_data[11:8], 2'd0, i_data[5:0]};
+      refuse = i_data[5:0] > `CTC_FINE_LAST;
+    end else if (is_tp_delay) begin
+      value  = {5'd0, i_data[10:8], 2'd0, i_data[5:0]};
+      refuse = i_data[5:0] > `CTC_FINE_LAST;
+    end else begin
+      case (global_number)
+        R_PHASE: begin
+          value  = {10'd0, i_data[5:0]};
+          refuse = i_data[5:0] > `CTC_FINE_LAST;
+        end
+        R_DEAD_TIME: value = {10'd0, i_data[5:0]};
+        R_L1A_DELAY, R_SKEW_A, R_SKEW_B, R_SKEW_SEL, R_HIST_BOARD: begin
+          value = {12'd0, i_data[3:0]};
+        end
+        R_L1_LATENCY: begin
+          if (i_data[8:0] < `CTC_LAT_MIN) begin
+            value = {7'd0, `CTC_LAT_MIN};
+            clamp = 1'b1;
+          end else if (i_data[8:0] > `CTC_LAT_MAX) begin
+            value = {7'd0, `CTC_LAT_MAX};
+            clamp = 1'b1;
+          end else begin
+            value = {7'd0, i_data[8:0]};
+          end
+        end
+        R_WINDOW: begin
+          value = {9'd0, win_pre, 1'b0, win_len};
+          clamp = win_err;
+        end
+        R_ECR_LO: value = i_data;
+        R_ECR_HI: value = {8'd0, i_data[7:0]};
+        R_ROAD_WIDTH: begin
+          value = {14'd0, (i_data[1:0] == 2'd3) ? 2'd2 : i_data[1:0]};
+          clamp = i_data[1:0] == 2'd3;
+        end
+        R_BUSY_THR: begin
+          value = {11'd0, (i_data[4:0] > 5'd16) ? 5'd16 : i_data[4:0]};
+          clamp = i_data[4:0] > 5'd16;
+        end
+        R_TP_MASK: value = i_data & TP_MASK_ALL[15:0];
+        R_TP_WIDTH: begin
+          value = {10'd0, (i_data[5:0] == 6'd0) ? 6'd1 : i_data[5:0]};
+          clamp = i_data[5:0] == 6'd0;
+        end
+        R_CAL_COUNT, R_CAL_SPACING: begin
+          value = {8'd0, (i_data[7:0] == 8'd0) ? 8'd1 : i_data[7:0]};
+          clamp = i_data[7:0] == 8'd0;
+        end
+        default: value = 16'd0;
+      endcase
+    end
+  end
+
+  assign o_value     = value;
+  assign o_accept    = mapped && !refuse;
+  assign o_range_err = mapped && (refuse || clamp);
+
+endmodule

@@ -1,0 +1,417 @@
+// ===========================================================================
+// ctc_cfg_regs.v : shadow registers, write ordering and commands
+// ===========================================================================
+`include "ctc_defs.vh"
+`include "ctc_cfg_map.vh"
+
+module ctc_cfg_regs #(
+    parameter N_BOARDS = 16
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Write sources
+    input wire        s_i2c_valid,
+    input wire [15:0] s_i2c_addr,
+    input wire [15:0] s_i2c_data,
+    input wire        s_fc_valid,
+    input wire [15:0] s_fc_addr,
+    input wire [15:0] s_fc_data,
+
+    // Commit window
+    input wire i_hold,
+
+    // Shadow contents
+    output wire [      `CTC_CFG_W(N_BOARDS)-1:0] o_shadow,
+    output wire [16*`CTC_CFG_REGS(N_BOARDS)-1:0] o_shadow_words,
+    output wire                                  o_parity_err,
+
+    // Commands
+    output wire o_commit,
+    output wire o_swap,
+    output wire o_release,
+    output wire o_clear,
+
+    // Status
+    output wire        o_range_err,
+    output wire [15:0] o_range_err_cnt
+);
+
+  localparam N_CH = 16 * N_BOARDS;
+  `include "ctc_cfg_fields.vh"
+
+  localparam [15:0] A_TP_DELAY = `CTC_A_TP_DELAY;
+  localparam [15:0] A_CH_CFG = `CTC_A_CH_CFG;
+  localparam [4:0] BOARD_COUNT = N_BOARDS[4:0];
+  localparam [8:0] CHANNEL_COUNT = N_CH[8:0];
+
+  // -------------------------------------------------------------------------
+  // Static address test
+  // -------------------------------------------------------------------------
+  function automatic is_static;
+    input [15:0] addr;
+    begin
+      is_static = ((addr >= `CTC_A_PHASE) && (addr <= `CTC_A_HIST_BOARD)) ||
+                  ((addr[15:4] == A_TP_DELAY[15:4]) && ({1'b0, addr[3:0]} < BOARD_COUNT)) ||
+                  ((addr[15:8] == A_CH_CFG[15:8]) && ({1'b0, addr[7:0]} < CHANNEL_COUNT));
+    end
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Held writes
+  // -------------------------------------------------------------------------
+  // Shadow writes that arrive while the commit is switching are parked, one
+  // per source, and applied in arrival order once the window closes.
+  reg         i2c_held_reg;
+  reg  [15:0] i2c_held_addr_reg;
+  reg  [15:0] i2c_held_data_reg;
+  reg         fc_held_reg;
+  reg  [15:0] fc_held_addr_reg;
+  reg  [15:0] fc_held_data_reg;
+  reg         i2c_older_reg;
+
+  wire        i2c_drain;
+  wire        fc_drain;
+  wire        i2c_park;
+  wire        fc_park;
+  wire        i2c_go;
+  wire        fc_go;
+  wire [15:0] i2c_addr;
+  wire [15:0] i2c_data;
+  wire [15:0] fc_addr;
+  wire [15:0] fc_data;
+
+  assign i2c_drain = i2c_held_reg && !i_hold;
+  assign fc_drain  = fc_held_reg && !i_hold;
+
+  // A write that meets a draining entry of its own source queues behind it
+  assign i2c_park  = s_i2c_valid && ((i_hold && is_static(s_i2c_addr)) || i2c_drain);
+  assign fc_park   = s_fc_valid && ((i_hold && is_static(s_fc_addr)) || fc_drain);
+
+  assign i2c_go    = i2c_drain || (s_i2c_valid && !i2c_park);
+  assign fc_go     = fc_drain || (s_fc_valid && !fc_park);
+  assign i2c_addr  = i2c_drain ? i2c_held_addr_reg : s_i2c_addr;
+  assign i2c_data  = i2c_drain ? i2c_held_data_reg : s_i2c_data;
+  assign fc_addr   = fc_drain ? fc_held_addr_reg : s_fc_addr;
+  assign fc_data   = fc_drain ? fc_held_data_reg : s_fc_data;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      i2c_held_reg  <= 1'b0;
+      fc_held_reg   <= 1'b0;
+      i2c_older_reg <= 1'b1;
+    end else begin
+      if (i2c_park && (!i2c_held_reg || i2c_drain)) begin
+        i2c_held_reg <= 1'b1;
+      end else if (i2c_drain) begin
+        i2c_held_reg <= 1'b0;
+      end
+      if (fc_park && (!fc_held_reg || fc_drain)) begin
+        fc_held_reg <= 1'b1;
+      end else if (fc_drain) begin
+        fc_held_reg <= 1'b0;
+      end
+      if (i2c_park && !fc_park) begin
+        i2c_older_reg <= !(fc_held_reg && !fc_drain);
+      end else if (fc_park) begin
+        i2c_older_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (i2c_park && (!i2c_held_reg || i2c_drain)) begin
+      i2c_held_addr_reg <= s_i2c_addr;
+      i2c_held_data_reg <= s_i2c_data;
+    end
+    if (fc_park && (!fc_held_reg || fc_drain)) begin
+      fc_held_addr_reg <= s_fc_addr;
+      fc_held_data_reg <= s_fc_data;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Write order
+  // -------------------------------------------------------------------------
+  // I2C goes first unless only the fast-command write was parked, or both
+  // were and the fast-command one is older.
+  wire        fc_first;
+  wire        first_valid;
+  wire [15:0] first_addr;
+  wire [15:0] first_data;
+  wire        second_valid;
+  wire [15:0] second_addr;
+  wire [15:0] second_data;
+
+  assign fc_first     = fc_drain && (!i2c_drain || !i2c_older_reg);
+  assign first_valid  = fc_first ? fc_go : i2c_go;
+  assign first_addr   = fc_first ? fc_addr : i2c_addr;
+  assign first_data   = fc_first ? fc_data : i2c_data;
+  assign second_valid = fc_first ? i2c_go : fc_go;
+  assign second_addr  = fc_first ? i2c_addr : fc_addr;
+  assign second_data  = fc_first ? i2c_data : fc_data;
+
+  // -------------------------------------------------------------------------
+  // Decode and legal range
+  // -------------------------------------------------------------------------
+  wire [ 8:0] first_index;
+  wire [15:0] first_value;
+  wire        first_accept;
+  wire        first_range_err;
+  wire        first_cmd;
+  wire [ 8:0] second_index;
+  wire [15:0] second_value;
+  wire        second_accept;
+  wire        second_range_err;
+  wire        second_cmd;
+
+  ctc_cfg_legal #(
+      .N_BOARDS(N_BOARDS)
+  ) u_first (
+      .i_addr     (first_addr),
+      .i_data     (first_data),
+      .o_index    (first_index),
+      .o_value    (first_value),
+      .o_accept   (first_accept),
+      .o_range_err(first_range_err),
+      .o_cmd      (first_cmd)
+  );
+
+  ctc_cfg_legal #(
+      .N_BOARDS(N_BOARDS)
+  ) u_second (
+      .i_addr     (second_addr),
+      .i_data     (second_data),
+      .o_index    (second_index),
+      .o_value    (second_value),
+      .o_accept   (second_accept),
+      .o_range_err(second_range_err),
+      .o_cmd      (second_cmd)
+  );
+
+  // -------------------------------------------------------------------------
+  // Register write enables
+  // -------------------------------------------------------------------------
+  // The second write wins on a shared register
+  wire [   N_REGS-1:0] write_enable;
+  wire [16*N_REGS-1:0] write_words;
+
+  genvar index;
+  generate
+    for (index = 0; index < N_REGS; index = index + 1) begin : g_write
+      wire first_hit;
+      wire second_hit;
+
+      assign first_hit = first_valid && first_accept && (first_index == index);
+      assign second_hit = second_valid && second_accept && (second_index == index);
+      assign write_enable[index] = first_hit || second_hit;
+      assign write_words[16*index+:16] = second_hit ? second_value : first_value;
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------
+  // Shadow storage
+  // -------------------------------------------------------------------------
+  reg [CFG_W-1:0] shadow_reg;
+  reg [CFG_W-1:0] shadow_next;
+  reg [N_REGS-1:0] parity_reg;
+  wire [N_REGS-1:0] parity_reset;
+  wire [16*N_REGS-1:0] reset_words;
+
+  integer board;
+  integer channel;
+
+  always @* begin
+    shadow_next = shadow_reg;
+    if (write_enable[R_PHASE]) begin
+      shadow_next[F_PHASE+:6] = write_words[16*R_PHASE+:6];
+    end
+    if (write_enable[R_DEAD_TIME]) begin
+      shadow_next[F_DEAD_TIME+:6] = write_words[16*R_DEAD_TIME+:6];
+    end
+    if (write_enable[R_L1A_DELAY]) begin
+      shadow_next[F_L1A_DELAY+:4] = write_words[16*R_L1A_DELAY+:4];
+    end
+    if (write_enable[R_SKEW_A]) begin
+      shadow_next[F_SKEW_A+:4] = write_words[16*R_SKEW_A+:4];
+    end
+    if (write_enable[R_SKEW_B]) begin
+      shadow_next[F_SKEW_B+:4] = write_words[16*R_SKEW_B+:4];
+    end
+    if (write_enable[R_SKEW_SEL]) begin
+      shadow_next[F_SKEW_SEL+:4] = write_words[16*R_SKEW_SEL+:4];
+    end
+    if (write_enable[R_L1_LATENCY]) begin
+      shadow_next[F_L1_LATENCY+:9] = write_words[16*R_L1_LATENCY+:9];
+    end
+    if (write_enable[R_WINDOW]) begin
+      shadow_next[F_WIN_LEN+:3] = write_words[16*R_WINDOW+:3];
+      shadow_next[F_WIN_PRE+:3] = write_words[16*R_WINDOW+4+:3];
+    end
+    if (write_enable[R_ECR_LO]) begin
+      shadow_next[F_ECR_LO+:16] = write_words[16*R_ECR_LO+:16];
+    end
+    if (write_enable[R_ECR_HI]) begin
+      shadow_next[F_ECR_HI+:8] = write_words[16*R_ECR_HI+:8];
+    end
+    if (write_enable[R_ROAD_WIDTH]) begin
+      shadow_next[F_ROAD_WIDTH+:2] = write_words[16*R_ROAD_WIDTH+:2];
+    end
+    if (write_enable[R_BUSY_THR]) begin
+      shadow_next[F_BUSY_THR+:5] = write_words[16*R_BUSY_THR+:5];
+    end
+    if (write_enable[R_TP_MASK]) begin
+      shadow_next[F_TP_MASK+:N_BOARDS] = write_words[16*R_TP_MASK+:N_BOARDS];
+    end
+    if (write_enable[R_TP_WIDTH]) begin
+      shadow_next[F_TP_WIDTH+:6] = write_words[16*R_TP_WIDTH+:6];
+    end
+    if (write_enable[R_CAL_COUNT]) begin
+      shadow_next[F_CAL_COUNT+:8] = write_words[16*R_CAL_COUNT+:8];
+    end
+    if (write_enable[R_CAL_SPACING]) begin
+      shadow_next[F_CAL_SPACING+:8] = write_words[16*R_CAL_SPACING+:8];
+    end
+    if (write_enable[R_HIST_BOARD]) begin
+      shadow_next[F_HIST_BOARD+:4] = write_words[16*R_HIST_BOARD+:4];
+    end
+
+    for (board = 0; board < N_BOARDS; board = board + 1) begin
+      if (write_enable[R_TP_DELAY+board]) begin
+        shadow_next[F_TP_FINE+6*board+:6]   = write_words[16*(R_TP_DELAY+board)+:6];
+        shadow_next[F_TP_COARSE+3*board+:3] = write_words[16*(R_TP_DELAY+board)+8+:3];
+      end
+    end
+
+    for (channel = 0; channel < N_CH; channel = channel + 1) begin
+      if (write_enable[R_CH_CFG+channel]) begin
+        shadow_next[F_CH_FINE+6*channel+:6]   = write_words[16*(R_CH_CFG+channel)+:6];
+        shadow_next[F_CH_COARSE+4*channel+:4] = write_words[16*(R_CH_CFG+channel)+8+:4];
+        shadow_next[F_CH_MASK+channel]        = write_words[16*(R_CH_CFG+channel)+15];
+      end
+    end
+  end
+
+  ctc_cfg_view #(
+      .N_BOARDS(N_BOARDS)
+  ) u_reset_view (
+      .i_cfg  (CFG_RESET),
+      .o_words(reset_words)
+  );
+
+  generate
+    for (index = 0; index < N_REGS; index = index + 1) begin : g_parity
+      assign parity_reset[index] = ^reset_words[16*index+:16];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          parity_reg[index] <= parity_reset[index];
+        end else if (write_enable[index]) begin
+          parity_reg[index] <= ^write_words[16*index+:16];
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_reg <= CFG_RESET;
+    end else begin
+      shadow_reg <= shadow_next;
+    end
+  end
+
+  ctc_cfg_view #(
+      .N_BOARDS(N_BOARDS)
+  ) u_shadow_view (
+      .i_cfg  (shadow_reg),
+      .o_words(o_shadow_words)
+  );
+
+  assign o_shadow = shadow_reg;
+
+  // -------------------------------------------------------------------------
+  // Parity check
+  // -------------------------------------------------------------------------
+  // Two stages: one XOR tree per register, then the OR over all registers
+  reg [N_REGS-1:0] parity_err_reg;
+  reg              parity_any_reg;
+
+  generate
+    for (index = 0; index < N_REGS; index = index + 1) begin : g_parity_check
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          parity_err_reg[index] <= 1'b0;
+        end else begin
+          parity_err_reg[index] <= ^{o_shadow_words[16*index+:16], parity_reg[index]};
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      parity_any_reg <= 1'b0;
+    end else begin
+      parity_any_reg <= |parity_err_reg;
+    end
+  end
+
+  assign o_parity_err = parity_any_reg;
+
+  // -------------------------------------------------------------------------
+  // Commands
+  // -------------------------------------------------------------------------
+  wire [3:0] command;
+  reg        swap_reg;
+  reg        release_reg;
+  reg        clear_reg;
+
+  assign command = ((first_valid && first_cmd) ? first_data[3:0] : 4'd0) |
+                   ((second_valid && second_cmd) ? second_data[3:0] : 4'd0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      swap_reg    <= 1'b0;
+      release_reg <= 1'b0;
+      clear_reg   <= 1'b0;
+    end else begin
+      swap_reg    <= command[`CTC_CMD_SWAP];
+      release_reg <= command[`CTC_CMD_RELEASE];
+      clear_reg   <= command[`CTC_CMD_CLEAR];
+    end
+  end
+
+  assign o_commit  = command[`CTC_CMD_COMMIT];
+  assign o_swap    = swap_reg;
+  assign o_release = release_reg;
+  assign o_clear   = clear_reg;
+
+  // -------------------------------------------------------------------------
+  // Range errors
+  // -------------------------------------------------------------------------
+  wire [ 1:0] range_events;
+  wire [16:0] range_sum;
+  reg         range_err_reg;
+  reg  [15:0] range_err_cnt_reg;
+
+  assign range_events = {1'b0, first_valid && first_range_err} +
+                        {1'b0, second_valid && second_range_err};
+  assign range_sum = {1'b0, range_err_cnt_reg} + {15'd0, range_events};
+
+  always @(posedge clk) begin
+    if (!rst_n || clear_reg) begin
+      range_err_reg     <= 1'b0;
+      range_err_cnt_reg <= 16'd0;
+    end else begin
+      if (range_events != 2'd0) begin
+        range_err_reg <= 1'b1;
+      end
+      range_err_cnt_reg <= range_sum[16] ? 16'hFFFF : range_sum[15:0];
+    end
+  end
+
+  assign o_range_err     = range_err_reg;
+  assign o_range_err_cnt = range_err_cnt_reg;
+
+endmodule
