@@ -1,0 +1,578 @@
+// =============================================================================
+// tb_l1buf.sv : random record and read test of ctc_l1buf
+// =============================================================================
+`include "ctc_defs.vh"
+
+module tb_l1buf #(
+    parameter N_BOARDS   = 4,
+    parameter REC_LAG    = 4,
+    parameter REC_PHASE  = 5,
+    parameter TRAFFIC    = 30000,
+    parameter FLIP_PER_K = 20
+);
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam N_CH = 16 * N_BOARDS;
+  localparam REC_W = `CTC_REC_W(N_CH);
+  localparam WORDS = `CTC_L1_WORDS(N_CH);
+  localparam CODE_W = `CTC_ECC_CODE_W;
+  localparam STORED_W = WORDS * CODE_W;
+  localparam DEPTH = `CTC_L1_DEPTH;
+  localparam XING_W = `CTC_XING_W;
+  localparam READ_LATENCY = 3;
+  localparam WRITE_DELAY = 2;
+  localparam CNT_MAX = 65535;
+  localparam WATCHDOG_CYCLES = 4 * TRAFFIC + 60000;
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+  logic                   clk = 1'b0;
+  logic                   rst_n;
+  logic                   rec_valid;
+  logic [     XING_W-1:0] rec_xing;
+  logic [      REC_W-1:0] rec_data;
+  logic                   rd_valid;
+  logic                   rd_ready;
+  logic [     XING_W-1:0] rd_xing;
+  logic                   rsp_valid;
+  logic [      REC_W-1:0] rsp_rec;
+  logic [            2:0] rsp_flags;
+  logic                   clear;
+  logic                   reg_rd;
+  logic [`CTC_REG_AW-1:0] reg_addr;
+  logic                   reg_ack;
+  logic [`CTC_REG_DW-1:0] reg_rdata;
+
+  always #5 clk = ~clk;
+
+  ctc_l1buf #(
+      .N_BOARDS(N_BOARDS)
+  ) dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_rec_valid(rec_valid),
+      .s_rec_xing (rec_xing),
+      .s_rec      (rec_data),
+      .s_rd_valid (rd_valid),
+      .s_rd_ready (rd_ready),
+      .s_rd_xing  (rd_xing),
+      .m_rd_valid (rsp_valid),
+      .m_rd_rec   (rsp_rec),
+      .m_rd_flags (rsp_flags),
+      .i_clear    (clear),
+      .i_reg_rd   (reg_rd),
+      .i_reg_addr (reg_addr),
+      .o_reg_ack  (reg_ack),
+      .o_reg_rdata(reg_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Bookkeeping
+  // ---------------------------------------------------------------------------
+  int cycle = 0;
+  int errors = 0;
+  int checks = 0;
+  int n_reads = 0;
+  int n_nodata = 0;
+  int n_sbe = 0;
+  int n_dbe = 0;
+  int n_reg = 0;
+  int n_flips = 0;
+  int n_ready_checks = 0;
+  int n_first_cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(string text);
+    errors++;
+    if (errors < 20) $error("%0d: %s", cycle, text);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Ring model
+  // ---------------------------------------------------------------------------
+  // Each slot keeps its record and the number of flips injected per word
+  // since it was last written. The set of crossings written since reset is
+  // tracked as the spec counts it: the newest and how many, up to the ring.
+  logic [ REC_W-1:0] slot_rec            [DEPTH];
+  int                slot_flips          [DEPTH] [WORDS];
+  int                model_fill = 0;
+  logic [XING_W-1:0] model_last = '0;
+  int                model_sbe_count = 0;
+  int                model_dbe_count = 0;
+
+  typedef struct {
+    int                due;
+    logic [XING_W-1:0] xing;
+    logic [REC_W-1:0]  rec;
+  } write_t;
+
+  typedef struct {
+    int               due;
+    logic [REC_W-1:0] rec;
+    logic [2:0]       flags;
+    bit               check_data;
+    int               sbe_words;
+    int               dbe_words;
+  } response_t;
+
+  write_t    writes_pending[$];
+  response_t responses[$];
+
+  function automatic bit in_ring(logic [XING_W-1:0] xing);
+    logic [XING_W-1:0] age = model_last - xing;
+    return int'(age) < model_fill;
+  endfunction
+
+  function automatic response_t expect_read(logic [XING_W-1:0] xing);
+    response_t r;
+    int slot = int'(xing) % DEPTH;
+    r.due = cycle + READ_LATENCY;
+    r.rec = '0;
+    r.flags = '0;
+    r.check_data = 1'b1;
+    r.sbe_words = 0;
+    r.dbe_words = 0;
+    if (!in_ring(xing)) begin
+      r.flags[`CTC_REC_FLAG_NODATA] = 1'b1;
+      return r;
+    end
+    for (int w = 0; w < WORDS; w++) begin
+      if (slot_flips[slot][w] == 1) r.sbe_words++;
+      if (slot_flips[slot][w] >= 2) r.dbe_words++;
+    end
+    r.flags[`CTC_REC_FLAG_SBE] = (r.sbe_words != 0);
+    r.flags[`CTC_REC_FLAG_DBE] = (r.dbe_words != 0);
+    r.rec = (r.dbe_words != 0) ? '0 : slot_rec[slot];
+    return r;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Bit flips in the storage array
+  // ---------------------------------------------------------------------------
+`ifdef CTC_ASAP7_MACROS
+  localparam MACRO_W = 256;
+  localparam MACRO_DEPTH = 256;
+  localparam MACRO_COLUMNS = (STORED_W + MACRO_W - 1) / MACRO_W;
+  localparam MACRO_ROWS = DEPTH / MACRO_DEPTH;
+
+  int   flip_row;
+  int   flip_column;
+  int   flip_word;
+  int   flip_bit;
+  event flip_event;
+
+  for (genvar r = 0; r < MACRO_ROWS; r++) begin : g_flip_row
+    for (genvar c = 0; c < MACRO_COLUMNS; c++) begin : g_flip_column
+      always @(flip_event) begin
+        if (flip_row == r && flip_column == c) begin
+          dut.u_ram.g_macro.g_row[r].g_column[c].u_macro.memory[flip_word][flip_bit] =
+              ~dut.u_ram.g_macro.g_row[r].g_column[c].u_macro.memory[flip_word][flip_bit];
+        end
+      end
+    end
+  end
+`endif
+
+  task automatic flip_storage(int slot, int bit_index);
+`ifdef CTC_ASAP7_MACROS
+    flip_row = slot / MACRO_DEPTH;
+    flip_word = slot % MACRO_DEPTH;
+    flip_column = bit_index / MACRO_W;
+    flip_bit = bit_index % MACRO_W;
+    ->flip_event;
+    #0;
+`else
+    dut.u_ram.g_array.memory[slot][bit_index] = ~dut.u_ram.g_array.memory[slot][bit_index];
+`endif
+  endtask
+
+
+  // One or two flips in one word of a slot, kept within the correctable or
+  // detectable range of the code
+  task automatic inject(int slot, int word, int count);
+    int first;
+    int second;
+    first = $urandom_range(CODE_W - 1);
+    do second = $urandom_range(CODE_W - 1); while (second == first);
+    flip_storage(slot, word * CODE_W + first);
+    slot_flips[slot][word]++;
+    n_flips++;
+    if (count == 2) begin
+      flip_storage(slot, word * CODE_W + second);
+      slot_flips[slot][word]++;
+      n_flips++;
+    end
+  endtask
+
+  // Three flips whose syndrome names a pad bit of the last word: the code
+  // miscorrects the word, and the buffer must see the pad bit and refuse it
+  function automatic int code_position(int data_bit);
+    int count = -1;
+    for (int position = 3; position < CODE_W; position++) begin
+      if ((position & (position - 1)) != 0) begin
+        count++;
+        if (count == data_bit) return position;
+      end
+    end
+    return -1;
+  endfunction
+
+  int n_alias = 0;
+
+  task automatic inject_alias(int slot);
+    int word;
+    int pad;
+    int first;
+    int second;
+    int third;
+    word = WORDS - 1;
+    pad = code_position(
+        `CTC_ECC_DATA_W - 1 - $urandom_range(`CTC_ECC_DATA_W - 1 - REC_W % `CTC_ECC_DATA_W));
+    do begin
+      first  = $urandom_range(1, CODE_W - 1);
+      second = $urandom_range(1, CODE_W - 1);
+      third  = first ^ second ^ pad;
+    end while (first == second || third == 0 || third >= CODE_W || third == first ||
+               third == second || pad == first || pad == second || pad == third);
+    flip_storage(slot, word * CODE_W + first);
+    flip_storage(slot, word * CODE_W + second);
+    flip_storage(slot, word * CODE_W + third);
+    slot_flips[slot][word] = 3;
+    n_alias++;
+  endtask
+
+  // Random injection between cycles
+  bit inject_enable = 1'b0;
+  always @(negedge clk) begin
+    if (inject_enable && $urandom_range(999) < FLIP_PER_K) begin
+      int slot;
+      int word;
+      slot = $urandom_range(DEPTH - 1);
+      word = $urandom_range(WORDS - 1);
+      if (slot_flips[slot][word] == 0) inject(slot, word, $urandom_range(1, 2));
+      else if (slot_flips[slot][word] == 1) inject(slot, word, 1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Monitor
+  // ---------------------------------------------------------------------------
+  int first_cycle_after_reset = 0;
+  bit was_reset = 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      writes_pending.delete();
+      responses.delete();
+      model_fill = 0;
+      model_last = '0;
+      model_sbe_count = 0;
+      model_dbe_count = 0;
+      was_reset = 1'b1;
+    end else begin
+      bit write_now;
+      write_now = (writes_pending.size() != 0) && (writes_pending[0].due == cycle);
+
+      // Ready is low exactly in the write cycle
+      n_ready_checks++;
+      if (rd_ready !== !write_now)
+        fail($sformatf("s_rd_ready %b in a %s cycle", rd_ready, write_now ? "write" : "read"));
+
+      // Read requests
+      if (rd_valid && rd_ready) begin
+        responses.push_back(expect_read(rd_xing));
+        n_reads++;
+        if (was_reset) n_first_cycle++;
+      end
+
+      // Record writes
+      if (write_now) begin
+        int slot;
+        slot = int'(writes_pending[0].xing) % DEPTH;
+        slot_rec[slot] = writes_pending[0].rec;
+        for (int w = 0; w < WORDS; w++) slot_flips[slot][w] = 0;
+        model_last = writes_pending[0].xing;
+        if (model_fill < DEPTH) model_fill++;
+        void'(writes_pending.pop_front());
+      end
+      if (rec_valid) writes_pending.push_back('{cycle + WRITE_DELAY, rec_xing, rec_data});
+
+      // Responses
+      if (rsp_valid) begin
+        if (responses.size() == 0) begin
+          fail("response without a request");
+        end else begin
+          response_t r;
+          r = responses.pop_front();
+          checks++;
+          if (r.due != cycle) fail($sformatf("response due at %0d", r.due));
+          if (rsp_flags !== r.flags) fail($sformatf("flags %b expected %b", rsp_flags, r.flags));
+          if (rsp_rec !== r.rec) fail("record data differs from the model");
+          if (r.flags[`CTC_REC_FLAG_NODATA]) n_nodata++;
+          if (r.flags[`CTC_REC_FLAG_SBE]) n_sbe++;
+          if (r.flags[`CTC_REC_FLAG_DBE]) n_dbe++;
+          model_sbe_count = (model_sbe_count + r.sbe_words > CNT_MAX) ? CNT_MAX :
+              model_sbe_count + r.sbe_words;
+          model_dbe_count = (model_dbe_count + r.dbe_words > CNT_MAX) ? CNT_MAX :
+              model_dbe_count + r.dbe_words;
+        end
+      end else if (responses.size() != 0 && responses[0].due <= cycle) begin
+        fail("response missing");
+        void'(responses.pop_front());
+      end
+      was_reset = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Record stream
+  // ---------------------------------------------------------------------------
+  // One record per crossing at a fixed phase, starting with crossing FIRST
+  bit                stream_on = 1'b0;
+  bit                stream_pause = 1'b0;
+  int                phase = 0;
+  int                crossing = 0;
+  logic [XING_W-1:0] stream_first = '0;
+
+  function automatic logic [REC_W-1:0] random_record();
+    logic [REC_W-1:0] value = '0;
+    for (int i = 0; i < REC_W; i += 32) value = (value << 32) | REC_W'($urandom);
+    return value;
+  endfunction
+
+  always @(posedge clk) begin
+    rec_valid <= 1'b0;
+    if (!rst_n || !stream_on) begin
+      phase    <= 0;
+      crossing <= 0;
+    end else if (!stream_pause) begin
+      phase <= (phase == 9) ? 0 : phase + 1;
+      if (phase == 9) crossing <= crossing + 1;
+      if (phase == REC_PHASE && crossing >= REC_LAG) begin
+        rec_valid <= 1'b1;
+        rec_xing  <= stream_first + XING_W'(crossing - REC_LAG);
+        rec_data  <= random_record();
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read driver
+  // ---------------------------------------------------------------------------
+  // Requests hold until accepted. Crossings are drawn around the newest
+  // record so that hits, no-data reads and overwritten slots all occur.
+  int read_percent = 60;
+  bit hot_slot_mode = 1'b0;
+  logic [XING_W-1:0] hot_xing;
+
+  function automatic logic [XING_W-1:0] pick_crossing();
+    int pick;
+    pick = $urandom_range(99);
+    if (hot_slot_mode) return hot_xing;
+    if (pick < 70) return model_last - XING_W'($urandom_range(40));
+    if (pick < 85) return model_last - XING_W'($urandom_range(DEPTH + 8));
+    if (pick < 95) return model_last + XING_W'($urandom_range(1, 6));
+    return XING_W'($urandom);
+  endfunction
+
+  // A request may already wait in reset, so that one meets the first cycle
+  // after it
+  always @(posedge clk) begin
+    if (!rd_valid || rd_ready || !rst_n) begin
+      rd_valid <= ($urandom_range(99) < read_percent);
+      rd_xing  <= pick_crossing();
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register checks
+  // ---------------------------------------------------------------------------
+  task automatic quiet(int cycles);
+    read_percent = 0;
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic read_register(logic [`CTC_REG_AW-1:0] address, int expected, bit owned);
+    @(negedge clk);
+    reg_rd   = 1'b1;
+    reg_addr = address;
+    @(negedge clk);
+    reg_rd = 1'b0;
+    n_reg++;
+    checks++;
+    if (!owned) begin
+      if (reg_ack !== 1'b0 || reg_rdata !== '0) fail($sformatf("answer for foreign %h", address));
+    end else if (reg_ack !== 1'b1) begin
+      fail($sformatf("no acknowledge for %h", address));
+    end else if (reg_rdata !== 16'(expected)) begin
+      fail($sformatf("register %h reads %0d expected %0d", address, reg_rdata, expected));
+    end
+    repeat (3) begin
+      @(negedge clk);
+      if (reg_ack !== 1'b0 || reg_rdata !== '0) fail("acknowledge or data without a request");
+    end
+  endtask
+
+  task automatic check_registers();
+    quiet(12);
+    read_register(`CTC_A_L1_SBE_CNT, model_sbe_count, 1'b1);
+    read_register(`CTC_A_L1_DBE_CNT, model_dbe_count, 1'b1);
+    read_register(`CTC_A_L1_DBE_CNT + 16'h1, 0, 1'b0);
+    read_register(`CTC_A_DROP_CNT, 0, 1'b0);
+  endtask
+
+  task automatic clear_counters();
+    quiet(12);
+    @(negedge clk);
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    model_sbe_count = 0;
+    model_dbe_count = 0;
+    read_register(`CTC_A_L1_SBE_CNT, 0, 1'b1);
+    read_register(`CTC_A_L1_DBE_CNT, 0, 1'b1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Saturation: one slot read again and again with a flip in every word
+  // ---------------------------------------------------------------------------
+  task automatic saturate(int flips);
+    int slot;
+    quiet(12);
+    hot_xing = model_last - 16'd3;
+    slot = int'(hot_xing) % DEPTH;
+    for (int w = 0; w < WORDS; w++) begin
+      if (slot_flips[slot][w] == 0) inject(slot, w, flips);
+      else if (slot_flips[slot][w] == 1 && flips == 2) inject(slot, w, 1);
+    end
+    stream_pause  = 1'b1;
+    hot_slot_mode = 1'b1;
+    read_percent  = 100;
+    wait (flips == 1 ? model_sbe_count == CNT_MAX : model_dbe_count == CNT_MAX);
+    repeat (200) @(posedge clk);
+    hot_slot_mode = 1'b0;
+    stream_pause  = 1'b0;
+    check_registers();
+  endtask
+
+  task automatic alias_check(int reads);
+    int slot;
+    quiet(12);
+    stream_pause = 1'b1;
+    hot_xing = model_last - 16'd7;
+    forever begin
+      int flips = 0;
+      slot = int'(hot_xing) % DEPTH;
+      for (int w = 0; w < WORDS; w++) flips += slot_flips[slot][w];
+      if (flips == 0) break;
+      hot_xing--;
+    end
+    @(negedge clk);
+    inject_alias(slot);
+    hot_slot_mode = 1'b1;
+    read_percent  = 100;
+    wait (model_dbe_count >= reads);
+    hot_slot_mode = 1'b0;
+    stream_pause  = 1'b0;
+    check_registers();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  task automatic reset_for(int cycles);
+    read_percent = 100;
+    @(negedge clk);
+    rst_n = 1'b0;
+    stream_on = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic traffic(int cycles, int percent);
+    read_percent = percent;
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $error("TEST FAILED tb_l1buf: watchdog at cycle %0d", cycle);
+    $fatal(1);
+  end
+
+  initial begin
+    $display("TEST STARTED tb_l1buf N_BOARDS=%0d words=%0d", N_BOARDS, WORDS);
+    rst_n    = 1'b0;
+    read_percent = 100;
+    clear    = 1'b0;
+    reg_rd   = 1'b0;
+    reg_addr = '0;
+    rec_valid = 1'b0;
+    rec_xing = '0;
+    rec_data = '0;
+
+    // The storage starts from random contents, as after power-up
+    for (int s = 0; s < DEPTH; s++) begin
+      for (int w = 0; w < WORDS; w++) slot_flips[s][w] = 0;
+    end
+    repeat (4) @(negedge clk);
+
+    // Reads from the first cycle after reset, before any record
+    read_percent = 100;
+    rst_n = 1'b1;
+    stream_first = '0;
+    repeat (20) @(posedge clk);
+    stream_on = 1'b1;
+
+    // Fill the ring and run random traffic with injected errors
+    traffic(DEPTH * 10 + 200, 50);
+    inject_enable = 1'b1;
+    traffic(TRAFFIC, 60);
+    check_registers();
+
+    // Reset in mid-traffic, with stale ring contents and flips left behind
+    traffic(137, 80);
+    reset_for(3);
+    read_percent = 100;
+    repeat (30) @(posedge clk);
+    stream_on = 1'b1;
+    traffic(TRAFFIC / 2, 70);
+    check_registers();
+    clear_counters();
+
+    // Counter saturation
+    inject_enable = 1'b0;
+    saturate(1);
+    saturate(2);
+    clear_counters();
+    alias_check(20);
+    clear_counters();
+
+    // Crossing index wrap from a start near the top of the range
+    reset_for(2);
+    stream_first = 16'hFFFF - 16'd300;
+    read_percent = 70;
+    @(posedge clk);
+    stream_on = 1'b1;
+    inject_enable = 1'b1;
+    traffic(DEPTH * 10 + 4000, 60);
+    inject_enable = 1'b0;
+    check_registers();
+
+    quiet(10);
+    if (errors == 0 && checks > TRAFFIC / 2 && n_nodata > 100 && n_sbe > 20 && n_dbe > 20 &&
+        n_first_cycle >= 2 && n_reg >= 20 && n_alias == 1) begin
+      $display("TEST PASSED tb_l1buf checks=%0d reads=%0d nodata=%0d sbe=%0d dbe=%0d flips=%0d",
+               checks + n_ready_checks, n_reads, n_nodata, n_sbe, n_dbe, n_flips);
+    end else begin
+      $error("TEST FAILED tb_l1buf errors=%0d checks=%0d nodata=%0d sbe=%0d dbe=%0d first=%0d",
+             errors, checks, n_nodata, n_sbe, n_dbe, n_first_cycle);
+    end
+    $finish;
+  end
+
+endmodule
