@@ -25,6 +25,10 @@ rtl/ctc_edge.v
 // Deskew
 rtl/ctc_deskew.v
 // Coincidence
+rtl/ctc_coinc_scan.v
+rtl/ctc_coinc_count.v
+rtl/ctc_coinc_segment.v
+rtl/ctc_coinc_pick.v
 rtl/ctc_coinc.v
 // Level-1 buffer and matcher
 rtl/ctc_l1buf.v
