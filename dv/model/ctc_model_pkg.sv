@@ -374,6 +374,13 @@ package ctc_model_pkg;
     ctc_entry  entry;
   endclass
 
+  // Outcome of one leading edge, for cover points
+  class ctc_hit_info;
+    int carry;
+    int coarse;
+    int outcome;
+  endclass
+
   class ctc_channel;
     bit        last;
     ctc_hit    active;
@@ -487,6 +494,8 @@ package ctc_model_pkg;
     int         hits_pushed;
     int         hits_merged;
     int         hits_dropped;
+    bit         log_hits;
+    ctc_hit_info hit_log[$];
 
     // Outputs
     ctc_primitive prim_queue[$];
@@ -681,6 +690,15 @@ package ctc_model_pkg;
       sum   = f + s.fine_off(c) + s.phase();
       carry = (sum >= 80) ? 2 : (sum >= 40) ? 1 : 0;
       a     = xing + s.coarse_off(c) + carry;
+      if (log_hits) begin
+        ctc_hit_info info = new();
+        info.carry   = carry;
+        info.coarse  = s.coarse_off(c);
+        info.outcome = 0;
+        foreach (ch.queue[i]) if (ch.queue[i].xing == a) info.outcome = 1;
+        if (info.outcome == 0 && ch.queue.size() >= PQ_DEPTH) info.outcome = 2;
+        hit_log.push_back(info);
+      end
       foreach (ch.queue[i]) begin
         if (ch.queue[i].xing == a) begin
           ch.queue[i].double_flag = 1;

@@ -1,0 +1,104 @@
+// ===========================================================================
+// ctc_coverage.svh : cover points of the test plan
+// ===========================================================================
+class ctc_coverage;
+  int carry;
+  int coarse;
+  int outcome;
+  bit ev_busy;
+  bit ev_run;
+  bit ev_bcid_na;
+  bit ev_nodata;
+  bit ev_sbe;
+  bit ev_trunc;
+  bit ev_overflow;
+  int ev_win_len;
+  int ev_words;
+  int pr_count;
+  bit pr_overflow;
+  int pr_width;
+
+  covergroup cg_hit;
+    cp_carry: coverpoint carry {
+      bins value[] = {[0:2]};
+    }
+    cp_coarse: coverpoint coarse {
+      bins value[] = {[0:15]};
+    }
+    cp_outcome: coverpoint outcome {
+      bins pushed  = {0};
+      bins merged  = {1};
+      bins dropped = {2};
+    }
+  endgroup
+
+  covergroup cg_event;
+    cp_busy: coverpoint ev_busy;
+    cp_run: coverpoint ev_run;
+    cp_bcid_na: coverpoint ev_bcid_na;
+    cp_nodata: coverpoint ev_nodata;
+    cp_sbe: coverpoint ev_sbe;
+    cp_trunc: coverpoint ev_trunc;
+    cp_overflow: coverpoint ev_overflow;
+    cp_win_len: coverpoint ev_win_len {
+      bins value[] = {[0:5]};
+    }
+    cp_words: coverpoint ev_words {
+      bins header_only = {3};
+      bins few         = {[4:10]};
+      bins several     = {[11:40]};
+      bins many        = {[41:$]};
+    }
+  endgroup
+
+  covergroup cg_primitive;
+    cp_count: coverpoint pr_count {
+      bins value[] = {[0:4]};
+    }
+    cp_overflow: coverpoint pr_overflow;
+    cp_width: coverpoint pr_width {
+      bins value[] = {[0:2]};
+    }
+    x_count_width: cross cp_count, cp_width;
+  endgroup
+
+  function new();
+    cg_hit       = new();
+    cg_event     = new();
+    cg_primitive = new();
+  endfunction
+
+  function void sample_hit(ctc_hit_info info);
+    carry   = info.carry;
+    coarse  = info.coarse;
+    outcome = info.outcome;
+    cg_hit.sample();
+  endfunction
+
+  function void sample_event(ctc_event e, bit run_form);
+    bit [31:0] h;
+    h = e.words[1];
+    ev_busy     = h[27];
+    ev_run      = run_form;
+    ev_bcid_na  = h[26];
+    ev_nodata   = h[25];
+    ev_sbe      = h[23];
+    ev_trunc    = h[22];
+    ev_overflow = h[21];
+    ev_win_len  = h[14:12];
+    ev_words    = e.words.size();
+    cg_event.sample();
+  endfunction
+
+  function void sample_primitive(ctc_primitive p, int width);
+    pr_count    = p.count;
+    pr_overflow = p.overflow;
+    pr_width    = width;
+    cg_primitive.sample();
+  endfunction
+
+  function void report();
+    $display("COVERAGE hit=%0.1f event=%0.1f primitive=%0.1f", cg_hit.get_coverage(),
+             cg_event.get_coverage(), cg_primitive.get_coverage());
+  endfunction
+endclass

@@ -1,0 +1,513 @@
+// ===========================================================================
+// ctc_env.svh : drivers, monitors and scoreboard around the block
+// ===========================================================================
+class ctc_env;
+  virtual ctc_tb_if vif;
+  int               n_boards;
+  int               n_ch;
+  string            test_name;
+  ctc_model         model;
+  ctc_hit_gen       hits;
+  ctc_clock_count   clock;
+  ctc_i2c_master    i2c;
+  ctc_coverage      cov;
+
+  // -------------------------------------------------------------------------
+  // Fast-command knobs
+  // -------------------------------------------------------------------------
+  bit               l1a_enable;
+  int               l1a_mean;
+  int               l1a_min_spacing;
+  longint           last_l1a_g;
+  bit               bcr_enable;
+  int               sbe_ppm;
+  int               dbe_ppm;
+  bit [10:0]        extra_bits;
+  bit [15:0]        write_address[$];
+  bit [15:0]        write_data[$];
+  int               write_pos;
+  bit [31:0]        write_word;
+  int               frames_sent;
+  int               l1a_sent;
+  int               sbe_injected;
+  int               dbe_injected;
+
+  // -------------------------------------------------------------------------
+  // Serializer sink and reset knobs
+  // -------------------------------------------------------------------------
+  typedef enum int {READY_ALTERNATE, READY_RANDOM, READY_ALWAYS, READY_STALL} ready_mode_t;
+  ready_mode_t      ready_mode;
+  int               ready_pct;
+  longint           reset_start[$];
+  int               reset_length[$];
+  bit               directed_after_reset;
+  longint           max_cycles;
+
+  // -------------------------------------------------------------------------
+  // Monitor and scoreboard state
+  // -------------------------------------------------------------------------
+  bit               prev_rst_n;
+  bit               prev_valid;
+  bit               prev_ready;
+  bit [31:0]        prev_data;
+  bit               prev_last;
+  bit [31:0]        words[$];
+  ctc_primitive     exp_prim[$];
+  longint           exp_prim_cycle[$];
+  bit               busy_hist[$];
+  bit               prev_event_busy;
+  int               prev_event_l1id;
+  longint           last_event_cycle;
+  bit               released_from_reset;
+  int               errors;
+  int               prims_checked;
+  int               events_checked;
+  int               busy_events_seen;
+  int               run_events_seen;
+  int               words_checked;
+  int               reads_checked;
+  int               k_min;
+  int               k_max;
+  int               resets_done;
+
+  function new(virtual ctc_tb_if vif, int n_boards, string test_name);
+    this.vif       = vif;
+    this.n_boards  = n_boards;
+    this.n_ch      = 16 * n_boards;
+    this.test_name = test_name;
+    model  = new(n_boards);
+    hits   = new(n_ch);
+    clock  = new();
+    i2c    = new(vif, clock, model);
+    cov    = new();
+    l1a_enable      = 0;
+    l1a_mean        = 40;
+    l1a_min_spacing = 2;
+    last_l1a_g      = -1000;
+    bcr_enable      = 0;
+    sbe_ppm         = 0;
+    dbe_ppm         = 0;
+    ready_mode      = READY_ALTERNATE;
+    ready_pct       = 50;
+    max_cycles      = 2_000_000;
+    k_min           = 1000;
+    k_max           = -1000;
+    prev_rst_n      = 0;
+    reset_start.push_back(1);
+    reset_length.push_back(8);
+  endfunction
+
+  function void fail(string message);
+    errors++;
+    if (errors <= 30) $error("cycle %0d: %s", clock.cycle, message);
+    if (errors == 30) $display("further errors are counted but not printed");
+  endfunction
+
+  // =========================================================================
+  // Clock loop: sample at the rising edge, drive at the falling edge
+  // =========================================================================
+  task automatic clock_loop();
+    drive(1);
+    forever begin
+      @(posedge vif.clk);
+      clock.cycle++;
+      sample(clock.cycle);
+      if (clock.cycle >= max_cycles) begin
+        fail($sformatf("cycle watchdog: %0d cycles", max_cycles));
+        finish();
+        $finish;
+      end
+      @(negedge vif.clk);
+      drive(clock.cycle + 1);
+    end
+  endtask
+
+  function bit [63:0] tp_mask();
+    return (64'd1 << (4 * n_boards)) - 1;
+  endfunction
+
+  function bit reset_in(longint n);
+    foreach (reset_start[i])
+      if (n >= reset_start[i] && n < reset_start[i] + reset_length[i]) return 1;
+    return 0;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Drivers, for cycle n
+  // -------------------------------------------------------------------------
+  function void drive(longint n);
+    bit rst_n;
+    int ph;
+    rst_n = !reset_in(n);
+    if (!rst_n && (prev_rst_n || n == 1)) begin
+      model.reset();
+      exp_prim.delete();
+      exp_prim_cycle.delete();
+      words.delete();
+      busy_hist.delete();
+      prev_event_busy = 0;
+      released_from_reset = 0;
+      resets_done++;
+    end
+    vif.rst_n = rst_n;
+    ph = int'(n % 10);
+    vif.bc_strobe = (ph == 0);
+    if (ph == 0) begin
+      longint g;
+      bit fv;
+      bit [15:0] fr;
+      g = n / 10;
+      foreach (hits.active_ch[i]) vif.samples[4 * hits.active_ch[i] +: 4] = 4'h0;
+      hits.generate_for(g);
+      if (rst_n && !released_from_reset && directed_after_reset) begin
+        // A hit and an L1A in the first crossing after reset
+        hits.add_pulse($urandom_range(0, n_ch - 1), 40 * g + $urandom_range(0, 39), 4);
+        extra_bits[FC_L1A] = 1;
+      end
+      hits.render(g);
+      make_frame(g, fv, fr);
+      vif.fcmd_valid = fv;
+      vif.fcmd_frame = fr;
+      if (rst_n) begin
+        released_from_reset = 1;
+        model.step_crossing(hits.vec, fv, fr, n);
+        while (model.prim_queue.size() > 0) begin
+          ctc_primitive p;
+          p = model.prim_queue.pop_front();
+          exp_prim.push_back(p);
+          exp_prim_cycle.push_back(n + 10 * (p.xing - model.xing) + TRIG_LATENCY);
+          cov.sample_primitive(p, model.cfg.at(p.xing).road_width());
+        end
+        while (model.hit_log.size() > 0) cov.sample_hit(model.hit_log.pop_front());
+      end
+    end else begin
+      vif.fcmd_valid = 1'($urandom_range(0, 1));
+      vif.fcmd_frame = 16'($urandom);
+    end
+    foreach (hits.active_ch[i]) begin
+      int c;
+      c = hits.active_ch[i];
+      vif.samples[4 * c +: 4] = hits.vec[c][4 * ph +: 4];
+    end
+    case (ready_mode)
+      READY_ALTERNATE: vif.data_ready = n[0];
+      READY_RANDOM:    vif.data_ready = ($urandom_range(0, 99) < ready_pct);
+      READY_ALWAYS:    vif.data_ready = 1'b1;
+      default:         vif.data_ready = 1'b0;
+    endcase
+  endfunction
+
+  // Crossings to the next orbit boundary of the stream the model has seen
+  function int crossings_to_boundary();
+    return 3564 - model.bcid_next;
+  endfunction
+
+  function void make_frame(longint g, output bit valid, output bit [15:0] frame);
+    bit [10:0] d;
+    bit writing;
+    d = '0;
+    if (l1a_enable && g - last_l1a_g >= l1a_min_spacing &&
+        $urandom_range(0, l1a_mean - l1a_min_spacing) == 0) begin
+      d[FC_L1A] = 1;
+      last_l1a_g = g;
+    end
+    if (bcr_enable && model.running) begin
+      int skew;
+      skew = model.cfg.at(model.xing).cmd_delay(CMD_BCR);
+      if ((model.bcid_next + skew) % 3564 == 3563) d[FC_BCR] = 1;
+    end
+    if (extra_bits[FC_L1A]) last_l1a_g = g;
+    d |= extra_bits;
+    extra_bits = '0;
+
+    // Addressed writes, never completing near an orbit boundary
+    writing = 0;
+    if (write_pos == 0 && write_address.size() > 0 && model.running) begin
+      int to_b;
+      to_b = crossings_to_boundary();
+      if (to_b > 12 || to_b < 0) begin
+        write_word = {write_address.pop_front(), write_data.pop_front()};
+        write_pos = 1;
+      end
+    end
+    if (write_pos > 0) begin
+      writing = 1;
+      d[FC_WR_VALID] = 1;
+      d[FC_WR_FIRST] = (write_pos == 1);
+      d[10:7] = write_word[31 - 4 * (write_pos - 1) -: 4];
+      write_pos = (write_pos == 8) ? 0 : write_pos + 1;
+    end
+    if (d[FC_L1A]) l1a_sent++;
+
+    valid = (d != 0) || ($urandom_range(0, 3) == 0);
+    frame = ctc_frame_code::encode(d);
+    if (valid && $urandom_range(0, 999999) < sbe_ppm) begin
+      frame[$urandom_range(0, 15)] ^= 1'b1;
+      sbe_injected++;
+    end else if (valid && !writing && $urandom_range(0, 999999) < dbe_ppm) begin
+      int a, b;
+      a = $urandom_range(0, 15);
+      b = (a + $urandom_range(1, 15)) % 16;
+      frame[a] ^= 1'b1;
+      frame[b] ^= 1'b1;
+      dbe_injected++;
+    end
+    if (valid) frames_sent++;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Monitors and checks, for cycle n
+  // -------------------------------------------------------------------------
+  function void sample(longint n);
+    bit rst_n;
+    rst_n = vif.rst_n;
+    if (!rst_n) begin
+      if (!prev_rst_n && n > 2) begin
+        if (vif.data_valid !== 1'b0 || vif.trig_valid !== 1'b0 || vif.busy !== 1'b0 ||
+            (vif.tp_samples & tp_mask()) !== '0)
+          fail("outputs not idle during reset");
+      end
+      prev_rst_n = 0;
+      prev_valid = 0;
+      return;
+    end
+    if ($isunknown({vif.data_valid, vif.trig_valid, vif.busy, vif.sda_oe}))
+      fail("control output unknown");
+
+    // Readout stream
+    if (prev_rst_n && prev_valid && !prev_ready) begin
+      if (!vif.data_valid) fail("m_data_valid dropped before the transfer");
+      else if (vif.data !== prev_data || vif.data_last !== prev_last)
+        fail("m_data changed while waiting for ready");
+    end
+    if (vif.data_valid && vif.data_ready) take_word(n, vif.data, vif.data_last);
+    prev_valid = vif.data_valid;
+    prev_ready = vif.data_ready;
+    prev_data  = vif.data;
+    prev_last  = vif.data_last;
+
+    // Trigger primitives
+    check_primitive(n);
+
+    // Slot decisions in phase 9, then the busy output
+    if (model.running && (n - model.cycle0) % 10 == 9)
+      model.decide_slots((n - model.cycle0) / 10, n);
+    check_busy(n);
+    prev_rst_n = 1;
+  endfunction
+
+  function void take_word(longint n, bit [31:0] word, bit last);
+    words.push_back(word);
+    words_checked++;
+    if (!last) begin
+      if (words.size() > 4096) begin
+        fail("event without a trailer after 4096 words");
+        words.delete();
+      end
+      return;
+    end
+    check_event(n);
+    words.delete();
+  endfunction
+
+  function void check_event(longint n);
+    ctc_event e;
+    bit ok;
+    bit run_form;
+    last_event_cycle = n;
+    if (model.event_queue.size() == 0) begin
+      fail($sformatf("event with no expected event: %0d words, first %08h", words.size(), words[0]));
+      return;
+    end
+    e = model.event_queue.pop_front();
+    if (!e.busy) model.trailer_transferred(n);
+    ok = (words.size() == e.words.size());
+    run_form = 0;
+    if (ok) begin
+      foreach (words[i]) begin
+        if (words[i] == e.words[i]) continue;
+        // A busy event inside a run carries no BCID
+        if (i == 1 && e.busy && prev_event_busy && words[i] == e.run_header1 &&
+            e.l1id == (prev_event_l1id + 1) % L1ID_MOD) begin
+          run_form = 1;
+          continue;
+        end
+        ok = 0;
+      end
+    end
+    if (!ok) begin
+      string seen;
+      seen = "";
+      foreach (words[i]) if (i < 48) seen = {seen, $sformatf(" %08h", words[i])};
+      fail($sformatf("event mismatch\n  expected %s\n  seen     %0d words:%s", e.sprint(),
+                     words.size(), seen));
+    end
+    events_checked++;
+    if (e.busy) busy_events_seen++;
+    if (run_form) run_events_seen++;
+    prev_event_busy = e.busy;
+    prev_event_l1id = e.l1id;
+    cov.sample_event(e, run_form);
+  endfunction
+
+  function void check_primitive(longint n);
+    while (exp_prim.size() > 0 && exp_prim_cycle[0] + 10 < n) begin
+      fail($sformatf("primitive missing: %s", exp_prim[0].sprint()));
+      void'(exp_prim.pop_front());
+      void'(exp_prim_cycle.pop_front());
+    end
+    if (vif.trig_valid) begin
+      ctc_primitive p;
+      int k;
+      if (exp_prim.size() == 0) begin
+        fail("primitive with none expected");
+        return;
+      end
+      p = exp_prim.pop_front();
+      k = int'(n - (exp_prim_cycle.pop_front() - TRIG_LATENCY));
+      if (k < k_min) k_min = k;
+      if (k > k_max) k_max = k;
+      if (k != TRIG_LATENCY) fail($sformatf("primitive of crossing %0d after %0d cycles", p.xing, k));
+      if (vif.trig_bcid !== p.bcid || vif.trig_count !== p.count || vif.trig_strip !== p.strip ||
+          vif.trig_layers !== p.layers || vif.trig_overflow !== p.overflow)
+        fail($sformatf("primitive mismatch\n  expected %s\n  seen     bcid=%0d count=%0d strip=%06h layers=%04h ovf=%0d",
+                       p.sprint(), vif.trig_bcid, vif.trig_count, vif.trig_strip, vif.trig_layers,
+                       vif.trig_overflow));
+      prims_checked++;
+    end
+  endfunction
+
+  // m_busy follows the free-slot count within two cycles; a freed slot may
+  // count from the cycle after the trailer or the one after that
+  function void check_busy(longint n);
+    bit ok;
+    int thr;
+    thr = model.cfg.at(model.xing).busy_threshold();
+    busy_hist.push_back(model.free_slots(n) <= thr);
+    busy_hist.push_back(model.free_slots(n + 1) <= thr);
+    while (busy_hist.size() > 8) void'(busy_hist.pop_front());
+    ok = 0;
+    foreach (busy_hist[i]) if (busy_hist[i] == vif.busy) ok = 1;
+    if (!ok) fail($sformatf("m_busy=%0d against %0d free slots, threshold %0d", vif.busy,
+                            model.free_slots(n), thr));
+  endfunction
+
+  // =========================================================================
+  // Test helpers
+  // =========================================================================
+  task automatic wait_crossings(int count);
+    repeat (10 * count) @(posedge vif.clk);
+  endtask
+
+  task automatic fc_write(bit [15:0] address, bit [15:0] data);
+    write_address.push_back(address);
+    write_data.push_back(data);
+  endtask
+
+  task automatic fc_flush();
+    while (write_address.size() > 0 || write_pos != 0) @(posedge vif.clk);
+    wait_crossings(2);
+  endtask
+
+  // Commit through a fast-command write, then a BCR to reach a boundary
+  task automatic fc_commit_now();
+    fc_write(A_CMD, 16'h0001);
+    fc_flush();
+    wait_crossings(4);
+    extra_bits[FC_BCR] = 1;
+    wait_crossings(20);
+  endtask
+
+  // An I2C transaction of about the given length that meets no boundary
+  task automatic wait_i2c_window(int cycles);
+    while (!model.running || crossings_to_boundary() * 10 < cycles + 400) @(posedge vif.clk);
+  endtask
+
+  task automatic i2c_write(bit [15:0] pointer, bit [15:0] data[$]);
+    bit ok;
+    wait_i2c_window(2000 * (data.size() + 2));
+    i2c.write(pointer, data, ok);
+    if (!ok) fail($sformatf("I2C write to %04h not acknowledged", pointer));
+  endtask
+
+  // Reads registers and compares each against the model
+  task automatic i2c_check(bit [15:0] pointer, int count);
+    bit ok;
+    bit [15:0] data[$];
+    i2c.read(pointer, count, data, ok);
+    if (!ok) begin
+      fail($sformatf("I2C read of %04h not acknowledged", pointer));
+      return;
+    end
+    foreach (data[i]) begin
+      bit [15:0] expected;
+      if (model.read_register(pointer + i, expected)) begin
+        reads_checked++;
+        if (data[i] !== expected)
+          fail($sformatf("register %04h read %04h, expected %04h", pointer + i, data[i], expected));
+      end
+    end
+  endtask
+
+  // Deskew settings that line every channel up on one crossing
+  function bit [15:0] aligned_ch_cfg(int c, int k0);
+    int total;
+    total = 40 * k0 + 20 - hits.cable[c];
+    return {4'd0, 4'(total / 40), 2'd0, 6'(total % 40)};
+  endfunction
+
+  task automatic calibrate(int k0);
+    for (int c = 0; c < n_ch; c++) fc_write(A_CH_CFG + c, aligned_ch_cfg(c, k0));
+  endtask
+
+  // Stops new L1As and hits and waits for every expected event
+  task automatic drain();
+    longint start;
+    l1a_enable = 0;
+    hits.enable = 0;
+    sbe_ppm = 0;
+    dbe_ppm = 0;
+    wait_crossings(520);
+    start = clock.cycle;
+    while (model.event_queue.size() > 0 || model.released.size() > 0 || model.cmd_queue[CMD_L1A].size() > 0) begin
+      @(posedge vif.clk);
+      if (clock.cycle - start > 400_000) begin
+        fail($sformatf("drain watchdog: %0d events still expected", model.event_queue.size()));
+        break;
+      end
+    end
+    wait_crossings(4);
+  endtask
+
+  task automatic final_reads();
+    i2c_check(A_CHIP_ID, 8);
+    i2c_check(A_TIMING_STATUS, 6);
+    i2c_check(A_EVCNT_LO, 2);
+    i2c_check(A_DROP_CNT, n_boards);
+    i2c_check(A_L1_SBE_CNT, 2);
+    i2c_check(A_BUSY_EVENT_CNT, 1);
+  endtask
+
+  function void report();
+    foreach (model.warnings[i]) fail({"stimulus in an unspecified case: ", model.warnings[i]});
+    foreach (model.cfg.warnings[i]) fail({"stimulus in an unspecified case: ", model.cfg.warnings[i]});
+    model.warnings.delete();
+    model.cfg.warnings.delete();
+    $display("SUMMARY %s cycles=%0d events=%0d busy=%0d run=%0d words=%0d primitives=%0d reads=%0d",
+             test_name, clock.cycle, events_checked, busy_events_seen, run_events_seen, words_checked,
+             prims_checked, reads_checked);
+    $display("SUMMARY %s hits pushed=%0d merged=%0d dropped=%0d tracks=%0d noise=%0d l1a=%0d frames=%0d sbe=%0d dbe=%0d resets=%0d",
+             test_name, model.hits_pushed, model.hits_merged, model.hits_dropped, hits.tracks,
+             hits.noise_pulses, l1a_sent, frames_sent, sbe_injected, dbe_injected, resets_done);
+    cov.report();
+  endfunction
+
+  function void finish();
+    if (exp_prim.size() > 3) fail($sformatf("%0d primitives still expected", exp_prim.size()));
+    if (model.event_queue.size() > 0) fail($sformatf("%0d events still expected", model.event_queue.size()));
+    if (prims_checked == 0) fail("no primitive was checked");
+    report();
+    if (errors == 0) $display("TEST PASSED %s", test_name);
+    else $display("TEST FAILED %s errors=%0d", test_name, errors);
+  endfunction
+endclass

@@ -1,0 +1,176 @@
+// ===========================================================================
+// ctc_i2c_master.svh : bit-level open-drain I2C master
+// ===========================================================================
+class ctc_clock_count;
+  longint cycle;
+endclass
+
+class ctc_i2c_master;
+  virtual ctc_tb_if vif;
+  ctc_clock_count   clock;
+  ctc_model         model;
+  int               half;
+  bit [6:0]         address;
+  int               nacks;
+  bit               busy;
+
+  function new(virtual ctc_tb_if vif, ctc_clock_count clock, ctc_model model);
+    this.vif   = vif;
+    this.clock = clock;
+    this.model = model;
+    half       = 50;
+    address    = 7'h2A;
+  endfunction
+
+  function void idle();
+    vif.scl           = 1'b1;
+    vif.sda_drive_low = 1'b0;
+  endfunction
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge vif.clk);
+  endtask
+
+  function bit sda();
+    return !(vif.sda_drive_low || vif.sda_oe);
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Bits and conditions
+  // -------------------------------------------------------------------------
+  task automatic start();
+    vif.sda_drive_low = 1'b1;
+    wait_cycles(half);
+    vif.scl = 1'b0;
+  endtask
+
+  task automatic repeated_start();
+    wait_cycles(half / 2);
+    vif.sda_drive_low = 1'b0;
+    wait_cycles(half / 2);
+    vif.scl = 1'b1;
+    wait_cycles(half);
+    vif.sda_drive_low = 1'b1;
+    wait_cycles(half);
+    vif.scl = 1'b0;
+  endtask
+
+  task automatic stop();
+    wait_cycles(half / 2);
+    vif.sda_drive_low = 1'b1;
+    wait_cycles(half / 2);
+    vif.scl = 1'b1;
+    wait_cycles(half);
+    vif.sda_drive_low = 1'b0;
+    wait_cycles(half);
+  endtask
+
+  task automatic send_bit(bit b);
+    wait_cycles(half / 2);
+    vif.sda_drive_low = !b;
+    wait_cycles(half / 2);
+    vif.scl = 1'b1;
+    wait_cycles(half);
+    vif.scl = 1'b0;
+  endtask
+
+  task automatic receive_bit(output bit b);
+    wait_cycles(half / 2);
+    vif.sda_drive_low = 1'b0;
+    wait_cycles(half / 2);
+    vif.scl = 1'b1;
+    wait_cycles(half / 2);
+    b = sda();
+    wait_cycles(half / 2);
+    vif.scl = 1'b0;
+  endtask
+
+  task automatic write_byte(bit [7:0] value, output bit ack);
+    bit b;
+    for (int i = 7; i >= 0; i--) send_bit(value[i]);
+    receive_bit(b);
+    ack = !b;
+  endtask
+
+  task automatic read_byte(bit ack, output bit [7:0] value);
+    bit b;
+    for (int i = 7; i >= 0; i--) begin
+      receive_bit(b);
+      value[i] = b;
+    end
+    send_bit(!ack);
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Transactions
+  // -------------------------------------------------------------------------
+  // Writes words from the pointer on; each word is reported to the model at
+  // its low-byte acknowledge with the cycles it may have completed in.
+  task automatic write(bit [15:0] pointer, bit [15:0] data[$], output bit ok);
+    bit ack;
+    busy = 1;
+    ok = 1;
+    start();
+    write_byte({address, 1'b0}, ack);
+    ok &= ack;
+    if (ack) begin
+      write_byte(pointer[15:8], ack);
+      ok &= ack;
+      write_byte(pointer[7:0], ack);
+      ok &= ack;
+      foreach (data[i]) begin
+        longint lo, hi;
+        write_byte(data[i][15:8], ack);
+        ok &= ack;
+        for (int k = 7; k >= 0; k--) send_bit(data[i][k]);
+        lo = clock.cycle;
+        begin
+          bit b;
+          receive_bit(b);
+          ack = !b;
+        end
+        hi = clock.cycle + 10;
+        ok &= ack;
+        if (ack) model.i2c_write(pointer + i, data[i], lo, hi);
+      end
+    end
+    stop();
+    if (!ok) nacks++;
+    busy = 0;
+  endtask
+
+  task automatic read(bit [15:0] pointer, int count, output bit [15:0] data[$], output bit ok);
+    bit ack;
+    bit [7:0] high, low;
+    busy = 1;
+    ok = 1;
+    data.delete();
+    start();
+    write_byte({address, 1'b0}, ack);
+    ok &= ack;
+    write_byte(pointer[15:8], ack);
+    ok &= ack;
+    write_byte(pointer[7:0], ack);
+    ok &= ack;
+    repeated_start();
+    write_byte({address, 1'b1}, ack);
+    ok &= ack;
+    for (int i = 0; i < count; i++) begin
+      read_byte(1'b1, high);
+      read_byte(i < count - 1, low);
+      data.push_back({high, low});
+    end
+    stop();
+    if (!ok) nacks++;
+    busy = 0;
+  endtask
+
+  // An address phase alone, to see whether the target answers
+  task automatic probe(bit [6:0] target, output bit ack);
+    busy = 1;
+    start();
+    write_byte({target, 1'b0}, ack);
+    stop();
+    busy = 0;
+  endtask
+endclass

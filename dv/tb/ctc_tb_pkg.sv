@@ -1,0 +1,12 @@
+// ===========================================================================
+// ctc_tb_pkg.sv : class-based top-level testbench
+// ===========================================================================
+package ctc_tb_pkg;
+  import ctc_model_pkg::*;
+
+  `include "ctc_coverage.svh"
+  `include "ctc_hit_gen.svh"
+  `include "ctc_i2c_master.svh"
+  `include "ctc_env.svh"
+  `include "ctc_tests.svh"
+endpackage

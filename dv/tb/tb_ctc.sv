@@ -1,0 +1,54 @@
+// ===========================================================================
+// tb_ctc.sv : top-level testbench of ctc_top
+// ===========================================================================
+module tb_ctc #(
+    parameter int N_BOARDS = 4
+);
+  import ctc_tb_pkg::*;
+
+  localparam int N_CH = 16 * N_BOARDS;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  ctc_tb_if vif (.clk(clk));
+
+  // Open-drain SDA: low when either side pulls
+  wire sda = ~(vif.sda_drive_low | vif.sda_oe);
+
+  ctc_top #(
+      .N_BOARDS(N_BOARDS)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (vif.rst_n),
+      .i_bc_strobe    (vif.bc_strobe),
+      .i_samples      (vif.samples[4*N_CH-1:0]),
+      .s_fcmd_valid   (vif.fcmd_valid),
+      .s_fcmd_frame   (vif.fcmd_frame),
+      .i_i2c_addr     (vif.i2c_addr),
+      .i_scl          (vif.scl),
+      .i_sda          (sda),
+      .o_sda_oe       (vif.sda_oe),
+      .m_trig_valid   (vif.trig_valid),
+      .m_trig_bcid    (vif.trig_bcid),
+      .m_trig_count   (vif.trig_count),
+      .m_trig_strip   (vif.trig_strip),
+      .m_trig_layers  (vif.trig_layers),
+      .m_trig_overflow(vif.trig_overflow),
+      .m_data         (vif.data),
+      .m_data_valid   (vif.data_valid),
+      .m_data_last    (vif.data_last),
+      .m_data_ready   (vif.data_ready),
+      .m_busy         (vif.busy),
+      .m_tp_samples   (vif.tp_samples[4*N_BOARDS-1:0])
+  );
+
+  initial begin
+    string    name;
+    ctc_tests test;
+    vif.samples    = '0;
+    if (!$value$plusargs("TEST=%s", name)) name = "smoke";
+    test = new(vif, N_BOARDS, name);
+    test.run();
+  end
+endmodule
