@@ -153,7 +153,7 @@
 // Commit groups: delay in cycles from the cycle after o_orbit
 // ---------------------------------------------------------------------------
 `define CTC_CDLY_EDGE         0
-`define CTC_CDLY_DESKEW       3
+`define CTC_CDLY_DESKEW       1
 `define CTC_CDLY_COINC        9
 `define CTC_CDLY_SCAN         64
 `define CTC_CDLY_MAX          64
