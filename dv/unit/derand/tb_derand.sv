@@ -1,0 +1,972 @@
+// =============================================================================
+// tb_derand.sv : derandomizer and packer unit test
+// =============================================================================
+`include "ctc_defs.vh"
+
+module tb_derand #(
+    parameter N_BOARDS = 4
+);
+
+  localparam N_CH = 16 * N_BOARDS;
+  localparam REC_W = `CTC_REC_W(N_CH);
+  localparam MAP_WORDS = N_CH / 32;
+  localparam SLOTS = 16;
+  localparam L1ID_MASK = 32'h00FF_FFFF;
+
+  // Record fields
+  localparam R_SLOT = N_CH;
+  localparam R_BCID = N_CH + 416;
+  localparam R_COUNT = N_CH + 428;
+  localparam R_TRUNC = N_CH + 437;
+  localparam R_OVF = N_CH + 438;
+
+  localparam F_NODATA = `CTC_REC_FLAG_NODATA;
+  localparam F_SBE = `CTC_REC_FLAG_SBE;
+  localparam F_DBE = `CTC_REC_FLAG_DBE;
+
+  localparam [15:0] A_STATUS = `CTC_A_READOUT_STATUS;
+  localparam [15:0] A_BUSY_CNT = `CTC_A_BUSY_EVENT_CNT;
+
+  typedef logic [REC_W-1:0] rec_t;
+
+  // ---------------------------------------------------------------------------
+  // Test settings
+  // ---------------------------------------------------------------------------
+  string mode;
+  int    n_l1a;  // L1As to release
+  int gap_min, gap_max;  // crossings between L1As
+  int win_min, win_max;  // window length range
+  int ready_pct;  // m_data_ready probability
+  bit ready_alternate;  // ready every other cycle
+  int stall_from, stall_to;  // cycles with ready held low
+  int pct_nodata, pct_dbe, pct_sbe, pct_ovf;
+  int                density;  // 0 mixed, 1 full maps, 2 at 2%
+  bit                poisson;  // exponential L1A spacing
+  bit                edge_ready;  // trailers placed next to decisions
+  bit                check_rate;  // no gap inside an event while ready
+  int                resets_wanted;
+  int                watchdog_cycles;
+  int unsigned       l1id_start;
+  bit                ecr_jump;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and time base
+  // ---------------------------------------------------------------------------
+  logic              clk = 1'b0;
+  logic              rst_n = 1'b0;
+  logic        [3:0] phase = 4'd0;
+  longint            cycle = 0;
+
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+  logic             l1a_valid = 1'b0;
+  logic [     23:0] l1a_l1id = '0;
+  logic             rec_valid = 1'b0;
+  wire              rec_ready;
+  rec_t             rec_data = '0;
+  logic [      2:0] rec_flags = '0;
+  logic             rec_last = 1'b0;
+  logic [     11:0] rec_bcid = '0;
+  logic             rec_bcid_na = 1'b0;
+  logic [      4:0] threshold = 5'd2;
+  wire              desc_valid;
+  wire              desc_ready;
+  wire  [     23:0] desc_l1id;
+  wire  [     11:0] desc_bcid;
+  wire  [      6:0] desc_flags;
+  wire  [      2:0] desc_len;
+  wire  [      3:0] desc_slot;
+  wire  [      4:0] desc_keep;
+  wire  [      4:0] desc_xing_only;
+  wire  [     31:0] desc_count;
+  wire              drd_valid;
+  wire  [      3:0] drd_slot;
+  wire  [      2:0] drd_pos;
+  wire              drsp_valid;
+  wire  [REC_W-1:0] drsp_rec;
+  wire  [      2:0] drsp_flags;
+  wire              free_valid;
+  wire  [      3:0] free_slot;
+  wire              busy;
+  logic             clear = 1'b0;
+  logic             reg_rd = 1'b0;
+  logic [     15:0] reg_addr = '0;
+  wire              reg_ack;
+  wire  [     15:0] reg_rdata;
+  wire  [     31:0] data;
+  wire              data_valid;
+  wire              data_last;
+  logic             data_ready = 1'b0;
+
+  ctc_derand #(
+      .N_BOARDS(N_BOARDS)
+  ) u_derand (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .i_phase         (phase),
+      .s_l1a_valid     (l1a_valid),
+      .s_l1a_l1id      (l1a_l1id),
+      .s_rec_valid     (rec_valid),
+      .s_rec_ready     (rec_ready),
+      .s_rec           (rec_data),
+      .s_rec_flags     (rec_flags),
+      .s_rec_last      (rec_last),
+      .s_rec_bcid      (rec_bcid),
+      .s_rec_bcid_na   (rec_bcid_na),
+      .i_busy_threshold(threshold),
+      .m_desc_valid    (desc_valid),
+      .m_desc_ready    (desc_ready),
+      .m_desc_l1id     (desc_l1id),
+      .m_desc_bcid     (desc_bcid),
+      .m_desc_flags    (desc_flags),
+      .m_desc_len      (desc_len),
+      .m_desc_slot     (desc_slot),
+      .m_desc_keep     (desc_keep),
+      .m_desc_xing_only(desc_xing_only),
+      .m_desc_count    (desc_count),
+      .s_drd_valid     (drd_valid),
+      .s_drd_slot      (drd_slot),
+      .s_drd_pos       (drd_pos),
+      .m_drd_valid     (drsp_valid),
+      .m_drd_rec       (drsp_rec),
+      .m_drd_flags     (drsp_flags),
+      .s_free_valid    (free_valid),
+      .s_free_slot     (free_slot),
+      .o_busy          (busy),
+      .i_clear         (clear),
+      .i_reg_rd        (reg_rd),
+      .i_reg_addr      (reg_addr),
+      .o_reg_ack       (reg_ack),
+      .o_reg_rdata     (reg_rdata)
+  );
+
+  ctc_pack #(
+      .N_BOARDS(N_BOARDS)
+  ) u_pack (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_desc_valid    (desc_valid),
+      .s_desc_ready    (desc_ready),
+      .s_desc_l1id     (desc_l1id),
+      .s_desc_bcid     (desc_bcid),
+      .s_desc_flags    (desc_flags),
+      .s_desc_len      (desc_len),
+      .s_desc_slot     (desc_slot),
+      .s_desc_keep     (desc_keep),
+      .s_desc_xing_only(desc_xing_only),
+      .s_desc_count    (desc_count),
+      .m_drd_valid     (drd_valid),
+      .m_drd_slot      (drd_slot),
+      .m_drd_pos       (drd_pos),
+      .s_drd_valid     (drsp_valid),
+      .s_drd_rec       (drsp_rec),
+      .s_drd_flags     (drsp_flags),
+      .m_free_valid    (free_valid),
+      .m_free_slot     (free_slot),
+      .m_data          (data),
+      .m_data_valid    (data_valid),
+      .m_data_last     (data_last),
+      .m_data_ready    (data_ready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard counters
+  // ---------------------------------------------------------------------------
+  int errors = 0;
+  int checks = 0;
+  int events_slotted = 0;
+  int events_busy = 0;
+  int continuations = 0;
+  int records_trunc = 0;
+  int records_dbe = 0;
+  int records_nodata = 0;
+  int records_suppressed = 0;
+  int records_sbe = 0;
+  int records_ovf = 0;
+  int busy_checks = 0;
+  int rate_checks = 0;
+  int reg_checks = 0;
+  int resets_done = 0;
+  int released = 0;
+  int busy_model_count = 0;
+  int ecr_checks = 0;
+
+  task automatic fail(input string text);
+    errors++;
+    if (errors <= 20) $error("%0t cycle %0d: %s", $time, cycle, text);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // L1A items and the event model
+  // ---------------------------------------------------------------------------
+  class l1a_item;
+    int unsigned        l1id;
+    int                 win_len;
+    int                 win_pre;
+    rec_t               rec       [5];
+    logic        [ 2:0] flags     [5];
+    logic        [11:0] bcid;
+    logic               bcid_na;
+    longint             start;
+    bit                 busy;
+    bit                 post_jump;
+    logic        [31:0] words     [$];
+  endclass
+
+  function automatic int popcount(input logic [N_CH-1:0] map);
+    int n = 0;
+    for (int c = 0; c < N_CH; c++) n += map[c];
+    return n;
+  endfunction
+
+  // Random record of a given style
+  function automatic void make_record(output rec_t rec, output logic [2:0] flags);
+    logic [N_CH-1:0] map;
+    int              style;
+    int              count;
+    int              want;
+    int              pct;
+    rec   = '0;
+    flags = '0;
+    map   = '0;
+    style = $urandom_range(99);
+    if (density == 1) style = 90 + $urandom_range(9);
+    if (density == 2) begin
+      style = 100;
+      want  = -1;
+    end
+    if (style < 30) begin
+      want = 0;
+    end else if (style < 60) begin
+      want = $urandom_range(1, 4);
+    end else if (style < 72) begin
+      want = $urandom_range(5, 31);
+    end else if (style < 84) begin
+      want = $urandom_range(32, 34);
+    end else begin
+      want = -1;
+    end
+    if (density == 2) want = -1;
+    if (want >= 0) begin
+      while (popcount(map) < want) map[$urandom_range(N_CH-1)] = 1'b1;
+    end else begin
+      pct = (style >= 95) ? 1000 : 10 * $urandom_range(40, 99);
+      if (density == 2) pct = 20;
+      for (int c = 0; c < N_CH; c++) map[c] = ($urandom_range(999) < pct);
+    end
+    count = popcount(map);
+    rec[N_CH-1:0] = map;
+    for (int j = 0; j < 32 && j < count; j++) begin
+      logic [12:0] slot;
+      slot[5:0] = $urandom_range(39);
+      slot[11:6] = $urandom_range(63);
+      slot[12] = $urandom_range(1);
+      rec[R_SLOT+13*j+:13] = slot;
+    end
+    rec[R_BCID+:12] = $urandom_range(3563);
+    rec[R_COUNT+:9] = count;
+    rec[R_TRUNC]    = count > 32;
+    rec[R_OVF]      = ($urandom_range(99) < pct_ovf);
+    if ($urandom_range(99) < pct_nodata) begin
+      rec = '0;
+      flags[F_NODATA] = 1'b1;
+    end else if ($urandom_range(99) < pct_dbe) begin
+      for (int b = 0; b < REC_W; b += 32) rec = (rec << 32) | REC_W'($urandom);
+      flags[F_DBE] = 1'b1;
+      flags[F_SBE] = $urandom_range(1);
+    end else if ($urandom_range(99) < pct_sbe) begin
+      flags[F_SBE] = 1'b1;
+    end
+  endfunction
+
+  // Words of a slotted event, from the event format of the specification
+  function automatic void build_slotted(l1a_item it);
+    logic nodata, dbe, sbe, trunc, ovf;
+    logic [31:0] w;
+    nodata = 0;
+    dbe = 0;
+    sbe = 0;
+    trunc = 0;
+    ovf = 0;
+    for (int p = 0; p < it.win_len; p++) begin
+      nodata |= it.flags[p][F_NODATA];
+      dbe |= it.flags[p][F_DBE];
+      sbe |= it.flags[p][F_SBE];
+      if (!it.flags[p][F_DBE]) begin
+        trunc |= it.rec[p][R_TRUNC];
+        ovf |= it.rec[p][R_OVF];
+      end
+    end
+    it.words.delete();
+    it.words.push_back({4'hA, 4'h0, it.l1id[23:0]});
+    w = {4'hB, 1'b0, it.bcid_na, nodata, dbe, sbe, trunc, ovf, 6'b0, it.win_len[2:0], 12'b0};
+    if (!it.bcid_na) w[11:0] = it.bcid;
+    it.words.push_back(w);
+    for (int p = 0; p < it.win_len; p++) begin
+      rec_t r;
+      int   count;
+      r = it.rec[p];
+      count = r[R_COUNT+:9];
+      if (it.flags[p][F_DBE]) begin
+        it.words.push_back({4'hC, p[2:0], 1'b0, 1'b1, 2'b00, 9'd0, 12'd0});
+        records_dbe++;
+        continue;
+      end
+      if (count == 0 && !it.flags[p][F_NODATA] && !r[R_OVF]) begin
+        records_suppressed++;
+        continue;
+      end
+      if (it.flags[p][F_NODATA]) records_nodata++;
+      if (r[R_TRUNC]) records_trunc++;
+      if (r[R_OVF]) records_ovf++;
+      it.words.push_back({
+                         4'hC,
+                         p[2:0],
+                         it.flags[p][F_NODATA],
+                         1'b0,
+                         r[R_TRUNC],
+                         r[R_OVF],
+                         r[R_COUNT+:9],
+                         r[R_BCID+:12]
+                         });
+      begin
+        int j = 0;
+        for (int c = 0; c < N_CH && j < 32 && j < count; c++) begin
+          if (r[c]) begin
+            logic [12:0] slot;
+            slot = r[R_SLOT+13*j+:13];
+            it.words.push_back({4'h8, 3'b000, slot[12], c[7:0], 2'b00, slot[5:0], 2'b00, slot[11:6]
+                               });
+            j++;
+          end
+        end
+      end
+      if (r[R_TRUNC]) begin
+        for (int m = 0; m < MAP_WORDS; m++) it.words.push_back(r[32*m+:32]);
+      end
+    end
+    it.words.push_back({4'hE, it.l1id[11:0], 16'(it.words.size() + 1)});
+  endfunction
+
+  function automatic void build_busy(l1a_item it);
+    logic [31:0] w;
+    it.words.delete();
+    it.words.push_back({4'hA, 4'h0, it.l1id[23:0]});
+    w = {4'hB, 1'b1, it.bcid_na, 5'b0, 6'b0, 3'b000, 12'b0};
+    if (!it.bcid_na) w[11:0] = it.bcid;
+    it.words.push_back(w);
+    it.words.push_back({4'hE, it.l1id[11:0], 16'd3});
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Model state
+  // ---------------------------------------------------------------------------
+  l1a_item match_q[$];  // released, records not all sent
+  l1a_item expect_q[$];  // decided, words not all seen
+  l1a_item waiting = null;  // released, not yet decided
+  longint free_q[$];  // trailer transfers of slotted events
+  int in_use = 0;
+  int free_hist[3];
+  int thr_hist[3];
+  longint last_trailer = -100;
+  int edge_offset = 0;
+  int near_free[4];
+
+  // Output monitor state
+  l1a_item cur = null;
+  int word_index = 0;
+  bit prev_busy = 0;
+  int unsigned prev_l1id = 0;
+  bit prev_valid = 0;
+
+  // Matcher model state
+  int send_index = 0;
+  int gap_left = 0;
+
+  // L1A source state
+  int unsigned next_l1id;
+  int xing_to_next = 1;
+  bit traffic_on = 0;
+  bit force_l1a = 0;
+
+  // Register reads
+  bit reg_busy = 0;
+  longint reg_started;
+  logic [15:0] reg_expected;
+  logic [15:0] reg_mask;
+  bit reg_expect_ack;
+  bit reg_check_busy_bit;
+  logic reg_busy_at_request;
+  string reg_name;
+
+  bit reset_request = 0;
+  int reset_cycles_left = 0;
+
+  function automatic void flush_model();
+    match_q.delete();
+    expect_q.delete();
+    free_q.delete();
+    waiting = null;
+    in_use = 0;
+    cur = null;
+    word_index = 0;
+    prev_valid = 0;
+    send_index = 0;
+    busy_model_count = 0;
+    for (int i = 0; i < 3; i++) free_hist[i] = SLOTS;
+  endfunction
+
+  function automatic int free_now();
+    return SLOTS - in_use;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Main clocked model
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      phase <= 4'd0;
+      l1a_valid <= 1'b0;
+      rec_valid <= 1'b0;
+      if (reset_cycles_left > 0) reset_cycles_left--;
+      if (reset_cycles_left == 0) begin
+        // Access in the first cycle after reset
+        rst_n <= 1'b1;
+        start_read("READOUT_STATUS first cycle", A_STATUS, 1, 16'h1000, 16'h1F03, 1);
+      end
+    end else begin
+      model_cycle();
+    end
+  end
+
+  task automatic model_cycle();
+    // Slots released two or more cycles ago count again
+    while (free_q.size() > 0 && free_q[0] <= cycle - 2) begin
+      void'(free_q.pop_front());
+      in_use--;
+    end
+
+    check_busy();
+    decide();
+    monitor_output();
+    drive_matcher();
+    drive_l1a();
+    drive_ready();
+    watch_register();
+
+    phase <= (phase == 4'd9) ? 4'd0 : phase + 4'd1;
+
+    if (reset_request) begin
+      reset_request = 0;
+      rst_n <= 1'b0;
+      reset_cycles_left = $urandom_range(2, 8);
+      l1a_valid <= 1'b0;
+      rec_valid <= 1'b0;
+      flush_model();
+      reg_busy = 0;
+      resets_done++;
+      force_l1a = 1;
+      next_l1id = 0;
+      xing_to_next = 1;
+    end
+  endtask
+
+  // m_busy must follow the free slot count within 2 cycles
+  task automatic check_busy();
+    bit expected_now;
+    bit stable;
+    free_hist[2] = free_hist[1];
+    free_hist[1] = free_hist[0];
+    free_hist[0] = free_now();
+    thr_hist[2] = thr_hist[1];
+    thr_hist[1] = thr_hist[0];
+    thr_hist[0] = threshold;
+    expected_now = free_hist[0] <= thr_hist[0];
+    stable = 1;
+    for (int i = 1; i < 3; i++) if ((free_hist[i] <= thr_hist[i]) != expected_now) stable = 0;
+    if (stable) begin
+      busy_checks++;
+      if (busy !== expected_now)
+        fail($sformatf("m_busy %b, free slots %0d threshold %0d", busy, free_hist[0], thr_hist[0]));
+    end
+  endtask
+
+  // Slot decision at (r,9)
+  task automatic decide();
+    if (phase != 4'd8 || waiting == null) return;
+    // Coverage of decisions next to a release while every slot was in use
+    if (cycle - last_trailer <= 3 && in_use + int'(cycle - last_trailer >= 2) == SLOTS)
+      near_free[int'(cycle-last_trailer)]++;
+    if (in_use < SLOTS) begin
+      waiting.busy = 0;
+      in_use++;
+      build_slotted(waiting);
+    end else begin
+      waiting.busy = 1;
+      build_busy(waiting);
+      if (busy_model_count < 65535) busy_model_count++;
+    end
+    expect_q.push_back(waiting);
+    waiting = null;
+  endtask
+
+  // Compare every transferred word with the model
+  task automatic monitor_output();
+    logic [31:0] want;
+    bit is_last;
+    if (check_rate && cur != null && data_ready && !data_valid) begin
+      fail("packer gap inside an event");
+    end else if (check_rate && cur != null && data_ready) begin
+      rate_checks++;
+    end
+    if (!(data_valid && data_ready)) return;
+    if (cur == null) begin
+      if (expect_q.size() == 0) begin
+        fail($sformatf("word %h with no event expected", data));
+        return;
+      end
+      cur = expect_q.pop_front();
+      word_index = 0;
+    end
+    want = cur.words[word_index];
+    is_last = word_index == cur.words.size() - 1;
+    checks++;
+    if (cur.busy && word_index == 1 && data !== want && prev_valid && prev_busy &&
+        (((prev_l1id + 1) & L1ID_MASK) == cur.l1id) &&
+        data === {4'hB, 1'b1, 1'b1, 5'b0, 6'b0, 3'b000, 12'b0}) begin
+      // Later event of a busy run
+      continuations++;
+      if (ecr_jump && cur.post_jump && cur.l1id == 0) fail("first L1A after the ECR joined a run");
+    end else if (data !== want) begin
+      fail($sformatf(
+           "L1ID %0d word %0d: %h expected %h%s",
+           cur.l1id,
+           word_index,
+           data,
+           want,
+           cur.busy ? " (busy)" : ""
+           ));
+    end else if (ecr_jump && cur.busy && word_index == 1) begin
+      if ((cur.post_jump && cur.l1id == 1) || (!cur.post_jump && cur.l1id == 1001))
+        fail($sformatf("L1ID %0d was not merged into a run", cur.l1id));
+    end
+    if (ecr_jump && cur.busy && word_index == 1 &&
+        ((cur.post_jump && cur.l1id <= 1) || (!cur.post_jump && cur.l1id == 1001)))
+      ecr_checks++;
+    if (data_last !== is_last) fail($sformatf("m_data_last %b on word %0d", data_last, word_index));
+    word_index++;
+    if (is_last) begin
+      if (cur.busy) events_busy++;
+      else begin
+        events_slotted++;
+        free_q.push_back(cycle);
+        last_trailer = cycle;
+      end
+      prev_valid = 1;
+      prev_busy = cur.busy;
+      prev_l1id = cur.l1id;
+      cur = null;
+    end
+  endtask
+
+  // Matcher: window records in L1A order with valid/ready
+  task automatic drive_matcher();
+    l1a_item it;
+    if (rec_valid && rec_ready) begin
+      it = match_q[0];
+      send_index++;
+      if (send_index == it.win_len) begin
+        void'(match_q.pop_front());
+        send_index = 0;
+      end
+      rec_valid <= 1'b0;
+      gap_left = $urandom_range(3) == 0 ? $urandom_range(1, 4) : 0;
+    end else if (rec_valid) begin
+      return;
+    end
+    if (gap_left > 0) begin
+      gap_left--;
+      return;
+    end
+    if (match_q.size() == 0) return;
+    it = match_q[0];
+    if (cycle < it.start) return;
+    rec_valid   <= 1'b1;
+    rec_data    <= it.rec[send_index];
+    rec_flags   <= it.flags[send_index];
+    rec_last    <= send_index == it.win_len - 1;
+    rec_bcid    <= it.bcid;
+    rec_bcid_na <= it.bcid_na;
+  endtask
+
+  // L1A release at (r,3), where the phase input reads 2
+  task automatic drive_l1a();
+    l1a_item it;
+    l1a_valid <= 1'b0;
+    if (phase != 4'd1) return;
+    if (!traffic_on && !force_l1a) return;
+    if (!force_l1a) begin
+      xing_to_next--;
+      if (xing_to_next > 0) return;
+      if (released >= n_l1a) return;
+    end
+    force_l1a = 0;
+    xing_to_next = $urandom_range(gap_min, gap_max);
+    if (poisson) begin
+      // 1 MHz mean rate, 40 crossings, at least 2 crossings apart
+      real u;
+      u = ($urandom_range(1, 1000000)) / 1000000.0;
+      xing_to_next = $rtoi(-40.0 * $ln(u)) + 1;
+      if (xing_to_next < 2) xing_to_next = 2;
+    end
+    it = new();
+    it.l1id = next_l1id;
+    it.post_jump = ecr_jump && released >= 205;
+    it.win_len = $urandom_range(win_min, win_max);
+    it.win_pre = $urandom_range(it.win_len - 1);
+    for (int p = 0; p < 5; p++) begin
+      it.rec[p]   = '0;
+      it.flags[p] = '0;
+    end
+    for (int p = 0; p < it.win_len; p++) make_record(it.rec[p], it.flags[p]);
+    it.bcid = it.rec[it.win_pre][R_BCID+:12];
+    it.bcid_na = it.flags[it.win_pre][F_NODATA];
+    it.start = cycle + $urandom_range(1, 24);
+    match_q.push_back(it);
+    waiting = it;
+    released++;
+    l1a_valid <= 1'b1;
+    l1a_l1id  <= it.l1id[23:0];
+    // Event counter, with the ECR of the jump test after L1ID 1004
+    if (ecr_jump && next_l1id == 1004) next_l1id = 0;
+    else next_l1id = (next_l1id + 1) & L1ID_MASK;
+  endtask
+
+  task automatic drive_ready();
+    bit r;
+    bit at_trailer;
+    at_trailer = cur != null && !cur.busy && word_index == cur.words.size() - 1;
+    if (edge_ready && at_trailer && in_use == SLOTS && released < n_l1a) begin
+      // Transfer the trailer one, two or three cycles before the decision
+      if (edge_offset == 0) edge_offset = $urandom_range(1, 3);
+      r = waiting != null && phase == 4'(7 - edge_offset);
+      if (r) edge_offset = 0;
+    end else if (cycle >= stall_from && cycle < stall_to) r = 0;
+    else if (ready_alternate) r = cycle[0];
+    else r = $urandom_range(99) < ready_pct;
+    data_ready <= r;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Register reads
+  // ---------------------------------------------------------------------------
+  task automatic watch_register();
+    if (reg_rd) begin
+      reg_busy_at_request = busy;
+      reg_rd <= 1'b0;
+    end
+    if (!reg_busy) begin
+      if (reg_ack) fail("register ack with no read");
+      return;
+    end
+    if (reg_ack) begin
+      reg_busy = 0;
+      reg_checks++;
+      if (!reg_expect_ack) begin
+        fail($sformatf("%s answered", reg_name));
+      end else begin
+        logic [15:0] want;
+        want = reg_expected;
+        if (reg_check_busy_bit) want[1] = reg_busy_at_request;
+        if ((reg_rdata & reg_mask) !== (want & reg_mask))
+          fail($sformatf("%s read %h expected %h mask %h", reg_name, reg_rdata, want, reg_mask));
+      end
+    end else if (cycle - reg_started > 64) begin
+      reg_busy = 0;
+      reg_checks++;
+      if (reg_expect_ack) fail($sformatf("%s not answered", reg_name));
+    end
+  endtask
+
+  // Issue a read in the next cycle; the answer is checked by watch_register
+  task automatic start_read(input string name, input logic [15:0] address, input bit expect_ack,
+                            input logic [15:0] expected, input logic [15:0] mask,
+                            input bit check_busy_bit);
+    reg_name = name;
+    reg_addr <= address;
+    reg_rd   <= 1'b1;
+    reg_busy = 1;
+    reg_started = cycle;
+    reg_expect_ack = expect_ack;
+    reg_expected = expected;
+    reg_mask = mask;
+    reg_check_busy_bit = check_busy_bit;
+  endtask
+
+  task automatic read_and_wait(input string name, input logic [15:0] address, input bit expect_ack,
+                               input logic [15:0] expected, input logic [15:0] mask,
+                               input bit check_busy_bit);
+    @(posedge clk);
+    while (!rst_n || reg_busy) @(posedge clk);
+    start_read(name, address, expect_ack, expected, mask, check_busy_bit);
+    @(posedge clk);
+    while (reg_busy) @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Settings per mode
+  // ---------------------------------------------------------------------------
+  task automatic configure();
+    if (!$value$plusargs("MODE=%s", mode)) mode = "random";
+    n_l1a = 400;
+    gap_min = 1;
+    gap_max = 6;
+    win_min = 1;
+    win_max = 5;
+    ready_pct = 70;
+    ready_alternate = 0;
+    stall_from = 0;
+    stall_to = 0;
+    pct_nodata = 8;
+    pct_dbe = 5;
+    pct_sbe = 10;
+    pct_ovf = 5;
+    density = 0;
+    poisson = 0;
+    edge_ready = 0;
+    check_rate = 0;
+    resets_wanted = 0;
+    l1id_start = 24'hFFFFF0;
+    ecr_jump = 0;
+    threshold = 5'd2;
+    case (mode)
+      "random": ;
+      "win1": begin
+        win_min = 1;
+        win_max = 1;
+        ready_alternate = 1;
+        check_rate = 1;
+      end
+      "win5": begin
+        win_min = 5;
+        win_max = 5;
+        ready_pct = 100;
+        check_rate = 1;
+        gap_min = 2;
+        gap_max = 4;
+        n_l1a = 300;
+      end
+      "dense": begin
+        density = 1;
+        win_min = 5;
+        win_max = 5;
+        ready_alternate = 1;
+        check_rate = 1;
+        gap_min = 2;
+        gap_max = 2;
+        n_l1a = 200;
+      end
+      "busy": begin
+        gap_min = 1;
+        gap_max = 2;
+        ready_pct = 8;
+        n_l1a = 300;
+        threshold = 5'($urandom_range(16));
+      end
+      "stall", "ecr": begin
+        gap_min = 2;
+        gap_max = 2;
+        n_l1a = 300;
+        stall_from = 0;
+        stall_to = 6200;
+        ready_alternate = 1;
+        pct_nodata = 0;
+        l1id_start = (mode == "ecr") ? 800 : 24'hFFFF00;
+        ecr_jump = mode == "ecr";
+      end
+      "occupancy": begin
+        density = 2;
+        poisson = 1;
+        win_min = 3;
+        win_max = 3;
+        ready_alternate = 1;
+        pct_nodata = 0;
+        pct_dbe = 0;
+        pct_sbe = 0;
+        pct_ovf = 0;
+        n_l1a = 600;
+      end
+      "edge": begin
+        gap_min = 1;
+        gap_max = 1;
+        ready_pct = 50;
+        edge_ready = 1;
+        n_l1a = 600;
+      end
+      "reset": begin
+        n_l1a = 500;
+        resets_wanted = 3;
+      end
+      "threshold": begin
+        gap_min = 1;
+        gap_max = 3;
+        ready_pct = 15;
+        n_l1a = 300;
+      end
+      default: begin
+        $error("TEST FAILED tb_derand: unknown mode %s", mode);
+        $fatal(1);
+      end
+    endcase
+    watchdog_cycles = 40 * n_l1a * 10 + stall_to + 20000;
+    next_l1id = l1id_start;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Watchdog
+  // ---------------------------------------------------------------------------
+  initial begin
+    #1;
+    wait (watchdog_cycles > 0);
+    while (cycle < watchdog_cycles) @(posedge clk);
+    $error(
+        "TEST FAILED tb_derand %s: watchdog at cycle %0d, released %0d, %0d records and %0d events left",
+        mode, cycle, released, match_q.size(), expect_q.size());
+    $fatal(1);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  function automatic bit drained();
+    return released >= n_l1a && match_q.size() == 0 && expect_q.size() == 0 && cur == null &&
+        waiting == null && !data_valid;
+  endfunction
+
+  initial begin
+    configure();
+    $display("TEST STARTED tb_derand mode=%s N_BOARDS=%0d", mode, N_BOARDS);
+    flush_model();
+    for (int i = 0; i < 3; i++) thr_hist[i] = threshold;
+    reset_cycles_left = 4;
+    repeat (6) @(posedge clk);
+    read_and_wait("unowned 0x0227", 16'h0227, 0, 16'h0, 16'h0, 0);
+    read_and_wait("unowned 0x022A", 16'h022A, 0, 16'h0, 16'h0, 0);
+
+    traffic_on = 1;
+    fork
+      begin
+        // Resets in the middle of events, each followed by a read in the first
+        // cycle after reset and an L1A in the first crossing
+        while (resets_done < resets_wanted) begin
+          repeat ($urandom_range(1500, 4000)) @(posedge clk);
+          while ((cur == null || word_index < 2) && released < n_l1a) @(posedge clk);
+          reset_request = 1;
+          @(posedge clk);
+          while (!rst_n || reg_busy) @(posedge clk);
+        end
+      end
+      begin
+        if (mode == "busy") begin
+          // All slots in use: status and a clear of the busy count
+          while (busy_model_count < 20) @(posedge clk);
+          while (phase == 4'd7 || phase == 4'd8 || reg_busy) @(posedge clk);
+          clear <= 1'b1;
+          busy_model_count = 0;
+          @(posedge clk);
+          clear <= 1'b0;
+          while (busy_model_count < 5) @(posedge clk);
+        end
+        if (mode == "threshold") begin
+          for (int t = 0; t <= 16; t += 4) begin
+            threshold <= 5'(t);
+            repeat (700) @(posedge clk);
+          end
+          threshold <= 5'd16;
+          repeat (700) @(posedge clk);
+          threshold <= 5'd0;
+        end
+      end
+    join
+
+    while (!drained()) @(posedge clk);
+    repeat (20) @(posedge clk);
+
+    // Final status
+    read_and_wait("BUSY_EVENT_CNT", A_BUSY_CNT, 1, 16'(busy_model_count), 16'hFFFF, 0);
+    read_and_wait("READOUT_STATUS idle", A_STATUS, 1, 16'h1000, 16'h1F03, 1);
+
+    summary();
+    $finish;
+  end
+
+  task automatic summary();
+    bit enough;
+    string why;
+    enough = 1;
+    why = "";
+    if (checks < 1000) begin
+      enough = 0;
+      why = {why, " few words"};
+    end
+    if (reg_checks < 5) begin
+      enough = 0;
+      why = {why, " few register reads"};
+    end
+    if (busy_checks < 1000) begin
+      enough = 0;
+      why = {why, " few busy checks"};
+    end
+    if (mode == "random" && (records_trunc == 0 || records_dbe == 0 || records_nodata == 0 ||
+                             records_suppressed == 0 || records_ovf == 0)) begin
+      enough = 0;
+      why = {why, " record kinds missing"};
+    end
+    if ((mode == "busy" || mode == "stall" || mode == "ecr") && events_busy == 0) begin
+      enough = 0;
+      why = {why, " no busy events"};
+    end
+    if ((mode == "stall" || mode == "ecr") && continuations == 0) begin
+      enough = 0;
+      why = {why, " no busy runs"};
+    end
+    if (mode == "ecr" && ecr_checks < 3) begin
+      enough = 0;
+      why = {why, " ECR jump not seen"};
+    end
+    if (check_rate && rate_checks < 1000) begin
+      enough = 0;
+      why = {why, " few rate checks"};
+    end
+    if (mode == "occupancy" && events_busy != 0) begin
+      enough = 0;
+      why = {why, " busy events at 2% occupancy"};
+    end
+    if (mode == "edge" && (near_free[1] < 10 || near_free[2] < 10)) begin
+      enough = 0;
+      why = {why, " few decisions next to a release"};
+    end
+    if (mode == "reset" && resets_done < resets_wanted) begin
+      enough = 0;
+      why = {why, " resets missing"};
+    end
+    $display("tb_derand %s: words=%0d slotted=%0d busy=%0d runs_continued=%0d trunc=%0d dbe=%0d",
+             mode, checks, events_slotted, events_busy, continuations, records_trunc, records_dbe);
+    $display("tb_derand %s: nodata=%0d suppressed=%0d ovf=%0d busy_checks=%0d rate_checks=%0d",
+             mode, records_nodata, records_suppressed, records_ovf, busy_checks, rate_checks);
+    $display("tb_derand %s: register_checks=%0d resets=%0d ecr_checks=%0d", mode, reg_checks,
+             resets_done, ecr_checks);
+    $display("tb_derand %s: full-slot decisions 1/2/3 cycles after a release: %0d/%0d/%0d", mode,
+             near_free[1], near_free[2], near_free[3]);
+    if (errors == 0 && enough) begin
+      $display("TEST PASSED tb_derand %s", mode);
+    end else begin
+      $error("TEST FAILED tb_derand %s: errors=%0d%s", mode, errors, why);
+    end
+  endtask
+
+endmodule
