@@ -1,0 +1,490 @@
+// =============================================================================
+// tb_match.sv : L1A window matching through the level-1 buffer
+// =============================================================================
+`include "ctc_defs.vh"
+
+module tb_match #(
+    parameter N_BOARDS      = 4,
+    parameter REC_LAG       = 4,
+    parameter REC_PHASE     = 5,
+    parameter CROSSINGS     = 3000,
+    parameter L1A_GAP       = 1,
+    parameter L1A_PERCENT   = 60,
+    parameter WIN_LEN       = 0,
+    parameter WIN_PRE       = -1,
+    parameter LATENCY       = 0,
+    parameter READY_PERCENT = 90,
+    parameter STALL_PER_K   = 0,
+    parameter STALL_MAX     = 60,
+    parameter ERR_PERCENT   = 4
+);
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam N_CH = 16 * N_BOARDS;
+  localparam REC_W = `CTC_REC_W(N_CH);
+  localparam CODE_W = `CTC_ECC_CODE_W;
+  localparam DEPTH = `CTC_L1_DEPTH;
+  localparam XING_W = `CTC_XING_W;
+  localparam BCID_LSB = `CTC_REC_BCID_LSB(N_CH);
+  localparam TB_W = `CTC_TB_COUNT_W;
+  localparam PHASES = `CTC_PHASES;
+  localparam L1A_PHASE = 3;
+  localparam WATCHDOG_CYCLES = 3 * CROSSINGS * PHASES + 20000;
+
+  // ---------------------------------------------------------------------------
+  // Devices under test
+  // ---------------------------------------------------------------------------
+  logic                   clk = 1'b0;
+  logic                   rst_n;
+  logic                   rec_valid;
+  logic [     XING_W-1:0] rec_xing;
+  logic [      REC_W-1:0] rec_data;
+  logic                   l1a_valid;
+  logic [     XING_W-1:0] l1a_trig;
+  logic [     XING_W-1:0] l1a_first;
+  logic [            2:0] l1a_len;
+  logic                   rd_valid;
+  logic                   rd_ready;
+  logic [     XING_W-1:0] rd_xing;
+  logic                   rsp_valid;
+  logic [      REC_W-1:0] rsp_rec;
+  logic [            2:0] rsp_flags;
+  logic                   out_valid;
+  logic                   out_ready;
+  logic [      REC_W-1:0] out_rec;
+  logic [            2:0] out_flags;
+  logic                   out_last;
+  logic [`CTC_BCID_W-1:0] out_bcid;
+  logic                   out_bcid_na;
+  logic                   tb_valid;
+  logic [     XING_W-1:0] tb_trig;
+  logic [15*N_BOARDS-1:0] tb_counts;
+  logic                   reg_ack;
+  logic [`CTC_REG_DW-1:0] reg_rdata;
+
+  always #5 clk = ~clk;
+
+  ctc_l1buf #(
+      .N_BOARDS(N_BOARDS)
+  ) u_l1buf (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_rec_valid(rec_valid),
+      .s_rec_xing (rec_xing),
+      .s_rec      (rec_data),
+      .s_rd_valid (rd_valid),
+      .s_rd_ready (rd_ready),
+      .s_rd_xing  (rd_xing),
+      .m_rd_valid (rsp_valid),
+      .m_rd_rec   (rsp_rec),
+      .m_rd_flags (rsp_flags),
+      .i_clear    (1'b0),
+      .i_reg_rd   (1'b0),
+      .i_reg_addr (16'h0000),
+      .o_reg_ack  (reg_ack),
+      .o_reg_rdata(reg_rdata)
+  );
+
+  ctc_match #(
+      .N_BOARDS(N_BOARDS)
+  ) u_match (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_l1a_valid  (l1a_valid),
+      .s_l1a_trig   (l1a_trig),
+      .s_l1a_first  (l1a_first),
+      .s_l1a_len    (l1a_len),
+      .m_rd_valid   (rd_valid),
+      .m_rd_ready   (rd_ready),
+      .m_rd_xing    (rd_xing),
+      .s_rd_valid   (rsp_valid),
+      .s_rd_rec     (rsp_rec),
+      .s_rd_flags   (rsp_flags),
+      .m_rec_valid  (out_valid),
+      .m_rec_ready  (out_ready),
+      .m_rec        (out_rec),
+      .m_rec_flags  (out_flags),
+      .m_rec_last   (out_last),
+      .m_rec_bcid   (out_bcid),
+      .m_rec_bcid_na(out_bcid_na),
+      .m_tb_valid   (tb_valid),
+      .m_tb_trig    (tb_trig),
+      .m_tb_counts  (tb_counts)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Bookkeeping
+  // ---------------------------------------------------------------------------
+  int cycle = 0;
+  int errors = 0;
+  int checks = 0;
+  int n_l1a = 0;
+  int n_events = 0;
+  int n_records = 0;
+  int n_tb = 0;
+  int n_nodata = 0;
+  int n_sbe = 0;
+  int n_dbe = 0;
+  int n_na = 0;
+  int n_first_crossing = 0;
+  int n_stall_cycles = 0;
+  int n_abandoned_events = 0;
+  int n_abandoned_tb = 0;
+  int n_full_count = 0;
+  int worst_event_cycles = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(string text);
+    errors++;
+    if (errors < 20) $error("%0d: %s", cycle, text);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Record store
+  // ---------------------------------------------------------------------------
+  // Crossings are counted from the first crossing after the last reset, so a
+  // negative crossing is one the buffer never held since reset.
+  logic [REC_W-1:0] store    [int];
+  int               store_err[int];
+
+  function automatic logic [REC_W-1:0] random_record();
+    logic [REC_W-1:0] value = '0;
+    int               density;
+    for (int i = 0; i < REC_W; i += 32) value = (value << 32) | REC_W'($urandom);
+    density = $urandom_range(9);
+    for (int c = 0; c < N_CH; c++) begin
+      case (density)
+        0:       value[c] = 1'b0;
+        1:       value[c] = 1'b1;
+        2, 3:    value[c] = ($urandom_range(49) == 0);
+        default: value[c] = $urandom_range(1);
+      endcase
+    end
+    return value;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Time base and record stream
+  // ---------------------------------------------------------------------------
+  int phase = 0;
+  int crossing = 0;
+  bit running = 1'b0;
+  int start_phase = 0;
+
+  typedef struct {
+    int due;
+    int xing;
+  } flip_t;
+  flip_t flips_due[$];
+
+  always @(posedge clk) begin
+    rec_valid <= 1'b0;
+    if (!rst_n) begin
+      phase    <= start_phase;
+      crossing <= 0;
+    end else if (running) begin
+      phase <= (phase == PHASES - 1) ? 0 : phase + 1;
+      if (phase == PHASES - 1) crossing <= crossing + 1;
+      if (phase == REC_PHASE && crossing >= REC_LAG) begin
+        int x;
+        x = crossing - REC_LAG;
+        store[x] = random_record();
+        store_err[x] = 0;
+        rec_valid <= 1'b1;
+        rec_xing  <= XING_W'(x);
+        rec_data  <= store[x];
+        if ($urandom_range(99) < ERR_PERCENT) flips_due.push_back('{cycle + 6, x});
+      end
+    end
+  end
+
+  // Errors go into a record right after it is written, before any L1A can
+  // read it, so the expected flags are known when the L1A arrives
+  always @(negedge clk) begin
+    if (flips_due.size() != 0 && flips_due[0].due <= cycle) begin
+      flip_t f;
+      int    slot;
+      int    word;
+      int    first;
+      int    second;
+      f = flips_due.pop_front();
+      if (rst_n && store.exists(f.xing)) begin
+        slot  = f.xing % DEPTH;
+        word  = $urandom_range(`CTC_L1_WORDS(N_CH) - 1);
+        first = $urandom_range(CODE_W - 1);
+        do second = $urandom_range(CODE_W - 1); while (second == first);
+        flip_storage(slot, word * CODE_W + first);
+        store_err[f.xing] = 1;
+        if ($urandom_range(1) == 1) begin
+          flip_storage(slot, word * CODE_W + second);
+          store_err[f.xing] = 2;
+        end
+      end
+    end
+  end
+
+  function automatic void flip_storage(int slot, int bit_index);
+    u_l1buf.u_ram.g_array.memory[slot][bit_index] = ~u_l1buf.u_ram.g_array.memory[slot][bit_index];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference model of one L1A
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    logic [REC_W-1:0]       rec;
+    logic [2:0]             flags;
+    bit                     last;
+    logic [`CTC_BCID_W-1:0] bcid;
+    bit                     bcid_na;
+    int                     l1a_cycle;
+  } out_t;
+
+  typedef struct {
+    logic [XING_W-1:0]      trig;
+    logic [15*N_BOARDS-1:0] counts;
+  } tb_t;
+
+  out_t out_expected[$];
+  tb_t  tb_expected [$];
+
+  function automatic void model_record(int xing, output logic [REC_W-1:0] rec,
+                                       output logic [2:0] flags);
+    rec   = '0;
+    flags = '0;
+    if (xing < 0 || !store.exists(xing)) begin
+      flags[`CTC_REC_FLAG_NODATA] = 1'b1;
+    end else if (store_err[xing] == 2) begin
+      flags[`CTC_REC_FLAG_DBE] = 1'b1;
+    end else begin
+      rec = store[xing];
+      flags[`CTC_REC_FLAG_SBE] = (store_err[xing] == 1);
+    end
+  endfunction
+
+  function automatic void model_l1a(int trig, int pre, int len);
+    logic [REC_W-1:0] rec;
+    logic [      2:0] flags;
+    logic [REC_W-1:0] trig_rec;
+    logic [      2:0] trig_flags;
+    tb_t              update;
+    model_record(trig, trig_rec, trig_flags);
+    for (int i = 0; i < len; i++) begin
+      out_t o;
+      model_record(trig - pre + i, rec, flags);
+      o.rec       = rec;
+      o.flags     = flags;
+      o.last      = (i == len - 1);
+      o.bcid      = o.last ? trig_rec[BCID_LSB+:`CTC_BCID_W] : '0;
+      o.bcid_na   = o.last && trig_flags[`CTC_REC_FLAG_NODATA];
+      o.l1a_cycle = cycle;
+      out_expected.push_back(o);
+    end
+    update.trig   = XING_W'(trig);
+    update.counts = '0;
+    for (int k = 0; k < 3; k++) begin
+      model_record(trig - 1 + k, rec, flags);
+      for (int b = 0; b < N_BOARDS; b++) begin
+        update.counts[(3*b+k)*TB_W+:TB_W] = TB_W'($countones(rec[16*b+:16]));
+      end
+    end
+    tb_expected.push_back(update);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // L1A source
+  // ---------------------------------------------------------------------------
+  int last_l1a_crossing = -1000;
+  bit l1a_enable = 1'b0;
+  bit force_first = 1'b0;
+  bit first_driven = 1'b0;
+
+  function automatic int pick_len();
+    return (WIN_LEN != 0) ? WIN_LEN : $urandom_range(1, `CTC_WIN_MAX);
+  endfunction
+
+  always @(posedge clk) begin
+    l1a_valid <= 1'b0;
+    if (!rst_n) begin
+      last_l1a_crossing <= -1000;
+    end else if (running && phase == L1A_PHASE && l1a_enable) begin
+      if ((force_first && crossing == 0 && !first_driven) ||
+          (crossing - last_l1a_crossing >= L1A_GAP && $urandom_range(
+              99
+          ) < L1A_PERCENT)) begin
+        send_l1a(crossing);
+        last_l1a_crossing <= crossing;
+      end
+    end
+  end
+
+  // Values are driven with blocking assignments only from the reset task,
+  // between clock edges
+  task automatic send_l1a(int at_crossing);
+    int len;
+    int pre;
+    int latency;
+    int trig;
+    len = pick_len();
+    pre = (WIN_PRE >= 0) ? ((WIN_PRE < len) ? WIN_PRE : len - 1) : $urandom_range(len - 1);
+    latency = (LATENCY != 0) ? LATENCY : $urandom_range(`CTC_LAT_MIN, `CTC_LAT_MAX);
+    trig = at_crossing - latency;
+    l1a_valid <= 1'b1;
+    l1a_trig  <= XING_W'(trig);
+    l1a_first <= XING_W'(trig - pre);
+    l1a_len   <= 3'(len);
+    model_l1a(trig, pre, len);
+    n_l1a++;
+    if (at_crossing == 0) n_first_crossing++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Derandomizer side: backpressure
+  // ---------------------------------------------------------------------------
+  int stall_left = 0;
+
+  always @(posedge clk) begin
+    if (stall_left > 0) begin
+      stall_left--;
+      out_ready <= 1'b0;
+      n_stall_cycles++;
+    end else if (STALL_PER_K > 0 && $urandom_range(999) < STALL_PER_K) begin
+      stall_left = $urandom_range(1, STALL_MAX);
+      out_ready <= 1'b0;
+    end else begin
+      out_ready <= ($urandom_range(99) < READY_PERCENT);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (out_expected[i]) if (out_expected[i].last) n_abandoned_events++;
+      n_abandoned_tb += tb_expected.size();
+      out_expected.delete();
+      tb_expected.delete();
+    end else begin
+      if (out_valid && out_ready) begin
+        if (out_expected.size() == 0) begin
+          fail("window record without an L1A");
+        end else begin
+          out_t o;
+          o = out_expected.pop_front();
+          checks++;
+          n_records++;
+          if (out_flags !== o.flags) fail($sformatf("flags %b expected %b", out_flags, o.flags));
+          if (out_rec !== o.rec) fail("window record differs from the model");
+          if (out_last !== o.last) fail($sformatf("last %b expected %b", out_last, o.last));
+          if (out_bcid !== o.bcid || out_bcid_na !== o.bcid_na)
+            fail($sformatf("BCID %h/%b expected %h/%b", out_bcid, out_bcid_na, o.bcid, o.bcid_na));
+          if (o.flags[`CTC_REC_FLAG_NODATA]) n_nodata++;
+          if (o.flags[`CTC_REC_FLAG_SBE]) n_sbe++;
+          if (o.flags[`CTC_REC_FLAG_DBE]) n_dbe++;
+          if (o.last) begin
+            n_events++;
+            if (o.bcid_na) n_na++;
+            if (cycle - o.l1a_cycle > worst_event_cycles) worst_event_cycles = cycle - o.l1a_cycle;
+          end
+        end
+      end
+      if (tb_valid) begin
+        if (tb_expected.size() == 0) begin
+          fail("three-bunch update without an L1A");
+        end else begin
+          tb_t t;
+          t = tb_expected.pop_front();
+          checks++;
+          n_tb++;
+          if (tb_trig !== t.trig) fail($sformatf("three-bunch T %h expected %h", tb_trig, t.trig));
+          if (tb_counts !== t.counts) fail("three-bunch counts differ from the model");
+          for (int b = 0; b < 3 * N_BOARDS; b++) begin
+            if (t.counts[b*TB_W+:TB_W] == 5'd16) n_full_count++;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  // With in_first_cycle the first L1A is presented during the last reset
+  // cycle, so that the first clock edge out of reset takes it
+  task automatic reset_for(int cycles, bit in_first_cycle);
+    @(negedge clk);
+    rst_n = 1'b0;
+    running = 1'b0;
+    start_phase = in_first_cycle ? L1A_PHASE + 1 : 0;
+    first_driven = in_first_cycle;
+    flips_due.delete();
+    store.delete();
+    store_err.delete();
+    repeat (cycles) @(negedge clk);
+    if (in_first_cycle) send_l1a(0);
+    rst_n   = 1'b1;
+    running = 1'b1;
+  endtask
+
+  task automatic run_crossings(int count);
+    repeat (count * PHASES) @(posedge clk);
+  endtask
+
+  task automatic drain();
+    l1a_enable = 1'b0;
+    repeat (400) @(posedge clk);
+    if (out_expected.size() != 0 || tb_expected.size() != 0)
+      fail($sformatf(
+           "%0d records and %0d updates never came", out_expected.size(), tb_expected.size()));
+  endtask
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $error("TEST FAILED tb_match: watchdog at cycle %0d", cycle);
+    $fatal(1);
+  end
+
+  initial begin
+    $display("TEST STARTED tb_match gap=%0d len=%0d pre=%0d latency=%0d ready=%0d%%", L1A_GAP,
+             WIN_LEN, WIN_PRE, LATENCY, READY_PERCENT);
+    rst_n = 1'b0;
+    l1a_valid = 1'b0;
+    rec_valid = 1'b0;
+    out_ready = 1'b0;
+    l1a_trig = '0;
+    l1a_first = '0;
+    l1a_len = '0;
+    rec_xing = '0;
+    rec_data = '0;
+    l1a_enable = 1'b1;
+    force_first = 1'b1;
+
+    // L1A in the first crossing after reset, stale ring contents behind it
+    reset_for(4, 1'b0);
+    run_crossings(CROSSINGS);
+
+    // Reset with L1As and reads in flight; this time the first cycle after
+    // reset carries the L1A
+    repeat ($urandom_range(PHASES - 1)) @(posedge clk);
+    reset_for(3, 1'b1);
+    run_crossings(CROSSINGS);
+    drain();
+
+    if (errors == 0 && n_events == n_l1a - n_abandoned_events && n_tb == n_l1a - n_abandoned_tb &&
+        n_tb > CROSSINGS / 10 &&
+        n_first_crossing == 2 && n_nodata > 0 && n_na >= 2 && n_sbe > 0 && n_dbe > 0 &&
+        n_full_count > 0) begin
+      $display("TEST PASSED tb_match checks=%0d l1a=%0d events=%0d records=%0d worst=%0d cycles",
+               checks, n_l1a, n_events, n_records, worst_event_cycles);
+    end else begin
+      $error(
+          "TEST FAILED tb_match errors=%0d checks=%0d l1a=%0d events=%0d tb=%0d na=%0d sbe=%0d dbe=%0d full=%0d",
+          errors, checks, n_l1a, n_events, n_tb, n_na, n_sbe, n_dbe, n_full_count);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,366 @@
+// =============================================================================
+// ctc_match.v : level-1 window reader and three-bunch counts
+// =============================================================================
+`include "ctc_defs.vh"
+
+module ctc_match #(
+    parameter N_BOARDS = 16
+) (
+    input  wire                                   clk,
+    input  wire                                   rst_n,
+    input  wire                                   s_l1a_valid,
+    input  wire [                `CTC_XING_W-1:0] s_l1a_trig,
+    input  wire [                `CTC_XING_W-1:0] s_l1a_first,
+    input  wire [             `CTC_WIN_LEN_W-1:0] s_l1a_len,
+    output wire                                   m_rd_valid,
+    input  wire                                   m_rd_ready,
+    output wire [                `CTC_XING_W-1:0] m_rd_xing,
+    input  wire                                   s_rd_valid,
+    input  wire [`CTC_REC_W(16 * N_BOARDS) - 1:0] s_rd_rec,
+    input  wire [            `CTC_REC_FLAG_W-1:0] s_rd_flags,
+    output wire                                   m_rec_valid,
+    input  wire                                   m_rec_ready,
+    output wire [`CTC_REC_W(16 * N_BOARDS) - 1:0] m_rec,
+    output wire [            `CTC_REC_FLAG_W-1:0] m_rec_flags,
+    output wire                                   m_rec_last,
+    output wire [                `CTC_BCID_W-1:0] m_rec_bcid,
+    output wire                                   m_rec_bcid_na,
+    output wire                                   m_tb_valid,
+    output wire [                `CTC_XING_W-1:0] m_tb_trig,
+    output wire [              15 * N_BOARDS-1:0] m_tb_counts
+);
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam N_CH = 16 * N_BOARDS;
+  localparam REC_W = `CTC_REC_W(N_CH);
+  localparam XING_W = `CTC_XING_W;
+  localparam BCID_W = `CTC_BCID_W;
+  localparam FLAG_W = `CTC_REC_FLAG_W;
+  localparam POS_W = 3;
+  localparam TB_W = `CTC_TB_COUNT_W;
+  localparam TB_BUNCHES = 3;
+  localparam BOARD_CH = `CTC_CH_PER_BOARD;
+
+  // L1A queue
+  localparam QUEUE_DEPTH = 16;
+  localparam QUEUE_PTR_W = 4;
+  localparam QUEUE_W = XING_W + 4 * POS_W;
+
+  // Read tags between request and response
+  localparam TAG_DEPTH = 4;
+  localparam TAG_PTR_W = 2;
+  localparam TAG_W = XING_W + 2 + POS_W;
+
+  // Window records waiting for the derandomizer
+  localparam OUT_DEPTH = 4;
+  localparam OUT_PTR_W = 2;
+  localparam OUT_W = REC_W + FLAG_W + 1 + BCID_W + 1;
+
+  // Three-bunch slot codes
+  localparam [POS_W-1:0] TB_TRIG = 3'd1;
+  localparam [POS_W-1:0] TB_AFTER = 3'd2;
+
+  // ---------------------------------------------------------------------------
+  // L1A geometry
+  // ---------------------------------------------------------------------------
+  // Each L1A reads one run of crossings from START: the window plus T-1 and
+  // T+1 where they fall outside it, at most 6 records.
+  wire [ POS_W-1:0] l1a_pre;
+  wire [ POS_W-1:0] l1a_post;
+  wire              l1a_extra_before;
+  wire              l1a_extra_after;
+  wire [XING_W-1:0] l1a_start;
+  wire [ POS_W-1:0] l1a_win_first;
+  wire [ POS_W-1:0] l1a_win_last;
+  wire [ POS_W-1:0] l1a_trig_pos;
+  wire [ POS_W-1:0] l1a_read_last;
+
+  assign l1a_pre          = s_l1a_trig[POS_W-1:0] - s_l1a_first[POS_W-1:0];
+  assign l1a_post         = s_l1a_len - l1a_pre - 3'd1;
+  assign l1a_extra_before = (l1a_pre == 3'd0);
+  assign l1a_extra_after  = (l1a_post == 3'd0);
+  assign l1a_start        = l1a_extra_before ? s_l1a_trig - 1'b1 : s_l1a_first;
+  assign l1a_win_first    = {2'b00, l1a_extra_before};
+  assign l1a_win_last     = l1a_win_first + s_l1a_len - 3'd1;
+  assign l1a_trig_pos     = l1a_win_first + l1a_pre;
+  assign l1a_read_last    = l1a_win_last + {2'b00, l1a_extra_after};
+
+  // ---------------------------------------------------------------------------
+  // L1A queue
+  // ---------------------------------------------------------------------------
+  reg  [    QUEUE_W-1:0] queue_mem        [0:QUEUE_DEPTH-1];
+  reg  [QUEUE_PTR_W-1:0] queue_wr_ptr_reg;
+  reg  [QUEUE_PTR_W-1:0] queue_rd_ptr_reg;
+  reg  [  QUEUE_PTR_W:0] queue_count_reg;
+  wire                   queue_push;
+  wire                   queue_pop;
+  wire                   queue_empty;
+  wire [    QUEUE_W-1:0] queue_head;
+
+  assign queue_push  = s_l1a_valid;
+  assign queue_empty = (queue_count_reg == {(QUEUE_PTR_W + 1) {1'b0}});
+  assign queue_head  = queue_mem[queue_rd_ptr_reg];
+
+  always @(posedge clk) begin
+    if (queue_push) begin
+      queue_mem[queue_wr_ptr_reg] <= {
+        l1a_start, l1a_win_first, l1a_win_last, l1a_trig_pos, l1a_read_last
+      };
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queue_wr_ptr_reg <= {QUEUE_PTR_W{1'b0}};
+      queue_rd_ptr_reg <= {QUEUE_PTR_W{1'b0}};
+      queue_count_reg  <= {(QUEUE_PTR_W + 1) {1'b0}};
+    end else begin
+      if (queue_push) queue_wr_ptr_reg <= queue_wr_ptr_reg + 1'b1;
+      if (queue_pop) queue_rd_ptr_reg <= queue_rd_ptr_reg + 1'b1;
+      case ({
+        queue_push, queue_pop
+      })
+        2'b10:   queue_count_reg <= queue_count_reg + 1'b1;
+        2'b01:   queue_count_reg <= queue_count_reg - 1'b1;
+        default: queue_count_reg <= queue_count_reg;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read issue
+  // ---------------------------------------------------------------------------
+  wire [XING_W-1:0] head_start;
+  wire [ POS_W-1:0] head_win_first;
+  wire [ POS_W-1:0] head_win_last;
+  wire [ POS_W-1:0] head_trig_pos;
+  wire [ POS_W-1:0] head_read_last;
+
+  assign {head_start, head_win_first, head_win_last, head_trig_pos, head_read_last} = queue_head;
+
+  reg  [  POS_W-1:0] position_reg;
+  reg                issue_valid_reg;
+  reg  [ XING_W-1:0] issue_xing_reg;
+  reg                issue_window_reg;
+  reg                issue_win_last_reg;
+  reg  [  POS_W-1:0] issue_bunch_reg;
+  reg  [OUT_PTR_W:0] reserved_reg;
+  wire               issue_window;
+  wire               issue_win_last;
+  wire [  POS_W-1:0] issue_bunch;
+  wire               issue_l1a_last;
+  wire               issue_free;
+  wire               issue_room;
+  wire               issue_load;
+  wire               issue_accept;
+  wire               out_pop;
+
+  assign issue_window   = (position_reg >= head_win_first) && (position_reg <= head_win_last);
+  assign issue_win_last = (position_reg == head_win_last);
+  assign issue_bunch    = position_reg + 3'd1 - head_trig_pos;
+  assign issue_l1a_last = (position_reg == head_read_last);
+
+  // A window read needs a free output entry reserved before it is issued
+  assign issue_free     = ~issue_valid_reg | m_rd_ready;
+  assign issue_room     = ~issue_window | (reserved_reg != OUT_DEPTH[OUT_PTR_W:0]);
+  assign issue_load     = issue_free & ~queue_empty & issue_room;
+  assign issue_accept   = issue_valid_reg & m_rd_ready;
+  assign queue_pop      = issue_load & issue_l1a_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      position_reg    <= {POS_W{1'b0}};
+      issue_valid_reg <= 1'b0;
+    end else begin
+      if (issue_load) position_reg <= issue_l1a_last ? {POS_W{1'b0}} : position_reg + 1'b1;
+      if (issue_free) issue_valid_reg <= issue_load;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue_load) begin
+      issue_xing_reg     <= head_start + {{(XING_W - POS_W) {1'b0}}, position_reg};
+      issue_window_reg   <= issue_window;
+      issue_win_last_reg <= issue_win_last;
+      issue_bunch_reg    <= issue_bunch;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reserved_reg <= {(OUT_PTR_W + 1) {1'b0}};
+    end else begin
+      case ({
+        issue_load & issue_window, out_pop
+      })
+        2'b10:   reserved_reg <= reserved_reg + 1'b1;
+        2'b01:   reserved_reg <= reserved_reg - 1'b1;
+        default: reserved_reg <= reserved_reg;
+      endcase
+    end
+  end
+
+  assign m_rd_valid = issue_valid_reg;
+  assign m_rd_xing  = issue_xing_reg;
+
+  // ---------------------------------------------------------------------------
+  // Tags of reads in flight
+  // ---------------------------------------------------------------------------
+  reg  [    TAG_W-1:0] tag_mem        [0:TAG_DEPTH-1];
+  reg  [TAG_PTR_W-1:0] tag_wr_ptr_reg;
+  reg  [TAG_PTR_W-1:0] tag_rd_ptr_reg;
+  reg  [  TAG_PTR_W:0] tag_count_reg;
+  wire [   XING_W-1:0] resp_xing;
+  wire                 resp_window;
+  wire                 resp_win_last;
+  wire [    POS_W-1:0] resp_bunch;
+
+  always @(posedge clk) begin
+    if (issue_accept) begin
+      tag_mem[tag_wr_ptr_reg] <= {
+        issue_xing_reg, issue_window_reg, issue_win_last_reg, issue_bunch_reg
+      };
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tag_wr_ptr_reg <= {TAG_PTR_W{1'b0}};
+      tag_rd_ptr_reg <= {TAG_PTR_W{1'b0}};
+      tag_count_reg  <= {(TAG_PTR_W + 1) {1'b0}};
+    end else begin
+      if (issue_accept) tag_wr_ptr_reg <= tag_wr_ptr_reg + 1'b1;
+      if (s_rd_valid) tag_rd_ptr_reg <= tag_rd_ptr_reg + 1'b1;
+      case ({
+        issue_accept, s_rd_valid
+      })
+        2'b10:   tag_count_reg <= tag_count_reg + 1'b1;
+        2'b01:   tag_count_reg <= tag_count_reg - 1'b1;
+        default: tag_count_reg <= tag_count_reg;
+      endcase
+    end
+  end
+
+  assign {resp_xing, resp_window, resp_win_last, resp_bunch} = tag_mem[tag_rd_ptr_reg];
+
+  // ---------------------------------------------------------------------------
+  // Triggered-crossing fields
+  // ---------------------------------------------------------------------------
+  // Record T comes back no later than the last window record
+  wire              resp_is_trig;
+  wire [BCID_W-1:0] resp_bcid;
+  reg  [BCID_W-1:0] trig_bcid_reg;
+  reg               trig_nodata_reg;
+  reg  [XING_W-1:0] trig_xing_reg;
+  wire [BCID_W-1:0] last_bcid;
+  wire              last_bcid_na;
+
+  assign resp_is_trig = s_rd_valid & (resp_bunch == TB_TRIG);
+  assign resp_bcid    = s_rd_rec[`CTC_REC_BCID_LSB(N_CH)+:BCID_W];
+
+  always @(posedge clk) begin
+    if (resp_is_trig) begin
+      trig_bcid_reg   <= resp_bcid;
+      trig_nodata_reg <= s_rd_flags[`CTC_REC_FLAG_NODATA];
+      trig_xing_reg   <= resp_xing;
+    end
+  end
+
+  assign last_bcid    = resp_is_trig ? resp_bcid : trig_bcid_reg;
+  assign last_bcid_na = resp_is_trig ? s_rd_flags[`CTC_REC_FLAG_NODATA] : trig_nodata_reg;
+
+  // ---------------------------------------------------------------------------
+  // Output queue
+  // ---------------------------------------------------------------------------
+  reg  [    OUT_W-1:0] out_mem        [0:OUT_DEPTH-1];
+  reg  [OUT_PTR_W-1:0] out_wr_ptr_reg;
+  reg  [OUT_PTR_W-1:0] out_rd_ptr_reg;
+  reg  [  OUT_PTR_W:0] out_count_reg;
+  wire                 out_push;
+  wire [    OUT_W-1:0] out_entry;
+
+  assign out_push = s_rd_valid & resp_window;
+  assign out_pop = m_rec_valid & m_rec_ready;
+  assign out_entry = {
+    s_rd_rec,
+    s_rd_flags,
+    resp_win_last,
+    last_bcid & {BCID_W{resp_win_last}},
+    last_bcid_na & resp_win_last
+  };
+
+  always @(posedge clk) begin
+    if (out_push) out_mem[out_wr_ptr_reg] <= out_entry;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_wr_ptr_reg <= {OUT_PTR_W{1'b0}};
+      out_rd_ptr_reg <= {OUT_PTR_W{1'b0}};
+      out_count_reg  <= {(OUT_PTR_W + 1) {1'b0}};
+    end else begin
+      if (out_push) out_wr_ptr_reg <= out_wr_ptr_reg + 1'b1;
+      if (out_pop) out_rd_ptr_reg <= out_rd_ptr_reg + 1'b1;
+      case ({
+        out_push, out_pop
+      })
+        2'b10:   out_count_reg <= out_count_reg + 1'b1;
+        2'b01:   out_count_reg <= out_count_reg - 1'b1;
+        default: out_count_reg <= out_count_reg;
+      endcase
+    end
+  end
+
+  assign m_rec_valid = (out_count_reg != {(OUT_PTR_W + 1) {1'b0}});
+  assign {m_rec, m_rec_flags, m_rec_last, m_rec_bcid, m_rec_bcid_na} = out_mem[out_rd_ptr_reg];
+
+  // ---------------------------------------------------------------------------
+  // Three-bunch counts
+  // ---------------------------------------------------------------------------
+  // No-data and uncorrectable records arrive empty, so they count 0 here
+  reg     [           N_BOARDS*TB_W-1:0] board_hits;
+  reg     [TB_BUNCHES*N_BOARDS*TB_W-1:0] counts_reg;
+  reg                                    tb_valid_reg;
+
+  integer                                board;
+  integer                                channel;
+  always @(*) begin
+    board_hits = {(N_BOARDS * TB_W) {1'b0}};
+    for (board = 0; board < N_BOARDS; board = board + 1) begin
+      for (channel = 0; channel < BOARD_CH; channel = channel + 1) begin
+        board_hits[board*TB_W+:TB_W] = board_hits[board*TB_W+:TB_W] +
+            {{(TB_W - 1) {1'b0}}, s_rd_rec[`CTC_REC_MAP_LSB+board*BOARD_CH+channel]};
+      end
+    end
+  end
+
+  genvar bunch;
+  genvar slot;
+  generate
+    for (bunch = 0; bunch < TB_BUNCHES; bunch = bunch + 1) begin : g_bunch
+      localparam [POS_W-1:0] BUNCH_ID = bunch;
+      for (slot = 0; slot < N_BOARDS; slot = slot + 1) begin : g_board
+        always @(posedge clk) begin
+          if (s_rd_valid && (resp_bunch == BUNCH_ID)) begin
+            counts_reg[(TB_BUNCHES*slot+bunch)*TB_W+:TB_W] <= board_hits[slot*TB_W+:TB_W];
+          end
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tb_valid_reg <= 1'b0;
+    end else begin
+      tb_valid_reg <= s_rd_valid & (resp_bunch == TB_AFTER);
+    end
+  end
+
+  assign m_tb_valid  = tb_valid_reg;
+  assign m_tb_trig   = trig_xing_reg;
+  assign m_tb_counts = counts_reg;
+
+endmodule
