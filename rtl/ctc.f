@@ -21,8 +21,13 @@ rtl/ctc_cfg_read.v
 rtl/ctc_cfg_i2c.v
 rtl/ctc_cfg.v
 // Edge extraction
+rtl/ctc_edge_ch.v
 rtl/ctc_edge.v
 // Deskew
+rtl/ctc_deskew_calc.v
+rtl/ctc_deskew_queue.v
+rtl/ctc_deskew_compact.v
+rtl/ctc_deskew_drop.v
 rtl/ctc_deskew.v
 // Coincidence
 rtl/ctc_coinc_scan.v
