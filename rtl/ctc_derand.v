@@ -88,9 +88,10 @@ module ctc_derand #(
   localparam DESC_ADDR_W = 7;
   localparam DESC_COUNT_W = DESC_ADDR_W + 1;
 
-  // L1As between the slot decision and their last record
-  localparam PEND_DEPTH = 16;
-  localparam PEND_ADDR_W = 4;
+  // L1As between the slot decision and their last record. The matcher holds
+  // up to 16 L1As in its own queue plus those it is reading, so 32 leaves room.
+  localparam PEND_DEPTH = 32;
+  localparam PEND_ADDR_W = 5;
   localparam PEND_W = 1 + SLOT_W + L1ID_W;
 
   // The decision for an L1A released in crossing r is taken at (r,9)

@@ -38,7 +38,7 @@ module ctc_derand_sva #(
     input wire [ `CTC_SLOT_ID_W-1:0] head_slot,
     input wire [     `CTC_SLOTS-1:0] free_mask_reg,
     input wire [   `CTC_SLOT_ID_W:0] free_count_reg,
-    input wire [                4:0] pend_count_reg,
+    input wire [                5:0] pend_count_reg,
     input wire                       rec_take,
     input wire                       rec_done,
     input wire [                2:0] rec_pos_reg,
@@ -97,11 +97,11 @@ module ctc_derand_sva #(
   // Decided L1A queue
   // ---------------------------------------------------------------------------
   a_pend_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) decide |-> pend_count_reg < 5'd16 || rec_done)
+  assert property (@(posedge clk) disable iff (!rst_n) decide |-> pend_count_reg < 6'd32 || rec_done)
   else $error("ctc_derand: decided L1A queue overflow");
 
   a_pend_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_take |-> pend_count_reg != 5'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) rec_take |-> pend_count_reg != 6'd0)
   else $error("ctc_derand: record taken with no decided L1A");
 
   a_window_length :

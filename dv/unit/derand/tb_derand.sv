@@ -48,6 +48,7 @@ module tb_derand #(
   int                watchdog_cycles;
   int unsigned       l1id_start;
   bit                ecr_jump;
+  bit                run_lost_test;  // ECR storm in a stall, structure checks only
 
   // ---------------------------------------------------------------------------
   // Clock, reset and time base
@@ -482,10 +483,12 @@ module tb_derand #(
     free_hist[2] = free_hist[1];
     free_hist[1] = free_hist[0];
     free_hist[0] = free_now();
-    thr_hist[2] = thr_hist[1];
-    thr_hist[1] = thr_hist[0];
-    thr_hist[0] = threshold;
+    thr_hist[2]  = thr_hist[1];
+    thr_hist[1]  = thr_hist[0];
+    thr_hist[0]  = threshold;
     expected_now = free_hist[0] <= thr_hist[0];
+    // Demoted events release slots the model does not see
+    if (run_lost_test) return;
     stable = 1;
     for (int i = 1; i < 3; i++) if ((free_hist[i] <= thr_hist[i]) != expected_now) stable = 0;
     if (stable) begin
@@ -524,6 +527,10 @@ module tb_derand #(
       rate_checks++;
     end
     if (!(data_valid && data_ready)) return;
+    if (run_lost_test) begin
+      monitor_structure();
+      return;
+    end
     if (cur == null) begin
       if (expect_q.size() == 0) begin
         fail($sformatf("word %h with no event expected", data));
@@ -572,6 +579,35 @@ module tb_derand #(
       cur = null;
     end
   endtask
+
+  // Event structure only, for the test in which L1IDs are lost on purpose
+  int seen_events = 0;
+  int seen_busy = 0;
+  bit seen_event_busy;
+  int demotions = 0;
+
+  task automatic monitor_structure();
+    checks++;
+    if (word_index == 0 && data[31:28] !== 4'hA) fail($sformatf("event starts with %h", data));
+    if (word_index == 1) begin
+      if (data[31:28] !== 4'hB) fail($sformatf("second word %h", data));
+      seen_event_busy = data[27];
+    end
+    if (data_last) begin
+      if (data[31:28] !== 4'hE || data[15:0] !== 16'(word_index + 1))
+        fail($sformatf("trailer %h after %0d words", data, word_index + 1));
+      if (seen_event_busy && word_index != 2) fail("busy event with records");
+      seen_events++;
+      if (seen_event_busy) seen_busy++;
+      else free_q.push_back(cycle);
+      word_index = 0;
+    end else begin
+      word_index++;
+    end
+  endtask
+
+  // Coverage probe only, never an expected value
+  always @(posedge clk) if (rst_n && u_derand.demote) demotions++;
 
   // Matcher: window records in L1A order with valid/ready
   task automatic drive_matcher();
@@ -643,6 +679,8 @@ module tb_derand #(
     l1a_l1id  <= it.l1id[23:0];
     // Event counter, with the ECR of the jump test after L1ID 1004
     if (ecr_jump && next_l1id == 1004) next_l1id = 0;
+    else if (run_lost_test && released >= 140 && released < 180)
+      next_l1id = (next_l1id + 2) & L1ID_MASK;
     else next_l1id = (next_l1id + 1) & L1ID_MASK;
   endtask
 
@@ -742,6 +780,7 @@ module tb_derand #(
     resets_wanted = 0;
     l1id_start = 24'hFFFFF0;
     ecr_jump = 0;
+    run_lost_test = 0;
     threshold = 5'd2;
     case (mode)
       "random": ;
@@ -807,6 +846,14 @@ module tb_derand #(
         edge_ready = 1;
         n_l1a = 600;
       end
+      "runlost": begin
+        gap_min = 1;
+        gap_max = 1;
+        n_l1a = 320;
+        stall_to = 2200;
+        ready_pct = 100;
+        run_lost_test = 1;
+      end
       "reset": begin
         n_l1a = 500;
         resets_wanted = 3;
@@ -843,6 +890,8 @@ module tb_derand #(
   // Sequence
   // ---------------------------------------------------------------------------
   function automatic bit drained();
+    if (run_lost_test)
+      return released >= n_l1a && match_q.size() == 0 && seen_events == released && !data_valid;
     return released >= n_l1a && match_q.size() == 0 && expect_q.size() == 0 && cur == null &&
         waiting == null && !data_valid;
   endfunction
@@ -897,7 +946,17 @@ module tb_derand #(
     repeat (20) @(posedge clk);
 
     // Final status
-    read_and_wait("BUSY_EVENT_CNT", A_BUSY_CNT, 1, 16'(busy_model_count), 16'hFFFF, 0);
+    if (run_lost_test) begin
+      read_and_wait("BUSY_EVENT_CNT", A_BUSY_CNT, 1, 16'(seen_busy), 16'hFFFF, 0);
+      read_and_wait("READOUT_STATUS RUN_LOST", A_STATUS, 1, 16'h1001, 16'h1F03, 1);
+      @(posedge clk);
+      clear <= 1'b1;
+      @(posedge clk);
+      clear <= 1'b0;
+      read_and_wait("BUSY_EVENT_CNT cleared", A_BUSY_CNT, 1, 16'h0, 16'hFFFF, 0);
+    end else begin
+      read_and_wait("BUSY_EVENT_CNT", A_BUSY_CNT, 1, 16'(busy_model_count), 16'hFFFF, 0);
+    end
     read_and_wait("READOUT_STATUS idle", A_STATUS, 1, 16'h1000, 16'h1F03, 1);
 
     summary();
@@ -917,7 +976,7 @@ module tb_derand #(
       enough = 0;
       why = {why, " few register reads"};
     end
-    if (busy_checks < 1000) begin
+    if (busy_checks < 1000 && !run_lost_test) begin
       enough = 0;
       why = {why, " few busy checks"};
     end
@@ -950,6 +1009,12 @@ module tb_derand #(
       enough = 0;
       why = {why, " few decisions next to a release"};
     end
+    if (run_lost_test && (seen_events != n_l1a || demotions == 0)) begin
+      enough = 0;
+      why = {
+        why, $sformatf(" %0d events for %0d L1As, %0d demotions", seen_events, n_l1a, demotions)
+      };
+    end
     if (mode == "reset" && resets_done < resets_wanted) begin
       enough = 0;
       why = {why, " resets missing"};
@@ -958,8 +1023,8 @@ module tb_derand #(
              mode, checks, events_slotted, events_busy, continuations, records_trunc, records_dbe);
     $display("tb_derand %s: nodata=%0d suppressed=%0d ovf=%0d busy_checks=%0d rate_checks=%0d",
              mode, records_nodata, records_suppressed, records_ovf, busy_checks, rate_checks);
-    $display("tb_derand %s: register_checks=%0d resets=%0d ecr_checks=%0d", mode, reg_checks,
-             resets_done, ecr_checks);
+    $display("tb_derand %s: register_checks=%0d resets=%0d ecr_checks=%0d demotions=%0d", mode,
+             reg_checks, resets_done, ecr_checks, demotions);
     $display("tb_derand %s: full-slot decisions 1/2/3 cycles after a release: %0d/%0d/%0d", mode,
              near_free[1], near_free[2], near_free[3]);
     if (errors == 0 && enough) begin
