@@ -223,7 +223,7 @@ module ctc_l1buf #(
   // so that nothing downstream counts hits from a corrupted map.
   assign out_empty   = out_nodata_reg | out_dbe_any;
 
-  assign m_rd_valid  = out_valid_reg;
+  assign m_rd_valid  = out_valid_reg & rst_n;
   assign m_rd_rec    = out_rec_reg & {REC_W{~out_empty}};
 
   assign m_rd_flags[`CTC_REC_FLAG_NODATA] = out_nodata_reg;

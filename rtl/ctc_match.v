@@ -97,10 +97,14 @@ module ctc_match #(
   wire                   queue_push;
   wire                   queue_pop;
   wire                   queue_empty;
+  wire                   queue_full;
   wire [    QUEUE_W-1:0] queue_head;
 
-  assign queue_push  = s_l1a_valid;
+  // An L1A that finds the queue full is dropped whole rather than
+  // overwriting the oldest entry, so the queue state stays consistent.
   assign queue_empty = (queue_count_reg == {(QUEUE_PTR_W + 1) {1'b0}});
+  assign queue_full  = (queue_count_reg == QUEUE_DEPTH[QUEUE_PTR_W:0]);
+  assign queue_push  = s_l1a_valid & ~queue_full;
   assign queue_head  = queue_mem[queue_rd_ptr_reg];
 
   always @(posedge clk) begin
@@ -202,7 +206,7 @@ module ctc_match #(
     end
   end
 
-  assign m_rd_valid = issue_valid_reg;
+  assign m_rd_valid = issue_valid_reg & rst_n;
   assign m_rd_xing  = issue_xing_reg;
 
   // ---------------------------------------------------------------------------
@@ -313,7 +317,7 @@ module ctc_match #(
     end
   end
 
-  assign m_rec_valid = (out_count_reg != {(OUT_PTR_W + 1) {1'b0}});
+  assign m_rec_valid = (out_count_reg != {(OUT_PTR_W + 1) {1'b0}}) & rst_n;
   assign {m_rec, m_rec_flags, m_rec_last, m_rec_bcid, m_rec_bcid_na} = out_mem[out_rd_ptr_reg];
 
   // ---------------------------------------------------------------------------
@@ -359,7 +363,7 @@ module ctc_match #(
     end
   end
 
-  assign m_tb_valid  = tb_valid_reg;
+  assign m_tb_valid  = tb_valid_reg & rst_n;
   assign m_tb_trig   = trig_xing_reg;
   assign m_tb_counts = counts_reg;
 

@@ -53,7 +53,7 @@ module ctc_match_sva #(
 
   a_l1a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_l1a_valid |-> queue_count_reg < QUEUE_DEPTH || queue_pop)
+      s_l1a_valid |-> queue_count_reg < QUEUE_DEPTH)
   else $error("ctc_match: L1A queue overflow");
 
   a_l1a_queue_bound :
