@@ -1,0 +1,249 @@
+// =============================================================================
+// ctc_timing_sva.sv : checker bound into ctc_timing
+// =============================================================================
+`include "ctc_defs.vh"
+
+module ctc_timing_sva #(
+    parameter TYPES   = 5,
+    parameter COUNT_W = 5
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Time base
+    input wire                    o_run,
+    input wire [`CTC_PHASE_W-1:0] o_phase,
+    input wire [ `CTC_XING_W-1:0] o_xing,
+    input wire [ `CTC_BCID_W-1:0] o_bcid,
+    input wire                    o_orbit,
+
+    // Releases
+    input wire                   step,
+    input wire [`CTC_XING_W-1:0] step_xing,
+    input wire [      TYPES-1:0] release_now,
+    input wire                   m_l1a_valid,
+    input wire [`CTC_L1ID_W-1:0] m_l1a_l1id,
+    input wire [`CTC_L1ID_W-1:0] i_ecr_reset,
+    input wire                   o_tp,
+    input wire                   o_cal,
+    input wire                   m_wr_valid,
+    input wire                   strobe_err_flag,
+
+    // Release queues
+    input wire [TYPES*COUNT_W-1:0] queue_count,
+    input wire [        TYPES-1:0] queue_store,
+    input wire [        TYPES-1:0] queue_pop,
+
+    // Register bus
+    input wire                   i_reg_rd,
+    input wire [`CTC_REG_AW-1:0] i_reg_addr,
+    input wire                   o_reg_ack,
+    input wire [`CTC_REG_DW-1:0] o_reg_rdata
+);
+
+  localparam DEPTH = `CTC_CMD_QUEUE_DEPTH;
+
+  // Implications that look one cycle ahead carry rst_n in the antecedent, so
+  // an attempt started in a reset cycle is vacuous in every simulator.
+  localparam TYPE_ECR = 1;
+  localparam [`CTC_L1ID_W-1:0] L1ID_ONE = 1;
+
+  // ---------------------------------------------------------------------------
+  // Time base
+  // ---------------------------------------------------------------------------
+  a_phase_range :
+  assert property (@(posedge clk) disable iff (!rst_n) o_run |-> o_phase < `CTC_PHASES)
+  else $error("ctc_timing: phase %0d out of range", o_phase);
+
+  a_bcid_range :
+  assert property (@(posedge clk) disable iff (!rst_n) o_bcid <= `CTC_BCID_LAST)
+  else $error("ctc_timing: BCID %0d out of range", o_bcid);
+
+  a_orbit_marks_bcid0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_orbit |-> o_run && o_phase == 0 && o_bcid == 0)
+  else $error("ctc_timing: orbit strobe away from phase 0 of BCID 0");
+
+  a_run_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && o_run |=> o_run)
+  else $error("ctc_timing: o_run dropped without reset");
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {o_run, o_phase, o_xing, o_bcid, o_orbit, m_l1a_valid, o_tp, o_cal, m_wr_valid, o_reg_ack}
+  ))
+  else $error("ctc_timing: unknown control output");
+
+  // ---------------------------------------------------------------------------
+  // One step per crossing
+  // ---------------------------------------------------------------------------
+  // Releases happen only at steps, and successive steps name successive
+  // crossings, so no type releases twice in one crossing.
+  reg                   step_seen_reg;
+  reg [`CTC_XING_W-1:0] step_xing_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_seen_reg <= 1'b0;
+      step_xing_reg <= {`CTC_XING_W{1'b0}};
+    end else if (step) begin
+      step_seen_reg <= 1'b1;
+      step_xing_reg <= step_xing;
+    end
+  end
+
+  a_release_at_step :
+  assert property (@(posedge clk) disable iff (!rst_n) release_now != 0 |-> step)
+  else $error("ctc_timing: release outside a step");
+
+  a_step_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step && step_seen_reg |-> step_xing == step_xing_reg + 1'b1)
+  else $error("ctc_timing: step crossing %0d after %0d", step_xing, step_xing_reg);
+
+  a_first_step :
+  assert property (@(posedge clk) disable iff (!rst_n) step && !step_seen_reg |-> step_xing == 0)
+  else $error("ctc_timing: first step after reset is crossing %0d", step_xing);
+
+  // Pulses land in phase 3, which the time base reports as phase 2
+  a_pulse_phase :
+  assert property (@(posedge clk) disable iff (!rst_n || strobe_err_flag)
+      (m_l1a_valid || o_tp || o_cal || m_wr_valid) |-> o_phase == 2)
+  else $error("ctc_timing: release or write pulse at time-base phase %0d", o_phase);
+
+  // ---------------------------------------------------------------------------
+  // Release queues
+  // ---------------------------------------------------------------------------
+  genvar type_index;
+  generate
+    for (type_index = 0; type_index < TYPES; type_index = type_index + 1) begin : g_queue
+      wire [COUNT_W-1:0] count = queue_count[type_index*COUNT_W+:COUNT_W];
+
+      // A release crossing is never more than 15 crossings ahead, so at
+      // most 15 entries wait after a step and one entry is always spare.
+      a_no_overflow :
+      assert property (@(posedge clk) disable iff (!rst_n) count < DEPTH)
+      else $error("ctc_timing: queue %0d holds %0d entries", type_index, count);
+
+      a_no_store_when_full :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          queue_store[type_index] |-> count < DEPTH)
+      else $error("ctc_timing: store into full queue %0d", type_index);
+
+      a_no_underflow :
+      assert property (@(posedge clk) disable iff (!rst_n) queue_pop[type_index] |-> count != 0)
+      else $error("ctc_timing: pop from empty queue %0d", type_index);
+
+      a_pop_releases :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          queue_pop[type_index] |-> release_now[type_index])
+      else $error("ctc_timing: queue %0d popped without a release", type_index);
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // L1ID order
+  // ---------------------------------------------------------------------------
+  // L1IDs are consecutive in release order except across an ECR, after
+  // which the first L1A carries the reset value in force at that ECR.
+  reg                   l1a_seen_reg;
+  reg                   ecr_seen_reg;
+  reg [`CTC_L1ID_W-1:0] l1id_expect_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      l1a_seen_reg    <= 1'b0;
+      ecr_seen_reg    <= 1'b0;
+      l1id_expect_reg <= {`CTC_L1ID_W{1'b0}};
+    end else begin
+      if (release_now[TYPE_ECR]) begin
+        ecr_seen_reg    <= 1'b1;
+        l1id_expect_reg <= i_ecr_reset;
+      end else if (m_l1a_valid) begin
+        l1a_seen_reg    <= 1'b1;
+        ecr_seen_reg    <= 1'b0;
+        l1id_expect_reg <= m_l1a_l1id + L1ID_ONE;
+      end
+    end
+  end
+
+  a_l1id_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_l1a_valid && !l1a_seen_reg && !ecr_seen_reg |-> m_l1a_l1id == 0)
+  else $error("ctc_timing: first L1ID after reset is %0d", m_l1a_l1id);
+
+  a_l1id_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_l1a_valid && (l1a_seen_reg || ecr_seen_reg) |-> m_l1a_l1id == l1id_expect_reg)
+  else $error("ctc_timing: L1ID %0h where %0h follows", m_l1a_l1id, l1id_expect_reg);
+
+  // ---------------------------------------------------------------------------
+  // Register bus
+  // ---------------------------------------------------------------------------
+  wire owned = (i_reg_addr >= `CTC_A_TIMING_STATUS) && (i_reg_addr <= `CTC_A_XING);
+
+  a_rdata_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !o_reg_ack |-> o_reg_rdata == 0)
+  else $error("ctc_timing: read data %0h without an acknowledge", o_reg_rdata);
+
+  a_ack_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && i_reg_rd && owned |=> o_reg_ack)
+  else $error("ctc_timing: no acknowledge for address %0h", $past(i_reg_addr));
+
+  a_ack_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) o_reg_ack |-> $past(
+      i_reg_rd
+  ) && $past(
+      owned
+  ))
+  else $error("ctc_timing: acknowledge without a request for an owned address");
+
+endmodule
+
+bind ctc_timing ctc_timing_sva #(
+    .TYPES  (5),
+    .COUNT_W(5)
+) u_ctc_timing_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .o_run(o_run),
+    .o_phase(o_phase),
+    .o_xing(o_xing),
+    .o_bcid(o_bcid),
+    .o_orbit(o_orbit),
+    .step(step),
+    .step_xing(step_xing),
+    .release_now(release_now),
+    .m_l1a_valid(m_l1a_valid),
+    .m_l1a_l1id(m_l1a_l1id),
+    .i_ecr_reset(i_ecr_reset),
+    .o_tp(o_tp),
+    .o_cal(o_cal),
+    .m_wr_valid(m_wr_valid),
+    .strobe_err_flag(strobe_err_flag_reg),
+    .queue_count({
+      u_relq.g_type[4].count_reg,
+      u_relq.g_type[3].count_reg,
+      u_relq.g_type[2].count_reg,
+      u_relq.g_type[1].count_reg,
+      u_relq.g_type[0].count_reg
+    }),
+    .queue_store({
+      u_relq.g_type[4].store,
+      u_relq.g_type[3].store,
+      u_relq.g_type[2].store,
+      u_relq.g_type[1].store,
+      u_relq.g_type[0].store
+    }),
+    .queue_pop({
+      u_relq.g_type[4].pop,
+      u_relq.g_type[3].pop,
+      u_relq.g_type[2].pop,
+      u_relq.g_type[1].pop,
+      u_relq.g_type[0].pop
+    }),
+    .i_reg_rd(i_reg_rd),
+    .i_reg_addr(i_reg_addr),
+    .o_reg_ack(o_reg_ack),
+    .o_reg_rdata(o_reg_rdata)
+);

@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/ctc_timing_fcdec.v
+rtl/ctc_timing_relq.v
+rtl/ctc_timing.v

@@ -1,0 +1,3 @@
+-f dv/unit/timing/rtl.f
+dv/sva/ctc_timing_sva.sv
+dv/unit/timing/tb_timing.sv

@@ -1,0 +1,1208 @@
+// =============================================================================
+// tb_timing.sv : unit testbench of ctc_timing
+// =============================================================================
+`include "ctc_defs.vh"
+
+module tb_timing;
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+  localparam int PHASES = `CTC_PHASES;
+  localparam int BCID_LAST = 3563;
+  localparam int TYPES = 5;
+  localparam int T_BCR = 0;
+  localparam int T_ECR = 1;
+  localparam int T_L1A = 2;
+  localparam int T_TP = 3;
+  localparam int T_CAL = 4;
+  localparam int REG_TIMEOUT = `CTC_REG_TIMEOUT;
+  localparam int CNT_MAX = 16'hFFFF;
+
+  // Frame classes of the reference decoder
+  localparam byte CLASS_CLEAN = 0;
+  localparam byte CLASS_SBE = 1;
+  localparam byte CLASS_DBE = 2;
+
+  typedef struct packed {
+    logic [3:0]  l1a_delay;
+    logic [3:0]  skew_a;
+    logic [3:0]  skew_b;
+    logic [3:0]  skew_sel;
+    logic [8:0]  latency;
+    logic [2:0]  win_len;
+    logic [2:0]  win_pre;
+    logic [23:0] ecr_reset;
+  } cfg_t;
+
+  localparam cfg_t CFG_RESET = '{
+      l1a_delay: 4'd0,
+      skew_a: 4'd0,
+      skew_b: 4'd0,
+      skew_sel: 4'hC,
+      latency: 9'd400,
+      win_len: 3'd3,
+      win_pre: 3'd1,
+      ecr_reset: 24'd0
+  };
+
+  // ---------------------------------------------------------------------------
+  // Clock and device under test
+  // ---------------------------------------------------------------------------
+  logic        clk = 1'b0;
+  logic        rst_n = 1'b0;
+  logic        bc_strobe = 1'b0;
+  logic        fcmd_valid = 1'b0;
+  logic [15:0] fcmd_frame = '0;
+  cfg_t        cfg = CFG_RESET;
+  logic [15:0] hist_xing = '0;
+  logic        clear = 1'b0;
+  logic        reg_rd = 1'b0;
+  logic [15:0] reg_addr = '0;
+
+  wire         run;
+  wire  [ 3:0] phase;
+  wire  [15:0] xing;
+  wire  [11:0] bcid;
+  wire         orbit;
+  wire  [11:0] hist_bcid;
+  wire         l1a_valid;
+  wire  [23:0] l1a_l1id;
+  wire  [15:0] l1a_trig;
+  wire  [15:0] l1a_first;
+  wire  [ 2:0] l1a_len;
+  wire         tp;
+  wire         cal;
+  wire         wr_valid;
+  wire  [15:0] wr_addr;
+  wire  [15:0] wr_data;
+  wire         reg_ack;
+  wire  [15:0] reg_rdata;
+
+  always #5 clk = ~clk;
+
+  ctc_timing dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .i_bc_strobe (bc_strobe),
+      .s_fcmd_valid(fcmd_valid),
+      .s_fcmd_frame(fcmd_frame),
+      .i_l1a_delay (cfg.l1a_delay),
+      .i_skew_a    (cfg.skew_a),
+      .i_skew_b    (cfg.skew_b),
+      .i_skew_sel  (cfg.skew_sel),
+      .i_l1_latency(cfg.latency),
+      .i_win_len   (cfg.win_len),
+      .i_win_pre   (cfg.win_pre),
+      .i_ecr_reset (cfg.ecr_reset),
+      .o_run       (run),
+      .o_phase     (phase),
+      .o_xing      (xing),
+      .o_bcid      (bcid),
+      .o_orbit     (orbit),
+      .i_hist_xing (hist_xing),
+      .o_hist_bcid (hist_bcid),
+      .m_l1a_valid (l1a_valid),
+      .m_l1a_l1id  (l1a_l1id),
+      .m_l1a_trig  (l1a_trig),
+      .m_l1a_first (l1a_first),
+      .m_l1a_len   (l1a_len),
+      .o_tp        (tp),
+      .o_cal       (cal),
+      .m_wr_valid  (wr_valid),
+      .m_wr_addr   (wr_addr),
+      .m_wr_data   (wr_data),
+      .i_clear     (clear),
+      .i_reg_rd    (reg_rd),
+      .i_reg_addr  (reg_addr),
+      .o_reg_ack   (reg_ack),
+      .o_reg_rdata (reg_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Bookkeeping
+  // ---------------------------------------------------------------------------
+  string  test_name;
+  int     errors = 0;
+  int     checks = 0;
+  longint cycle = 0;
+  longint max_cycles = 400000;
+  int     n_releases          [TYPES];
+  int     n_writes = 0;
+  int     n_reads = 0;
+  int     n_reads_foreign = 0;
+  int     n_hist = 0;
+  int     n_orbit_err = 0;
+  int     n_bcr_in_step = 0;
+  int     n_resets = 0;
+  int     n_sbe = 0;
+  int     n_dbe = 0;
+  int     n_write_err = 0;
+  int     n_strobe_err = 0;
+  int     max_queue = 0;
+  bit     check_cmds = 1'b1;
+  bit     dut_ready = 1'b0;
+  bit     verbose = 1'b0;
+
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= 20) $error("%s (cycle %0d)", message, cycle);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference frame code
+  // ---------------------------------------------------------------------------
+  // The decoder below is a nearest-codeword table built from the encoder, so
+  // it shares no syndrome logic with the design.
+  int data_position[11] = '{3, 5, 6, 7, 9, 10, 11, 12, 13, 14, 15};
+  byte frame_class[65536];
+  shortint frame_data[65536];
+
+  function automatic logic [15:0] encode(input logic [10:0] data);
+    logic [15:0] code = '0;
+    for (int i = 0; i < 11; i++) code[data_position[i]] = data[i];
+    for (int j = 0; j < 4; j++) begin
+      logic check = 1'b0;
+      for (int q = 1; q < 16; q++) if (q != (1 << j) && (q & (1 << j))) check ^= code[q];
+      code[1<<j] = check;
+    end
+    code[0] = ^code[15:1];
+    return code;
+  endfunction
+
+  function automatic void build_code_table();
+    for (int w = 0; w < 65536; w++) frame_class[w] = CLASS_DBE;
+    for (int d = 0; d < 2048; d++) begin
+      logic [15:0] code = encode(d[10:0]);
+      if (frame_class[code] != CLASS_DBE) $fatal(1, "code table: codeword collision");
+      frame_class[code] = CLASS_CLEAN;
+      frame_data[code]  = d;
+      for (int b = 0; b < 16; b++) begin
+        logic [15:0] near = code ^ (16'h1 << b);
+        if (frame_class[near] != CLASS_DBE) $fatal(1, "code table: distance below 3");
+        frame_class[near] = CLASS_SBE;
+        frame_data[near]  = d;
+      end
+    end
+  endfunction
+
+  function automatic logic [10:0] data_word(input bit l1a, input bit bcr, input bit ecr,
+                                            input bit tpulse, input bit calib, input bit wvalid,
+                                            input bit wfirst, input logic [3:0] nibble);
+    return {nibble, wfirst, wvalid, calib, tpulse, ecr, bcr, l1a};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference model state
+  // ---------------------------------------------------------------------------
+  // Crossings are counted as plain integers from the first strobe after
+  // reset, and only their low 16 bits are compared with the design.
+  typedef struct {
+    int          release_xing;
+    logic [15:0] trig;
+    logic [15:0] first;
+    logic [2:0]  len;
+  } entry_t;
+
+  bit            m_run;
+  int            m_phase;
+  int            m_xing;
+  int            m_bcid;
+  bit            m_orbit;
+  bit            m_locked;
+  bit            m_bcr_pending;
+  int            m_hist            [int];
+  logic   [23:0] m_evcnt;
+  int            m_cnt_sbe;
+  int            m_cnt_dbe;
+  int            m_cnt_write;
+  int            m_cnt_orbit;
+  int            m_cnt_strobe;
+  bit            m_flag_dbe;
+  bit            m_flag_write;
+  bit            m_flag_orbit;
+  bit            m_flag_strobe;
+
+  // Frame of the current crossing, decoded in phase 0 and stamped in phase 2
+  bit            m_cmd_pending;
+  logic   [10:0] m_cmd_data;
+
+  // Release queues, one per type
+  entry_t        m_queue           [TYPES] [$];
+  int            m_last_release    [TYPES];
+  bit            m_last_valid      [TYPES];
+
+  // Write assembly
+  bit            m_wr_active;
+  int            m_wr_count;
+  logic   [31:0] m_wr_word;
+
+  // Expected outputs
+  bit            exp_pulse         [TYPES];
+  logic   [23:0] exp_l1id;
+  logic   [15:0] exp_trig;
+  logic   [15:0] exp_first;
+  logic   [ 2:0] exp_len;
+  bit            exp_wr_pending;
+  int            exp_wr_xing;
+  logic   [15:0] exp_wr_addr;
+  logic   [15:0] exp_wr_data;
+  bit            exp_read_pending;
+  bit            exp_read_owned;
+  longint        exp_read_deadline;
+  logic   [15:0] exp_read_value;
+  logic   [15:0] exp_read_addr;
+  bit            hist_req_valid;
+  int            hist_req_xing;
+
+  // Frame data bit of each release type
+  function automatic int type_bit(input int kind);
+    case (kind)
+      T_BCR:   return `CTC_FC_BCR;
+      T_ECR:   return `CTC_FC_ECR;
+      T_L1A:   return `CTC_FC_L1A;
+      T_TP:    return `CTC_FC_TP;
+      default: return `CTC_FC_CAL;
+    endcase
+  endfunction
+
+  function automatic int sat_inc(input int value);
+    return (value == CNT_MAX) ? value : value + 1;
+  endfunction
+
+  function automatic void model_reset();
+    m_run         = 1'b0;
+    m_phase       = 0;
+    m_xing        = 0;
+    m_bcid        = 0;
+    m_orbit       = 1'b0;
+    m_locked      = 1'b0;
+    m_bcr_pending = 1'b0;
+    m_hist.delete();
+    m_evcnt       = '0;
+    m_cnt_sbe     = 0;
+    m_cnt_dbe     = 0;
+    m_cnt_write   = 0;
+    m_cnt_orbit   = 0;
+    m_cnt_strobe  = 0;
+    m_flag_dbe    = 1'b0;
+    m_flag_write  = 1'b0;
+    m_flag_orbit  = 1'b0;
+    m_flag_strobe = 1'b0;
+    m_cmd_pending = 1'b0;
+    m_wr_active   = 1'b0;
+    m_wr_count    = 0;
+    for (int t = 0; t < TYPES; t++) begin
+      m_queue[t].delete();
+      m_last_valid[t] = 1'b0;
+      exp_pulse[t]    = 1'b0;
+    end
+    exp_wr_pending   = 1'b0;
+    exp_read_pending = 1'b0;
+    hist_req_valid   = 1'b0;
+  endfunction
+
+  function automatic logic [15:0] model_register(input logic [15:0] addr);
+    case (addr)
+      16'h0200:
+      return {10'd0, m_flag_write, m_flag_dbe, m_flag_orbit, m_flag_strobe, m_locked, m_run};
+      16'h0201: return m_cnt_sbe[15:0];
+      16'h0202: return m_cnt_dbe[15:0];
+      16'h0203: return m_cnt_write[15:0];
+      16'h0204: return m_cnt_orbit[15:0];
+      16'h0205: return m_cnt_strobe[15:0];
+      16'h0206: return m_bcid[15:0];
+      16'h0207: return m_evcnt[15:0];
+      16'h0208: return {8'd0, m_evcnt[23:16]};
+      16'h0209: return m_xing[15:0];
+      default: return 16'h0;
+    endcase
+  endfunction
+
+  function automatic bit owned(input logic [15:0] addr);
+    return addr >= 16'h0200 && addr <= 16'h0209;
+  endfunction
+
+  // Frame of one crossing, section 4.1 to 4.3
+  function automatic void model_frame(input bit valid, input logic [15:0] frame);
+    bit          good = 1'b0;
+    logic [10:0] data = '0;
+    bit          nibble_frame;
+    m_cmd_pending = 1'b0;
+    if (valid) begin
+      case (frame_class[frame])
+        CLASS_CLEAN: good = 1'b1;
+        CLASS_SBE: begin
+          good = 1'b1;
+          m_cnt_sbe = sat_inc(m_cnt_sbe);
+          n_sbe++;
+        end
+        default: begin
+          m_cnt_dbe  = sat_inc(m_cnt_dbe);
+          m_flag_dbe = 1'b1;
+          n_dbe++;
+        end
+      endcase
+      if (good) data = frame_data[frame][10:0];
+    end
+    if (good) begin
+      m_cmd_pending = 1'b1;
+      m_cmd_data    = data;
+    end
+
+    // Addressed write assembly
+    nibble_frame = good && data[`CTC_FC_WR_VALID];
+    if (nibble_frame && data[`CTC_FC_WR_FIRST]) begin
+      if (m_wr_active) write_error();
+      m_wr_active = 1'b1;
+      m_wr_count  = 1;
+      m_wr_word   = {28'd0, data[10:7]};
+    end else if (nibble_frame) begin
+      if (m_wr_active) begin
+        m_wr_word = {m_wr_word[27:0], data[10:7]};
+        m_wr_count++;
+        if (m_wr_count == 8) begin
+          m_wr_active = 1'b0;
+          if (check_cmds) begin
+            if (exp_wr_pending) fail("write completes while another is pending");
+            exp_wr_pending = 1'b1;
+            exp_wr_xing    = m_xing;
+            exp_wr_addr    = m_wr_word[31:16];
+            exp_wr_data    = m_wr_word[15:0];
+          end
+        end
+      end else begin
+        write_error();
+      end
+    end else if (m_wr_active) begin
+      write_error();
+      m_wr_active = 1'b0;
+    end
+  endfunction
+
+  function automatic void write_error();
+    m_cnt_write  = sat_inc(m_cnt_write);
+    m_flag_write = 1'b1;
+    n_write_err++;
+  endfunction
+
+  // Stamps and releases of the current crossing, sections 4.4 to 4.6, with
+  // the settings in force in this crossing
+  function automatic void model_release();
+    int delay[TYPES];
+    delay[T_BCR] = cfg.skew_sel[0] ? cfg.skew_b : cfg.skew_a;
+    delay[T_ECR] = cfg.skew_sel[1] ? cfg.skew_b : cfg.skew_a;
+    delay[T_L1A] = cfg.l1a_delay;
+    delay[T_TP]  = cfg.skew_sel[2] ? cfg.skew_b : cfg.skew_a;
+    delay[T_CAL] = cfg.skew_sel[3] ? cfg.skew_b : cfg.skew_a;
+
+    if (m_cmd_pending) begin
+      for (int t = 0; t < TYPES; t++) begin
+        if (m_cmd_data[type_bit(t)]) begin
+          entry_t entry;
+          int     target = m_xing + delay[t];
+          entry.release_xing = target;
+          if (m_last_valid[t] && m_last_release[t] + 1 > target)
+            entry.release_xing = m_last_release[t] + 1;
+          entry.trig = 16'(target - cfg.latency);
+          entry.first = 16'(target - cfg.latency - cfg.win_pre);
+          entry.len = cfg.win_len;
+          m_last_release[t] = entry.release_xing;
+          m_last_valid[t] = 1'b1;
+          m_queue[t].push_back(entry);
+        end
+      end
+      m_cmd_pending = 1'b0;
+    end
+
+    for (int t = 0; t < TYPES; t++) begin
+      exp_pulse[t] = 1'b0;
+      if (m_queue[t].size() != 0) begin
+        if (m_queue[t][0].release_xing < m_xing && check_cmds)
+          fail($sformatf("model: type %0d missed its crossing", t));
+        if (m_queue[t][0].release_xing == m_xing) exp_pulse[t] = 1'b1;
+      end
+    end
+
+    // BCR, ECR, L1A, TP, CAL
+    if (exp_pulse[T_BCR]) begin
+      void'(m_queue[T_BCR].pop_front());
+      if (m_locked && m_bcid == BCID_LAST) n_bcr_in_step++;
+      if (m_locked && m_bcid != BCID_LAST) begin
+        m_cnt_orbit  = sat_inc(m_cnt_orbit);
+        m_flag_orbit = 1'b1;
+        n_orbit_err++;
+      end
+      m_locked      = 1'b1;
+      m_bcr_pending = 1'b1;
+    end
+    if (exp_pulse[T_ECR]) begin
+      void'(m_queue[T_ECR].pop_front());
+      m_evcnt = cfg.ecr_reset;
+    end
+    if (exp_pulse[T_L1A]) begin
+      entry_t entry = m_queue[T_L1A].pop_front();
+      exp_l1id  = m_evcnt;
+      exp_trig  = entry.trig;
+      exp_first = entry.first;
+      exp_len   = entry.len;
+      m_evcnt   = m_evcnt + 1'b1;
+    end
+    if (exp_pulse[T_TP]) void'(m_queue[T_TP].pop_front());
+    if (exp_pulse[T_CAL]) void'(m_queue[T_CAL].pop_front());
+    for (int t = 0; t < TYPES; t++) begin
+      if (exp_pulse[t]) n_releases[t]++;
+      if (m_queue[t].size() > max_queue) max_queue = m_queue[t].size();
+    end
+  endfunction
+
+  // Time base of one port cycle, section 2
+  function automatic void model_cycle();
+    bit new_crossing = 1'b0;
+    m_orbit = 1'b0;
+    if (!m_run) begin
+      if (bc_strobe) begin
+        m_run        = 1'b1;
+        m_phase      = 0;
+        m_xing       = 0;
+        m_bcid       = 0;
+        new_crossing = 1'b1;
+      end
+    end else begin
+      bit last = (m_phase == PHASES - 1);
+      if (bc_strobe != last) begin
+        m_cnt_strobe  = sat_inc(m_cnt_strobe);
+        m_flag_strobe = 1'b1;
+        n_strobe_err++;
+      end
+      if (bc_strobe || last) begin
+        m_phase = 0;
+        m_xing++;
+        m_bcid = (m_bcr_pending || m_bcid == BCID_LAST) ? 0 : m_bcid + 1;
+        m_bcr_pending = 1'b0;
+        new_crossing = 1'b1;
+      end else begin
+        m_phase++;
+      end
+    end
+
+    if (new_crossing) begin
+      if (verbose)
+        $display(
+            "[%0d] model crossing %0d bcid %0d frame %b %h",
+            cycle,
+            m_xing,
+            m_bcid,
+            fcmd_valid,
+            fcmd_frame
+        );
+      m_orbit = (m_bcid == 0);
+      m_hist[m_xing] = m_bcid;
+      if (exp_wr_pending && check_cmds) fail("write not applied in its decode crossing");
+      exp_wr_pending = 1'b0;
+      model_frame(fcmd_valid, fcmd_frame);
+    end
+    if (m_run && m_phase == 2) model_release();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Monitor and scoreboard
+  // ---------------------------------------------------------------------------
+  // At each edge the outputs of the cycle that ends are checked first, then
+  // the model takes that cycle's inputs.
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > max_cycles) begin
+      $error("TEST FAILED tb_timing %s: watchdog after %0d cycles", test_name, cycle);
+      $fatal(1);
+    end
+
+    // Time base, describing the previous port cycle
+    if (dut_ready) check_outputs();
+
+    // Inputs of the cycle
+    if (!rst_n) begin
+      model_reset();
+      dut_ready = 1'b1;
+    end else begin
+      if (reg_rd) begin
+        if (exp_read_pending) fail("testbench: second read outstanding");
+        exp_read_pending  = 1'b1;
+        exp_read_owned    = owned(reg_addr);
+        exp_read_addr     = reg_addr;
+        exp_read_value    = model_register(reg_addr);
+        exp_read_deadline = cycle + REG_TIMEOUT - 1;
+      end
+      model_cycle();
+      if (clear) begin
+        m_cnt_sbe     = 0;
+        m_cnt_dbe     = 0;
+        m_cnt_write   = 0;
+        m_cnt_orbit   = 0;
+        m_cnt_strobe  = 0;
+        m_flag_dbe    = 1'b0;
+        m_flag_write  = 1'b0;
+        m_flag_orbit  = 1'b0;
+        m_flag_strobe = 1'b0;
+      end
+    end
+
+    // Next history request, within the 32 crossings the ring keeps
+    hist_req_valid = 1'b0;
+    if (m_run) begin
+      int back;
+      back = $urandom_range(31);
+      if (m_xing - back >= 0) begin
+        hist_req_valid = 1'b1;
+        hist_req_xing  = m_xing - back;
+      end
+    end
+    hist_xing <= hist_req_valid ? 16'(hist_req_xing) : 16'($urandom);
+  end
+
+  function automatic void check_outputs();
+    checks++;
+    if (run !== m_run) fail($sformatf("o_run %b expected %b", run, m_run));
+    if (orbit !== m_orbit) fail($sformatf("o_orbit %b expected %b", orbit, m_orbit));
+    if (m_run) begin
+      if (phase !== 4'(m_phase)) fail($sformatf("o_phase %0d expected %0d", phase, m_phase));
+      if (xing !== 16'(m_xing)) fail($sformatf("o_xing %0d expected %0d", xing, 16'(m_xing)));
+      if (bcid !== 12'(m_bcid)) fail($sformatf("o_bcid %0d expected %0d", bcid, m_bcid));
+    end
+
+    // BCID history
+    if (hist_req_valid) begin
+      checks++;
+      n_hist++;
+      if (hist_bcid !== 12'(m_hist[hist_req_xing]))
+        fail($sformatf(
+             "o_hist_bcid of crossing %0d is %0d expected %0d",
+             hist_req_xing,
+             hist_bcid,
+             m_hist[hist_req_xing]
+             ));
+    end
+
+    // Releases decided in the previous cycle
+    if (check_cmds) begin
+      checks++;
+      if (l1a_valid !== exp_pulse[T_L1A] || tp !== exp_pulse[T_TP] || cal !== exp_pulse[T_CAL])
+        fail($sformatf(
+             "pulses l1a %b tp %b cal %b expected %b %b %b",
+             l1a_valid,
+             tp,
+             cal,
+             exp_pulse[T_L1A],
+             exp_pulse[T_TP],
+             exp_pulse[T_CAL]
+             ));
+      if (l1a_valid === 1'b1 && exp_pulse[T_L1A]) begin
+        checks++;
+        if (l1a_l1id !== exp_l1id || l1a_trig !== exp_trig || l1a_first !== exp_first ||
+            l1a_len !== exp_len)
+          fail($sformatf(
+               "L1A %h T %0d F %0d len %0d expected %h T %0d F %0d len %0d",
+               l1a_l1id,
+               l1a_trig,
+               l1a_first,
+               l1a_len,
+               exp_l1id,
+               exp_trig,
+               exp_first,
+               exp_len
+               ));
+      end
+    end
+    for (int t = 0; t < TYPES; t++) exp_pulse[t] = 1'b0;
+
+    // Addressed writes, one pulse inside the decode crossing of frame 8
+    if (wr_valid === 1'b1 && check_cmds) begin
+      checks++;
+      if (!exp_wr_pending) fail("unexpected write pulse");
+      else if (m_xing != exp_wr_xing || m_phase > 7)
+        fail("write pulse outside its decode crossing");
+      else if (wr_addr !== exp_wr_addr || wr_data !== exp_wr_data)
+        fail($sformatf("write %h=%h expected %h=%h", wr_addr, wr_data, exp_wr_addr, exp_wr_data));
+      else n_writes++;
+      exp_wr_pending = 1'b0;
+    end else if (wr_valid !== 1'b0 && wr_valid !== 1'b1) begin
+      fail("m_wr_valid unknown");
+    end
+
+    // Register bus
+    if (reg_ack === 1'b1) begin
+      checks++;
+      if (!exp_read_pending || !exp_read_owned) fail("acknowledge without an owned request");
+      else if (reg_rdata !== exp_read_value && check_cmds)
+        fail($sformatf("register %h read %h expected %h", exp_read_addr, reg_rdata, exp_read_value
+             ));
+      else n_reads++;
+      exp_read_pending = 1'b0;
+    end else begin
+      if (reg_ack !== 1'b0) fail("o_reg_ack unknown");
+      if (reg_rdata !== 16'h0) fail("o_reg_rdata not zero without an acknowledge");
+      if (exp_read_pending && cycle >= exp_read_deadline) begin
+        if (exp_read_owned) fail($sformatf("no acknowledge for register %h", exp_read_addr));
+        else n_reads_foreign++;
+        exp_read_pending = 1'b0;
+      end
+    end
+
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Driver
+  // ---------------------------------------------------------------------------
+  // Configuration changes only in phase 2, the cycle in which a commit
+  // switches the active values, and reads and clears only in phases 5 to 9.
+  int            reset_hold = 0;
+  bit            in_reset = 1'b0;
+  bit            read_after_reset = 1'b0;
+  longint        read_free_at = 0;
+  logic   [15:0] read_queue              [$];
+  bit            clear_request = 1'b0;
+  bit            cfg_request = 1'b0;
+  bit            cfg_at_orbit = 1'b0;
+  cfg_t          cfg_next;
+  int            drive_phase = 0;
+
+  task automatic drive_cycle(input bit strobe, input bit fvalid, input logic [15:0] frame);
+    @(posedge clk);
+    bc_strobe  <= strobe;
+    fcmd_valid <= fvalid;
+    fcmd_frame <= frame;
+    reg_rd     <= 1'b0;
+    reg_addr   <= 16'($urandom);
+    clear      <= 1'b0;
+
+    if (reset_hold > 0) begin
+      rst_n <= 1'b0;
+      reset_hold--;
+      in_reset = 1'b1;
+      cfg <= CFG_RESET;
+      return;
+    end
+    rst_n <= 1'b1;
+    if (in_reset) begin
+      in_reset = 1'b0;
+      if (read_after_reset) begin
+        reg_rd   <= 1'b1;
+        reg_addr <= 16'h0200 + 16'($urandom_range(9));
+        read_free_at = cycle + 2;
+      end
+      return;
+    end
+
+    if (cfg_request && drive_phase == 2 && (!cfg_at_orbit || orbit)) begin
+      cfg <= cfg_next;
+      cfg_request = 1'b0;
+    end
+    if (drive_phase >= 5 && drive_phase <= 8 && read_queue.size() != 0 &&
+        cycle >= read_free_at && $urandom_range(
+            3
+        ) == 0) begin
+      logic [15:0] addr = read_queue.pop_front();
+      reg_rd   <= 1'b1;
+      reg_addr <= addr;
+      read_free_at = cycle + (owned(addr) ? 3 : REG_TIMEOUT + 2);
+    end else if (drive_phase == 9 && clear_request && cycle >= read_free_at) begin
+      clear <= 1'b1;
+      clear_request = 1'b0;
+    end
+  endtask
+
+  // One regular crossing; other phases carry noise on the frame port
+  task automatic crossing(input bit fvalid, input logic [15:0] frame);
+    for (int k = 0; k < PHASES; k++) begin
+      drive_phase = k;
+      if (k == 0) drive_cycle(1'b1, fvalid, frame);
+      else drive_cycle(1'b0, 1'($urandom), 16'($urandom));
+    end
+  endtask
+
+  task automatic send(input logic [10:0] data, input logic [15:0] error_mask = 16'h0);
+    crossing(1'b1, encode(data) ^ error_mask);
+  endtask
+
+  task automatic idle(input int crossings);
+    repeat (crossings) crossing(1'b0, 16'($urandom));
+  endtask
+
+  task automatic read_all_status();
+    for (int a = 0; a <= 9; a++) read_queue.push_back(16'h0200 + 16'(a));
+  endtask
+
+  // Crossings until every queued read has gone out and been answered
+  task automatic drain_reads();
+    while (read_queue.size() != 0 || exp_read_pending) crossing(1'b0, 16'($urandom));
+    idle(1);
+  endtask
+
+  task automatic apply_reset(input int cycles, input bit read_first = 1'b1);
+    reset_hold       = cycles;
+    read_after_reset = read_first;
+    read_queue.delete();
+    clear_request = 1'b0;
+    cfg_request   = 1'b0;
+    n_resets++;
+  endtask
+
+  task automatic set_cfg(input cfg_t value, input bit at_orbit = 1'b0);
+    cfg_next     = value;
+    cfg_request  = 1'b1;
+    cfg_at_orbit = at_orbit;
+  endtask
+
+  function automatic cfg_t random_cfg();
+    cfg_t value;
+    value.l1a_delay = 4'($urandom);
+    value.skew_a    = 4'($urandom);
+    value.skew_b    = 4'($urandom);
+    value.skew_sel  = 4'($urandom);
+    value.latency   = 9'($urandom_range(480, 16));
+    value.win_len   = 3'($urandom_range(5, 1));
+    value.win_pre   = 3'($urandom_range(value.win_len - 1));
+    value.ecr_reset = 24'($urandom);
+    return value;
+  endfunction
+
+  // Random command bits with no write field
+  function automatic logic [10:0] random_cmds(input int percent);
+    logic [10:0] data = '0;
+    for (int b = 0; b < TYPES; b++) data[b] = ($urandom_range(99) < percent);
+    return data;
+  endfunction
+
+  // Eight frames of one addressed write, with extra command bits
+  task automatic send_write(input logic [15:0] addr, input logic [15:0] value,
+                            input int cmd_percent = 0, input int error_position = -1);
+    logic [31:0] word = {addr, value};
+    for (int n = 0; n < 8; n++) begin
+      logic [10:0] data = random_cmds(cmd_percent);
+      logic [15:0] mask = (error_position >= 0) ? 16'(1 << ((error_position + n) % 16)) : 16'h0;
+      data[`CTC_FC_WR_VALID] = 1'b1;
+      data[`CTC_FC_WR_FIRST] = (n == 0);
+      data[10:7] = word[31-4*n-:4];
+      send(data, mask);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+  task automatic start_run();
+    apply_reset(3, 1'b0);
+    for (int k = 0; k < 4; k++) drive_cycle(1'b0, 1'b0, 16'h0);
+    // Frames before the first strobe are ignored
+    for (int k = 0; k < 7; k++) drive_cycle(1'b0, 1'b1, encode(11'h01F));
+  endtask
+
+  // Every single and double error over many data words
+  task automatic test_frame_code();
+    logic [10:0] words[$];
+    words = '{11'h000, 11'h7FF, 11'h555, 11'h2AA, 11'h01F, 11'h7E0};
+    repeat (58) words.push_back(11'($urandom));
+    start_run();
+    foreach (words[w]) begin
+      send(words[w]);
+      for (int a = 0; a < 16; a++) send(words[w], 16'(1 << a));
+      for (int a = 0; a < 16; a++)
+      for (int b = a + 1; b < 16; b++) send(words[w], 16'((1 << a) | (1 << b)));
+      read_queue.push_back(16'h0201);
+      read_queue.push_back(16'h0202);
+      read_queue.push_back(16'h0200);
+    end
+    // Nibbles corrected at every position
+    for (int p = 0; p < 16; p++) send_write(16'($urandom), 16'($urandom), 30, p);
+    read_all_status();
+    drain_reads();
+    idle(20);
+  endtask
+
+  // Write assembly and every kind of break
+  task automatic test_writes();
+    logic [10:0] data;
+    start_run();
+    idle(2);
+    for (int i = 0; i < 20; i++) send_write(16'($urandom), 16'($urandom), 40);
+    read_all_status();
+    for (int cut = 1; cut < 8; cut++) begin
+      for (int kind = 0; kind < 4; kind++) begin
+        for (int n = 0; n < cut; n++) begin
+          data = random_cmds(30);
+          data[`CTC_FC_WR_VALID] = 1'b1;
+          data[`CTC_FC_WR_FIRST] = (n == 0);
+          data[10:7] = 4'($urandom);
+          send(data);
+        end
+        case (kind)
+          0: idle(1);
+          1: send(data, 16'h0003);
+          2: send(random_cmds(50) & 11'h01F);
+          default: begin
+            data = random_cmds(30);
+            data[`CTC_FC_WR_VALID] = 1'b1;
+            data[`CTC_FC_WR_FIRST] = 1'b1;
+            send(data);
+            // Breaking frame starts a sequence that is then left unfinished
+            idle(1);
+          end
+        endcase
+        // Stray nibble outside a sequence
+        if (kind == 1) begin
+          data = 11'h0;
+          data[`CTC_FC_WR_VALID] = 1'b1;
+          send(data);
+        end
+      end
+      read_queue.push_back(16'h0203);
+      read_queue.push_back(16'h0200);
+      read_queue.push_back(16'h0202);
+    end
+    // Back-to-back writes, then one cut by a new first frame
+    for (int i = 0; i < 4; i++) send_write(16'($urandom), 16'($urandom));
+    data = 11'h0;
+    data[`CTC_FC_WR_VALID] = 1'b1;
+    data[`CTC_FC_WR_FIRST] = 1'b1;
+    send(data);
+    send_write(16'h1234, 16'hABCD);
+    clear_request = 1'b1;
+    idle(2);
+    read_all_status();
+    drain_reads();
+    idle(20);
+  endtask
+
+  // Bunch counter, first-BCR lock, orbit errors and resynchronization
+  task automatic test_bunch();
+    cfg_t value;
+    start_run();
+    idle(3600);  // natural wrap from 3563 to 0
+    read_all_status();
+    drain_reads();
+    // First BCR locks without an error
+    send(data_word(0, 1, 0, 0, 0, 0, 0, 0));
+    idle(30);
+    read_all_status();
+    drain_reads();
+    // BCR exactly at 3563 gives no error; skew A of 5 on BCR
+    value = CFG_RESET;
+    value.skew_a = 4'd5;
+    value.skew_sel = 4'hC;
+    set_cfg(value, 1'b1);
+    while (cfg_request) idle(1);
+    for (int i = 0; i < 2; i++) begin
+      // Decoded so that the release lands on BCID 3563
+      while (bcid != 12'(BCID_LAST - 5 - 1)) crossing(1'b0, 16'h0);
+      send(data_word(0, 1, 0, 0, 0, 0, 0, 0));
+      idle(10);
+    end
+    read_all_status();
+    drain_reads();
+    // BCRs at wrong counts, with L1As and commits around them
+    for (int i = 0; i < 12; i++) begin
+      idle($urandom_range(40, 1));
+      send(data_word(1, 1, 0, 0, 0, 0, 0, 0));
+      if (i % 4 == 3) begin
+        value = random_cfg();
+        set_cfg(value, 1'b1);
+      end
+      read_queue.push_back(16'h0204);
+      read_queue.push_back(16'h0206);
+    end
+    read_all_status();
+    drain_reads();
+    idle(20);
+  endtask
+
+  // Event counter rollover and ECR with L1A in one release crossing
+  task automatic test_evcnt();
+    cfg_t value;
+    start_run();
+    value = CFG_RESET;
+    value.ecr_reset = 24'hFFFFF0;
+    value.skew_a = 4'd3;
+    value.skew_sel = 4'h0;
+    value.l1a_delay = 4'd3;
+    set_cfg(value);
+    idle(2);
+    // ECR and L1A decoded together, released together
+    send(data_word(1, 0, 1, 0, 0, 0, 0, 0));
+    for (int i = 0; i < 40; i++) begin
+      send(data_word(1, 0, 0, 0, 0, 0, 0, 0));
+      if (i % 8 == 0) begin
+        read_queue.push_back(16'h0207);
+        read_queue.push_back(16'h0208);
+      end
+    end
+    idle(20);
+    read_all_status();
+    drain_reads();
+    // ECR and L1A from different frames meeting in one release crossing
+    value.skew_a = 4'd9;
+    value.l1a_delay = 4'd2;
+    value.ecr_reset = 24'hFFFFFE;
+    set_cfg(value);
+    idle(2);
+    send(data_word(0, 0, 1, 0, 0, 0, 0, 0));
+    idle(6);
+    send(data_word(1, 0, 0, 0, 0, 0, 0, 0));
+    send(data_word(1, 0, 0, 0, 0, 0, 0, 0));
+    send(data_word(1, 0, 1, 0, 0, 0, 0, 0));
+    idle(20);
+    read_all_status();
+    drain_reads();
+    // Random mix of ECR and L1A with random reset values
+    for (int i = 0; i < 300; i++) begin
+      if (i % 50 == 0) begin
+        value = random_cfg();
+        value.ecr_reset = 24'hFFFFFF - 24'($urandom_range(8));
+        set_cfg(value);
+      end
+      send(random_cmds(40) & 11'h006 | 11'($urandom_range(1)));
+    end
+    idle(20);
+    read_all_status();
+    drain_reads();
+  endtask
+
+  // Delay and skew changes under L1As at 1- and 2-crossing spacing
+  task automatic test_delays();
+    int   levels[$] = '{0, 1, 2, 7, 8, 13, 14, 15};
+    cfg_t value;
+    start_run();
+    idle(2);
+    foreach (levels[i]) begin
+      foreach (levels[j]) begin
+        for (int spacing = 1; spacing <= 2; spacing++) begin
+          value = CFG_RESET;
+          value.l1a_delay = 4'(levels[i]);
+          value.skew_a = 4'(levels[j]);
+          value.skew_b = 4'(levels[i]);
+          value.skew_sel = 4'($urandom);
+          value.latency = 9'($urandom_range(480, 16));
+          value.win_len = 3'($urandom_range(5, 1));
+          value.win_pre = 3'($urandom_range(value.win_len - 1));
+          set_cfg(value);
+          for (int n = 0; n < 18; n++) begin
+            if (n % spacing == 0) send(random_cmds(60) | 11'h001);
+            else idle(1);
+          end
+          // Swap the two levels under traffic
+          value.l1a_delay = 4'(levels[j]);
+          value.skew_a = 4'(levels[i]);
+          value.skew_b = 4'(levels[j]);
+          set_cfg(value);
+          for (int n = 0; n < 18; n++) begin
+            if (n % spacing == 0) send(random_cmds(60) | 11'h001);
+            else idle(1);
+          end
+        end
+      end
+    end
+    idle(20);
+    read_all_status();
+    drain_reads();
+  endtask
+
+  // Irregular strobes and counter saturation
+  task automatic test_strobe();
+    start_run();
+    idle(3);
+    for (int k = 1; k < PHASES; k++) begin
+      // Early strobe at phase k restarts the counter
+      for (int c = 0; c < k; c++) drive_cycle(c == 0, 1'b0, 16'h0);
+      idle(4);
+      send(random_cmds(80));
+      idle(4);
+      read_all_status();
+      drain_reads();
+    end
+    for (int m = 0; m < 3; m++) begin
+      // Missing strobe, then the strobe comes back in step
+      for (int c = 0; c < PHASES; c++) drive_cycle(1'b0, 1'b0, 16'h0);
+      idle(4);
+      send(random_cmds(80));
+      idle(4);
+      read_all_status();
+      drain_reads();
+    end
+    // Late strobe after a missing one
+    for (int c = 0; c < PHASES + 3; c++) drive_cycle(1'b0, 1'b0, 16'h0);
+    idle(4);
+    clear_request = 1'b1;
+    idle(2);
+    read_all_status();
+    drain_reads();
+    // A strobe in every cycle saturates the count
+    for (int c = 0; c < 66000; c++) drive_cycle(1'b1, 1'b0, 16'h0);
+    idle(3);
+    read_all_status();
+    drain_reads();
+    // Random strobes under traffic; commands near them are not specified
+    check_cmds = 1'b0;
+    for (int c = 0; c < 3000; c++) begin
+      logic [10:0] data = random_cmds(50) & ~11'h002;
+      drive_cycle($urandom_range(5) == 0, 1'b1, encode(data) ^ 16'($urandom_range(3) == 0));
+    end
+    apply_reset(2);
+    idle(1);
+    check_cmds = 1'b1;
+    idle(3);
+    send(random_cmds(100));
+    idle(20);
+    read_all_status();
+    drain_reads();
+  endtask
+
+  // Reset in mid-traffic, with a read and a frame right after it
+  task automatic test_reset();
+    cfg_t value;
+    start_run();
+    for (int r = 0; r < 25; r++) begin
+      int crossings = $urandom_range(40, 5);
+      int lead_cycles = $urandom_range(9);
+      value = random_cfg();
+      set_cfg(value);
+      for (int n = 0; n < crossings; n++) begin
+        logic [10:0] data = random_cmds(40);
+        if ($urandom_range(3) == 0) begin
+          data[`CTC_FC_WR_VALID] = 1'b1;
+          data[`CTC_FC_WR_FIRST] = ($urandom_range(7) == 0);
+          data[10:7] = 4'($urandom);
+        end
+        send(data, ($urandom_range(9) == 0) ? 16'(1 << $urandom_range(15)) : 16'h0);
+      end
+      // Reset lands at a random phase of a crossing with traffic
+      for (int c = 0; c < lead_cycles; c++) drive_cycle(c == 0, 1'b1, encode(11'h01F));
+      apply_reset($urandom_range(3, 1));
+      while (reset_hold > 0) drive_cycle(1'b0, 1'b1, encode(11'h01F));
+      // The first strobe after reset carries a frame, sometimes in the
+      // first cycle out of reset
+      if (r % 2 == 0) begin
+        drive_cycle(1'b0, 1'b1, encode(11'h01F));
+        drive_cycle(1'b0, 1'b0, 16'h0);
+      end
+      send(11'h01F);
+      send_write(16'($urandom), 16'($urandom), 30);
+      read_all_status();
+      drain_reads();
+    end
+    idle(20);
+  endtask
+
+  // Status registers, foreign addresses and clear
+  task automatic test_regs();
+    start_run();
+    idle(2);
+    read_all_status();
+    read_all_status();
+    read_queue.push_back(16'h020A);
+    read_queue.push_back(16'h020F);
+    read_queue.push_back(16'h01FF);
+    read_queue.push_back(16'h0210);
+    read_queue.push_back(16'h8200);
+    read_queue.push_back(16'h0000);
+    drain_reads();
+    for (int i = 0; i < 30; i++) begin
+      send(random_cmds(50), ($urandom_range(2) == 0) ? 16'(3 << $urandom_range(14)) : 16'h0);
+      send(random_cmds(50), 16'(1 << $urandom_range(15)));
+      send(data_word(0, 0, 0, 0, 0, 1, 0, 4'($urandom)));
+    end
+    idle(5);
+    read_all_status();
+    drain_reads();
+    clear_request = 1'b1;
+    idle(2);
+    read_all_status();
+    drain_reads();
+    idle(10);
+  endtask
+
+  // Everything at once on regular strobes
+  task automatic test_random();
+    cfg_t value;
+    start_run();
+    for (int n = 0; n < 6000; n++) begin
+      int choice = $urandom_range(99);
+      if (n % 97 == 0) set_cfg(random_cfg(), $urandom_range(1));
+      if (n % 53 == 0) read_all_status();
+      if (n % 701 == 0) clear_request = 1'b1;
+      if (choice < 8) send_write(16'($urandom), 16'($urandom), 30, $urandom_range(1) ? -1 : 3);
+      else if (choice < 20) idle(1);
+      else if (choice < 25)
+        send(11'($urandom), 16'((1 << $urandom_range(15)) | (1 << $urandom_range(15))));
+      else send(random_cmds(35), ($urandom_range(9) == 0) ? 16'(1 << $urandom_range(15)) : 16'h0);
+      if (n == 3000) begin
+        apply_reset(2);
+        while (reset_hold > 0) drive_cycle(1'b0, 1'b0, 16'h0);
+      end
+    end
+    idle(20);
+    read_all_status();
+    drain_reads();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    verbose = $test$plusargs("verbose");
+    $display("TEST STARTED tb_timing %s", test_name);
+    build_code_table();
+    model_reset();
+    for (int t = 0; t < TYPES; t++) n_releases[t] = 0;
+
+    case (test_name)
+      "frame_code": test_frame_code();
+      "writes":     test_writes();
+      "bunch":      test_bunch();
+      "evcnt":      test_evcnt();
+      "delays":     test_delays();
+      "strobe":     test_strobe();
+      "reset":      test_reset();
+      "regs":       test_regs();
+      "random":     test_random();
+      default:      $fatal(1, "tb_timing: unknown test %s", test_name);
+    endcase
+
+    // Every queued command must have left
+    for (int t = 0; t < TYPES; t++)
+    if (m_queue[t].size() != 0)
+      fail($sformatf("type %0d left %0d commands queued", t, m_queue[t].size()));
+    if (exp_wr_pending) fail("a write never came out");
+
+    $display("tb_timing %s: checks=%0d releases bcr=%0d ecr=%0d l1a=%0d tp=%0d cal=%0d", test_name,
+             checks, n_releases[T_BCR], n_releases[T_ECR], n_releases[T_L1A], n_releases[T_TP],
+             n_releases[T_CAL]);
+    $display("tb_timing %s: writes=%0d reads=%0d foreign=%0d hist=%0d sbe=%0d dbe=%0d", test_name,
+             n_writes, n_reads, n_reads_foreign, n_hist, n_sbe, n_dbe);
+    $display("tb_timing %s: write_err=%0d orbit_err=%0d bcr_at_3563=%0d strobe_err=%0d", test_name,
+             n_write_err, n_orbit_err, n_bcr_in_step, n_strobe_err);
+    $display("tb_timing %s: resets=%0d max_queue=%0d", test_name, n_resets, max_queue);
+    if (errors == 0 && checks > 1000 && n_reads > 0 && enough()) begin
+      $display("TEST PASSED tb_timing %s", test_name);
+    end else begin
+      $error("TEST FAILED tb_timing %s errors=%0d", test_name, errors);
+    end
+    $finish;
+  end
+
+  // Minimum activity per scenario, so that a quiet run cannot pass
+  function automatic bit enough();
+    case (test_name)
+      "frame_code": return n_sbe >= 64 * 16 && n_dbe >= 64 * 120 && n_writes >= 16;
+      "writes":     return n_writes >= 25 && n_write_err >= 28;
+      "bunch":      return n_orbit_err >= 8 && n_bcr_in_step >= 2 && n_releases[T_BCR] >= 15;
+      "evcnt":      return n_releases[T_ECR] >= 3 && n_releases[T_L1A] >= 100;
+      "delays":     return n_releases[T_L1A] >= 1500 && max_queue >= 15;
+      "strobe":     return n_strobe_err >= 65535;
+      "reset":      return n_resets >= 25 && n_writes >= 20;
+      "regs":       return n_reads_foreign >= 6 && n_reads >= 30;
+      default:      return n_releases[T_L1A] >= 1000 && n_writes >= 100 && n_resets >= 2;
+    endcase
+  endfunction
+
+endmodule
