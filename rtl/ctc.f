@@ -42,6 +42,7 @@ rtl/ctc_match.v
 rtl/ctc_derand.v
 rtl/ctc_pack.v
 // Test pulses
+rtl/ctc_tpgen_board.v
 rtl/ctc_tpgen.v
 // Scan monitor
 rtl/ctc_scanmon_engine.v
