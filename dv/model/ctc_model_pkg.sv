@@ -224,7 +224,8 @@ package ctc_model_pkg;
       shadow.value[A_ECR_RESET_HI]   = 0;
       shadow.value[A_ROAD_WIDTH]     = 1;
       shadow.value[A_BUSY_THRESHOLD] = 2;
-      shadow.value[A_TP_BOARD_MASK]  = 16'hFFFF;
+      // Bits of boards beyond N_BOARDS are reserved
+      shadow.value[A_TP_BOARD_MASK]  = 16'((32'd1 << n_boards) - 1);
       shadow.value[A_TP_WIDTH]       = 8;
       shadow.value[A_CAL_COUNT]      = 1;
       shadow.value[A_CAL_SPACING]    = 16;
@@ -291,7 +292,7 @@ package ctc_model_pkg;
       end else if (address == A_BUSY_THRESHOLD) begin
         v = data & 16'h1F;
         if (v > 16) begin v = 16; count_range_error(); end
-      end else if (address == A_TP_BOARD_MASK) v = data;
+      end else if (address == A_TP_BOARD_MASK) v = data & 16'((32'd1 << n_boards) - 1);
       else if (address == A_TP_WIDTH) begin
         v = data & 16'h3F;
         if (v < 1) begin v = 1; count_range_error(); end

@@ -51,6 +51,7 @@ class ctc_env;
   bit               prev_ready;
   bit [31:0]        prev_data;
   bit               prev_last;
+  bit               prev_unknown;
   bit [31:0]        words[$];
   ctc_primitive     exp_prim[$];
   longint           exp_prim_cycle[$];
@@ -271,8 +272,12 @@ class ctc_env;
       prev_valid = 0;
       return;
     end
-    if ($isunknown({vif.data_valid, vif.trig_valid, vif.busy, vif.sda_oe}))
-      fail("control output unknown");
+    if ($isunknown({vif.data_valid, vif.trig_valid, vif.busy, vif.sda_oe})) begin
+      if (!prev_unknown)
+        fail($sformatf("control output unknown: valid=%b trig_valid=%b busy=%b sda_oe=%b",
+                       vif.data_valid, vif.trig_valid, vif.busy, vif.sda_oe));
+      prev_unknown = 1;
+    end else prev_unknown = 0;
 
     // Readout stream
     if (prev_rst_n && prev_valid && !prev_ready) begin
@@ -387,7 +392,9 @@ class ctc_env;
     busy_hist.push_back(model.free_slots(n + 1) <= thr);
     while (busy_hist.size() > 8) void'(busy_hist.pop_front());
     ok = 0;
-    foreach (busy_hist[i]) if (busy_hist[i] == vif.busy) ok = 1;
+    foreach (busy_hist[i]) if (busy_hist[i] === vif.busy) ok = 1;
+    // An unknown output is reported once by the sampler
+    if ($isunknown(vif.busy)) ok = 1;
     if (!ok) fail($sformatf("m_busy=%0d against %0d free slots, threshold %0d", vif.busy,
                             model.free_slots(n), thr));
   endfunction
