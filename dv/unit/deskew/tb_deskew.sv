@@ -190,6 +190,8 @@ module tb_deskew #(
   int     n_carry2 = 0;
   int     n_edge_fine = 0;
   int     n_trunc = 0;
+  int     n_full_group = 0;
+  int     n_saturated_cnt = 0;
   int     n_ovf_recs = 0;
   int     n_wraps = 0;
   int     n_resets = 0;
@@ -202,18 +204,21 @@ module tb_deskew #(
 
   // Configuration in force for crossing x
   function automatic int epoch_of(int x);
-    int e = 0;
-    for (int i = 0; i < epochs.size(); i++) if (epochs[i].b <= x) e = i;
-    return e;
+    int lo = 0;
+    int hi = epochs.size() - 1;
+    while (lo < hi) begin
+      int mid = (lo + hi + 1) / 2;
+      if (epochs[mid].b <= x) lo = mid;
+      else hi = mid - 1;
+    end
+    return lo;
   endfunction
 
   // Configuration visible at cycle cy for a group with commit delay cdly
   function automatic int epoch_at_cycle(longint cy, int cdly);
-    int e = 0;
-    for (int i = 0; i < epochs.size(); i++) begin
-      if (run_start + 10 * epochs[i].b + 2 + cdly <= cy) e = i;
-    end
-    return e;
+    longint from_b = cy - run_start - 2 - cdly;
+    if (from_b < 0) return 0;
+    return epoch_of(int'(from_b / 10));
   endfunction
 
   function automatic void model_reset();
@@ -304,6 +309,7 @@ module tb_deskew #(
       end
     end
     if (count > 32) n_trunc++;
+    if (count > 32 && p.hit[31:0] == '1) n_full_group++;
     if (ovf_of.exists(a)) n_ovf_recs++;
     r.rec = {ovf_of.exists(a) ? 1'b1 : 1'b0, count > 32 ? 1'b1 : 1'b0, 9'(count),
              12'(bcid_of[a]), slots, p.hit};
@@ -817,8 +823,15 @@ module tb_deskew #(
     pulse(40, 40 * 150 - 6, 20);
     pulse(41, 40 * 150 - 6, 20);
 
+    // First group of 32 channels full, later channels hit as well
+    orbit_at(160);
+    ep = default_epoch();
+    ep.b = 160;
+    epochs.push_back(ep);
+    for (int c = 0; c < N_CH; c++) pulse(c, 40 * 162 + (c % 37), 2);
+
     // Background and a random epoch to finish
-    random_traffic(40 * 160, 40 * 380, 120);
+    random_traffic(40 * 170, 40 * 380, 120);
     orbit_at(200);
     epochs.push_back(random_epoch(200));
     orbit_at(300);
@@ -848,6 +861,33 @@ module tb_deskew #(
     check_drop_counts();
   endtask
 
+  // Coarse offsets alternating between 15 and 0 keep every queue full, about
+  // one drop per channel and crossing, until DROP_CNT saturates.
+  task automatic scenario_saturate();
+    epoch_t ep = default_epoch();
+    int xings = 10000;
+    new_run(xings);
+    for (int x = 8; x < xings - 30; x += 8) begin
+      orbit_at(x);
+      ep.b = x;
+      for (int c = 0; c < N_CH; c++) ep.coarse[4*c+:4] = ((x / 8) % 2) ? 4'd15 : 4'd0;
+      epochs.push_back(ep);
+    end
+    for (int x = 0; x < xings - 30; x++) begin
+      for (int c = 0; c < N_CH; c++) pulse(c, 40 * x + 5 + (c % 20), 2);
+    end
+    start_run(0);
+    run_cycles(run_start + 10 * xings);
+    check_drop_counts();
+    for (int b = 0; b < N_BOARDS; b++) if (drops[b] > 65535) n_saturated_cnt++;
+    @(negedge clk);
+    clear = 1;
+    step();
+    clear = 0;
+    for (int i = 0; i < N_BOARDS; i++) drops[i] = 0;
+    check_drop_counts();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -872,6 +912,7 @@ module tb_deskew #(
       "dense": scenario_random(300, 40);
       "directed": scenario_directed();
       "wrap": scenario_wrap();
+      "saturate": scenario_saturate();
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
 
@@ -881,15 +922,17 @@ module tb_deskew #(
              n_hits, n_merges, n_drops, n_doubles, n_saturated, n_carry2);
     $display("  fine 0/39 %0d truncated %0d overflow records %0d wraps %0d resets %0d",
              n_edge_fine, n_trunc, n_ovf_recs, n_wraps, n_resets);
+    $display("  full first group %0d saturated counters %0d", n_full_group, n_saturated_cnt);
 
     // Every scenario must reach the cases it was written for
     if (map_checks < 100 || rec_checks < 100 || pop_checks < 100 || reg_checks < 3)
       fail("too few checks");
     if (scenario == "directed" && (n_drops == 0 || n_trunc == 0 || n_carry2 == 0 ||
         n_saturated == 0 || n_doubles == 0 || n_edge_fine == 0 || n_merges == 0 ||
-        n_ovf_recs == 0))
+        n_ovf_recs == 0 || n_full_group == 0))
       fail("directed cases not reached");
     if (scenario == "wrap" && n_wraps == 0) fail("no BCID wrap");
+    if (scenario == "saturate" && n_saturated_cnt == 0) fail("DROP_CNT did not saturate");
     if ((scenario == "random" || scenario == "dense") && (n_resets == 0 || n_drops == 0))
       fail("no reset or no drop in the random run");
 
