@@ -77,10 +77,11 @@ module ctc_derand #(
   localparam COUNT_W = `CTC_RUN_CNT_W;
   localparam FREE_W = SLOT_W + 1;
 
-  // Slot storage, one record per word
+  // Slot storage, one record per word. A slot spans 8 words, so the address
+  // is the slot and position side by side and needs no adder before the RAM.
   localparam STORE_W = REC_W + `CTC_REC_FLAG_W;
-  localparam STORE_DEPTH = SLOTS * WIN_MAX;
-  localparam STORE_ADDR_W = 7;
+  localparam STORE_ADDR_W = SLOT_W + 3;
+  localparam STORE_DEPTH = 1 << STORE_ADDR_W;
 
   // Descriptor queue
   localparam DESC_DEPTH = `CTC_DESC_DEPTH;
@@ -167,6 +168,7 @@ module ctc_derand #(
   wire [ SLOTS-1:0] free_mask_next;
   wire [FREE_W-1:0] free_count_next;
   wire              demote;
+  wire [SLOT_W-1:0] demote_slot;
   wire [SLOT_W-1:0] head_slot;
 
   assign decide         = l1a_wait_reg & (i_phase == DECIDE_PHASE);
@@ -194,7 +196,7 @@ module ctc_derand #(
   assign free_alloc = take_slot ? alloc_onehot : {SLOTS{1'b0}};
   assign free_release = s_free_valid ? ({{(SLOTS - 1) {1'b0}}, 1'b1} << s_free_slot) :
       {SLOTS{1'b0}};
-  assign free_demote = demote ? ({{(SLOTS - 1) {1'b0}}, 1'b1} << head_slot) : {SLOTS{1'b0}};
+  assign free_demote = demote ? ({{(SLOTS - 1) {1'b0}}, 1'b1} << demote_slot) : {SLOTS{1'b0}};
   assign free_mask_next = (free_mask_reg & ~free_alloc) | free_release | free_demote;
   assign free_count_next = free_count_reg - {{(FREE_W - 1) {1'b0}}, take_slot} +
       {{(FREE_W - 1) {1'b0}}, s_free_valid} + {{(FREE_W - 1) {1'b0}}, demote};
@@ -340,9 +342,8 @@ module ctc_derand #(
   wire [     STORE_W-1:0] store_rdata;
   reg                     drd_valid_reg;
 
-  // Address slot * 5 + position
-  assign write_addr = {1'b0, head_slot, 2'b00} + {3'b000, head_slot} + {4'b0000, rec_pos_reg};
-  assign read_addr  = {1'b0, s_drd_slot, 2'b00} + {3'b000, s_drd_slot} + {4'b0000, s_drd_pos};
+  assign write_addr = {head_slot, rec_pos_reg};
+  assign read_addr  = {s_drd_slot, s_drd_pos};
 
   ctc_ram_sp #(
       .WIDTH (STORE_W),
@@ -403,35 +404,70 @@ module ctc_derand #(
   wire [      DESC_W-1:0] desc_wdata;
   wire                    desc_pop;
 
+  // Enqueue stage. The queue decisions run one cycle after the last record,
+  // from registers, so the matcher handshake stays out of the run logic.
+  reg                     enq_valid_reg;
+  reg                     enq_busy_reg;
+  reg  [      SLOT_W-1:0] enq_slot_reg;
+  reg  [      L1ID_W-1:0] enq_l1id_reg;
+  reg  [      BCID_W-1:0] enq_bcid_reg;
+  reg                     enq_bcid_na_reg;
+  reg  [             4:0] enq_flags_reg;
+  reg  [     WIN_MAX-1:0] enq_keep_reg;
+  reg  [     WIN_MAX-1:0] enq_xonly_reg;
+  reg  [             2:0] enq_len_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enq_valid_reg <= 1'b0;
+    end else begin
+      enq_valid_reg <= rec_done;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rec_done) begin
+      enq_busy_reg    <= head_busy;
+      enq_slot_reg    <= head_slot;
+      enq_l1id_reg    <= head_l1id;
+      enq_bcid_reg    <= s_rec_bcid_na ? {BCID_W{1'b0}} : s_rec_bcid;
+      enq_bcid_na_reg <= s_rec_bcid_na;
+      enq_flags_reg   <= {fin_nodata, fin_dbe, fin_sbe, fin_trunc, fin_ovf};
+      enq_keep_reg    <= fin_keep;
+      enq_xonly_reg   <= fin_xonly;
+      enq_len_reg     <= fin_len;
+    end
+  end
+
   // A slotted event that would take one of the last two entries is sent as a
   // busy event instead and gives its slot back. This keeps the tail a busy
   // entry whenever the queue is full, so a busy L1A can always join it.
-  assign demote = rec_done & ~head_busy & (desc_count_reg >= DESC_LAST_FREE);
+  assign demote = enq_valid_reg & ~enq_busy_reg & (desc_count_reg >= DESC_LAST_FREE);
 
-  assign event_busy = head_busy | demote;
+  assign demote_slot = enq_slot_reg;
+  assign event_busy = enq_busy_reg | demote;
   assign queue_high = desc_count_reg >= DESC_RUNS_FROM;
   assign queue_full = desc_count_reg == DESC_FULL;
-  assign tail_joinable = tail_run_reg & (head_l1id == tail_next_reg) & ~(&tail_count_reg);
+  assign tail_joinable = tail_run_reg & (enq_l1id_reg == tail_next_reg) & ~(&tail_count_reg);
 
-  assign push_single = rec_done & (~event_busy | ~queue_high);
-  assign join_run = rec_done & event_busy & queue_high & (tail_joinable | queue_full);
-  assign push_run = rec_done & event_busy & queue_high & ~tail_joinable & ~queue_full;
+  assign push_single = enq_valid_reg & (~event_busy | ~queue_high);
+  assign join_run = enq_valid_reg & event_busy & queue_high & (tail_joinable | queue_full);
+  assign push_run = enq_valid_reg & event_busy & queue_high & ~tail_joinable & ~queue_full;
   assign desc_push = push_single | push_run;
 
-  assign event_bcid = s_rec_bcid_na ? {BCID_W{1'b0}} : s_rec_bcid;
-  assign single_flags = event_busy ? busy_flags :
-      {1'b0, s_rec_bcid_na, fin_nodata, fin_dbe, fin_sbe, fin_trunc, fin_ovf};
-  assign busy_flags = {1'b1, s_rec_bcid_na, 5'b00000};
+  assign event_bcid = enq_bcid_reg;
+  assign single_flags = event_busy ? busy_flags : {1'b0, enq_bcid_na_reg, enq_flags_reg};
+  assign busy_flags = {1'b1, enq_bcid_na_reg, 5'b00000};
   assign single_payload = event_busy ? {{(COUNT_W - 1) {1'b0}}, 1'b1} :
-      {{(COUNT_W - P_USED) {1'b0}}, head_slot, fin_xonly, fin_keep, fin_len};
+      {{(COUNT_W - P_USED) {1'b0}}, enq_slot_reg, enq_xonly_reg, enq_keep_reg, enq_len_reg};
   assign tail_count_inc = tail_count_reg + {{(COUNT_W - 1) {1'b0}}, ~(&tail_count_reg)};
 
-  assign single_entry = {single_payload, single_flags, event_bcid, head_l1id, 1'b0};
-  assign run_entry = {{(COUNT_W - 1) {1'b0}}, 1'b1, busy_flags, event_bcid, head_l1id, 1'b1};
+  assign single_entry = {single_payload, single_flags, event_bcid, enq_l1id_reg, 1'b0};
+  assign run_entry = {{(COUNT_W - 1) {1'b0}}, 1'b1, busy_flags, event_bcid, enq_l1id_reg, 1'b1};
   assign join_entry = {tail_count_inc, tail_flags_reg, tail_bcid_reg, tail_l1id_reg, 1'b1};
 
   // A join rewrites the tail entry in place
-  assign desc_we = desc_push | join_run;
+  assign desc_we = rst_n & (desc_push | join_run);
   assign desc_waddr = join_run ? desc_wr_ptr_reg - 1'b1 : desc_wr_ptr_reg;
   assign desc_wdata = join_run ? join_entry : (push_run ? run_entry : single_entry);
 
@@ -452,8 +488,8 @@ module ctc_derand #(
 
   always @(posedge clk) begin
     if (push_run) begin
-      tail_l1id_reg  <= head_l1id;
-      tail_next_reg  <= head_l1id + 1'b1;
+      tail_l1id_reg  <= enq_l1id_reg;
+      tail_next_reg  <= enq_l1id_reg + 1'b1;
       tail_bcid_reg  <= event_bcid;
       tail_flags_reg <= busy_flags;
       tail_count_reg <= {{(COUNT_W - 1) {1'b0}}, 1'b1};

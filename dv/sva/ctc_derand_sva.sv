@@ -41,6 +41,7 @@ module ctc_derand_sva #(
     input wire [                5:0] pend_count_reg,
     input wire                       rec_take,
     input wire                       rec_done,
+    input wire                       enq_valid_reg,
     input wire [                2:0] rec_pos_reg,
     input wire                       rec_write,
     input wire                       drd_read,
@@ -180,7 +181,7 @@ module ctc_derand_sva #(
 
   a_full_tail_is_run :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_done && event_busy && queue_full |-> tail_run_reg)
+      enq_valid_reg && event_busy && queue_full |-> tail_run_reg)
   else $error("ctc_derand: queue full with no run at the tail");
 
   // ---------------------------------------------------------------------------
@@ -224,12 +225,13 @@ bind ctc_derand ctc_derand_sva #(
     .take_slot     (take_slot),
     .alloc_slot    (alloc_slot),
     .demote        (demote),
-    .head_slot     (head_slot),
+    .head_slot     (demote_slot),
     .free_mask_reg (free_mask_reg),
     .free_count_reg(free_count_reg),
     .pend_count_reg(pend_count_reg),
     .rec_take      (rec_take),
     .rec_done      (rec_done),
+    .enq_valid_reg (enq_valid_reg),
     .rec_pos_reg   (rec_pos_reg),
     .rec_write     (rec_write),
     .drd_read      (drd_read),

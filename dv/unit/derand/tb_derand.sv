@@ -406,7 +406,10 @@ module tb_derand #(
   bit reset_request = 0;
   int reset_cycles_left = 0;
 
+  int since_reset = 0;
+
   function automatic void flush_model();
+    since_reset = 0;
     match_q.delete();
     expect_q.delete();
     free_q.delete();
@@ -489,6 +492,9 @@ module tb_derand #(
     expected_now = free_hist[0] <= thr_hist[0];
     // Demoted events release slots the model does not see
     if (run_lost_test) return;
+    // The reset value of m_busy is 0, so the count is followed from there
+    since_reset++;
+    if (since_reset < 3) return;
     stable = 1;
     for (int i = 1; i < 3; i++) if ((free_hist[i] <= thr_hist[i]) != expected_now) stable = 0;
     if (stable) begin
@@ -844,7 +850,7 @@ module tb_derand #(
         gap_max = 1;
         ready_pct = 50;
         edge_ready = 1;
-        n_l1a = 600;
+        n_l1a = 1200;
       end
       "runlost": begin
         gap_min = 1;
