@@ -115,7 +115,7 @@ module ctc_l1buf_sva #(
   // Register bus
   // ---------------------------------------------------------------------------
   a_rdata_idle_zero :
-  assert property (@(posedge clk) !o_reg_ack |-> o_reg_rdata == {`CTC_REG_DW{1'b0}})
+  assert property (@(posedge clk) disable iff (!rst_n) !o_reg_ack |-> o_reg_rdata == {`CTC_REG_DW{1'b0}})
   else $error("ctc_l1buf: o_reg_rdata not 0 without an acknowledge");
 
 endmodule
