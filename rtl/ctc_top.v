@@ -172,6 +172,9 @@ module ctc_top #(
   wire [`CTC_EVF_W-1:0]      desc_flags;
   wire [2:0]                 desc_len;
   wire [`CTC_SLOT_ID_W-1:0]  desc_slot;
+  wire [`CTC_WIN_MAX-1:0]    desc_keep;
+  wire [`CTC_WIN_MAX-1:0]    desc_xing_only;
+  wire [`CTC_RUN_CNT_W-1:0]  desc_count;
   wire                       drd_valid;
   wire [`CTC_SLOT_ID_W-1:0]  drd_slot;
   wire [2:0]                 drd_pos;
@@ -438,6 +441,9 @@ module ctc_top #(
       .m_desc_flags      (desc_flags),
       .m_desc_len        (desc_len),
       .m_desc_slot       (desc_slot),
+      .m_desc_keep       (desc_keep),
+      .m_desc_xing_only  (desc_xing_only),
+      .m_desc_count      (desc_count),
       .s_drd_valid       (drd_valid),
       .s_drd_slot        (drd_slot),
       .s_drd_pos         (drd_pos),
@@ -469,6 +475,9 @@ module ctc_top #(
       .s_desc_flags   (desc_flags),
       .s_desc_len     (desc_len),
       .s_desc_slot    (desc_slot),
+      .s_desc_keep    (desc_keep),
+      .s_desc_xing_only (desc_xing_only),
+      .s_desc_count   (desc_count),
       .m_drd_valid    (drd_valid),
       .m_drd_slot     (drd_slot),
       .m_drd_pos      (drd_pos),
