@@ -40,25 +40,42 @@ module ctc_tpgen #(
   localparam [`CTC_PHASE_W-1:0] LAST_PHASE = `CTC_PHASES - 1;
 
   // ---------------------------------------------------------------------------
-  // Port phase
+  // Word phase
   // ---------------------------------------------------------------------------
-  // i_phase describes the previous port cycle. The output register is loaded
-  // for the cycle after this one, two phases on from i_phase.
-  reg  [`CTC_PHASE_W-1:0] next_phase;
+  // i_phase describes the previous port cycle, and the output register is
+  // loaded for the next one. The phase of that word is registered from
+  // i_phase + 3 to keep the adder off the sample path. The word of (0, 2) is
+  // therefore left at 0, which no pulse can reach.
+  reg  [`CTC_PHASE_W-1:0] phase_ahead;
+  reg  [`CTC_PHASE_W-1:0] next_phase_reg;
+  reg                     next_run_reg;
+  wire [`CTC_PHASE_W-1:0] next_phase;
+  wire                    word_run;
   wire                    boundary;
 
   always @* begin
-    if (i_phase == LAST_PHASE - 4'd1) begin
-      next_phase = 4'd0;
-    end else if (i_phase == LAST_PHASE) begin
-      next_phase = 4'd1;
+    if (i_phase >= LAST_PHASE - 4'd2) begin
+      phase_ahead = i_phase - (LAST_PHASE - 4'd2);
     end else begin
-      next_phase = i_phase + 4'd2;
+      phase_ahead = i_phase + 4'd3;
     end
   end
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      next_phase_reg <= 4'd0;
+      next_run_reg   <= 1'b0;
+    end else begin
+      next_phase_reg <= phase_ahead;
+      next_run_reg   <= i_run;
+    end
+  end
+
+  assign next_phase = next_phase_reg;
+  assign word_run   = i_run & next_run_reg;
+
   // Crossing state moves on at the end of phase 9
-  assign boundary = i_run & (next_phase == 4'd0);
+  assign boundary   = word_run & (next_phase == 4'd0);
 
   // ---------------------------------------------------------------------------
   // Release and busy window
@@ -169,7 +186,7 @@ module ctc_tpgen #(
     ctc_tpgen_board u_board (
         .clk         (clk),
         .rst_n       (rst_n),
-        .i_run       (i_run),
+        .i_run       (word_run),
         .i_next_phase(next_phase),
         .i_start     (start),
         .i_fine      (fine_reg[board*`CTC_BIN_W+:`CTC_BIN_W]),
