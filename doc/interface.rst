@@ -462,8 +462,9 @@ An L1A that finds no free slot yields a busy event, which is header only.
 ``BUSY_EVENT_CNT`` counts busy events.
 
 ``m_busy`` is high when the number of free slots is at most
-``BUSY_THRESHOLD`` (default 2). It follows the slot count with a delay of at
-most 2 cycles.
+``BUSY_THRESHOLD`` (default 2). It changes 1 cycle after a slot decision and
+2 cycles after a trailer transfer. ``CMD.CLEAR`` in the cycle of a new busy
+event clears ``BUSY_EVENT_CNT`` and then counts that event.
 
 9.2 Descriptor queue and busy runs
 ----------------------------------
@@ -477,7 +478,9 @@ an ECR, it opens a new run in one of the 16 reserved entries.
 
 When all 128 entries are in use and the L1ID does not follow the tail run,
 the L1A still joins it and the sticky ``RUN_LOST`` flag is set. This needs
-more than 15 ECRs within one stall. The packer expands a run into one busy
+more than 15 ECRs within one stall. To keep a run joinable at the tail, an
+L1A with a free slot that would take one of the last two entries becomes a
+busy event and gives its slot back. It is counted in ``BUSY_EVENT_CNT``. The packer expands a run into one busy
 event per L1ID, the BCID marked unavailable after the first.
 
 Which busy L1As become runs depends on the packer's progress, so the split
@@ -496,9 +499,10 @@ kept slot, then the 8 map words when TRUNC is set. A crossing is suppressed
 when COUNT is 0 and none of its NODATA, DBE and OVERFLOW flags is set. A
 busy event is the two header words and the trailer.
 
-A record with a double error is sent as its crossing word with COUNT 0 and
-DBE set, with no hit or map words. A single error is corrected and sets the
-header's SBE flag.
+A record with a double error is sent as its crossing word alone, with DBE
+set, its position, and every other field 0. A single error is corrected and
+sets the header's SBE flag. A busy event's header 1 carries BUSY, BCID_NA and
+the BCID only, with every other flag 0.
 
 10.2 Words
 ----------
