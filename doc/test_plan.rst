@@ -33,6 +33,8 @@ computes the following:
 * the window of every L1A, the no-data records, zero suppression and every
   event word, with the slot decision at (r, 9) made from the trailer
   transfers that the monitor has seen;
+* the pulses of every TP and CAL, the generator's busy window and ignored
+  commands, and so every ``m_tp_samples`` word;
 * the shadow and committed configuration with range handling, and the
   register values that software can read in a quiet state.
 
@@ -65,6 +67,7 @@ The drivers and monitors are listed in the following table.
    Readout monitor     Valid/ready rules, event assembly, trailer times for the
                        slot decisions
    Primitive monitor   Content and cycle of every primitive
+   Test-pulse monitor  Every ``m_tp_samples`` word of every cycle
    ==================  =========================================================
 
 1.3 Checks
@@ -85,6 +88,7 @@ Every test applies the checks of the following table.
                                  L1ID (a run)
    Primitives                    One per crossing, equal to the model's, at
                                  (A, 0) + 24 cycles
+   Test-pulse samples            Every word equals the model's, every cycle
    Busy output                   ``m_busy`` equals the free-slot comparison of
                                  one of the last three cycles
    Readout protocol              Valid held and data stable until the transfer
@@ -126,6 +130,9 @@ fixed seed of the following table.
    evcnt_rollover       4       ECR_RESET near 2^24, L1As through the wrap, ECR and L1A
                                 in one frame
    derand_full          4       L1As with ``m_data_ready`` held low, busy events and runs
+   test_pulse           4       Random board delays, width, mask, burst count and spacing
+                                and skew B, TPs and CALs at random times, some while the
+                                generator is busy
    l1_upset             4       Bit flip in the level-1 SRAM (see section 5)
    cfg_upset            4       Bit flip in one copy of a configuration triplet
                                 (see section 5)
@@ -195,9 +202,9 @@ the following table shows.
 
 The following items are not yet verified at the top level:
 
-* Test pulses, the calibration target, the phase scan and the histograms.
-  The model does not yet predict ``m_tp_samples`` or the scan monitor, so
-  their registers are not compared.
+* The calibration target, the phase scan and the histograms. The model does
+  not yet predict the scan monitor, so its registers are not compared, and
+  the test pulses are not yet fed back through the cable model.
 * The upset tests fail on purpose until the design documents a hierarchical
   reference for the bit flip. They are listed as known issues.
 * Runs from a random initial state of the design wait for a make variable

@@ -169,6 +169,12 @@ package ctc_model_pkg;
     function int ecr_reset();      return {get(A_ECR_RESET_HI) & 16'hFF, get(A_ECR_RESET_LO)}; endfunction
     function int road_width();     return get(A_ROAD_WIDTH) & 16'h3;         endfunction
     function int busy_threshold(); return get(A_BUSY_THRESHOLD) & 16'h1F;    endfunction
+    function int tp_fine(int b);   return get(A_TP_DELAY + b) & 16'h3F;      endfunction
+    function int tp_coarse(int b); return (get(A_TP_DELAY + b) >> 8) & 16'h7; endfunction
+    function int tp_width();       return get(A_TP_WIDTH) & 16'h3F;          endfunction
+    function int tp_mask();        return get(A_TP_BOARD_MASK);              endfunction
+    function int cal_count();      return get(A_CAL_COUNT) & 16'hFF;         endfunction
+    function int cal_spacing();    return get(A_CAL_SPACING) & 16'hFF;       endfunction
     function int fine_off(int c);  return get(A_CH_CFG + c) & 16'h3F;        endfunction
     function int coarse_off(int c);return (get(A_CH_CFG + c) >> 8) & 16'hF;  endfunction
     function bit ch_mask(int c);   return get(A_CH_CFG + c) >> 15;           endfunction
@@ -506,6 +512,14 @@ package ctc_model_pkg;
     int           events_total;
     int           l1_sbe_cnt;
 
+    // Test pulses: spans of absolute bins per board
+    longint       tp_start[16][$];
+    longint       tp_end[16][$];
+    longint       tp_busy_until;
+    int           tp_ignored_cnt;
+    bit           tp_ignored;
+    int           tp_fired;
+
     // Event slots
     int           slots_used;
     longint       slot_free_cycle[$];
@@ -557,6 +571,13 @@ package ctc_model_pkg;
       l1_sbe_cnt     = 0;
       slots_used     = 0;
       slot_free_cycle.delete();
+      for (int b = 0; b < 16; b++) begin
+        tp_start[b].delete();
+        tp_end[b].delete();
+      end
+      tp_busy_until  = -1;
+      tp_ignored_cnt = 0;
+      tp_ignored     = 0;
     endfunction
 
     function int sat16(int v);
@@ -934,6 +955,8 @@ package ctc_model_pkg;
       foreach (drop_cnt[b]) drop_cnt[b] = 0;
       l1_sbe_cnt        = 0;
       busy_event_cnt    = 0;
+      tp_ignored_cnt    = 0;
+      tp_ignored        = 0;
     endfunction
 
     function void release_commands(ctc_settings s);
@@ -958,6 +981,7 @@ package ctc_model_pkg;
             bcid_next = -1;
           end
           CMD_ECR: evcnt = s.ecr_reset();
+          CMD_TP, CMD_CAL: fire_pulses(k == CMD_CAL, s);
           CMD_L1A: begin
             cmd.l1id = evcnt;
             evcnt = (evcnt + 1) % L1ID_MOD;
@@ -966,6 +990,51 @@ package ctc_model_pkg;
           default: ;
         endcase
       end
+    endfunction
+
+    // -----------------------------------------------------------------------
+    // Test pulses
+    // -----------------------------------------------------------------------
+    function void fire_pulses(bit cal, ctc_settings s);
+      int count, spacing;
+      bit [15:0] mask;
+      if (xing <= tp_busy_until) begin
+        tp_ignored_cnt = sat16(tp_ignored_cnt + 1);
+        tp_ignored = 1;
+        return;
+      end
+      count   = cal ? s.cal_count() : 1;
+      spacing = s.cal_spacing();
+      tp_busy_until = xing + 10 + (count - 1) * (cal ? spacing : 0);
+      mask    = s.tp_mask();
+      for (int n = 0; n < count; n++) begin
+        longint p;
+        p = xing + n * spacing;
+        for (int b = 0; b < n_boards; b++) begin
+          longint start;
+          if (!mask[b]) continue;
+          start = BINS * (p + 1 + s.tp_coarse(b)) + s.tp_fine(b);
+          tp_start[b].push_back(start);
+          tp_end[b].push_back(start + s.tp_width());
+        end
+      end
+      tp_fired++;
+    endfunction
+
+    // Expected m_tp_samples of board b in phase k of crossing x
+    function bit [3:0] tp_word(int b, longint x, int k);
+      bit [3:0] w;
+      longint lo;
+      w  = 0;
+      lo = BINS * x + 4 * k;
+      while (tp_end[b].size() > 0 && tp_end[b][0] <= lo - 400) begin
+        void'(tp_start[b].pop_front());
+        void'(tp_end[b].pop_front());
+      end
+      foreach (tp_start[b][i])
+        for (int j = 0; j < 4; j++)
+          if (lo + j >= tp_start[b][i] && lo + j < tp_end[b][i]) w[j] = 1;
+      return w;
     endfunction
 
     // -----------------------------------------------------------------------
@@ -1106,7 +1175,8 @@ package ctc_model_pkg;
         A_L1_SBE_CNT:     value = sat16(l1_sbe_cnt);
         A_L1_DBE_CNT:     value = 0;
         A_BUSY_EVENT_CNT: value = sat16(busy_event_cnt);
-        A_BCID, A_XING, A_READOUT_STATUS, A_TP_IGNORED_CNT, A_TP_STATUS: return 0;
+        A_TP_IGNORED_CNT: value = sat16(tp_ignored_cnt);
+        A_BCID, A_XING, A_READOUT_STATUS, A_TP_STATUS: return 0;
         default: begin
           if (address >= A_DROP_CNT && address < A_DROP_CNT + 16) begin
             if (address - A_DROP_CNT < n_boards) value = sat16(drop_cnt[address - A_DROP_CNT]);

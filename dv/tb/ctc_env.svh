@@ -70,6 +70,8 @@ class ctc_env;
   int               k_min;
   int               k_max;
   int               resets_done;
+  int               tp_errors;
+  int               tp_words_checked;
 
   function new(virtual ctc_tb_if vif, int n_boards, string test_name);
     this.vif       = vif;
@@ -291,8 +293,9 @@ class ctc_env;
     prev_data  = vif.data;
     prev_last  = vif.data_last;
 
-    // Trigger primitives
+    // Trigger primitives and test-pulse samples
     check_primitive(n);
+    check_tp(n);
 
     // Slot decisions in phase 9, then the busy output
     if (model.running && (n - model.cycle0) % 10 == 9)
@@ -380,6 +383,19 @@ class ctc_env;
                        vif.trig_overflow));
       prims_checked++;
     end
+  endfunction
+
+  function void check_tp(longint n);
+    bit [63:0] expected;
+    expected = '0;
+    if (model.running && n >= model.cycle0)
+      for (int b = 0; b < n_boards; b++)
+        expected[4 * b +: 4] = model.tp_word(b, (n - model.cycle0) / 10, int'((n - model.cycle0) % 10));
+    if ((vif.tp_samples & tp_mask()) !== expected) begin
+      if (tp_errors < 10)
+        fail($sformatf("m_tp_samples %h, expected %h", vif.tp_samples & tp_mask(), expected));
+      tp_errors++;
+    end else if (expected != 0) tp_words_checked++;
   endfunction
 
   // m_busy follows the free-slot count within two cycles; a freed slot may
@@ -493,6 +509,7 @@ class ctc_env;
     i2c_check(A_DROP_CNT, n_boards);
     i2c_check(A_L1_SBE_CNT, 2);
     i2c_check(A_BUSY_EVENT_CNT, 1);
+    i2c_check(A_TP_IGNORED_CNT, 1);
   endtask
 
   function void report();
@@ -503,6 +520,8 @@ class ctc_env;
     $display("SUMMARY %s cycles=%0d events=%0d busy=%0d run=%0d words=%0d primitives=%0d reads=%0d",
              test_name, clock.cycle, events_checked, busy_events_seen, run_events_seen, words_checked,
              prims_checked, reads_checked);
+    $display("SUMMARY %s test pulses=%0d ignored=%0d nonzero sample words=%0d", test_name,
+             model.tp_fired, model.tp_ignored_cnt, tp_words_checked);
     $display("SUMMARY %s hits pushed=%0d merged=%0d dropped=%0d tracks=%0d noise=%0d l1a=%0d frames=%0d sbe=%0d dbe=%0d resets=%0d",
              test_name, model.hits_pushed, model.hits_merged, model.hits_dropped, hits.tracks,
              hits.noise_pulses, l1a_sent, frames_sent, sbe_injected, dbe_injected, resets_done);

@@ -45,6 +45,7 @@ class ctc_tests extends ctc_env;
       "derand_full":     test_derand_full();
       "zero_loss":       test_zero_loss();
       "trig_latency":    test_trig_latency();
+      "test_pulse":      test_test_pulse();
       "l1_upset":        test_upset("level-1 SRAM");
       "cfg_upset":       test_upset("configuration triplet");
       default: fail($sformatf("no test named %s", test_name));
@@ -375,6 +376,35 @@ class ctc_tests extends ctc_env;
     $display("TARGET trigger_latency K=%0d cycles (min %0d, max %0d, over %0d primitives)",
              k_max, k_min, k_max, prims_checked);
     if (k_min != k_max) fail("trigger latency is not constant");
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Test pulses and calibration bursts, some while the generator is busy
+  // -------------------------------------------------------------------------
+  task automatic test_test_pulse();
+    max_cycles = 300_000;
+    hits.noise_ppm = 20000;
+    hits.track_ppm = 20000;
+    for (int round = 0; round < 3; round++) begin
+      for (int b = 0; b < n_boards; b++)
+        fc_write(A_TP_DELAY + b, {5'd0, 3'($urandom_range(0, 7)), 2'd0, 6'($urandom_range(0, 39))});
+      fc_write(A_TP_WIDTH, 16'($urandom_range(1, 63)));
+      fc_write(A_TP_BOARD_MASK, 16'($urandom));
+      fc_write(A_CAL_COUNT, 16'($urandom_range(1, 6)));
+      fc_write(A_CAL_SPACING, 16'($urandom_range(1, 20)));
+      fc_write(A_SKEW_B, 16'($urandom_range(0, 15)));
+      fc_flush();
+      fc_commit_now();
+      for (int i = 0; i < 60; i++) begin
+        if ($urandom_range(0, 2) == 0) extra_bits[FC_CAL] = 1;
+        else extra_bits[FC_TP] = 1;
+        wait_crossings($urandom_range(1, 30));
+      end
+      wait_crossings(200);
+    end
+    drain();
+    final_reads();
+    if (tp_words_checked == 0) fail("no test-pulse sample was seen");
   endtask
 
   // -------------------------------------------------------------------------
