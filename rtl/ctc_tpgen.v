@@ -72,7 +72,7 @@ module ctc_tpgen #(
   end
 
   assign next_phase = next_phase_reg;
-  assign word_run   = i_run & next_run_reg;
+  assign word_run   = next_run_reg;
 
   // Crossing state moves on at the end of phase 9
   assign boundary   = word_run & (next_phase == 4'd0);
