@@ -73,6 +73,8 @@ module ctc_timing_relq #(
       assign store = i_step && i_push[type_index] && !bypass;
       assign pop = i_step && head_due;
 
+      // A command due in its own decode crossing must leave in this cycle, so
+      // it skips the empty queue instead of being stored.
       assign o_release[type_index] = i_step && (head_due || bypass);
 
       // -----------------------------------------------------------------------

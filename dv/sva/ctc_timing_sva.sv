@@ -123,7 +123,7 @@ module ctc_timing_sva #(
       // most 15 entries wait after a step and one entry is always spare.
       a_no_overflow :
       assert property (@(posedge clk) disable iff (!rst_n) count < DEPTH)
-      else $error("ctc_timing: queue %0d holds %0d entries", type_index, count);
+      else $error("ctc_timing: queue %0d holds %0d entries", type_index, $sampled(count));
 
       a_no_store_when_full :
       assert property (@(posedge clk) disable iff (!rst_n)
