@@ -9,7 +9,7 @@ module ctc_coinc_scan #(
     input wire clk,
 
     // Firing roads below the top strip, with the load enable of stage 3
-    input wire                load_en,
+    input wire                i_load,
     input wire [N_STRIPS-2:0] i_fire,
 
     // Position j (0 to MOD/2) of strip s at [s*KEEP+j], one cycle after load
@@ -126,7 +126,7 @@ module ctc_coinc_scan #(
   reg [N_STRIPS*MOD-1:0] half_value_reg;
 
   always @(posedge clk) begin
-    if (load_en) begin
+    if (i_load) begin
       half_const_reg <= low_const[SPLIT];
       half_value_reg <= low_value[SPLIT];
     end

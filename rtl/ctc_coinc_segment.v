@@ -43,7 +43,7 @@ module ctc_coinc_segment #(
       .MOD     (MOD_ONE)
   ) u_scan_one (
       .clk       (clk),
-      .load_en   (i_valid),
+      .i_load    (i_valid),
       .i_fire    (i_fire[N_STRIPS-2:0]),
       .o_position(position_one)
   );
@@ -53,7 +53,7 @@ module ctc_coinc_segment #(
       .MOD     (MOD_TWO)
   ) u_scan_two (
       .clk       (clk),
-      .load_en   (i_valid),
+      .i_load    (i_valid),
       .i_fire    (i_fire[N_STRIPS-2:0]),
       .o_position(position_two)
   );
