@@ -1119,6 +1119,24 @@ module tb_timing;
     idle(10);
   endtask
 
+  // Frame, write and orbit counters held at their maximum
+  task automatic test_saturate();
+    start_run();
+    idle(2);
+    for (int n = 0; n < 66000; n++) begin
+      // Corrected frame with a BCR and a stray nibble, then a dropped frame
+      send(data_word(0, 1, 0, 0, 0, 1, 0, 4'($urandom)), 16'(1 << $urandom_range(15)));
+      send(11'($urandom), 16'(3 << $urandom_range(14)));
+      if (n % 8000 == 0) read_all_status();
+    end
+    read_all_status();
+    drain_reads();
+    clear_request = 1'b1;
+    idle(2);
+    read_all_status();
+    drain_reads();
+  endtask
+
   // Everything at once on regular strobes
   task automatic test_random();
     cfg_t value;
@@ -1164,6 +1182,7 @@ module tb_timing;
       "strobe":     test_strobe();
       "reset":      test_reset();
       "regs":       test_regs();
+      "saturate":   test_saturate();
       "random":     test_random();
       default:      $fatal(1, "tb_timing: unknown test %s", test_name);
     endcase
@@ -1194,14 +1213,16 @@ module tb_timing;
   function automatic bit enough();
     case (test_name)
       "frame_code": return n_sbe >= 64 * 16 && n_dbe >= 64 * 120 && n_writes >= 16;
-      "writes":     return n_writes >= 25 && n_write_err >= 28;
-      "bunch":      return n_orbit_err >= 8 && n_bcr_in_step >= 2 && n_releases[T_BCR] >= 15;
-      "evcnt":      return n_releases[T_ECR] >= 3 && n_releases[T_L1A] >= 100;
-      "delays":     return n_releases[T_L1A] >= 1500 && max_queue >= 15;
-      "strobe":     return n_strobe_err >= 65535;
-      "reset":      return n_resets >= 25 && n_writes >= 20;
-      "regs":       return n_reads_foreign >= 6 && n_reads >= 30;
-      default:      return n_releases[T_L1A] >= 1000 && n_writes >= 100 && n_resets >= 2;
+      "writes": return n_writes >= 25 && n_write_err >= 28;
+      "bunch": return n_orbit_err >= 8 && n_bcr_in_step >= 2 && n_releases[T_BCR] >= 15;
+      "evcnt": return n_releases[T_ECR] >= 3 && n_releases[T_L1A] >= 100;
+      "delays": return n_releases[T_L1A] >= 1500 && max_queue >= 15;
+      "strobe": return n_strobe_err >= 65535;
+      "reset": return n_resets >= 25 && n_writes >= 20;
+      "regs": return n_reads_foreign >= 6 && n_reads >= 30;
+      "saturate":
+      return n_sbe >= 65535 && n_dbe >= 65535 && n_write_err >= 65535 && n_orbit_err >= 65535;
+      default: return n_releases[T_L1A] >= 1000 && n_writes >= 100 && n_resets >= 2;
     endcase
   endfunction
 
