@@ -35,6 +35,7 @@ module ctc_l1buf #(
   localparam PADDED_W = WORDS * DATA_W;
   localparam STORED_W = WORDS * CODE_W;
   localparam PAD_W = PADDED_W - REC_W;
+  localparam FLAG_W = `CTC_REC_FLAG_W;
   localparam DEPTH = `CTC_L1_DEPTH;
   localparam ADDR_W = `CTC_L1_ADDR_W;
   localparam XING_W = `CTC_XING_W;
@@ -145,15 +146,19 @@ module ctc_l1buf #(
   reg                 fetch_nodata_reg;
   reg  [STORED_W-1:0] fetch_code_reg;
   reg                 out_valid_reg;
-  reg                 out_nodata_reg;
   reg  [   REC_W-1:0] out_rec_reg;
+  reg  [  FLAG_W-1:0] out_flags_reg;
   reg  [   WORDS-1:0] out_sbe_reg;
   reg  [   WORDS-1:0] out_dbe_reg;
-  reg  [   PAD_W-1:0] out_pad_reg;
   wire                age_in_ring;
   wire [PADDED_W-1:0] fetch_data;
   wire [   WORDS-1:0] fetch_sbe;
   wire [   WORDS-1:0] fetch_dbe;
+  wire [   WORDS-1:0] pad_flag;
+  wire [   WORDS-1:0] word_sbe;
+  wire [   WORDS-1:0] word_dbe;
+  wire                fetch_empty;
+  wire [  FLAG_W-1:0] fetch_flags;
 
   // Age of the crossing behind the newest one written
   always @(posedge clk) begin
@@ -190,45 +195,36 @@ module ctc_l1buf #(
     end
   endgenerate
 
+  // The pad bits above the record are stored as zeros. A corrected last word
+  // with a pad bit set was miscorrected by three or more flips, so it is
+  // reported as uncorrectable instead.
+  assign pad_flag = {|fetch_data[PADDED_W-1:REC_W], {(WORDS - 1) {1'b0}}};
+  assign word_sbe = fetch_sbe & ~pad_flag & {WORDS{~fetch_nodata_reg}};
+  assign word_dbe = (fetch_dbe | pad_flag) & {WORDS{~fetch_nodata_reg}};
+
+  // A record with an uncorrectable word leaves empty, like a no-data record,
+  // so that nothing downstream counts hits from a corrupted map.
+  assign fetch_empty = fetch_nodata_reg | (|word_dbe);
+
+  assign fetch_flags[`CTC_REC_FLAG_NODATA] = fetch_nodata_reg;
+  assign fetch_flags[`CTC_REC_FLAG_SBE]    = |word_sbe;
+  assign fetch_flags[`CTC_REC_FLAG_DBE]    = |word_dbe;
+
   always @(posedge clk) begin
     if (fetch_valid_reg) begin
-      out_nodata_reg <= fetch_nodata_reg;
-      out_rec_reg    <= fetch_data[REC_W-1:0];
-      out_sbe_reg    <= fetch_sbe & {WORDS{~fetch_nodata_reg}};
-      out_dbe_reg    <= fetch_dbe & {WORDS{~fetch_nodata_reg}};
-      out_pad_reg    <= fetch_data[PADDED_W-1:REC_W] & {PAD_W{~fetch_nodata_reg}};
+      out_rec_reg   <= fetch_data[REC_W-1:0] & {REC_W{~fetch_empty}};
+      out_sbe_reg   <= word_sbe;
+      out_dbe_reg   <= word_dbe;
+      out_flags_reg <= fetch_flags;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Response
   // ---------------------------------------------------------------------------
-  // The pad bits above the record are stored as zeros. A corrected last word
-  // with a pad bit set was miscorrected by three or more flips, so it is
-  // reported as uncorrectable instead.
-  wire [WORDS-1:0] pad_flag;
-  wire [WORDS-1:0] word_sbe;
-  wire [WORDS-1:0] word_dbe;
-  wire             out_sbe_any;
-  wire             out_dbe_any;
-  wire             out_empty;
-
-  assign pad_flag    = {|out_pad_reg, {(WORDS - 1) {1'b0}}};
-  assign word_sbe    = out_sbe_reg & ~pad_flag;
-  assign word_dbe    = out_dbe_reg | pad_flag;
-  assign out_sbe_any = |word_sbe;
-  assign out_dbe_any = |word_dbe;
-
-  // A record with an uncorrectable word leaves empty, like a no-data record,
-  // so that nothing downstream counts hits from a corrupted map.
-  assign out_empty   = out_nodata_reg | out_dbe_any;
-
-  assign m_rd_valid  = out_valid_reg & rst_n;
-  assign m_rd_rec    = out_rec_reg & {REC_W{~out_empty}};
-
-  assign m_rd_flags[`CTC_REC_FLAG_NODATA] = out_nodata_reg;
-  assign m_rd_flags[`CTC_REC_FLAG_SBE]    = out_sbe_any;
-  assign m_rd_flags[`CTC_REC_FLAG_DBE]    = out_dbe_any;
+  assign m_rd_valid = out_valid_reg & rst_n;
+  assign m_rd_rec   = out_rec_reg;
+  assign m_rd_flags = out_flags_reg;
 
   // ---------------------------------------------------------------------------
   // Error counters
@@ -248,8 +244,8 @@ module ctc_l1buf #(
     sbe_words = {ERR_SUM_W{1'b0}};
     dbe_words = {ERR_SUM_W{1'b0}};
     for (index = 0; index < WORDS; index = index + 1) begin
-      sbe_words = sbe_words + {{(ERR_SUM_W - 1) {1'b0}}, word_sbe[index]};
-      dbe_words = dbe_words + {{(ERR_SUM_W - 1) {1'b0}}, word_dbe[index]};
+      sbe_words = sbe_words + {{(ERR_SUM_W - 1) {1'b0}}, out_sbe_reg[index]};
+      dbe_words = dbe_words + {{(ERR_SUM_W - 1) {1'b0}}, out_dbe_reg[index]};
     end
   end
 

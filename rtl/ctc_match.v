@@ -49,8 +49,7 @@ module ctc_match #(
   localparam QUEUE_W = XING_W + 4 * POS_W;
 
   // Read tags between request and response
-  localparam TAG_DEPTH = 4;
-  localparam TAG_PTR_W = 2;
+  localparam READ_LATENCY = 3;
   localparam TAG_W = XING_W + 2 + POS_W;
 
   // Window records waiting for the derandomizer
@@ -158,7 +157,6 @@ module ctc_match #(
   wire               issue_free;
   wire               issue_room;
   wire               issue_load;
-  wire               issue_accept;
   wire               out_pop;
 
   assign issue_window   = (position_reg >= head_win_first) && (position_reg <= head_win_last);
@@ -170,7 +168,6 @@ module ctc_match #(
   assign issue_free     = ~issue_valid_reg | m_rd_ready;
   assign issue_room     = ~issue_window | (reserved_reg != OUT_DEPTH[OUT_PTR_W:0]);
   assign issue_load     = issue_free & ~queue_empty & issue_room;
-  assign issue_accept   = issue_valid_reg & m_rd_ready;
   assign queue_pop      = issue_load & issue_l1a_last;
 
   always @(posedge clk) begin
@@ -212,42 +209,23 @@ module ctc_match #(
   // ---------------------------------------------------------------------------
   // Tags of reads in flight
   // ---------------------------------------------------------------------------
-  reg  [    TAG_W-1:0] tag_mem        [0:TAG_DEPTH-1];
-  reg  [TAG_PTR_W-1:0] tag_wr_ptr_reg;
-  reg  [TAG_PTR_W-1:0] tag_rd_ptr_reg;
-  reg  [  TAG_PTR_W:0] tag_count_reg;
-  wire [   XING_W-1:0] resp_xing;
+  // The buffer answers a fixed READ_LATENCY cycles after it accepts a read,
+  // so each tag travels down a delay line and meets its response there.
+  reg     [ TAG_W-1:0] tag_reg       [0:READ_LATENCY-1];
+  wire    [XING_W-1:0] resp_xing;
   wire                 resp_window;
   wire                 resp_win_last;
-  wire [    POS_W-1:0] resp_bunch;
+  wire    [ POS_W-1:0] resp_bunch;
 
+  integer              stage;
   always @(posedge clk) begin
-    if (issue_accept) begin
-      tag_mem[tag_wr_ptr_reg] <= {
-        issue_xing_reg, issue_window_reg, issue_win_last_reg, issue_bunch_reg
-      };
+    tag_reg[0] <= {issue_xing_reg, issue_window_reg, issue_win_last_reg, issue_bunch_reg};
+    for (stage = 1; stage < READ_LATENCY; stage = stage + 1) begin
+      tag_reg[stage] <= tag_reg[stage-1];
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tag_wr_ptr_reg <= {TAG_PTR_W{1'b0}};
-      tag_rd_ptr_reg <= {TAG_PTR_W{1'b0}};
-      tag_count_reg  <= {(TAG_PTR_W + 1) {1'b0}};
-    end else begin
-      if (issue_accept) tag_wr_ptr_reg <= tag_wr_ptr_reg + 1'b1;
-      if (s_rd_valid) tag_rd_ptr_reg <= tag_rd_ptr_reg + 1'b1;
-      case ({
-        issue_accept, s_rd_valid
-      })
-        2'b10:   tag_count_reg <= tag_count_reg + 1'b1;
-        2'b01:   tag_count_reg <= tag_count_reg - 1'b1;
-        default: tag_count_reg <= tag_count_reg;
-      endcase
-    end
-  end
-
-  assign {resp_xing, resp_window, resp_win_last, resp_bunch} = tag_mem[tag_rd_ptr_reg];
+  assign {resp_xing, resp_window, resp_win_last, resp_bunch} = tag_reg[READ_LATENCY-1];
 
   // ---------------------------------------------------------------------------
   // Triggered-crossing fields

@@ -6,7 +6,7 @@
 module ctc_match_sva #(
     parameter N_BOARDS    = 16,
     parameter QUEUE_DEPTH = 16,
-    parameter TAG_DEPTH   = 4,
+    parameter READ_LATENCY = 3,
     parameter OUT_DEPTH   = 4,
     parameter READ_BOUND  = 150
 ) (
@@ -31,7 +31,6 @@ module ctc_match_sva #(
     input wire                                   m_tb_valid,
     input wire [                            4:0] queue_count_reg,
     input wire                                   queue_pop,
-    input wire [                            2:0] tag_count_reg,
     input wire [                            2:0] out_count_reg,
     input wire [                            2:0] reserved_reg
 );
@@ -65,7 +64,7 @@ module ctc_match_sva #(
   else $error("ctc_match: L1A queue underflow");
 
   // ---------------------------------------------------------------------------
-  // Read requests and tags
+  // Read requests and responses
   // ---------------------------------------------------------------------------
   a_rd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -74,14 +73,11 @@ module ctc_match_sva #(
   ))
   else $error("ctc_match: read request dropped or changed before acceptance");
 
-  a_tag_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_rd_valid && m_rd_ready |-> tag_count_reg < TAG_DEPTH || s_rd_valid)
-  else $error("ctc_match: read tag queue overflow");
-
-  a_tag_present :
-  assert property (@(posedge clk) disable iff (!rst_n) s_rd_valid |-> tag_count_reg != 3'd0)
-  else $error("ctc_match: response without a read in flight");
+  a_response_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n) s_rd_valid == $past(
+      m_rd_valid && m_rd_ready, READ_LATENCY
+  ))
+  else $error("ctc_match: buffer response not %0d cycles after its read", READ_LATENCY);
 
   // ---------------------------------------------------------------------------
   // Window record output
@@ -196,7 +192,6 @@ bind ctc_match ctc_match_sva #(
     .m_tb_valid     (m_tb_valid),
     .queue_count_reg(queue_count_reg),
     .queue_pop      (queue_pop),
-    .tag_count_reg  (tag_count_reg),
     .out_count_reg  (out_count_reg),
     .reserved_reg   (reserved_reg)
 );
