@@ -77,6 +77,8 @@ module tb_tpgen #(
   int                    coarse_seen        [       8];
   int                    width_one_seen = 0;
   int                    width_max_seen = 0;
+  int                    word_span_seen = 0;
+  int                    xing_span_seen = 0;
   logic [4*N_BOARDS-1:0] last_expected;
 
   // ---------------------------------------------------------------------------
@@ -129,6 +131,8 @@ module tb_tpgen #(
                         longint'(fine[6*board+:6]);
           pulse.last = pulse.first + longint'(width);
           pulses[board].push_back(pulse);
+          if (pulse.first % 4 + longint'(width) > 4) word_span_seen++;
+          if (pulse.first % BINS + longint'(width) > BINS) xing_span_seen++;
           coarse_seen[coarse[3*board+:3]]++;
         end
       end
@@ -577,12 +581,14 @@ module tb_tpgen #(
       for (int value = 0; value < 8; value++) if (coarse_seen[value] == 0) coarse_missing++;
 
       if (errors == 0 && checks > 0 && high_checks > 1000 && rises_missing == 0 &&
-          coarse_missing == 0 && width_one_seen > 0 && width_max_seen > 0 && bursts >= 8 &&
+          coarse_missing == 0 && width_one_seen > 0 && width_max_seen > 0 && word_span_seen > 0 && xing_span_seen > 0 && bursts >= 8 &&
           ignored_total >= 5 && resets >= 3 && busy_reads > 10 && reads_checked > 1000) begin
         $display("TEST PASSED tb_tpgen N_BOARDS=%0d checks=%0d high=%0d accepted=%0d bursts=%0d",
                  N_BOARDS, checks, high_checks, accepted, bursts);
         $display("  ignored=%0d reads=%0d busy reads=%0d clears=%0d resets=%0d", ignored_total,
                  reads_checked, busy_reads, clears, resets);
+        $display("  pulses over a word edge=%0d, over a crossing edge=%0d", word_span_seen,
+                 xing_span_seen);
       end else begin
         $error("TEST FAILED tb_tpgen errors=%0d checks=%0d high=%0d rises missing=%0d", errors,
                checks, high_checks, rises_missing);
