@@ -55,8 +55,11 @@ frames presented before it are ignored.
 The phase counter then runs freely. A strobe in a cycle whose phase would not
 be 0, or a missing strobe in a cycle whose phase would be 0, sets the sticky
 ``STROBE_ERR`` flag and increments ``STROBE_ERR_CNT``. A strobe at a wrong
-phase restarts the counter, so that cycle is phase 0 of the next crossing.
-Data in the crossings either side of an irregular strobe are not specified.
+phase restarts the counter, so that cycle is phase 0 of the next crossing. A
+missing strobe does not stop the counter, so that cycle is still phase 0 and
+its frame is sampled. Data in the crossings either side of an irregular
+strobe are not specified, but every crossing index still gets exactly one
+release step, so no command is lost or reordered.
 
 2.2 Crossing index and bunch number
 -----------------------------------
@@ -205,7 +208,9 @@ A sequence is broken by a crossing without a frame, a dropped frame, a frame
 without WR_VALID, or a new WR_FIRST before eight frames. A broken sequence is
 discarded, ``WRITE_ERR_CNT`` increments once and sticky ``WRITE_ERR`` is set.
 A WR_FIRST frame always starts a new sequence. A WR_VALID frame without
-WR_FIRST outside a sequence is discarded and counted the same way.
+WR_FIRST outside a sequence is discarded and counted the same way. WR_FIRST
+without WR_VALID counts as a frame without WR_VALID, so it breaks an active
+sequence and starts none.
 
 4.4 Command delays and release
 ------------------------------
@@ -701,7 +706,9 @@ through synthesis and layout.
 
 Addresses are 16 bits and data 16 bits. The map is given in the following
 table. Kind S is static, C command, R status. Counters are 16-bit saturating
-and are cleared with any sticky flag by ``CMD.CLEAR``.
+and are cleared with every sticky flag by ``CMD.CLEAR``. An event in the
+cycle of the clear is still counted. The clear leaves the lock flags, the
+event counter, BCID, XING and the histograms alone.
 
 .. table:: Register map
 
