@@ -14,9 +14,10 @@
 SIM           ?= poppy sim
 SIM_FLAGS     ?=
 
-# $(5) seed, $(6) plusargs
+# $(5) seed, $(6) plusargs, $(7) random start state: "SEED MODULE" or empty
 sim_run = $(SIM) $(SIM_FLAGS) -f $(1) --top $(2) --seed $(5) \
-  $(foreach d,$(3),+define+$(d)) $(foreach p,$(4),-G $(p)) $(6)
+  $(foreach d,$(3),+define+$(d)) $(foreach p,$(4),-G $(p)) $(6) \
+  $(if $(7),--two-state=random:$(word 1,$(7)) --two-state-module $(word 2,$(7)))
 
 # -----------------------------------------------------------------------------
 # Elaboration check
