@@ -77,13 +77,15 @@ SEED       ?= 1
 DEFINES    ?=
 PARAMS     ?=
 PLUSARGS   ?=
+# RANDOM_INIT="SEED MODULE" starts MODULE from a random state
+RANDOM_INIT ?=
 TEST_BUILD ?= $(BUILD)/sim
 
 sim:
 	@test -n "$(F)" -a -n "$(TOP_TB)" || { echo "make sim needs F and TOP_TB" >&2; exit 1; }
 	@mkdir -p $(TEST_BUILD)
 	@$(PYTHON) scripts/flist.py --rtl $(RTL_DIR) $(F) > $(TEST_BUILD)/files.f
-	$(call sim_run,$(TEST_BUILD)/files.f,$(TOP_TB),$(DEFINES),$(PARAMS),$(SEED),$(PLUSARGS))
+	$(call sim_run,$(TEST_BUILD)/files.f,$(TOP_TB),$(DEFINES),$(PARAMS),$(SEED),$(PLUSARGS),$(RANDOM_INIT))
 
 # -----------------------------------------------------------------------------
 # Mutants
