@@ -397,7 +397,8 @@ never split, and two tracks whose roads touch still give two candidates.
 --------------------
 
 Up to 4 candidates leave per crossing, lowest strip first, and
-``m_trig_overflow`` is set when more existed. Unused candidate fields are 0.
+``m_trig_overflow`` is set when more existed. Unused candidate fields are 0,
+and every ``m_trig_*`` field is 0 while ``m_trig_valid`` is low.
 One primitive leaves for every crossing, also when empty, with
 ``m_trig_valid`` high for one cycle at ``(A, 0) + K``, where
 ``K = 24`` cycles for every crossing A (``CTC_TRIG_LATENCY``). A hit on a
@@ -546,14 +547,17 @@ A TP released in crossing r fires one pulse on every board set in
 crossing r are latched for the whole pulse or burst.
 
 A pulse scheduled at crossing p rises on board b at absolute bin
-``40*(p + 1 + TP_COARSE[b]) + TP_FINE[b]`` and lasts ``TP_WIDTH`` bins.
+``40*(p + 1 + TP_COARSE[b]) + TP_FINE[b]`` and lasts ``TP_WIDTH`` bins. Where
+pulses of one burst overlap, the strobe is high over their union.
 ``m_tp_samples`` carries bins 4k to 4k+3 of a crossing in its phase k, bit 0
 earliest, with the same timing as ``i_samples``.
 
 The generator is busy from a TP's or CAL's release crossing r to
 ``r + 10 + (n_last * CAL_SPACING)`` inclusive, where n_last is 0 for a TP
 and ``CAL_COUNT - 1`` for a CAL. A TP or CAL released while busy is ignored,
-``TP_IGNORED_CNT`` increments and sticky ``TP_IGNORED`` is set.
+``TP_IGNORED_CNT`` increments (by 2 when both are ignored in one crossing)
+and sticky ``TP_IGNORED`` is set. The busy bit of ``TP_STATUS`` reads 1 from
+the cycle after the release to the end of the last busy crossing.
 
 12 Timing-Scan Monitor
 ======================
