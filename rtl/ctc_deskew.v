@@ -102,8 +102,9 @@ module ctc_deskew #(
     end
   end
 
-  // Record close of crossing X-3 at (X, 0)
-  wire                  close_en = q_mark_reg && (started_reg == STARTED_MAX);
+  // Record close of crossing X-3 at (X, 0), applied at the end of the queue
+  // cycle before it
+  wire                  close_next = mark1_reg && (started_reg == STARTED_MAX);
 
   // -------------------------------------------------------------------------
   // Read schedule: close, map and snapshot share one tag match per channel
@@ -112,7 +113,7 @@ module ctc_deskew #(
   reg  [    XING_W-1:0] map_xing_reg;
   reg  [SNAP_DELAY-1:0] snap_pipe_reg;
   reg  [    XING_W-1:0] snap_xing_reg;
-  reg  [     TAG_W-1:0] rd_tag_reg;
+  reg  [     TAG_W-1:0] rd_tag_next;
 
   wire                  snap_rd = snap_pipe_reg[SNAP_DELAY-1];
 
@@ -122,7 +123,6 @@ module ctc_deskew #(
       map_xing_reg  <= {XING_W{1'b0}};
       snap_pipe_reg <= {SNAP_DELAY{1'b0}};
       snap_xing_reg <= {XING_W{1'b0}};
-      rd_tag_reg    <= {TAG_W{1'b0}};
       o_hist_xing   <= {XING_W{1'b0}};
     end else begin
       map_rd_reg    <= q_mark_reg && (started_reg != 2'd0);
@@ -132,12 +132,32 @@ module ctc_deskew #(
         snap_xing_reg <= q_xing_reg - 16'd2;
       end
 
-      if (mark2_reg) rd_tag_reg <= xing2_reg[TAG_W-1:0] - 5'd3;
-      else if (q_mark_reg) rd_tag_reg <= q_xing_reg[TAG_W-1:0] - 5'd1;
-      else if (snap_pipe_reg[SNAP_DELAY-2]) rd_tag_reg <= snap_xing_reg[TAG_W-1:0];
-
       if (q_mark_reg) o_hist_xing <= q_xing_reg - 16'd1;
       else if (snap_rd) o_hist_xing <= snap_xing_reg;
+    end
+  end
+
+  // Tag and close copies per board keep the fan-out of each one small
+  reg     [TAG_W-1:0] rd_tag_reg[0:N_BOARDS-1];
+  reg                 close_reg [0:N_BOARDS-1];
+  integer             board;
+
+  always @* begin
+    rd_tag_next = rd_tag_reg[0];
+    if (mark1_reg) rd_tag_next = xing1_reg[TAG_W-1:0] - 5'd3;
+    else if (q_mark_reg) rd_tag_next = q_xing_reg[TAG_W-1:0] - 5'd1;
+    else if (snap_pipe_reg[SNAP_DELAY-2]) rd_tag_next = snap_xing_reg[TAG_W-1:0];
+  end
+
+  always @(posedge clk) begin
+    for (board = 0; board < N_BOARDS; board = board + 1) begin
+      if (!rst_n) begin
+        rd_tag_reg[board] <= {TAG_W{1'b0}};
+        close_reg[board]  <= 1'b0;
+      end else begin
+        rd_tag_reg[board] <= rd_tag_next;
+        close_reg[board]  <= close_next;
+      end
     end
   end
 
@@ -191,8 +211,8 @@ module ctc_deskew #(
           .i_done       (q_done),
           .i_done_tot   (q_done_tot),
           .i_done_double(q_done_double),
-          .i_close      (close_en),
-          .i_rd_tag     (rd_tag_reg),
+          .i_close      (close_reg[ch/16]),
+          .i_rd_tag     (rd_tag_reg[ch/16]),
           .o_rd_hit     (rd_hit[ch]),
           .o_rd_fine    (rd_fine),
           .o_rd_tot     (rd_tot),

@@ -46,8 +46,11 @@ module ctc_deskew_queue (
   // -------------------------------------------------------------------------
   // Tag matches
   // -------------------------------------------------------------------------
+  // A close removes its entries at the end of the cycle before its own, so
+  // the edge of the close cycle finds them free without a tag match on its
+  // path. Nothing of the closing crossing is pushed or merged in that cycle.
   reg     [            DEPTH-1:0] read_match;
-  reg     [            DEPTH-1:0] kept;
+  reg     [            DEPTH-1:0] removed;
   reg     [            DEPTH-1:0] hit_match;
   reg     [            DEPTH-1:0] complete;
   reg     [            DEPTH-1:0] active_sel;
@@ -56,19 +59,18 @@ module ctc_deskew_queue (
   always @* begin
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
       read_match[entry] = valid_reg[entry] && (tag_reg[`CTC_TAG_W*entry+:`CTC_TAG_W] == i_rd_tag);
-      kept[entry] = valid_reg[entry] && !(i_close && read_match[entry]);
-      hit_match[entry] = kept[entry] && (tag_reg[`CTC_TAG_W*entry+:`CTC_TAG_W] == i_hit_tag);
+      removed[entry] = i_close && read_match[entry];
+      hit_match[entry] = valid_reg[entry] && (tag_reg[`CTC_TAG_W*entry+:`CTC_TAG_W] == i_hit_tag);
       active_sel[entry] = active_valid_reg && (active_reg == entry[PTR_W-1:0]);
-      complete[entry] = i_done && active_sel[entry] && kept[entry];
+      complete[entry] = i_done && active_sel[entry];
     end
   end
 
   // -------------------------------------------------------------------------
   // Merge, push or drop
   // -------------------------------------------------------------------------
-  wire             active_kept = |(active_sel & kept);
   wire             merge = i_hit && (|hit_match);
-  wire [DEPTH-1:0] free = ~kept;
+  wire [DEPTH-1:0] free = ~valid_reg;
   wire             push = i_hit && !merge && (|free);
   assign o_drop = i_hit && !merge && !(|free);
 
@@ -80,21 +82,21 @@ module ctc_deskew_queue (
     push_index = {PTR_W{1'b0}};
     for (entry = DEPTH - 1; entry >= 0; entry = entry - 1) begin
       if (free[entry]) begin
-        push_sel = {DEPTH{1'b0}};
+        push_sel        = {DEPTH{1'b0}};
         push_sel[entry] = 1'b1;
-        push_index = entry[PTR_W-1:0];
+        push_index      = entry[PTR_W-1:0];
       end
     end
   end
 
   // -------------------------------------------------------------------------
-  // Entry update: close, completion, then edge
+  // Entry update: completion, then edge
   // -------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_reg <= {DEPTH{1'b0}};
     end else begin
-      valid_reg <= kept | (push ? push_sel : {DEPTH{1'b0}});
+      valid_reg <= (valid_reg & ~removed) | (push ? push_sel : {DEPTH{1'b0}});
     end
   end
 
@@ -124,7 +126,7 @@ module ctc_deskew_queue (
     end else if (push) begin
       active_reg       <= push_index;
       active_valid_reg <= 1'b1;
-    end else if (i_hit || (|complete) || !active_kept) begin
+    end else if (i_hit || (|complete) || (|(active_sel & removed))) begin
       active_valid_reg <= 1'b0;
     end
   end

@@ -112,7 +112,7 @@ module ctc_deskew_queue_sva #(
     input wire               rst_n,
     input wire [  DEPTH-1:0] valid_reg,
     input wire [5*DEPTH-1:0] tag_reg,
-    input wire [  DEPTH-1:0] kept,
+    input wire [  DEPTH-1:0] valid_held,
     input wire [  DEPTH-1:0] read_match,
     input wire [  DEPTH-1:0] complete,
     input wire [  DEPTH-1:0] push_sel,
@@ -164,13 +164,13 @@ module ctc_deskew_queue_sva #(
   end
 
   a_push_free :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> (push_sel & kept) == '0 && $onehot(
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> (push_sel & valid_held) == '0 && $onehot(
       push_sel
   ))
   else $error("ctc_deskew_queue: push onto a held entry");
 
   a_drop_full :
-  assert property (@(posedge clk) disable iff (!rst_n) o_drop |-> kept == '1 && !merge)
+  assert property (@(posedge clk) disable iff (!rst_n) o_drop |-> valid_held == '1 && !merge)
   else $error("ctc_deskew_queue: drop with a free entry");
 
   a_one_outcome :
@@ -209,7 +209,7 @@ bind ctc_deskew_queue ctc_deskew_queue_sva #(
     .rst_n     (rst_n),
     .valid_reg (valid_reg),
     .tag_reg   (tag_reg),
-    .kept      (kept),
+    .valid_held(valid_reg),
     .read_match(read_match),
     .complete  (complete),
     .push_sel  (push_sel),
