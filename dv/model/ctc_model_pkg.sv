@@ -1031,7 +1031,7 @@ package ctc_model_pkg;
         void'(tp_start[b].pop_front());
         void'(tp_end[b].pop_front());
       end
-      foreach (tp_start[b][i])
+      for (int i = 0; i < tp_start[b].size(); i++)
         for (int j = 0; j < 4; j++)
           if (lo + j >= tp_start[b][i] && lo + j < tp_end[b][i]) w[j] = 1;
       return w;

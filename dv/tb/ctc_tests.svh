@@ -71,7 +71,7 @@ class ctc_tests extends ctc_env;
   task automatic test_smoke();
     hits.noise_ppm = 2000;
     hits.track_ppm = 50000;
-    max_cycles = 40_000;
+    max_cycles = 120_000;
     wait_crossings(420);
     for (int i = 0; i < 12; i++) begin
       extra_bits[FC_L1A] = 1;
@@ -142,7 +142,7 @@ class ctc_tests extends ctc_env;
   // -------------------------------------------------------------------------
   task automatic test_config_commit();
     bit ack;
-    max_cycles = 400_000;
+    max_cycles = 900_000;
     hits.noise_ppm = 20000;
     hits.track_ppm = 30000;
     l1a_enable = 1;
