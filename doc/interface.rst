@@ -443,17 +443,25 @@ overwritten, for L1As in every crossing.
 8.4 No-data records
 -------------------
 
-The level-1 buffer counts records written since reset. A window record of a
-crossing not written since reset (crossing index below 0 in signed terms, or
-not yet in the ring) is replaced by an empty record with the no-data flag. It
-is not decoded and counts no error. Its BCID is 0.
+The level-1 buffer keeps the newest crossing written and a count of records
+written since reset, saturating at 512. A record of a crossing outside that
+range (not written since reset, or already overwritten) is replaced by an
+empty record with the no-data flag. It is not decoded and counts no error.
+Its BCID is 0.
+
+A record with a double error is delivered empty (BCID 0) with the DBE flag,
+and with SBE as well when another of its words was corrected. Three or more
+flips that decode as a single error in an unused pad bit are reported as a
+double error. ``L1_SBE_CNT`` and ``L1_DBE_CNT`` count per 64-bit word per
+read, so a record read for several L1As counts each time.
 
 8.5 Three-bunch counts
 ----------------------
 
 For every L1A, busy or not, the matcher also counts per board the hits
 (bits of MAP) of records T-1, T and T+1, and passes them with T to the scan
-monitor as one update (section 12.1). No-data records count 0.
+monitor as one update (section 12.1). No-data and double-error records count
+0.
 
 9 Derandomizer and Busy
 =======================
@@ -534,8 +542,8 @@ The event words are given in the following table.
    ========  ==========================================================================
 
 The header flags NODATA, DBE, TRUNC and OVERFLOW are the OR over the window's
-records. BCID_NA is set when record T is a no-data record and on every event
-of a busy run but the first. ``m_data_last`` is high on the trailer only.
+records. BCID_NA is set when record T is a no-data or double-error record,
+and on every event of a busy run but the first. ``m_data_last`` is high on the trailer only.
 
 11 Test Pulses
 ==============

@@ -245,13 +245,14 @@ module ctc_match #(
   always @(posedge clk) begin
     if (resp_is_trig) begin
       trig_bcid_reg   <= resp_bcid;
-      trig_nodata_reg <= s_rd_flags[`CTC_REC_FLAG_NODATA];
+      trig_nodata_reg <= s_rd_flags[`CTC_REC_FLAG_NODATA] | s_rd_flags[`CTC_REC_FLAG_DBE];
       trig_xing_reg   <= resp_xing;
     end
   end
 
   assign last_bcid    = resp_is_trig ? resp_bcid : trig_bcid_reg;
-  assign last_bcid_na = resp_is_trig ? s_rd_flags[`CTC_REC_FLAG_NODATA] : trig_nodata_reg;
+  assign last_bcid_na = resp_is_trig ? (s_rd_flags[`CTC_REC_FLAG_NODATA] | s_rd_flags[`CTC_REC_FLAG_DBE]) :
+                        trig_nodata_reg;
 
   // ---------------------------------------------------------------------------
   // Output queue

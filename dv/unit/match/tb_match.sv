@@ -278,7 +278,7 @@ module tb_match #(
       o.flags     = flags;
       o.last      = (i == len - 1);
       o.bcid      = o.last ? trig_rec[BCID_LSB+:`CTC_BCID_W] : '0;
-      o.bcid_na   = o.last && trig_flags[`CTC_REC_FLAG_NODATA];
+      o.bcid_na   = o.last && (trig_flags[`CTC_REC_FLAG_NODATA] || trig_flags[`CTC_REC_FLAG_DBE]);
       o.l1a_cycle = cycle;
       out_expected.push_back(o);
     end
