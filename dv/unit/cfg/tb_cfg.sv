@@ -1,0 +1,1374 @@
+// =============================================================================
+// tb_cfg.sv : unit test of the configuration unit
+// =============================================================================
+`include "ctc_defs.vh"
+
+module tb_cfg;
+
+  parameter N_BOARDS = 4;
+  parameter int TRAFFIC_CYCLES = 60000;
+  // A short run leaves out the scenarios that only exercise the I2C target
+  parameter bit SHORT = 1'b0;
+
+  localparam N_CH = 16 * N_BOARDS;
+  localparam int DELAY_EDGE = `CTC_CDLY_EDGE;
+  localparam int DELAY_DESKEW = `CTC_CDLY_DESKEW;
+  localparam int DELAY_COINC = `CTC_CDLY_COINC;
+  localparam int DELAY_SCAN = `CTC_CDLY_SCAN;
+  localparam int DELAY_MAX = `CTC_CDLY_MAX;
+  localparam int WATCHDOG = 10_000_000;
+
+  // Commit groups
+  localparam int G_EDGE = 0;
+  localparam int G_DESKEW = 1;
+  localparam int G_COINC = 2;
+  localparam int G_SCAN = 3;
+  localparam int G_NOW = 4;
+  localparam int N_GROUPS = 5;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and device under test
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  logic [            6:0] i2c_addr;
+  logic                   scl_master = 1'b1;
+  logic                   sda_master = 1'b1;
+  wire                    sda_oe;
+  wire                    sda_bus = sda_master && !sda_oe;
+  logic                   fc_valid_drive = 1'b0;
+  logic [           15:0] fc_addr_drive = '0;
+  logic [           15:0] fc_data_drive = '0;
+  logic                   fc_follow_i2c = 1'b0;
+  logic                   orbit_follow_i2c = 1'b0;
+  wire                    wr_valid;
+  wire  [           15:0] wr_addr;
+  wire  [           15:0] wr_data;
+  logic                   run = 1'b0;
+  logic                   orbit = 1'b0;
+  wire  [       N_CH-1:0] ch_mask;
+  wire  [     6*N_CH-1:0] ch_fine;
+  wire  [     4*N_CH-1:0] ch_coarse;
+  wire  [            5:0] phase;
+  wire  [            5:0] dead_time;
+  wire  [            3:0] l1a_delay;
+  wire  [            3:0] skew_a;
+  wire  [            3:0] skew_b;
+  wire  [            3:0] skew_sel;
+  wire  [ `CTC_LAT_W-1:0] l1_latency;
+  wire  [            2:0] win_len;
+  wire  [            2:0] win_pre;
+  wire  [`CTC_L1ID_W-1:0] ecr_reset;
+  wire  [            1:0] road_width;
+  wire  [            4:0] busy_threshold;
+  wire  [   N_BOARDS-1:0] tp_board_mask;
+  wire  [ 6*N_BOARDS-1:0] tp_fine;
+  wire  [ 3*N_BOARDS-1:0] tp_coarse;
+  wire  [            5:0] tp_width;
+  wire  [            7:0] cal_count;
+  wire  [            7:0] cal_spacing;
+  wire  [            3:0] hist_board;
+  wire                    swap;
+  wire                    release_cmd;
+  wire                    clear;
+  wire                    reg_rd;
+  wire  [           15:0] reg_addr;
+  logic                   reg_ack;
+  logic [           15:0] reg_rdata;
+
+  // The fast-command port can follow the I2C engine's own write strobe, so
+  // that both sources land in one cycle.
+  assign wr_valid = fc_valid_drive || (fc_follow_i2c && dut.u_i2c.m_wr_valid);
+  assign wr_addr  = fc_follow_i2c ? dut.u_i2c.m_wr_addr : fc_addr_drive;
+  assign wr_data  = fc_follow_i2c ? fc_data_drive : fc_data_drive;
+
+  ctc_cfg #(
+      .N_BOARDS(N_BOARDS)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .i_i2c_addr      (i2c_addr),
+      .i_scl           (scl_master),
+      .i_sda           (sda_bus),
+      .o_sda_oe        (sda_oe),
+      .s_wr_valid      (wr_valid),
+      .s_wr_addr       (wr_addr),
+      .s_wr_data       (wr_data),
+      .i_run           (run),
+      .i_orbit         (orbit || (orbit_follow_i2c && dut.u_i2c.m_wr_valid)),
+      .o_ch_mask       (ch_mask),
+      .o_ch_fine       (ch_fine),
+      .o_ch_coarse     (ch_coarse),
+      .o_phase         (phase),
+      .o_dead_time     (dead_time),
+      .o_l1a_delay     (l1a_delay),
+      .o_skew_a        (skew_a),
+      .o_skew_b        (skew_b),
+      .o_skew_sel      (skew_sel),
+      .o_l1_latency    (l1_latency),
+      .o_win_len       (win_len),
+      .o_win_pre       (win_pre),
+      .o_ecr_reset     (ecr_reset),
+      .o_road_width    (road_width),
+      .o_busy_threshold(busy_threshold),
+      .o_tp_board_mask (tp_board_mask),
+      .o_tp_fine       (tp_fine),
+      .o_tp_coarse     (tp_coarse),
+      .o_tp_width      (tp_width),
+      .o_cal_count     (cal_count),
+      .o_cal_spacing   (cal_spacing),
+      .o_hist_board    (hist_board),
+      .o_swap          (swap),
+      .o_release       (release_cmd),
+      .o_clear         (clear),
+      .m_reg_rd        (reg_rd),
+      .m_reg_addr      (reg_addr),
+      .s_reg_ack       (reg_ack),
+      .s_reg_rdata     (reg_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Bookkeeping
+  // ---------------------------------------------------------------------------
+  int unsigned cycle = 0;
+  int          checks = 0;
+  int          errors = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors <= 20) $error("t=%0t cycle %0d: %s", $time, cycle, message);
+  endtask
+
+  task automatic check16(input string what, input logic [15:0] got, input logic [15:0] want);
+    checks++;
+    if (got !== want) fail($sformatf("%s: got 0x%04h expected 0x%04h", what, got, want));
+  endtask
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $error("TEST FAILED tb_cfg: watchdog after %0d cycles", WATCHDOG);
+    $fatal(1);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register model
+  // ---------------------------------------------------------------------------
+  // Written from the register map and the commit rules of the specification.
+  int                 static_addrs    [       $];
+  logic        [15:0] m_shadow        [int];
+  logic        [15:0] m_active        [int];
+  logic        [15:0] m_snapshot      [int];
+  int unsigned        m_range_cnt;
+  int unsigned        m_commit_cnt;
+  int unsigned        m_refused_cnt;
+  int unsigned        m_scrub_cnt;
+  bit                 m_range_flag;
+  bit                 m_refused_flag;
+  bit                 m_armed;
+  bit                 m_parity_bad;
+  int                 m_take_cycle;
+  bit                 m_switching;
+  bit                 m_group_due     [N_GROUPS];
+  int                 m_group_cycle   [N_GROUPS];
+  int                 group_delay     [N_GROUPS];
+  int unsigned        want_swap;
+  int unsigned        want_release;
+  int unsigned        want_clear;
+  int unsigned        seen_swap;
+  int unsigned        seen_release;
+  int unsigned        seen_clear;
+  int unsigned        commits_taken;
+  int unsigned        commits_refused;
+  int unsigned        held_writes;
+
+  typedef struct {
+    logic [15:0] addr;
+    logic [15:0] data;
+    bit          i2c;
+  } write_t;
+
+  write_t m_held        [$];
+  write_t i2c_sent      [$];
+  int     i2c_sent_cycle[$];
+
+  function automatic bit is_static(input int addr);
+    return (addr >= 'h10 && addr <= 'h20) || (addr >= 'h30 && addr < 'h30 + N_BOARDS) ||
+        (addr >= 'h100 && addr < 'h100 + N_CH);
+  endfunction
+
+  function automatic logic [15:0] reset_value(input int addr);
+    case (addr)
+      'h11: return 16'd4;
+      'h15: return 16'hC;
+      'h16: return 16'd400;
+      'h17: return 16'h0013;
+      'h1A: return 16'd1;
+      'h1B: return 16'd2;
+      'h1C: return 16'((1 << N_BOARDS) - 1);
+      'h1D: return 16'd8;
+      'h1E: return 16'd1;
+      'h1F: return 16'd16;
+      default: return 16'd0;
+    endcase
+  endfunction
+
+  // Legal range of each field: accept is 0 for a refused write
+  task automatic legalize(input int addr, input logic [15:0] data, output bit accept,
+                          output bit range_err, output logic [15:0] value);
+    int length;
+    int window_pre;
+    accept    = 1'b1;
+    range_err = 1'b0;
+    value     = 16'd0;
+    if (addr >= 'h100) begin
+      value = {data[15], 3'd0, data[11:8], 2'd0, data[5:0]};
+      if (data[5:0] > 39) begin
+        accept = 0;
+        range_err = 1;
+      end
+    end else if (addr >= 'h30) begin
+      value = {5'd0, data[10:8], 2'd0, data[5:0]};
+      if (data[5:0] > 39) begin
+        accept = 0;
+        range_err = 1;
+      end
+    end else begin
+      case (addr)
+        'h10: begin
+          value = {10'd0, data[5:0]};
+          if (data[5:0] > 39) begin
+            accept = 0;
+            range_err = 1;
+          end
+        end
+        'h11: value = {10'd0, data[5:0]};
+        'h12, 'h13, 'h14, 'h15, 'h20: value = {12'd0, data[3:0]};
+        'h16: begin
+          value = {7'd0, data[8:0]};
+          if (data[8:0] < 16) value = 16;
+          if (data[8:0] > 480) value = 480;
+          range_err = value != {7'd0, data[8:0]};
+        end
+        'h17: begin
+          length = data[2:0];
+          window_pre = data[6:4];
+          if (length < 1) length = 1;
+          if (length > 5) length = 5;
+          if (window_pre > length - 1) window_pre = length - 1;
+          value = 16'((window_pre << 4) | length);
+          range_err = (length != data[2:0]) || (window_pre != data[6:4]);
+        end
+        'h18: value = data;
+        'h19: value = {8'd0, data[7:0]};
+        'h1A: begin
+          value = {14'd0, data[1:0]};
+          if (data[1:0] > 2) begin
+            value = 2;
+            range_err = 1;
+          end
+        end
+        'h1B: begin
+          value = {11'd0, data[4:0]};
+          if (data[4:0] > 16) begin
+            value = 16;
+            range_err = 1;
+          end
+        end
+        'h1C: value = data & 16'((1 << N_BOARDS) - 1);
+        'h1D: begin
+          value = {10'd0, data[5:0]};
+          if (data[5:0] == 0) begin
+            value = 1;
+            range_err = 1;
+          end
+        end
+        'h1E, 'h1F: begin
+          value = {8'd0, data[7:0]};
+          if (data[7:0] == 0) begin
+            value = 1;
+            range_err = 1;
+          end
+        end
+        default: accept = 0;
+      endcase
+    end
+  endtask
+
+  function automatic logic [15:0] group_mask(input int addr, input int group);
+    if (addr >= 'h100) begin
+      if (group == G_EDGE) return 16'h8000;
+      if (group == G_DESKEW) return 16'h7FFF;
+      return 16'h0000;
+    end
+    case (addr)
+      'h10: return (group == G_DESKEW) ? 16'hFFFF : 16'h0;
+      'h11: return (group == G_EDGE) ? 16'hFFFF : 16'h0;
+      'h1A: return (group == G_COINC) ? 16'hFFFF : 16'h0;
+      'h20: return (group == G_SCAN) ? 16'hFFFF : 16'h0;
+      default: return (group == G_NOW) ? 16'hFFFF : 16'h0;
+    endcase
+  endfunction
+
+  task automatic model_reset();
+    foreach (static_addrs[index]) begin
+      m_shadow[static_addrs[index]] = reset_value(static_addrs[index]);
+      m_active[static_addrs[index]] = reset_value(static_addrs[index]);
+    end
+    m_range_cnt    = 0;
+    m_commit_cnt   = 0;
+    m_refused_cnt  = 0;
+    m_scrub_cnt    = 0;
+    m_range_flag   = 0;
+    m_refused_flag = 0;
+    m_armed        = 0;
+    m_switching    = 0;
+    m_parity_bad   = 0;
+    foreach (m_group_due[group]) m_group_due[group] = 0;
+    m_held.delete();
+    i2c_sent.delete();
+    i2c_sent_cycle.delete();
+    read_expect.delete();
+  endtask
+
+  function automatic int saturate(input int unsigned value);
+    return (value > 16'hFFFF) ? 16'hFFFF : value;
+  endfunction
+
+  // One write reaching the register space
+  bit cycle_swap;
+  bit cycle_release;
+  bit cycle_clear;
+
+  task automatic model_apply(input write_t write);
+    bit          accept;
+    bit          range_err;
+    logic [15:0] value;
+    if (is_static(write.addr)) begin
+      legalize(write.addr, write.data, accept, range_err, value);
+      if (accept) m_shadow[write.addr] = value;
+      if (range_err) begin
+        m_range_cnt  = saturate(m_range_cnt + 1);
+        m_range_flag = 1;
+      end
+    end else if (write.addr == `CTC_A_CMD) begin
+      if (write.data[`CTC_CMD_COMMIT]) m_armed = 1;
+      if (write.data[`CTC_CMD_SWAP]) cycle_swap = 1;
+      if (write.data[`CTC_CMD_RELEASE]) cycle_release = 1;
+      if (write.data[`CTC_CMD_CLEAR]) cycle_clear = 1;
+    end
+  endtask
+
+  function automatic logic [15:0] status_word(input int addr);
+    case (addr)
+      0: return `CTC_CHIP_ID;
+      1: return `CTC_VERSION;
+      3: return {13'd0, m_range_flag, m_refused_flag, m_armed};
+      4: return m_scrub_cnt;
+      5: return m_range_cnt;
+      6: return m_commit_cnt;
+      7: return m_refused_cnt;
+      default: return 16'd0;
+    endcase
+  endfunction
+
+  // Remote units answer all but every fifth address
+  function automatic bit remote_answers(input logic [15:0] addr);
+    return (addr % 5) != 2;
+  endfunction
+
+  function automatic logic [15:0] remote_value(input logic [15:0] addr);
+    return 16'(addr * 16'h9E37) ^ 16'h1234;
+  endfunction
+
+  function automatic logic [15:0] read_value(input logic [15:0] addr);
+    int offset;
+    offset = addr[14:0];
+    if (addr[15]) return is_static(offset) ? m_active[offset] : 16'd0;
+    if (addr < 8) return status_word(addr);
+    if (addr < 'h200) return is_static(addr) ? m_shadow[addr] : 16'd0;
+    return remote_answers(addr) ? remote_value(addr) : 16'd0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Model step, once per cycle
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    logic [15:0] addr;
+    logic [15:0] value;
+  } read_t;
+
+  read_t        read_expect              [$];
+  logic  [15:0] read_pending_addr;
+  bit           read_pending;
+  bit           clear_pending;
+
+  // Channel outputs are compared in every cycle near a boundary and in every
+  // eighth cycle elsewhere; the checker's stability assertions cover the rest.
+  int           last_orbit_cycle = -1000;
+
+  task automatic compare_outputs();
+    if (dut.i_orbit) last_orbit_cycle = cycle;
+    for (int channel = 0; channel < N_CH; channel++) begin
+      if (cycle > last_orbit_cycle + DELAY_MAX + 4 && cycle % 8 != 0) break;
+      logic [15:0] word;
+      word = m_active['h100+channel];
+      checks++;
+      if (ch_mask[channel] !== word[15] || ch_fine[6*channel+:6] !== word[5:0] ||
+          ch_coarse[4*channel+:4] !== word[11:8]) begin
+        fail($sformatf(
+             "channel %0d active outputs %b/%0d/%0d expected 0x%04h",
+             channel,
+             ch_mask[channel],
+             ch_fine[6*channel+:6],
+             ch_coarse[4*channel+:4],
+             word
+             ));
+      end
+    end
+    for (int board = 0; board < N_BOARDS; board++) begin
+      logic [15:0] word;
+      word = m_active['h30+board];
+      checks++;
+      if (tp_fine[6*board+:6] !== word[5:0] || tp_coarse[3*board+:3] !== word[10:8]) begin
+        fail($sformatf("board %0d test-pulse delay expected 0x%04h", board, word));
+      end
+    end
+    check16("PHASE", {10'd0, phase}, m_active['h10]);
+    check16("DEAD_TIME", {10'd0, dead_time}, m_active['h11]);
+    check16("L1A_DELAY", {12'd0, l1a_delay}, m_active['h12]);
+    check16("SKEW_A", {12'd0, skew_a}, m_active['h13]);
+    check16("SKEW_B", {12'd0, skew_b}, m_active['h14]);
+    check16("SKEW_SEL", {12'd0, skew_sel}, m_active['h15]);
+    check16("L1_LATENCY", {7'd0, l1_latency}, m_active['h16]);
+    check16("WINDOW", {9'd0, win_pre, 1'b0, win_len}, m_active['h17]);
+    check16("ECR_RESET_LO", ecr_reset[15:0], m_active['h18]);
+    check16("ECR_RESET_HI", {8'd0, ecr_reset[23:16]}, m_active['h19]);
+    check16("ROAD_WIDTH", {14'd0, road_width}, m_active['h1A]);
+    check16("BUSY_THRESHOLD", {11'd0, busy_threshold}, m_active['h1B]);
+    check16("TP_BOARD_MASK", 16'(tp_board_mask), m_active['h1C]);
+    check16("TP_WIDTH", {10'd0, tp_width}, m_active['h1D]);
+    check16("CAL_COUNT", {8'd0, cal_count}, m_active['h1E]);
+    check16("CAL_SPACING", {8'd0, cal_spacing}, m_active['h1F]);
+    check16("HIST_BOARD", {12'd0, hist_board}, m_active['h20]);
+  endtask
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      model_reset();
+      read_pending  = 0;
+      clear_pending = 0;
+    end else begin
+      bit     take;
+      bit     hold;
+      write_t write;
+      write_t i2c_write;
+      write_t fc_write;
+      bit     have_i2c;
+      bit     have_fc;
+
+      // Scheduled group switches become visible in this cycle
+      for (int group = 0; group < N_GROUPS; group++) begin
+        if (m_group_due[group] && m_group_cycle[group] == cycle) begin
+          foreach (static_addrs[index]) begin
+            int          addr;
+            logic [15:0] mask;
+            addr = static_addrs[index];
+            mask = group_mask(addr, group);
+            m_active[addr] = (m_active[addr] & ~mask) | (m_snapshot[addr] & mask);
+          end
+          m_group_due[group] = 0;
+        end
+      end
+      if (m_switching && cycle > m_take_cycle + DELAY_MAX) m_switching = 0;
+
+      compare_outputs();
+
+      // Local reads sample the registers one cycle after the request
+      if (read_pending) begin
+        read_t entry;
+        entry.addr  = read_pending_addr;
+        entry.value = read_value(read_pending_addr);
+        read_expect.push_back(entry);
+        read_pending = 0;
+      end
+      if (dut.u_i2c.m_rd_valid) begin
+        read_pending      = 1;
+        read_pending_addr = dut.u_i2c.m_rd_addr;
+      end
+
+      // Counters cleared by a command of the previous cycle
+      if (clear_pending) begin
+        m_range_cnt    = 0;
+        m_commit_cnt   = 0;
+        m_refused_cnt  = 0;
+        m_scrub_cnt    = 0;
+        m_range_flag   = 0;
+        m_refused_flag = 0;
+        clear_pending  = 0;
+      end
+
+      // Boundary decision on the request state before this cycle's writes
+      take = dut.i_run && dut.i_orbit && m_armed && !m_switching;
+      hold = m_switching;
+      if (take) begin
+        m_armed = 0;
+        if (m_parity_bad) begin
+          m_refused_cnt  = saturate(m_refused_cnt + 1);
+          m_refused_flag = 1;
+          commits_refused++;
+        end else begin
+          m_commit_cnt   = saturate(m_commit_cnt + 1);
+          m_refused_flag = 0;
+          m_snapshot     = m_shadow;
+          m_take_cycle   = cycle;
+          m_switching    = DELAY_MAX > 0;
+          hold           = 1;
+          foreach (group_delay[group]) begin
+            m_group_due[group]   = 1;
+            m_group_cycle[group] = cycle + 1 + group_delay[group];
+          end
+          commits_taken++;
+        end
+      end
+
+      // Writes of this cycle
+      have_i2c = 0;
+      have_fc  = 0;
+      if (dut.u_i2c.m_wr_valid) begin
+        if (i2c_sent.size() == 0) begin
+          fail("I2C write with no write on the bus");
+        end else begin
+          i2c_write = i2c_sent.pop_front();
+          void'(i2c_sent_cycle.pop_front());
+          checks++;
+          if (dut.u_i2c.m_wr_addr !== i2c_write.addr || dut.u_i2c.m_wr_data !== i2c_write.data)
+            fail($sformatf(
+                 "I2C write 0x%04h=0x%04h expected 0x%04h=0x%04h",
+                 dut.u_i2c.m_wr_addr,
+                 dut.u_i2c.m_wr_data,
+                 i2c_write.addr,
+                 i2c_write.data
+                 ));
+          have_i2c = 1;
+        end
+      end
+      if (i2c_sent.size() > 0 && cycle > i2c_sent_cycle[0] + 20) begin
+        fail("I2C write not applied within 20 cycles of its acknowledge");
+        i2c_sent.pop_front();
+        void'(i2c_sent_cycle.pop_front());
+      end
+      if (wr_valid) begin
+        fc_write.addr = wr_addr;
+        fc_write.data = wr_data;
+        fc_write.i2c  = 0;
+        have_fc       = 1;
+      end
+
+      cycle_swap    = 0;
+      cycle_release = 0;
+      cycle_clear   = 0;
+
+      // Parked writes leave first once the window closes
+      if (!hold) begin
+        while (m_held.size() > 0) model_apply(m_held.pop_front());
+      end
+      if (have_i2c) begin
+        if (hold && is_static(i2c_write.addr)) begin
+          m_held.push_back(i2c_write);
+          held_writes++;
+        end else model_apply(i2c_write);
+      end
+      if (have_fc) begin
+        if (hold && is_static(fc_write.addr)) begin
+          m_held.push_back(fc_write);
+          held_writes++;
+        end else model_apply(fc_write);
+      end
+
+      if (cycle_swap) want_swap++;
+      if (cycle_release) want_release++;
+      if (cycle_clear) begin
+        want_clear++;
+        clear_pending = 1;
+      end
+    end
+  end
+
+  // Command pulses
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (swap) seen_swap++;
+      if (release_cmd) seen_release++;
+      if (clear) seen_clear++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Remote units on the read bus
+  // ---------------------------------------------------------------------------
+  int          remote_wait;
+  logic [15:0] remote_addr;
+  int          remote_reads;
+  int          remote_timeouts;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      remote_wait <= 0;
+      reg_ack     <= 1'b0;
+      reg_rdata   <= 16'd0;
+    end else begin
+      reg_ack   <= 1'b0;
+      reg_rdata <= 16'd0;
+      if (reg_rd) begin
+        remote_reads++;
+        if (reg_addr < 'h200 || reg_addr[15]) fail($sformatf("bus read of local 0x%04h", reg_addr));
+        if (remote_answers(reg_addr)) begin
+          int latency;
+          latency = $urandom_range(1, `CTC_REG_TIMEOUT - 1);
+          remote_addr = reg_addr;
+          if (latency == 1) begin
+            reg_ack   <= 1'b1;
+            reg_rdata <= remote_value(reg_addr);
+          end else remote_wait <= latency - 1;
+        end else remote_timeouts++;
+      end else if (remote_wait > 0) begin
+        remote_wait <= remote_wait - 1;
+        if (remote_wait == 1) begin
+          reg_ack   <= 1'b1;
+          reg_rdata <= remote_value(remote_addr);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // I2C master
+  // ---------------------------------------------------------------------------
+  // Pins change 3 time units after a clock edge, as an asynchronous source
+  // would. One bit takes at least 401 cycles (1 MHz at 400.8 MHz), with the
+  // data hold after SCL falls drawn from 0 cycles up.
+  bit bus_dead;
+  bit dead_at_sample;
+  int i2c_pointer;
+  int nacks_seen;
+  int acks_seen;
+  bit i2c_active;
+
+  task automatic tick(input int count);
+    repeat (count) @(posedge clk);
+    #3;
+  endtask
+
+  task automatic clock_bit(input bit drive, output bit sampled);
+    int low;
+    int high;
+    int hold;
+    low  = 201 + $urandom_range(0, 40);
+    high = 200 + $urandom_range(0, 20);
+    hold = $urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 30);
+    if (hold > 0) tick(hold);
+    sda_master = drive;
+    tick(low - hold);
+    scl_master = 1'b1;
+    tick(high / 2);
+    sampled = sda_bus;
+    dead_at_sample = bus_dead;
+    tick(high - high / 2);
+    scl_master = 1'b0;
+  endtask
+
+  task automatic bus_start();
+    if (scl_master) begin
+      sda_master = 1'b0;
+      tick(150);
+      scl_master = 1'b0;
+    end else begin
+      tick(40);
+      sda_master = 1'b1;
+      tick(180);
+      scl_master = 1'b1;
+      tick(120);
+      sda_master = 1'b0;
+      tick(120);
+      scl_master = 1'b0;
+    end
+  endtask
+
+  task automatic bus_stop();
+    tick(30);
+    sda_master = 1'b0;
+    tick(180);
+    scl_master = 1'b1;
+    tick(120);
+    sda_master = 1'b1;
+    tick(220);
+  endtask
+
+  // Returns 1 on an acknowledge. A write's low byte is handed to the model
+  // when its acknowledge bit starts.
+  task automatic write_byte(input logic [7:0] value, input bit expect_ack, input bit last_of_word,
+                            input logic [15:0] addr, input logic [15:0] data, output bit ack);
+    bit sampled;
+    for (int index = 7; index >= 0; index--) clock_bit(value[index], sampled);
+    if (last_of_word && expect_ack && !bus_dead) begin
+      write_t write;
+      write.addr = addr;
+      write.data = data;
+      write.i2c  = 1;
+      i2c_sent.push_back(write);
+      i2c_sent_cycle.push_back(cycle);
+    end
+    clock_bit(1'b1, sampled);
+    ack = !sampled;
+    if (ack) acks_seen++;
+    else nacks_seen++;
+    checks++;
+    if (ack != (expect_ack && !dead_at_sample)) begin
+      fail(
+          $sformatf(
+          "I2C byte 0x%02h: acknowledge %0b expected %0b", value, ack, expect_ack && !dead_at_sample
+          ));
+    end
+  endtask
+
+  task automatic read_byte(input bit master_ack, output logic [7:0] value);
+    bit sampled;
+    for (int index = 7; index >= 0; index--) begin
+      clock_bit(1'b1, sampled);
+      value[index] = sampled;
+    end
+    clock_bit(!master_ack, sampled);
+  endtask
+
+  // Write transaction: pointer, then words; an odd trailing byte when asked
+  task automatic i2c_write(input logic [6:0] device, input int pointer, input logic [15:0] words[$],
+                           input bit trailing_byte = 0);
+    bit ack;
+    bit expect_ack;
+    i2c_active = 1;
+    expect_ack = (device == i2c_addr);
+    bus_start();
+    write_byte({device, 1'b0}, expect_ack, 0, 0, 0, ack);
+    write_byte(pointer[15:8], expect_ack, 0, 0, 0, ack);
+    write_byte(pointer[7:0], expect_ack, 0, 0, 0, ack);
+    foreach (words[index]) begin
+      logic [15:0] addr;
+      addr = 16'(pointer + index);
+      write_byte(words[index][15:8], expect_ack, 0, 0, 0, ack);
+      write_byte(words[index][7:0], expect_ack, 1, addr, words[index], ack);
+    end
+    if (trailing_byte) write_byte(8'hA5, expect_ack, 0, 0, 0, ack);
+    bus_stop();
+    if (expect_ack && !bus_dead) i2c_pointer = 16'(pointer + words.size());
+    i2c_active = 0;
+  endtask
+
+  // Read transaction, with a pointer phase and a repeated START when pointer
+  // is not negative. Every word is compared with the model's value at the
+  // cycle the target sampled it.
+  task automatic i2c_read(input int pointer, input int count, output logic [15:0] words[$]);
+    bit         ack;
+    logic [7:0] high_byte;
+    logic [7:0] low_byte;
+    int         addr;
+    i2c_active = 1;
+    words.delete();
+    bus_start();
+    if (pointer >= 0) begin
+      write_byte({i2c_addr, 1'b0}, 1, 0, 0, 0, ack);
+      write_byte(pointer[15:8], 1, 0, 0, 0, ack);
+      write_byte(pointer[7:0], 1, 0, 0, 0, ack);
+      i2c_pointer = pointer;
+      bus_start();
+    end
+    write_byte({i2c_addr, 1'b1}, 1, 0, 0, 0, ack);
+    addr = i2c_pointer;
+    for (int index = 0; index < count; index++) begin
+      read_t entry;
+      read_byte(1'b1, high_byte);
+      read_byte(index != count - 1, low_byte);
+      words.push_back({high_byte, low_byte});
+      if (read_expect.size() == 0) begin
+        fail($sformatf("I2C read of 0x%04h: the target never sampled it", addr));
+      end else begin
+        entry = read_expect.pop_front();
+        check16($sformatf("I2C read address"), entry.addr, 16'(addr));
+        check16($sformatf("I2C read of 0x%04h", addr), {high_byte, low_byte}, entry.value);
+      end
+      addr = 16'(addr + 1);
+    end
+    bus_stop();
+    // The prefetch of the word after the last one is never sent
+    tick(10);
+    if (read_expect.size() != 1) begin
+      fail($sformatf("%0d prefetched words left after a read", read_expect.size()));
+    end else begin
+      read_t entry;
+      entry = read_expect.pop_front();
+      check16("prefetch address", entry.addr, 16'(addr));
+    end
+    i2c_pointer = addr;
+    i2c_active  = 0;
+  endtask
+
+  // Read one word and compare it with the model when the target samples it
+  task automatic read_check(input int pointer, input int count = 1);
+    logic [15:0] words[$];
+    i2c_read(pointer, count, words);
+  endtask
+
+  // Target must only move SDA while SCL is low
+  int   scl_high_cycles;
+  logic sda_oe_last;
+  logic reset_last;
+  always @(posedge clk) begin
+    scl_high_cycles <= scl_master ? scl_high_cycles + 1 : 0;
+    sda_oe_last     <= sda_oe;
+    reset_last      <= !rst_n;
+    if (scl_high_cycles > 20 && sda_oe !== sda_oe_last && rst_n && !reset_last)
+      fail("target moved SDA while SCL was high");
+    // The reset is synchronous, so SDA is released one cycle into it
+    if (!rst_n && reset_last && sda_oe) fail("target drives SDA in reset");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fast-command writes, boundaries and upsets
+  // ---------------------------------------------------------------------------
+  task automatic fc_write(input logic [15:0] addr, input logic [15:0] data);
+    @(posedge clk);
+    #1;
+    fc_valid_drive = 1'b1;
+    fc_addr_drive  = addr;
+    fc_data_drive  = data;
+    @(posedge clk);
+    #1;
+    fc_valid_drive = 1'b0;
+  endtask
+
+  // Boundary: i_orbit high for one cycle, starting at the next clock edge
+  task automatic boundary();
+    @(posedge clk);
+    #1;
+    orbit = 1'b1;
+    @(posedge clk);
+    #1;
+    orbit = 1'b0;
+  endtask
+
+  task automatic idle(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Write one FC command a given number of cycles relative to a boundary
+  task automatic fc_around_boundary(input int offset, input logic [15:0] addr,
+                                    input logic [15:0] data);
+    @(posedge clk);
+    #1;
+    for (int index = -20; index <= 20; index++) begin
+      orbit          = index == 0;
+      fc_valid_drive = index == offset;
+      fc_addr_drive  = addr;
+      fc_data_drive  = data;
+      @(posedge clk);
+      #1;
+    end
+    orbit          = 1'b0;
+    fc_valid_drive = 1'b0;
+  endtask
+
+  int shadow_width;
+  int copy_width;
+
+  task automatic upset_copy();
+    int which;
+    int position;
+    @(posedge clk);
+    #2;
+    which    = $urandom_range(0, 2);
+    position = $urandom_range(0, copy_width - 1);
+    case (which)
+      0: dut.u_copy_a.copy_reg[position] = !dut.u_copy_a.copy_reg[position];
+      1: dut.u_copy_b.copy_reg[position] = !dut.u_copy_b.copy_reg[position];
+      default: dut.u_copy_c.copy_reg[position] = !dut.u_copy_c.copy_reg[position];
+    endcase
+    m_scrub_cnt = saturate(m_scrub_cnt + 1);
+    @(posedge clk);
+    #2;
+    checks++;
+    if (dut.u_copy_a.copy_reg !== dut.u_copy_b.copy_reg ||
+        dut.u_copy_b.copy_reg !== dut.u_copy_c.copy_reg)
+      fail("copies still differ one cycle after an upset");
+  endtask
+
+  task automatic flip_shadow(input int position);
+    @(posedge clk);
+    #2;
+    dut.u_regs.shadow_reg[position] = !dut.u_regs.shadow_reg[position];
+    m_parity_bad = !m_parity_bad;
+  endtask
+
+  function automatic logic [15:0] random_value(input int addr);
+    // Mostly legal values, with the edges of every range
+    case ($urandom_range(
+        0, 5
+    ))
+      0: return 16'hFFFF;
+      1: return 16'h0000;
+      2:
+      return 16'($urandom_range(
+          0, 39
+      )) | 16'($urandom_range(
+          0, 15
+      ) << 8) | 16'($urandom_range(
+          0, 1
+      ) << 15);
+      default: return 16'($urandom);
+    endcase
+  endfunction
+
+  function automatic int random_static();
+    return static_addrs[$urandom_range(0, static_addrs.size()-1)];
+  endfunction
+
+  task automatic check_status();
+    idle(20);
+    read_check(0, 8);
+  endtask
+
+  task automatic apply_reset(input int count);
+    @(posedge clk);
+    #1;
+    rst_n = 1'b0;
+    i2c_pointer = 0;
+    repeat (count) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+  // Reset is released at the start of this task. A fast-command write and an
+  // I2C START both land in the first cycle after it.
+  task automatic scenario_first_cycle();
+    logic [15:0] words[$];
+    @(posedge clk);
+    #1;
+    rst_n          = 1'b1;
+    fc_valid_drive = 1'b1;
+    fc_addr_drive  = `CTC_A_ECR_RESET_LO;
+    fc_data_drive  = 16'hBEEF;
+    fork
+      begin
+        @(posedge clk);
+        #1;
+        fc_valid_drive = 1'b0;
+      end
+      begin
+        words = '{16'd20, 16'd3};
+        i2c_write(i2c_addr, `CTC_A_TP_WIDTH, words);
+      end
+    join
+  endtask
+
+  task automatic scenario_basic();
+    logic [15:0] words[$];
+    $display("tb_cfg: cycle %0d: I2C writes, reads, auto-increment, repeated start", cycle);
+    words.delete();
+    for (int index = 0; index < 17; index++) words.push_back(random_value('h10 + index));
+    i2c_write(i2c_addr, 'h10, words);
+    words = '{16'h8123, 16'h0F27, 16'hFFFF};
+    i2c_write(i2c_addr, 'h100 + N_CH - 2, words);
+    read_check('h0, 24);
+    read_check('h2E, 4);
+    read_check('h100 + N_CH - 3, 6);
+    // Read without a pointer phase continues from the pointer
+    read_check(-1, 3);
+    read_check('h8010, 17);
+    read_check('hFFFE, 3);
+  endtask
+
+  task automatic scenario_protocol();
+    logic [15:0] words[$];
+    $display("tb_cfg: cycle %0d: foreign address, trailing byte, early NACK", cycle);
+    words = '{16'h0021};
+    i2c_write(i2c_addr ^ 7'h01, 'h10, words);
+    i2c_write(i2c_addr ^ 7'h40, 'h11, words);
+    words = '{16'h0011, 16'h0022};
+    i2c_write(i2c_addr, 'h12, words, 1);
+    read_check('h10, 6);
+    read_check('h30, N_BOARDS);
+  endtask
+
+  task automatic scenario_remote();
+    $display("tb_cfg: cycle %0d: register read bus", cycle);
+    read_check('h0200, 12);
+    read_check('h0400, 4);
+    read_check('h1000, 3);
+    read_check('h7FFE, 2);
+    read_check('h4123, 5);
+  endtask
+
+  // Each pattern is written to every static register and committed, so the
+  // legal value of every field reaches the active outputs.
+  task automatic scenario_ranges();
+    logic [15:0] words[$];
+    logic [15:0] patterns[$];
+    $display("tb_cfg: cycle %0d: clamps and refusals", cycle);
+    patterns = '{
+        16'hFFFF,
+        16'h0000,
+        16'h0028,
+        16'h0027,
+        16'h0076,
+        16'h0052,
+        16'd481,
+        16'd15,
+        16'd17,
+        16'h0003,
+        16'h0107,
+        16'h0060,
+        16'd480,
+        16'd16
+    };
+    foreach (patterns[pattern]) begin
+      foreach (static_addrs[index]) begin
+        fc_write(16'(static_addrs[index]), patterns[pattern]);
+        if ($urandom_range(0, 3) == 0) fc_write(16'(static_addrs[index]), random_value(0));
+      end
+      fc_write(`CTC_A_CMD, 16'h0001);
+      boundary();
+      idle(DELAY_MAX + 5);
+    end
+    words = '{16'h0027, 16'h0000, 16'h0003, 16'h0001};
+    i2c_write(i2c_addr, 'h10, words);
+    read_check('h10, 17);
+    check_status();
+  endtask
+
+  task automatic scenario_commit();
+    $display("tb_cfg: cycle %0d: commit at the boundary and group switch cycles", cycle);
+    for (int round = 0; round < 3; round++) begin
+      repeat (40) fc_write(16'(random_static()), random_value(0));
+      // A fast-command commit two cycles before the boundary takes it
+      fc_write(`CTC_A_CMD, 16'h0001);
+      boundary();
+      idle(DELAY_MAX + 20);
+    end
+    read_check('h8010, 17);
+    read_check('h8100 + $urandom_range(0, N_CH - 8), 8);
+    check_status();
+  endtask
+
+  task automatic scenario_boundary_writes();
+    $display("tb_cfg: cycle %0d: writes and commits next to the boundary", cycle);
+    for (int offset = -3; offset <= DELAY_MAX + 3; offset++) begin
+      if (offset > 6 && offset < DELAY_MAX - 3 && offset % 7 != 0) continue;
+      fc_write(`CTC_A_CMD, 16'h0001);
+      idle(5);
+      fc_around_boundary(offset, 16'h100 + 16'($urandom_range(0, N_CH - 1)), 16'($urandom_range(
+                         0, 39)) | 16'h8300);
+      idle(DELAY_MAX + 5);
+    end
+    // A commit requested in the boundary cycle waits for the next one
+    fc_around_boundary(0, `CTC_A_CMD, 16'h0001);
+    idle(DELAY_MAX + 5);
+    fc_write('h10, 16'd7);
+    boundary();
+    idle(DELAY_MAX + 5);
+    // A boundary during the switch of an earlier commit takes nothing
+    fc_write(`CTC_A_CMD, 16'h0001);
+    boundary();
+    idle(3);
+    fc_write('h1A, 16'((m_active['h1A] + 1) % 3));
+    fc_write(`CTC_A_CMD, 16'h0001);
+    idle(10);
+    boundary();
+    idle(DELAY_MAX + 10);
+    read_check(`CTC_A_CFG_STATUS, 1);
+    boundary();
+    idle(DELAY_MAX + 10);
+    // No commit without the time base running
+    fc_write('h1A, 16'd2);
+    fc_write(`CTC_A_CMD, 16'h0001);
+    run = 1'b0;
+    boundary();
+    run = 1'b1;
+    idle(DELAY_MAX + 10);
+    boundary();
+    idle(DELAY_MAX + 10);
+    check_status();
+  endtask
+
+  task automatic scenario_i2c_boundary();
+    logic [15:0] words[$];
+    $display("tb_cfg: cycle %0d: I2C writes next to the boundary", cycle);
+    for (int round = 0; round < 6; round++) begin
+      fc_write(`CTC_A_CMD, 16'h0001);
+      words = '{16'($urandom_range(0, 39)), 16'h0F00 | 16'($urandom_range(0, 39))};
+      fork
+        i2c_write(i2c_addr, 'h100 + round, words);
+        case (round)
+          // Boundary in the cycle the first write lands
+          0: begin
+            orbit_follow_i2c = 1'b1;
+            @(posedge clk iff dut.u_i2c.m_wr_valid);
+            #1;
+            orbit_follow_i2c = 1'b0;
+          end
+          // Boundary in the cycle after it
+          1: begin
+            @(posedge clk iff dut.u_i2c.m_wr_valid);
+            #1;
+            orbit = 1'b1;
+            @(posedge clk);
+            #1;
+            orbit = 1'b0;
+          end
+          // Write landing inside the switch window
+          2, 3: begin
+            wait (i2c_sent.size() > 0);
+            if (round == 3) idle(1);
+            boundary();
+          end
+          // Both sources parked on one register, the fast-command one last
+          4: begin
+            wait (i2c_sent.size() > 0);
+            boundary();
+            idle(30);
+            fc_write(16'h100 + 16'(round), 16'h0A00 | 16'($urandom_range(0, 39)));
+          end
+          // Both parked, the I2C one last
+          default: begin
+            wait (i2c_sent.size() > 0);
+            idle(1);
+            fork
+              boundary();
+              begin
+                idle(1);
+                fc_write(16'h100 + 16'(round), 16'h0B00 | 16'($urandom_range(0, 39)));
+              end
+            join
+          end
+        endcase
+      join
+      idle(DELAY_MAX + 10);
+      read_check('h100 + round, 2);
+      read_check('h8100 + round, 2);
+    end
+  endtask
+
+  task automatic scenario_same_cycle();
+    logic [15:0] words[$];
+    $display("tb_cfg: cycle %0d: both write sources in one cycle", cycle);
+    for (int round = 0; round < 4; round++) begin
+      int addr;
+      addr = random_static();
+      fc_data_drive = random_value(addr);
+      fc_follow_i2c = 1'b1;
+      words = '{random_value(addr)};
+      i2c_write(i2c_addr, addr, words);
+      fc_follow_i2c = 1'b0;
+      read_check(addr, 1);
+    end
+    // Commands from both sources in one cycle
+    fc_data_drive = 16'h0006;
+    fc_follow_i2c = 1'b1;
+    words = '{16'h0002};
+    i2c_write(i2c_addr, `CTC_A_CMD, words);
+    fc_follow_i2c = 1'b0;
+  endtask
+
+  task automatic scenario_parity();
+    $display("tb_cfg: cycle %0d: commit refused on a shadow parity error", cycle);
+    for (int round = 0; round < 3; round++) begin
+      int position;
+      position = $urandom_range(0, shadow_width - 1);
+      repeat (10) fc_write(16'(random_static()), random_value(0));
+      flip_shadow(position);
+      fc_write(`CTC_A_CMD, 16'h0001);
+      idle(10);
+      boundary();
+      idle(DELAY_MAX + 10);
+      check_status();
+      flip_shadow(position);
+      fc_write(`CTC_A_CMD, 16'h0001);
+      idle(10);
+      boundary();
+      idle(DELAY_MAX + 10);
+      check_status();
+    end
+    // A flipped parity bit is refused as well
+    dut.u_regs.parity_reg[0] = !dut.u_regs.parity_reg[0];
+    m_parity_bad = 1;
+    fc_write(`CTC_A_CMD, 16'h0001);
+    idle(10);
+    boundary();
+    idle(DELAY_MAX + 10);
+    dut.u_regs.parity_reg[0] = !dut.u_regs.parity_reg[0];
+    m_parity_bad = 0;
+    check_status();
+  endtask
+
+  task automatic scenario_upsets();
+    $display("tb_cfg: cycle %0d: single-bit upsets in the active copies", cycle);
+    for (int round = 0; round < 40; round++) begin
+      upset_copy();
+      idle($urandom_range(1, 30));
+    end
+    check_status();
+  endtask
+
+  task automatic scenario_commands();
+    $display("tb_cfg: cycle %0d: swap, release and clear", cycle);
+    fc_write(`CTC_A_CMD, 16'h0002);
+    fc_write(`CTC_A_CMD, 16'h0004);
+    fc_write(`CTC_A_CMD, 16'h0006);
+    read_check(0, 8);
+    fc_write(`CTC_A_CMD, 16'h0008);
+    check_status();
+    fc_write(`CTC_A_CMD, 16'h000F);
+    idle(5);
+    boundary();
+    idle(DELAY_MAX + 10);
+    check_status();
+  endtask
+
+  task automatic scenario_reset_mid_transfer();
+    logic [15:0] words[$];
+    $display("tb_cfg: cycle %0d: reset in the middle of transfers", cycle);
+    for (int round = 0; round < 3; round++) begin
+      words = '{16'h0003, 16'h0004, 16'h0005, 16'h0006};
+      fork
+        i2c_write(i2c_addr, 'h12, words);
+        begin
+          idle($urandom_range(3000, 20000));
+          fc_write(`CTC_A_CMD, 16'h0001);
+          bus_dead = 1;
+          apply_reset($urandom_range(1, 5));
+          fc_write('h13, 16'h0009);
+        end
+      join
+      bus_dead = 0;
+      // Fast-command traffic while reset is applied
+      fork
+        repeat (20) fc_write(16'(random_static()), random_value(0));
+        begin
+          idle($urandom_range(2, 30));
+          apply_reset(3);
+        end
+      join
+      read_check('h12, 2);
+      check_status();
+    end
+  endtask
+
+  // Random traffic from every source, with exact output checks each cycle
+  task automatic scenario_traffic();
+    int stop_cycle;
+    $display("tb_cfg: cycle %0d: random traffic", cycle);
+    stop_cycle = cycle + TRAFFIC_CYCLES;
+    fork
+      while (cycle < stop_cycle) begin
+        logic [15:0] words[$];
+        int          addr;
+        addr = random_static();
+        words.delete();
+        repeat ($urandom_range(1, 3)) words.push_back(random_value(addr));
+        i2c_write(i2c_addr, addr, words);
+        read_check($urandom_range(0, 1) ? addr : 'h8000 + addr, 2);
+      end
+      while (cycle < stop_cycle) begin
+        case ($urandom_range(
+            0, 9
+        ))
+          0: fc_write(`CTC_A_CMD, 16'h0001);
+          1: upset_copy();
+          2: boundary();
+          default: fc_write(16'(random_static()), random_value(0));
+        endcase
+        idle($urandom_range(80, 200));
+      end
+    join
+    idle(DELAY_MAX + 10);
+    check_status();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    int seed;
+    $display("TEST STARTED tb_cfg");
+    for (int addr = 'h10; addr <= 'h20; addr++) static_addrs.push_back(addr);
+    for (int board = 0; board < N_BOARDS; board++) static_addrs.push_back('h30 + board);
+    for (int channel = 0; channel < N_CH; channel++) static_addrs.push_back('h100 + channel);
+    foreach (group_delay[group]) group_delay[group] = 0;
+    group_delay[G_EDGE]   = DELAY_EDGE;
+    group_delay[G_DESKEW] = DELAY_DESKEW;
+    group_delay[G_COINC]  = DELAY_COINC;
+    group_delay[G_SCAN]   = DELAY_SCAN;
+    shadow_width          = $bits(dut.u_regs.shadow_reg);
+    copy_width            = $bits(dut.u_copy_a.copy_reg);
+    i2c_addr              = 7'($urandom_range(8, 119));
+    model_reset();
+
+    run = 1'b1;
+    repeat (5) @(posedge clk);
+    scenario_first_cycle();
+    read_check('h18, 1);
+    read_check('h1D, 2);
+
+    if (!SHORT) begin
+      scenario_basic();
+      scenario_protocol();
+      scenario_remote();
+    end
+    scenario_ranges();
+    scenario_commit();
+    scenario_boundary_writes();
+    scenario_i2c_boundary();
+    if (!SHORT) scenario_same_cycle();
+    scenario_parity();
+    scenario_upsets();
+    scenario_commands();
+    if (!SHORT) scenario_reset_mid_transfer();
+    scenario_traffic();
+
+    idle(50);
+    checks++;
+    if (seen_swap != want_swap || seen_release != want_release || seen_clear != want_clear)
+      fail($sformatf(
+           "command pulses swap %0d/%0d release %0d/%0d clear %0d/%0d",
+           seen_swap,
+           want_swap,
+           seen_release,
+           want_release,
+           seen_clear,
+           want_clear
+           ));
+    checks++;
+    if (i2c_sent.size() != 0) fail("I2C writes acknowledged but never applied");
+    checks++;
+    if (commits_taken < 10 || commits_refused < 4 || held_writes < 5 ||
+        (!SHORT && remote_timeouts < 3))
+      fail($sformatf(
+           "too few cases: %0d commits, %0d refusals, %0d held, %0d timeouts",
+           commits_taken,
+           commits_refused,
+           held_writes,
+           remote_timeouts
+           ));
+    $display("tb_cfg: %0d checks, %0d commits, %0d refused, %0d held writes, %0d bus reads",
+             checks, commits_taken, commits_refused, held_writes, remote_reads);
+    if (errors == 0) $display("TEST PASSED tb_cfg");
+    else $display("TEST FAILED tb_cfg: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
