@@ -130,6 +130,8 @@ fixed seed of the following table.
    evcnt_rollover       4       ECR_RESET near 2^24, L1As through the wrap, ECR and L1A
                                 in one frame
    derand_full          4       L1As with ``m_data_ready`` held low, busy events and runs
+   slot_edge            4       With every slot held, trailers released exactly one and
+                                two cycles before the slot decision of an L1A
    test_pulse           4       Random board delays, width, mask, burst count and spacing
                                 and skew B, TPs and CALs at random times, some while the
                                 generator is busy

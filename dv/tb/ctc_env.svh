@@ -35,9 +35,11 @@ class ctc_env;
   // -------------------------------------------------------------------------
   // Serializer sink and reset knobs
   // -------------------------------------------------------------------------
-  typedef enum int {READY_ALTERNATE, READY_RANDOM, READY_ALWAYS, READY_STALL} ready_mode_t;
+  typedef enum int {READY_ALTERNATE, READY_RANDOM, READY_ALWAYS, READY_STALL, READY_AIM} ready_mode_t;
   ready_mode_t      ready_mode;
   int               ready_pct;
+  longint           aim_cycle;
+  int               aim_offset;
   longint           reset_start[$];
   int               reset_length[$];
   bit               directed_after_reset;
@@ -174,6 +176,13 @@ class ctc_env;
       if (rst_n) begin
         released_from_reset = 1;
         model.step_crossing(hits.vec, fv, fr, n);
+        // Aim only with every slot held, alternating one and two cycles early
+        if (ready_mode == READY_AIM && model.released.size() > 0) begin
+          if (model.free_slots(n) == 0) begin
+            aim_cycle  = n + 9 - aim_offset;
+            aim_offset = 3 - aim_offset;
+          end else aim_cycle = -1;
+        end
         while (model.prim_queue.size() > 0) begin
           ctc_primitive p;
           p = model.prim_queue.pop_front();
@@ -196,8 +205,19 @@ class ctc_env;
       READY_ALTERNATE: vif.data_ready = n[0];
       READY_RANDOM:    vif.data_ready = ($urandom_range(0, 99) < ready_pct);
       READY_ALWAYS:    vif.data_ready = 1'b1;
+      READY_AIM:       vif.data_ready = aimed_ready(n);
       default:         vif.data_ready = 1'b0;
     endcase
+  endfunction
+
+  // Holds the trailer of a slot-holding event until the aimed cycle
+  function bit aimed_ready(longint n);
+    int remaining;
+    if (model.event_queue.size() == 0) return 1'b0;
+    if (model.event_queue[0].busy) return 1'b1;
+    remaining = model.event_queue[0].words.size() - words.size();
+    if (remaining > 1) return 1'b1;
+    return n == aim_cycle;
   endfunction
 
   // Crossings to the next orbit boundary of the stream the model has seen

@@ -46,6 +46,7 @@ class ctc_tests extends ctc_env;
       "zero_loss":       test_zero_loss();
       "trig_latency":    test_trig_latency();
       "test_pulse":      test_test_pulse();
+      "slot_edge":       test_slot_edge();
       "l1_upset":        test_upset("level-1 SRAM");
       "cfg_upset":       test_upset("configuration triplet");
       default: fail($sformatf("no test named %s", test_name));
@@ -331,6 +332,33 @@ class ctc_tests extends ctc_env;
     drain();
     final_reads();
     if (busy_events_seen == 0) fail("no busy event was produced");
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Trailer transfers one and two cycles before a slot decision
+  // -------------------------------------------------------------------------
+  task automatic test_slot_edge();
+    max_cycles = 200_000;
+    fc_write(A_L1_LATENCY, 16'd30);
+    fc_write(A_WINDOW, 16'h0001);
+    fc_flush();
+    fc_commit_now();
+    hits.noise_ppm = 20000;
+    ready_mode = READY_STALL;
+    for (int i = 0; i < 17; i++) begin
+      extra_bits[FC_L1A] = 1;
+      wait_crossings(2);
+    end
+    ready_mode = READY_AIM;
+    aim_offset = 1;
+    for (int i = 0; i < 60; i++) begin
+      extra_bits[FC_L1A] = 1;
+      wait_crossings(6);
+    end
+    ready_mode = READY_ALTERNATE;
+    drain();
+    final_reads();
+    if (busy_events_seen < 20) fail($sformatf("only %0d busy events at the slot edge", busy_events_seen));
   endtask
 
   // -------------------------------------------------------------------------
