@@ -53,3 +53,33 @@ EQCHECK       ?= eqcheck
 PNR           ?= laypnr
 FORMAL        ?= sby
 FLOW_MAKEFILE ?= $(FLOW_HOME)/Makefile
+
+SYNTH_SCRIPT  ?= tools/synth.tcl
+SYNTH_THREADS ?= 6
+EQUIV_SCRIPT  ?= tools/equiv.sh
+PNR_EXE       ?= $(shell command -v $(PNR))
+PNR_CORES     ?= $(shell nproc)
+
+# Synthesis of one block. $(5) output folder, $(6) modules kept whole, $(7) 1
+# writes the stages that guide the equivalence check. SYNTH_LIBS (slow corner,
+# macros last), SYNTH_DONT_USE and SYNTH_SDC come from the Makefile.
+synth_run = $(SYNTH) $(SYNTH_SCRIPT) top=$(2) files=$(1) out=$(5) sdc=$(SYNTH_SDC) \
+  "libs=$(SYNTH_LIBS)" "dont_use=$(SYNTH_DONT_USE)" "defines=$(3)" "params=$(4)" \
+  "keep=$(6)" stages=$(or $(7),0) threads=$(SYNTH_THREADS)
+
+# Layout of one block by the stock flow from a synthesized netlist.
+# $(1) config, $(2) top, $(3) work folder, $(4) netlist, $(5) further
+# variables of the flow, $(6) target.
+pnr_run = MAKEFLAGS= $(MAKE) -f $(FLOW_MAKEFILE) DESIGN_CONFIG=$(abspath $(1)) \
+  DESIGN_NAME=$(2) DESIGN_NICKNAME=$(2) WORK_HOME=$(abspath $(3)) \
+  SYNTH_NETLIST_FILES=$(abspath $(4)) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+  $(5) $(6)
+
+# A script of the layout's own run on the finished layout of a block.
+# $(1) config, $(2) top, $(3) work folder, $(4) netlist, $(5) further
+# variables, $(6) script.
+pnr_script = $(call pnr_run,$(1),$(2),$(3),$(4),$(5),run RUN_SCRIPT=$(abspath $(6)))
+
+# Equivalence of a routed netlist with the RTL. $(5) routed netlist, $(6)
+# stages folder of its synthesis, $(7) work folder.
+equiv_run = $(EQUIV_SCRIPT) $(1) $(2) "$(3)" "$(4)" $(5) $(6) $(7) "$(SYNTH_LIBS)"
