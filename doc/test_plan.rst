@@ -199,6 +199,18 @@ the following table shows.
                           20,000 events
    =====================  ==================================  ===================
 
+The figures measured by ``python3 scripts/run_tests.py --list dv/tb/tests.list
+--only "trig_latency zero_loss"`` are given in the following table.
+
+.. table:: Measured targets
+
+   =================  ==============================================  ===========
+   Test               Result                                          Wall time
+   =================  ==============================================  ===========
+   trig_latency       K = 24 cycles for all 5,622 primitives          27 s
+   zero_loss          20,000 events, 0 lost, 0 busy (8.08 M cycles)   238 s
+   =================  ==============================================  ===========
+
 5 Limitations
 =============
 
@@ -212,4 +224,7 @@ The following items are not yet verified at the top level:
 * Runs from a random initial state of the design wait for a make variable
   of the simulator include that selects it.
 * Irregular strobes (``STROBE_ERR``) and refused commits are not stimulated.
+* Descriptor-queue overflow (``RUN_LOST``), double errors in the level-1
+  buffer and the ``READOUT_STATUS``, ``TP_STATUS``, ``BCID`` and ``XING``
+  registers are not compared.
 * I2C and fast-command writes completing in one cycle are not aimed at.
