@@ -126,7 +126,7 @@
 // ---------------------------------------------------------------------------
 `define CTC_TRIG_LATENCY      24
 `define CTC_MAP_DELAY         16
-`define CTC_REC_DELAY         10
+`define CTC_REC_DELAY         11
 `define CTC_MAX_CAND          4
 `define CTC_STRIP_W           6
 `define CTC_LAYERS            4
@@ -155,8 +155,8 @@
 `define CTC_CDLY_EDGE         0
 `define CTC_CDLY_DESKEW       1
 `define CTC_CDLY_COINC        9
-`define CTC_CDLY_SCAN         64
-`define CTC_CDLY_MAX          64
+`define CTC_CDLY_SCAN         35
+`define CTC_CDLY_MAX          40
 `define CTC_COMMIT_GUARD      16
 
 // ---------------------------------------------------------------------------

@@ -51,7 +51,6 @@ module ctc_top #(
   wire                       tb_run;
   wire [`CTC_PHASE_W-1:0]    tb_phase;
   wire [`CTC_XING_W-1:0]     tb_xing;
-  wire [`CTC_BCID_W-1:0]     tb_bcid;
   wire                       tb_orbit;
   wire [`CTC_XING_W-1:0]     hist_xing;
   wire [`CTC_BCID_W-1:0]     hist_bcid;
@@ -130,7 +129,6 @@ module ctc_top #(
   wire [N_CH-1:0]            edge_done_double;
 
   wire                       map_valid;
-  wire [`CTC_XING_W-1:0]     map_xing;
   wire [`CTC_BCID_W-1:0]     map_bcid;
   wire [N_CH-1:0]            map_bits;
 
@@ -204,7 +202,7 @@ module ctc_top #(
       .o_run         (tb_run),
       .o_phase       (tb_phase),
       .o_xing        (tb_xing),
-      .o_bcid        (tb_bcid),
+      .o_bcid        (),
       .o_orbit       (tb_orbit),
       .i_hist_xing   (hist_xing),
       .o_hist_bcid   (hist_bcid),
@@ -324,7 +322,7 @@ module ctc_top #(
       .o_hist_xing    (hist_xing),
       .i_hist_bcid    (hist_bcid),
       .m_map_valid    (map_valid),
-      .m_map_xing     (map_xing),
+      .m_map_xing     (),
       .m_map_bcid     (map_bcid),
       .m_map          (map_bits),
       .m_rec_valid    (rec_valid),
