@@ -60,14 +60,19 @@ module ctc_cfg_sva #(
     input wire             bus_wait,
     input wire             read_busy,
     input wire             i2c_rd_valid,
-    input wire             i2c_wr_valid,
     input wire             i2c_tx_load,
     input wire             i2c_overflow,
     input wire             fc_overflow
 );
 
   localparam N_CH = 16 * N_BOARDS;
-  localparam DELAY_MAX = `CTC_CDLY_MAX;
+  localparam DELAY_EDGE = `CTC_CDLY_EDGE;
+  localparam DELAY_DESKEW = `CTC_CDLY_DESKEW;
+  localparam DELAY_COINC = `CTC_CDLY_COINC;
+  localparam DELAY_SCAN = `CTC_CDLY_SCAN;
+  localparam DELAY_MAX_12 = DELAY_EDGE > DELAY_DESKEW ? DELAY_EDGE : DELAY_DESKEW;
+  localparam DELAY_MAX_34 = DELAY_COINC > DELAY_SCAN ? DELAY_COINC : DELAY_SCAN;
+  localparam DELAY_MAX = DELAY_MAX_12 > DELAY_MAX_34 ? DELAY_MAX_12 : DELAY_MAX_34;
   localparam HISTORY = DELAY_MAX + 1;
 
   // ---------------------------------------------------------------------------
@@ -319,7 +324,6 @@ bind ctc_cfg ctc_cfg_sva #(
     .bus_wait(u_read.bus_wait_reg),
     .read_busy(u_read.local_reg || u_read.stage_reg || u_read.bus_rd_reg || u_read.bus_wait_reg),
     .i2c_rd_valid(i2c_rd_valid),
-    .i2c_wr_valid(i2c_wr_valid),
     .i2c_tx_load     (u_i2c.scl_fall && !u_i2c.bus_start && !u_i2c.bus_stop &&
                       ((u_i2c.state_reg == 3'd2 && u_i2c.read_mode_reg) ||
                        (u_i2c.state_reg == 3'd5 && u_i2c.master_ack_reg && u_i2c.tx_low_reg))),

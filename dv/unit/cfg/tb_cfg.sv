@@ -15,7 +15,10 @@ module tb_cfg;
   localparam int DELAY_DESKEW = `CTC_CDLY_DESKEW;
   localparam int DELAY_COINC = `CTC_CDLY_COINC;
   localparam int DELAY_SCAN = `CTC_CDLY_SCAN;
-  localparam int DELAY_MAX = `CTC_CDLY_MAX;
+  // The last group to switch closes the window for held writes
+  localparam int DELAY_MAX_12 = DELAY_EDGE > DELAY_DESKEW ? DELAY_EDGE : DELAY_DESKEW;
+  localparam int DELAY_MAX_34 = DELAY_COINC > DELAY_SCAN ? DELAY_COINC : DELAY_SCAN;
+  localparam int DELAY_MAX = DELAY_MAX_12 > DELAY_MAX_34 ? DELAY_MAX_12 : DELAY_MAX_34;
   localparam int WATCHDOG = 10_000_000;
 
   // Commit groups
