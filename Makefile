@@ -94,16 +94,87 @@ mutants:
 	$(PYTHON) scripts/mutants.py run
 
 # -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+# The full design with the RAM macros, at the slow corner. Each unit is kept
+# whole so that its area and paths can be reported, and so is each copy of
+# the triplicated configuration, which must not be merged.
+PLATFORM_DIR   ?= $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB_DIR   = $(PLATFORM_DIR)/lib/NLDM
+SLOW_LIBS       = $(addprefix $(ASAP7_LIB_DIR)/, \
+                    asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                    asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                    asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                    asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                    asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+MACRO_LIBS      = $(ASAP7_LIB_DIR)/fakeram7_256x256.lib $(ASAP7_LIB_DIR)/fakeregfile_128x64.lib
+SYNTH_LIBS      = $(SLOW_LIBS) $(MACRO_LIBS)
+SYNTH_DONT_USE  = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_SDC       = syn/ctc.sdc
+SYNTH_DIR       = $(BUILD)/synth
+
+UNITS        := u_timing u_cfg u_edge u_deskew u_coinc u_l1buf u_match u_derand u_pack u_tpgen u_scanmon
+UNIT_MODULES := ctc_timing ctc_cfg ctc_edge ctc_deskew ctc_coinc ctc_l1buf ctc_match ctc_derand \
+                ctc_pack ctc_tpgen ctc_scanmon
+TMR_MODULE   := ctc_cfg_tmr_copy
+TMR_COPIES   := u_cfg/u_copy_a u_cfg/u_copy_b u_cfg/u_copy_c
+
+synth: $(BUILD)/design.f
+	@test -d "$(ASAP7_LIB_DIR)" || { echo "make synth: no ASAP7 libraries in '$(ASAP7_LIB_DIR)'" >&2; exit 1; }
+	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
+	$(call synth_run,$<,$(TOP),$(DEFINES_macros),,$(SYNTH_DIR),$(UNIT_MODULES) $(TMR_MODULE),0) \
+	  > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 20 $(SYNTH_DIR)/synth.log >&2; exit 1; }
+	$(PYTHON) scripts/synth_report.py --run $(SYNTH_DIR) --units "$(UNITS)" \
+	  --copies "$(TMR_COPIES)" --out $(SYNTH_DIR)/summary.txt
+
+# -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+# Each block is synthesized alone and laid out by the stock flow at the slow
+# and fast corners, then its routed netlist is proved equal to the RTL. The
+# top runs at four boards. A unit alone takes the unit port budgets of the
+# constraints. Every step records its outcome, and the summary decides.
+PNR_BLOCKS ?= ctc_timing
+PNR_DIR     = $(BUILD)/pnr
+PNR_CONFIG  = syn/pnr/config.mk
+PNR_SIGNOFF = syn/pnr/signoff.tcl
+
+PNR_PARAMS_ctc_top := N_BOARDS=4
+PNR_KEEP_ctc_top   := $(TMR_MODULE)
+PNR_KEEP_ctc_cfg   := $(TMR_MODULE)
+PNR_FLOW_ctc_top   := CORE_UTILIZATION=40
+
+pnr_unit_ports = $(if $(filter ctc_top,$(1)),,1)
+pnr_env        = CTC_UNIT_PORTS=$(call pnr_unit_ports,$(1)) CTC_SIGNOFF_TSV=$(abspath $(PNR_DIR)/$(1)/signoff.tsv)
+pnr_netlist    = $(PNR_DIR)/$(1)/synth/netlist.v
+
+pnr: $(addprefix pnr-,$(PNR_BLOCKS))
+	$(PYTHON) scripts/pnr_report.py --dir $(PNR_DIR) --out $(PNR_DIR)/summary.txt $(PNR_BLOCKS)
+
+pnr-%: $(BUILD)/design.f
+	@test -d "$(ASAP7_LIB_DIR)" || { echo "make pnr: no ASAP7 libraries in '$(ASAP7_LIB_DIR)'" >&2; exit 1; }
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
+	$(call pnr_env,$*) $(call synth_run,$<,$*,$(DEFINES_macros),$(PNR_PARAMS_$*),$(PNR_DIR)/$*/synth,$(PNR_KEEP_$*),1) \
+	  > $(PNR_DIR)/$*/synth.log 2>&1; echo $$? > $(PNR_DIR)/$*/synth.rc
+	test "$$(cat $(PNR_DIR)/$*/synth.rc)" = 0 && $(call pnr_env,$*) \
+	  $(call pnr_run,$(PNR_CONFIG),$*,$(PNR_DIR)/$*,$(call pnr_netlist,$*),$(PNR_FLOW_$*)) \
+	  > $(PNR_DIR)/$*/flow.log 2>&1; echo $$? > $(PNR_DIR)/$*/flow.rc
+	test "$$(cat $(PNR_DIR)/$*/flow.rc)" = 0 && $(call pnr_env,$*) \
+	  $(call pnr_script,$(PNR_CONFIG),$*,$(PNR_DIR)/$*,$(call pnr_netlist,$*),$(PNR_FLOW_$*),$(PNR_SIGNOFF)) \
+	  > $(PNR_DIR)/$*/signoff.log 2>&1; echo $$? > $(PNR_DIR)/$*/signoff.rc
+	test "$$(cat $(PNR_DIR)/$*/flow.rc)" = 0 && \
+	  $(call equiv_run,$<,$*,$(DEFINES_macros),$(PNR_PARAMS_$*),$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v,$(PNR_DIR)/$*/synth/stages,$(PNR_DIR)/$*/equiv) \
+	  > $(PNR_DIR)/$*/equiv.log 2>&1; echo $$? > $(PNR_DIR)/$*/equiv.rc
+
+# -----------------------------------------------------------------------------
 # Targets not yet implemented
 # -----------------------------------------------------------------------------
 # Each one fails until it is written, so that a check that cannot run is
 # never taken for a pass.
 #   coverage  line and branch coverage of the test list, 90% of lines
 #   formal    proofs in dv/formal at reduced sizes
-#   synth     full-size synthesis against syn/ctc.sdc
-#   pnr       synthesis and the router per block from syn/config.mk
 #   model     protocol models, outside CI
-coverage formal synth pnr model:
+coverage formal model:
 	@echo "make $@: not yet implemented" >&2
 	@exit 1
 

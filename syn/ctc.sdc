@@ -15,10 +15,21 @@ set_clock_uncertainty 40 [get_clocks clk]
 set data_inputs  [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 
-set_input_delay  -clock clk -max 1000 $data_inputs
-set_input_delay  -clock clk -min 100  $data_inputs
-set_output_delay -clock clk -max 1000 $data_outputs
-set_output_delay -clock clk -min 100  $data_outputs
+# A unit laid out alone (CTC_UNIT_PORTS in the environment) faces the
+# registers of its neighbours rather than the pads, so its ports take a fifth
+# of the period each way. The paths between units are timed whole in the
+# synthesis of the full design.
+if {[info exists ::env(CTC_UNIT_PORTS)] && $::env(CTC_UNIT_PORTS) ne ""} {
+  set port_max [expr {$clk_period / 5}]
+} else {
+  set port_max 1000
+}
+set port_min 100
+
+set_input_delay  -clock clk -max $port_max $data_inputs
+set_input_delay  -clock clk -min $port_min $data_inputs
+set_output_delay -clock clk -max $port_max $data_outputs
+set_output_delay -clock clk -min $port_min $data_outputs
 
 set_load 4 $data_outputs
 
@@ -27,4 +38,8 @@ set_load 4 $data_outputs
 # ---------------------------------------------------------------------------
 # SCL and SDA are asynchronous and enter through the two-flop synchronizer,
 # so only the first flop's own timing matters.
-set_false_path -from [get_ports {i_scl i_sda}]
+# Neither port exists on a unit laid out alone.
+set i2c_inputs [get_ports -quiet {i_scl i_sda}]
+if {[llength $i2c_inputs] > 0} {
+  set_false_path -from $i2c_inputs
+}
