@@ -677,8 +677,10 @@ active value is always legal.
 
 ``CMD.COMMIT`` arms a commit. It takes effect at the next orbit boundary B
 whose phase-0 cycle comes at least 16 cycles after the request completed. A
-fast-command commit completed in crossing X therefore takes effect at the
-first boundary after X. The shadow parity is checked once, at B. If any
+fast-command write completes in phase 3 of the decode crossing X of its
+eighth frame. A commit sent that way therefore never takes effect at a
+boundary X+1, may or may not take effect at X+2, and otherwise takes effect
+at the first boundary from X+3 on. The shadow parity is checked once, at B. If any
 register's parity is wrong the commit is refused whole, ``COMMIT_REFUSED``
 and ``COMMIT_REFUSED_CNT`` are set, and the commit is disarmed. Otherwise
 ``COMMIT_CNT`` increments and every static register takes its shadow value,
@@ -717,7 +719,9 @@ through synthesis and layout.
 -----------------
 
 Addresses are 16 bits and data 16 bits. The map is given in the following
-table. Kind S is static, C command, R status. Counters are 16-bit saturating
+table. Bits and registers of boards at or above N_BOARDS are reserved, so
+``TP_BOARD_MASK`` resets to ``2^N_BOARDS - 1``, and a ``HIST_BOARD`` value at
+or above N_BOARDS selects no board, so the BCID histogram adds 0. Kind S is static, C command, R status. Counters are 16-bit saturating
 and are cleared with every sticky flag by ``CMD.CLEAR``. An event in the
 cycle of the clear is still counted. The clear leaves the lock flags, the
 event counter, BCID, XING and the histograms alone.
@@ -794,8 +798,8 @@ event counter, BCID, XING and the histograms alone.
 Reset returns every register, configuration included, to its reset value,
 empties every queue and abandons events in flight. While ``rst_n`` is low no
 port accepts a transfer: samples and frames are ignored, I2C is not
-acknowledged, ``m_data_valid``, ``m_trig_valid`` and ``m_tp_samples`` are 0
-and ``m_busy`` is 0. After reset the block waits for the first strobe
+acknowledged, and from the first clock edge with ``rst_n`` low
+``m_data_valid``, ``m_trig_valid``, ``m_tp_samples`` and ``m_busy`` are 0. After reset the block waits for the first strobe
 (section 2.1). The first event after reset starts with a fresh header, and
 its L1ID is 0 unless an ECR preceded it. The RAM contents are not reset and
 no control state depends on RAM contents written before reset. An L1A in the
