@@ -1252,6 +1252,9 @@ module tb_cfg;
         begin
           idle($urandom_range(3000, 20000));
           fc_write(`CTC_A_CMD, 16'h0001);
+          // Reset is applied while SCL is low. Released with SCL high and SDA
+          // low, the target would take the bus state for a START.
+          wait (!scl_master);
           bus_dead = 1;
           apply_reset($urandom_range(1, 5));
           fc_write('h13, 16'h0009);
