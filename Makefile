@@ -32,7 +32,7 @@ MODELS_macros   := $(MACRO_MODELS)
 VERILATOR_WAIVERS := dv/lint_waivers.vlt
 SLANG_WAIVERS     := dv/lint_waivers_slang.f
 
-.PHONY: ci lint elab test sim mutants coverage formal synth pnr model clean
+.PHONY: ci lint elab test sim mutants coverage formal synth pnr clean
 
 # -----------------------------------------------------------------------------
 # Continuous integration
@@ -173,8 +173,7 @@ pnr-%: $(BUILD)/design.f
 # never taken for a pass.
 #   coverage  line and branch coverage of the test list, 90% of lines
 #   formal    proofs in dv/formal at reduced sizes
-#   model     protocol models, outside CI
-coverage formal model:
+coverage formal:
 	@echo "make $@: not yet implemented" >&2
 	@exit 1
 
