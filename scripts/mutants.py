@@ -237,7 +237,7 @@ def shuf(items, count):
 
 
 def draw(args):
-    tests = {test.name for test in run_tests.read_list(TESTS)}
+    tests = {test.name for test in run_tests.read_list(run_tests.list_files(TESTS))}
     if args.test not in tests:
         sys.exit(f"mutants: test {args.test} is not in the test list")
     patterns = args.files or [f"rtl/ctc_{args.unit}.v", f"rtl/ctc_{args.unit}_*.v"]
@@ -330,7 +330,7 @@ def run_one(row, tests, timeout):
 def run(args):
     rows = read_table()
     units = joined_units()
-    tests = {test.name: test for test in run_tests.read_list(TESTS)}
+    tests = {test.name: test for test in run_tests.read_list(run_tests.list_files(TESTS))}
     selected = [row for row in rows if row["unit"] in units]
     if args.only:
         selected = [row for row in selected if row["id"] in args.only.split()]
