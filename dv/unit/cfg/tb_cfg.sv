@@ -667,6 +667,16 @@ module tb_cfg;
     #3;
   endtask
 
+  // Glitches of one or two cycles on either line must not pass the filter
+  int glitches;
+
+  task automatic glitch_scl(input bit level);
+    scl_master = level;
+    tick($urandom_range(1, 2));
+    scl_master = !level;
+    glitches++;
+  endtask
+
   task automatic clock_bit(input bit drive, output bit sampled);
     int low;
     int high;
@@ -676,12 +686,31 @@ module tb_cfg;
     hold = $urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 30);
     if (hold > 0) tick(hold);
     sda_master = drive;
-    tick(low - hold);
+    if ($urandom_range(0, 7) == 0) begin
+      tick(low / 2 - hold);
+      glitch_scl(1'b1);
+      tick(low - low / 2 - 2);
+    end else begin
+      tick(low - hold);
+    end
     scl_master = 1'b1;
-    tick(high / 2);
+    tick(high / 4);
+    case ($urandom_range(
+        0, 7
+    ))
+      0: glitch_scl(1'b0);
+      1: begin
+        sda_master = !drive;
+        tick($urandom_range(1, 2));
+        sda_master = drive;
+        glitches++;
+      end
+      default: tick(1);
+    endcase
+    tick(high / 4);
     sampled = sda_bus;
     dead_at_sample = bus_dead;
-    tick(high - high / 2);
+    tick(high - 2 * (high / 4) - 3);
     scl_master = 1'b0;
   endtask
 
@@ -1370,6 +1399,9 @@ module tb_cfg;
            held_writes,
            remote_timeouts
            ));
+    checks++;
+    if (glitches < 100) fail($sformatf("only %0d glitches", glitches));
+    $display("tb_cfg: %0d glitches", glitches);
     $display("tb_cfg: %0d checks, %0d commits, %0d refused, %0d held writes, %0d bus reads",
              checks, commits_taken, commits_refused, held_writes, remote_reads);
     if (errors == 0) $display("TEST PASSED tb_cfg");
