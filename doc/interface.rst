@@ -651,11 +651,12 @@ after 4 equal samples. The target answers the 7-bit address on
 
 P is the register pointer and D the data. Every data word written goes to the
 pointer, which then increments. A lone trailing byte is discarded. A read
-without a pointer phase uses the current pointer. Each word read increments
-the pointer, and a NACK ends the read. A foreign address is not acknowledged.
-While reset is asserted, and until the first filtered START after it, the
-target acknowledges nothing. A write is complete at the acknowledge of its
-low byte.
+without a pointer phase uses the current pointer. The pointer increments once
+a word's low byte has been sent, and a NACK ends the read (a NACK after the
+high byte leaves the pointer). A foreign address is not acknowledged. While
+reset is asserted, and until the first filtered START after it, the target
+acknowledges nothing. A write is complete, and applied, at the SCL fall that
+starts the acknowledge of its low byte.
 
 13.3 Register kinds
 -------------------
@@ -675,14 +676,15 @@ active value is always legal.
 13.4 Commit
 -----------
 
-``CMD.COMMIT`` arms a commit. It takes effect at the next orbit boundary B
-whose phase-0 cycle comes at least 16 cycles after the request completed. A
-fast-command write completes in phase 3 of the decode crossing X of its
-eighth frame. A commit sent that way therefore never takes effect at a
-boundary X+1, may or may not take effect at X+2, and otherwise takes effect
-at the first boundary from X+3 on. The shadow parity is checked once, at B. If any
-register's parity is wrong the commit is refused whole, ``COMMIT_REFUSED``
-and ``COMMIT_REFUSED_CNT`` are set, and the commit is disarmed. Otherwise
+``CMD.COMMIT`` arms a commit while the time base runs. It takes effect at the
+next orbit boundary B whose phase-0 cycle (B, 0) is at or after the cycle in
+which the request completed. A fast-command write completes in phase 3 of the
+decode crossing X of its eighth frame, so a commit sent that way takes effect
+at the first boundary after X. The shadow parity is checked once, on the
+shadow as it stood at (B, 0). If any register's parity is wrong the commit is
+refused whole, ``COMMIT_REFUSED`` is set, ``COMMIT_REFUSED_CNT`` increments,
+and the commit is disarmed. ``COMMIT_REFUSED`` clears at the next accepted
+commit or at ``CMD.CLEAR``. Otherwise
 ``COMMIT_CNT`` increments and every static register takes its shadow value,
 as follows.
 
@@ -698,13 +700,15 @@ as follows.
    TP_*, CAL_*                       TPs and CALs released in crossings B and later
    ROAD_WIDTH                        Primitives of crossings B and later
    HIST_BOARD                        Records of crossings B and later
-   BUSY_THRESHOLD                    From (B, 0)
+   BUSY_THRESHOLD                    From (B, 0) + 2
    ================================  ==================================================
 
-A shadow write completed before (B, 0) - 16 cycles is part of that commit. A
-shadow write completed at or after (B, 0) is held until every unit has taken
-the commit and applied after it, so it belongs to the next commit. Between
-the two the outcome is free.
+A shadow write completed at or before (B, 0) is part of that commit. A
+shadow write completed later is held, one per source, until every unit has
+taken the commit (at most 40 cycles), and is then applied, so it belongs to
+the next commit. Command writes are never held. A boundary that comes while
+an earlier commit is still being taken takes nothing, and an armed request
+waits for the next one.
 
 13.5 Triplication and scrub
 ---------------------------
@@ -818,9 +822,9 @@ resource.
    Case                                              Outcome
    ================================================  ==========================================
    I2C and fast-command write in one cycle            I2C first, fast command second (13.1)
-   Shadow write and commit boundary                   Before (B,0)-16: included; at or after
-                                                      (B,0): next commit; between: free (13.4)
-   Commit request and boundary                        At least 16 cycles before (B,0): at B (13.4)
+   Shadow write and commit boundary                   At or before (B,0): included; later: held
+                                                      for the next commit (13.4)
+   Commit request and boundary                        At or before (B,0): at B (13.4)
    Swap and release in one write                      Release first (12.2)
    Two commands of one type targeting one crossing    Released in successive crossings (4.4)
    Commands of several types in one release crossing  BCR, ECR, L1A, TP, CAL (4.4)

@@ -157,7 +157,6 @@
 `define CTC_CDLY_COINC        9
 `define CTC_CDLY_SCAN         35
 `define CTC_CDLY_MAX          40
-`define CTC_COMMIT_GUARD      16
 
 // ---------------------------------------------------------------------------
 // Register bus
