@@ -649,6 +649,8 @@ module tb_derand #(
   task automatic drive_l1a();
     l1a_item it;
     l1a_valid <= 1'b0;
+    // The L1ID bus carries junk between releases
+    l1a_l1id  <= 24'($urandom);
     if (phase != 4'd1) return;
     if (!traffic_on && !force_l1a) return;
     if (!force_l1a) begin
@@ -875,7 +877,8 @@ module tb_derand #(
         $fatal(1);
       end
     endcase
-    watchdog_cycles = 40 * n_l1a * 10 + stall_to + 20000;
+    // Poisson gaps average 41 crossings, so those runs get twice the mean
+    watchdog_cycles = (poisson ? 82 : 40) * n_l1a * 10 + stall_to + 20000;
     next_l1id = l1id_start;
   endtask
 

@@ -92,7 +92,7 @@ module tb_scanmon;
     return (value > 65535) ? 65535 : value;
   endfunction
 
-  task automatic check(string what, int unsigned seen, int unsigned expected);
+  task automatic check(string what, logic [31:0] seen, logic [31:0] expected);
     checks++;
     if (seen !== expected) begin
       errors++;
@@ -279,6 +279,7 @@ module tb_scanmon;
     xing        = 0;
     bcid        = 3300;
     phase       = 0;
+    $display("TEST STARTED");
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
@@ -290,6 +291,8 @@ module tb_scanmon;
     @(negedge clk);
     read_reg(`CTC_A_SCAN_STATUS, status);
     check("status after reset", status[0], 0);
+    read_reg(`CTC_A_SWAP_XING, value);
+    check("swap crossing after reset", value, 0);
 
     fork
       begin : traffic
