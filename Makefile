@@ -133,8 +133,10 @@ synth: $(BUILD)/design.f
 # Each block is synthesized alone and laid out by the stock flow at the slow
 # and fast corners, then its routed netlist is proved equal to the RTL. The
 # top runs at four boards. A unit alone takes the unit port budgets of the
-# constraints. Every step records its outcome, and the summary decides.
-PNR_BLOCKS ?= ctc_timing
+# constraints. Units under 40,000 cells also run whole at full size; the
+# others are laid out only inside the four-board top. Every step records its
+# outcome, and the summary decides.
+PNR_BLOCKS ?= ctc_top ctc_timing ctc_coinc ctc_l1buf ctc_match ctc_derand ctc_pack ctc_tpgen
 PNR_DIR     = $(BUILD)/pnr
 PNR_CONFIG  = syn/pnr/config.mk
 PNR_SIGNOFF = syn/pnr/signoff.tcl
@@ -143,10 +145,17 @@ PNR_PARAMS_ctc_top := N_BOARDS=4
 PNR_KEEP_ctc_top   := $(TMR_MODULE)
 PNR_KEEP_ctc_cfg   := $(TMR_MODULE)
 PNR_FLOW_ctc_top   := CORE_UTILIZATION=40
+PNR_FLOW_ctc_derand := CORE_UTILIZATION=30 'MACRO_PLACE_HALO=5 5'
 
 pnr_unit_ports = $(if $(filter ctc_top,$(1)),,1)
 pnr_env        = CTC_UNIT_PORTS=$(call pnr_unit_ports,$(1)) CTC_SIGNOFF_TSV=$(abspath $(PNR_DIR)/$(1)/signoff.tsv)
 pnr_netlist    = $(PNR_DIR)/$(1)/synth/netlist.v
+
+# One step of a block: $(1) block, $(2) step it needs, $(3) step, $(4) command.
+# A step whose input step failed is recorded as skipped.
+pnr_step = if test "$$(cat $(PNR_DIR)/$(1)/$(2).rc)" = 0; then \
+	  $(4) > $(PNR_DIR)/$(1)/$(3).log 2>&1; echo $$? > $(PNR_DIR)/$(1)/$(3).rc; \
+	  else echo skipped > $(PNR_DIR)/$(1)/$(3).rc; fi
 
 pnr: $(addprefix pnr-,$(PNR_BLOCKS))
 	$(PYTHON) scripts/pnr_report.py --dir $(PNR_DIR) --out $(PNR_DIR)/summary.txt $(PNR_BLOCKS)
@@ -156,24 +165,41 @@ pnr-%: $(BUILD)/design.f
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
 	$(call pnr_env,$*) $(call synth_run,$<,$*,$(DEFINES_macros),$(PNR_PARAMS_$*),$(PNR_DIR)/$*/synth,$(PNR_KEEP_$*),1) \
 	  > $(PNR_DIR)/$*/synth.log 2>&1; echo $$? > $(PNR_DIR)/$*/synth.rc
-	test "$$(cat $(PNR_DIR)/$*/synth.rc)" = 0 && $(call pnr_env,$*) \
-	  $(call pnr_run,$(PNR_CONFIG),$*,$(PNR_DIR)/$*,$(call pnr_netlist,$*),$(PNR_FLOW_$*)) \
-	  > $(PNR_DIR)/$*/flow.log 2>&1; echo $$? > $(PNR_DIR)/$*/flow.rc
-	test "$$(cat $(PNR_DIR)/$*/flow.rc)" = 0 && $(call pnr_env,$*) \
-	  $(call pnr_script,$(PNR_CONFIG),$*,$(PNR_DIR)/$*,$(call pnr_netlist,$*),$(PNR_FLOW_$*),$(PNR_SIGNOFF)) \
-	  > $(PNR_DIR)/$*/signoff.log 2>&1; echo $$? > $(PNR_DIR)/$*/signoff.rc
-	test "$$(cat $(PNR_DIR)/$*/flow.rc)" = 0 && \
-	  $(call equiv_run,$<,$*,$(DEFINES_macros),$(PNR_PARAMS_$*),$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v,$(PNR_DIR)/$*/synth/stages,$(PNR_DIR)/$*/equiv) \
-	  > $(PNR_DIR)/$*/equiv.log 2>&1; echo $$? > $(PNR_DIR)/$*/equiv.rc
+	$(call pnr_step,$*,synth,flow,$(call pnr_env,$*) \
+	  $(call pnr_run,$(PNR_CONFIG),$*,$(PNR_DIR)/$*,$(call pnr_netlist,$*),$(PNR_FLOW_$*)))
+	$(call pnr_step,$*,flow,signoff,$(call pnr_env,$*) \
+	  $(call pnr_script,$(PNR_CONFIG),$*,$(PNR_DIR)/$*,$(call pnr_netlist,$*),$(PNR_FLOW_$*),$(PNR_SIGNOFF)))
+	$(call pnr_step,$*,flow,equiv, \
+	  $(call equiv_run,$<,$*,$(DEFINES_macros),$(PNR_PARAMS_$*),$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v,$(PNR_DIR)/$*/synth/stages,$(PNR_DIR)/$*/equiv))
+
+# -----------------------------------------------------------------------------
+# Coverage
+# -----------------------------------------------------------------------------
+# The tests of the list, but for those that the exclusion list skips, are
+# built and run again to count line, branch and cover-point coverage. The
+# summary in $(COV_DIR)/summary.txt decides, and annotated sources are left
+# in $(COV_DIR)/annotated.
+COV_DIR        ?= $(BUILD)/cov
+COV_JOBS       ?= $(shell nproc)
+COV_EXCLUSIONS ?= dv/coverage_exclusions.txt
+COV_MINIMUM    ?= 90
+
+coverage:
+	$(PYTHON) scripts/coverage.py plan --out $(COV_DIR) --exclusions $(COV_EXCLUSIONS)
+	$(MAKE) --no-print-directory -f $(COV_DIR)/plan.mk -j $(COV_JOBS) all
+	@rm -rf $(COV_DIR)/annotated
+	$(PYTHON) scripts/coverage.py report --out $(COV_DIR) --exclusions $(COV_EXCLUSIONS) \
+	  --minimum $(COV_MINIMUM); status=$$?; \
+	  $(call cov_annotate,$(COV_DIR)/merged.dat,$(COV_DIR)/annotated) \
+	  > $(COV_DIR)/annotate.log 2>&1 || status=1; exit $$status
 
 # -----------------------------------------------------------------------------
 # Targets not yet implemented
 # -----------------------------------------------------------------------------
 # Each one fails until it is written, so that a check that cannot run is
 # never taken for a pass.
-#   coverage  line and branch coverage of the test list, 90% of lines
 #   formal    proofs in dv/formal at reduced sizes
-coverage formal:
+formal:
 	@echo "make $@: not yet implemented" >&2
 	@exit 1
 

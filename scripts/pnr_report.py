@@ -23,8 +23,14 @@ CORNERS = ("WC", "BC")
 def read_rc(path):
     try:
         with open(path) as handle:
-            return int(handle.read().strip())
-    except (OSError, ValueError):
+            word = handle.read().strip()
+    except OSError:
+        return None
+    if word == "skipped":
+        return word
+    try:
+        return int(word)
+    except ValueError:
         return None
 
 
@@ -65,7 +71,12 @@ def judge(block_dir, block):
     rcs = {step: read_rc(os.path.join(block_dir, f"{step}.rc")) for step in STEPS}
     for step, rc in rcs.items():
         if rc != 0:
-            state = "did not run" if rc is None else f"ended with {rc}"
+            if rc is None:
+                state = "did not run"
+            elif rc == "skipped":
+                state = "was skipped after an earlier failure"
+            else:
+                state = f"ended with {rc}"
             problems.append(f"{step} {state} (see {step}.log)")
 
     synth = read_pairs(os.path.join(block_dir, "synth", "design.tsv"))
@@ -78,8 +89,8 @@ def judge(block_dir, block):
         "routed_cells": signoff.get("cells"),
         "drc": drc,
         "unrouted": signoff.get("unrouted_nets"),
-        "equiv": {0: "equal", 1: "NOT EQUAL", 2: "no answer", None: "not run"}.get(
-            rcs["equiv"], f"refused ({rcs['equiv']})"),
+        "equiv": {0: "equal", 1: "NOT EQUAL", 2: "no answer", None: "not run",
+                  "skipped": "not run"}.get(rcs["equiv"], f"refused ({rcs['equiv']})"),
     }
     if drc is None:
         problems.append("no router DRC count")
