@@ -1,0 +1,87 @@
+.. ===========================================================================
+.. design_review.rst : review findings and the runs that cover them
+.. ===========================================================================
+
+=====================================
+Clarksdale-TTC Design Review Findings
+=====================================
+
+1 Method
+========
+
+The plan was reviewed against the requirements by working concrete cases
+through it: operations that meet on the same state, full queues, errors and
+resets in mid-operation, and the budgets. Each finding below was a fault of
+the plan that a concrete case could show. The fix is in the specification and
+the RTL, and the last column names the test or run that covers it. Tests are
+entries of the test lists and run with ``make test``.
+
+2 First Review
+==============
+
+The findings of the first review are listed in the following table.
+
+.. table:: First review
+
+   ====  ===============================================  ========  ==========================================  ==============================
+   ID    Failing case                                     Severity  Fix                                         Covered by
+   ====  ===============================================  ========  ==========================================  ==============================
+   DR-1  A test pulse on all boards puts 256 hits in one  High      Fine-time histogram fed from the pops of    ``scanmon_swap``,
+         crossing. The record keeps 32, so a histogram              all channels through per-channel slots and  ``scanmon_rec_first``,
+         fed from records never counts channels 32 to               read-modify-write engines. Increments       ``deskew_directed``
+         255, and a burst across a swap has no bank.                carry their bank.
+   DR-2  The L1A delay changes from 12 to 2 under L1As    High      Commands stamped with their target at       ``timing_delays``,
+         two crossings apart. Two L1As meet in one                  decode and released from in-order queues,   ``timing_random_seed1``
+         crossing or leave out of order. Skews A and B              one per type and crossing.
+         have the same fault.
+   DR-3  L1_LATENCY changes while an L1A waits in the     High      T and the window are fixed at decode.       ``timing_delays``,
+         matcher queue, so it reads the wrong crossings.            Test-pulse settings latch at release.       ``config_commit``,
+                                                                                                                ``tpgen_boards4_seed1``
+   DR-4  The serializer stalls or large events arrive at  High      Busy L1As merge into runs at the queue's    ``derand_stall``,
+         the minimum spacing. The descriptor queue fills            tail, expanded one event per L1ID by the    ``derand_full``
+         and an L1ID is skipped.                                    packer.
+   DR-5  Reset under traffic. The first L1As point at     High      No-data records for crossings not written   ``l1buf_random``,
+         ring entries written before reset, histograms              since reset. Both histogram banks swept     ``reset_traffic``,
+         keep old counts and the phase starts off the               after reset. Nothing accepted before the    ``scanmon_swap``,
+         strobe.                                                    first strobe.                               ``timing_reset``
+   DR-6  Fine offset and phase written as 63, window      High      Ranges enforced at the shadow write. A      ``cfg_seed1``,
+         length 6, and dead time 0 with the word 0101.              second edge in one word sets the double     ``deskew_directed``
+                                                                    flag.
+   DR-7  A swap during a phase scan. Three-bunch counts   Medium    The swap latches crossing S. An L1A's       ``scanmon_swap``
+         arrive one level-1 latency after the records,              counts go to the new bank exactly when
+         so old-phase data land in the new bank.                    T is at least S, and the old bank freezes
+                                                                    after S+512.
+   DR-8  A pending queue of 4 at coarse offset 15 drops   Medium    Depth 6, with push and removal cycles       ``deskew_directed``,
+         about 4e-4 of the hits.                                    stated exactly so the model reproduces      ``deskew_dense_seed1``
+                                                                    every drop.
+   ====  ===============================================  ========  ==========================================  ==============================
+
+3 Second Review
+===============
+
+The second review found the cases in the following table. Each held for the
+plan.
+
+.. table:: Second review
+
+   ====  ===============================================  ========  ==========================================  ==============================
+   ID    Failing case                                     Severity  Fix                                         Covered by
+   ====  ===============================================  ========  ==========================================  ==============================
+   SR-1  An ECR during a merged busy run. Later events    High      A busy L1A joins the tail run only when     ``derand_ecr``,
+         of the run carry L1IDs that continue the old               its L1ID follows it. Otherwise it opens a   ``derand_run_lost``
+         count, and a 24-bit count wraps.                           run in 16 reserved entries. The count is
+                                                                    32 bits.
+   SR-2  Synthesis merges the three configuration         High      Each copy is a separate module kept apart   ``make synth`` copy count,
+         copies, which share clock, reset and next                  through synthesis. Synthesis fails when a   ``cfg_seed1``
+         value. Every planned check still passes.                   copy loses its flops.
+   SR-3  A delayed commit strobe copies a shadow write    High      Shadow writes from the boundary until the   ``cfg_seed1``,
+         made after the boundary into the active                    last group has switched are held and        ``config_commit``
+         register.                                                  applied afterwards.
+   SR-4  The L1ID of an L1A near an ECR differs between   Medium    The L1ID is taken at release. An ECR        ``timing_evcnt``,
+         decode and release.                                        released in the same crossing acts first.   ``evcnt_rollover``
+   SR-5  The histogram frame buffer holds one fine time   High      Two waiting increments per channel, and     ``scanmon_swap``
+         per channel, so background hits during a                   the engines serve channels holding two
+         test-pulse drain are lost.                                 first.
+   SR-6  Two tracks whose roads touch form one run and    High      Runs are cut into segments of 2W+1 roads,   ``coinc_boards4_seed1``,
+         give one candidate at a strip neither hit.                 one candidate each.                         ``coinc_boards16_seed1``
+   ====  ===============================================  ========  ==========================================  ==============================
