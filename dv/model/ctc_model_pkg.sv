@@ -19,6 +19,11 @@ package ctc_model_pkg;
   localparam int COMMIT_GUARD = 16;
   localparam int TOT_MAX      = 63;
   localparam int MAX_CH       = 256;
+  localparam int BCID_BINS    = 3564;
+  localparam int SWAP_GUARD   = 16;
+  localparam int FROZEN_XINGS = 512;
+  localparam int HIST_MAX     = 65535;
+  localparam int TRIPLE_MAX   = (1 << 24) - 1;
 
   // Fast-command data bits
   localparam int FC_L1A      = 0;
@@ -82,10 +87,17 @@ package ctc_model_pkg;
   localparam bit [15:0] A_BUSY_EVENT_CNT  = 16'h0229;
   localparam bit [15:0] A_TP_IGNORED_CNT  = 16'h0230;
   localparam bit [15:0] A_TP_STATUS       = 16'h0231;
+  localparam bit [15:0] A_SCAN_STATUS     = 16'h0238;
+  localparam bit [15:0] A_HIST_LOST_CNT   = 16'h0239;
+  localparam bit [15:0] A_SWAP_XING       = 16'h023A;
+  localparam bit [15:0] A_TRIPLE          = 16'h0400;
+  localparam bit [15:0] A_BCID_HIST       = 16'h1000;
+  localparam bit [15:0] A_FINE_HIST       = 16'h4000;
   localparam bit [15:0] A_ACTIVE          = 16'h8000;
 
   localparam int CMD_BIT_COMMIT = 0;
   localparam int CMD_BIT_SWAP   = 1;
+  localparam int CMD_BIT_RELEASE = 2;
   localparam int CMD_BIT_CLEAR  = 3;
 
   // Event word types
@@ -178,6 +190,7 @@ package ctc_model_pkg;
     function int fine_off(int c);  return get(A_CH_CFG + c) & 16'h3F;        endfunction
     function int coarse_off(int c);return (get(A_CH_CFG + c) >> 8) & 16'hF;  endfunction
     function bit ch_mask(int c);   return get(A_CH_CFG + c) >> 15;           endfunction
+    function int hist_board();     return get(A_HIST_BOARD) & 16'hF;         endfunction
 
     // Command type to its delay, for a decode with these settings
     function int cmd_delay(int kind);
@@ -208,6 +221,9 @@ package ctc_model_pkg;
     longint      write_lo;
     longint      write_hi;
     int          scrub_cnt;
+    bit          commit_refused;
+    int          commit_refused_cnt;
+    bit          parity_bad[int];
     string       warnings[$];
 
     function new(int n_boards);
@@ -249,6 +265,9 @@ package ctc_model_pkg;
       write_lo      = -1000;
       write_hi      = -1000;
       scrub_cnt     = 0;
+      commit_refused     = 0;
+      commit_refused_cnt = 0;
+      parity_bad.delete();
     endfunction
 
     function bit is_static(int address);
@@ -314,6 +333,13 @@ package ctc_model_pkg;
         if ((v & 16'h3F) > 39) begin count_range_error(); return; end
       end
       shadow.value[address] = v;
+      if (parity_bad.exists(address)) parity_bad.delete(address);
+    endfunction
+
+    // A shadow bit flipped behind the parity
+    function void upset_shadow(int address, bit [15:0] mask);
+      shadow.value[address] ^= mask;
+      parity_bad[address] = 1;
     endfunction
 
     // A shadow write completed somewhere in the cycles lo to hi
@@ -338,8 +364,8 @@ package ctc_model_pkg;
     function bit boundary(longint x, longint cb);
       if (!commit_armed) return 0;
       if (commit_fast) begin
-        if (x <= commit_xing) return 0;
-        if (x <= commit_xing + 2)
+        if (x <= commit_xing + 1) return 0;
+        if (x == commit_xing + 2)
           warnings.push_back($sformatf("fast-command commit of crossing %0d meets boundary %0d", commit_xing, x));
       end else begin
         if (cb < commit_lo + COMMIT_GUARD) return 0;
@@ -349,6 +375,11 @@ package ctc_model_pkg;
       if (write_hi >= cb - COMMIT_GUARD && write_lo < cb)
         warnings.push_back($sformatf("shadow write in the free window of boundary %0d", x));
       commit_armed = 0;
+      if (parity_bad.size() > 0) begin
+        commit_refused = 1;
+        if (commit_refused_cnt < 65535) commit_refused_cnt++;
+        return 0;
+      end
       version.push_back(shadow.copy());
       version_from.push_back(x);
       if (commit_cnt < 65535) commit_cnt++;
@@ -407,6 +438,7 @@ package ctc_model_pkg;
     bit       trunc;
     bit       overflow;
     int       sbe_words;
+    int       dbe_words;
     bit       dbe;
 
     function new(longint xing);
@@ -456,6 +488,231 @@ package ctc_model_pkg;
       s = $sformatf("l1id=%06h busy=%0d T=%0d words=%0d:", l1id, busy, trig, words.size());
       foreach (words[i]) s = {s, $sformatf(" %08h", words[i])};
       return s;
+    endfunction
+  endclass
+
+
+  // =========================================================================
+  // Timing-scan monitor
+  // =========================================================================
+  // Two banks of the fine-time, BCID and three-bunch histograms. Times that
+  // the specification leaves open (sweep length, drain after S+512) are
+  // taken from what the testbench has seen, and a prediction that depends on
+  // them is reported as unknown.
+  class ctc_scan;
+    int      n_boards;
+    int      n_ch;
+    int      fine[2][];
+    int      bcid_hist[2][BCID_BINS];
+    int      triple[2][16][4];
+    int      active;
+
+    // Swap and bank state
+    bit      swapped;
+    longint  swap_xing;
+    bit      swap_armed;
+    longint  swap_lo;
+    longint  swap_hi;
+    bit      swap_waiting;
+    bit      draining;
+    bit      frozen_valid;
+    longint  frozen_cycle;
+    bit      sweeping;
+    longint  sweep_lo;
+    bit      ready;
+    int      lost_cnt;
+    bit      lost;
+    int      swaps;
+
+    // Activity while the counting state is unknown is reported when strict
+    bit      strict;
+    string   warnings[$];
+
+    // Totals of the active and frozen banks since reset, for the log
+    longint  fine_total;
+    longint  l1a_total;
+
+    function new(int n_boards);
+      this.n_boards = n_boards;
+      n_ch = 16 * n_boards;
+      for (int b = 0; b < 2; b++) fine[b] = new[n_ch * BINS];
+      reset(0);
+    endfunction
+
+    function void clear_bank(int b);
+      for (int i = 0; i < fine[b].size(); i++) fine[b][i] = 0;
+      for (int n = 0; n < BCID_BINS; n++) bcid_hist[b][n] = 0;
+      for (int g = 0; g < 16; g++) for (int k = 0; k < 4; k++) triple[b][g][k] = 0;
+    endfunction
+
+    function void reset(longint cycle);
+      clear_bank(0);
+      clear_bank(1);
+      active       = 0;
+      swapped      = 0;
+      swap_xing    = 0;
+      swap_armed   = 0;
+      swap_waiting = 0;
+      draining     = 0;
+      frozen_valid = 0;
+      sweeping     = 1;
+      sweep_lo     = cycle;
+      ready        = 0;
+      lost_cnt     = 0;
+      lost         = 0;
+      fine_total   = 0;
+      l1a_total    = 0;
+    endfunction
+
+    // The testbench read SWEEP_BUSY 0 (and HIST_READY 1) in this cycle
+    function void sweep_seen_done(longint cycle);
+      if (!sweeping) return;
+      sweeping = 0;
+      ready    = 1;
+      if (swap_waiting) begin
+        // Counted from the end of the sweep, known to lie in [sweep_lo, cycle]
+        swap_waiting = 0;
+        swap_armed   = 1;
+        swap_lo      = sweep_lo;
+        swap_hi      = cycle;
+      end
+    endfunction
+
+    // CMD write completed somewhere in the cycles lo to hi
+    function void command(bit [15:0] data, longint lo, longint hi, longint xing);
+      if (data[CMD_BIT_RELEASE] && frozen_valid) begin
+        frozen_valid = 0;
+        clear_bank(1 - active);
+        sweeping = 1;
+        sweep_lo = lo;
+      end
+      if (!data[CMD_BIT_SWAP]) return;
+      if (swap_armed || swap_waiting)
+        warnings.push_back($sformatf("swap requested in crossing %0d while a swap is pending", xing));
+      else if (frozen_valid || sweeping)
+        swap_waiting = 1;
+      else begin
+        if (draining)
+          warnings.push_back($sformatf("swap requested in crossing %0d before the frozen bank is valid", xing));
+        swap_armed = 1;
+        swap_lo    = lo;
+        swap_hi    = hi;
+      end
+    endfunction
+
+    // Record close of crossing x in the given cycle: the swap decision, then
+    // the fine-time and BCID increments of the record
+    function void begin_record(longint x, int bcid, longint cycle);
+      if (swap_waiting && sweeping && bcid == 0 && cycle >= sweep_lo + SWAP_GUARD)
+        warnings.push_back($sformatf("boundary %0d while a waiting swap depends on a sweep end not yet seen", x));
+      if (swap_armed && bcid == 0 && cycle >= swap_lo + SWAP_GUARD) begin
+        if (cycle < swap_hi + SWAP_GUARD)
+          warnings.push_back($sformatf("swap request near the record close of crossing %0d", x));
+        swap_armed   = 0;
+        swapped      = 1;
+        swap_xing    = x;
+        active       = 1 - active;
+        draining     = 1;
+        frozen_valid = 0;
+        swaps++;
+      end
+      if (draining && x == swap_xing + FROZEN_XINGS) begin
+        draining     = 0;
+        frozen_valid = 1;
+        frozen_cycle = cycle;
+      end
+    endfunction
+
+    function bit counting(bit nonzero, string what);
+      if (ready) return 1;
+      if (nonzero && strict) warnings.push_back({what, " before HIST_READY was seen"});
+      return 0;
+    endfunction
+
+    function void count_fine(int c, int f);
+      if (!counting(1, "fine-time increment")) return;
+      if (fine[active][c * BINS + f] < HIST_MAX) fine[active][c * BINS + f]++;
+      fine_total++;
+    endfunction
+
+    function void count_bcid(int bcid, int hits);
+      if (!counting(hits != 0, "BCID increment")) return;
+      bcid_hist[active][bcid] += hits;
+      if (bcid_hist[active][bcid] > HIST_MAX) bcid_hist[active][bcid] = HIST_MAX;
+    endfunction
+
+    // Three-bunch update of one L1A; hits[b][k] for T-1, T, T+1
+    function void count_l1a(longint t, int hits[16][3]);
+      int b;
+      if (!counting(1, "three-bunch update")) return;
+      b = (swapped && t < swap_xing) ? 1 - active : active;
+      if (b != active && !draining)
+        warnings.push_back($sformatf("three-bunch update of T=%0d after its bank was frozen", t));
+      for (int g = 0; g < n_boards; g++) begin
+        for (int k = 0; k < 3; k++) begin
+          triple[b][g][k] += hits[g][k];
+          if (triple[b][g][k] > TRIPLE_MAX) triple[b][g][k] = TRIPLE_MAX;
+        end
+        if (triple[b][g][3] < TRIPLE_MAX) triple[b][g][3]++;
+      end
+      l1a_total++;
+    endfunction
+
+    function void clear_counters();
+      lost_cnt = 0;
+      lost     = 0;
+    endfunction
+
+    // Frozen-bank reads and status; returns 0 when the value is not known
+    function bit read(bit [15:0] address, longint xing, longint cycle, output bit [15:0] value);
+      int fb;
+      bit known_frozen;
+      value = 0;
+      fb = 1 - active;
+      // FROZEN_VALID is known 0 before the close of S+512 and known 1 some
+      // crossings after it, once the queued increments have drained
+      known_frozen = !sweeping && (!draining || xing < swap_xing + FROZEN_XINGS + CLOSE_XINGS) &&
+                     (!frozen_valid || cycle >= frozen_cycle + 400);
+      case (address)
+        A_SCAN_STATUS: begin
+          if (!known_frozen || swap_armed) return 0;
+          value = {11'd0, lost, 1'b0, swap_waiting, frozen_valid, ready};
+          return 1;
+        end
+        A_HIST_LOST_CNT: begin
+          value = 16'(lost_cnt);
+          return 1;
+        end
+        A_SWAP_XING: begin
+          value = swapped ? 16'(swap_xing) : 16'd0;
+          return 1;
+        end
+        default: ;
+      endcase
+      if (!known_frozen) return 0;
+      if (address >= A_TRIPLE && address < A_TRIPLE + 128) begin
+        int g, k, v;
+        g = (address - A_TRIPLE) / 8;
+        k = (address - A_TRIPLE) % 8;
+        if (!frozen_valid || g >= n_boards) return 1;
+        v = triple[fb][g][k / 2];
+        value = (k % 2) ? 16'(v >> 16) : 16'(v);
+        return 1;
+      end
+      if (address >= A_BCID_HIST && address < A_FINE_HIST) begin
+        int n;
+        n = address - A_BCID_HIST;
+        if (frozen_valid && n < BCID_BINS) value = 16'(bcid_hist[fb][n]);
+        return 1;
+      end
+      if (address >= A_FINE_HIST && address < A_ACTIVE) begin
+        int c, f;
+        c = (address - A_FINE_HIST) / 64;
+        f = (address - A_FINE_HIST) % 64;
+        if (frozen_valid && c < n_ch && f < BINS) value = 16'(fine[fb][c * BINS + f]);
+        return 1;
+      end
+      return 0;
     endfunction
   endclass
 
@@ -511,6 +768,13 @@ package ctc_model_pkg;
     int           busy_event_cnt;
     int           events_total;
     int           l1_sbe_cnt;
+    int           l1_dbe_cnt;
+    bit           run_lost;
+
+    // Time base errors and the scan monitor
+    int           strobe_err_cnt;
+    bit           strobe_err;
+    ctc_scan      scan;
 
     // Test pulses: spans of absolute bins per board
     longint       tp_start[16][$];
@@ -532,6 +796,7 @@ package ctc_model_pkg;
       n_ch     = 16 * n_boards;
       n_strips = n_ch / 4;
       cfg      = new(n_boards);
+      scan     = new(n_boards);
       channel  = new[n_ch];
       reset();
     endfunction
@@ -569,6 +834,11 @@ package ctc_model_pkg;
       event_queue.delete();
       busy_event_cnt = 0;
       l1_sbe_cnt     = 0;
+      l1_dbe_cnt     = 0;
+      run_lost       = 0;
+      strobe_err_cnt = 0;
+      strobe_err     = 0;
+      scan.reset(xing_cycle);
       slots_used     = 0;
       slot_free_cycle.delete();
       for (int b = 0; b < 16; b++) begin
@@ -757,6 +1027,7 @@ package ctc_model_pkg;
       r.nodata = 0;
       r.bcid   = bcid(x);
       r.count  = 0;
+      scan.begin_record(x, r.bcid, xing_cycle);
       for (int c = 0; c < n_ch; c++) begin
         ctc_channel ch;
         ch = channel[c];
@@ -765,6 +1036,7 @@ package ctc_model_pkg;
             if (!ch.queue[i].complete)
               warnings.push_back($sformatf("channel %0d: entry of crossing %0d closed before completion", c, x));
             r.map[c] = 1;
+            scan.count_fine(c, ch.queue[i].fine);
             if (r.count < REC_SLOTS) begin
               r.slot_ch[r.count]     = c;
               r.slot_fine[r.count]   = ch.queue[i].fine;
@@ -780,6 +1052,11 @@ package ctc_model_pkg;
             i--;
           end
         end
+      end
+      begin
+        int hb;
+        hb = cfg.at(x).hist_board();
+        scan.count_bcid(r.bcid, (hb < n_boards) ? $countones(r.map[16 * hb +: 16]) : 0);
       end
       r.trunc    = r.count > REC_SLOTS;
       r.overflow = overflow_of.exists(x);
@@ -892,7 +1169,7 @@ package ctc_model_pkg;
         end
         if (write_count == 8) begin
           write_count = 0;
-          apply_write(write_shift[31:16], write_shift[15:0], xing_cycle, xing_cycle + PHASES - 1);
+          apply_write(write_shift[31:16], write_shift[15:0], xing_cycle + 3, xing_cycle + 3);
           if (write_shift[31:16] == A_CMD && write_shift[CMD_BIT_COMMIT])
             cfg.arm_commit(xing_cycle, xing_cycle + PHASES - 1, 1, xing);
         end
@@ -926,6 +1203,7 @@ package ctc_model_pkg;
     function void apply_write(bit [15:0] address, bit [15:0] data, longint lo, longint hi);
       if (address == A_CMD) begin
         if (data[CMD_BIT_CLEAR]) clear_counters();
+        scan.command(data, lo, hi, xing);
         return;
       end
       if (cfg.is_static(address)) begin
@@ -945,6 +1223,8 @@ package ctc_model_pkg;
       cfg.range_err     = 0;
       cfg.commit_cnt    = 0;
       cfg.scrub_cnt     = 0;
+      cfg.commit_refused     = 0;
+      cfg.commit_refused_cnt = 0;
       frame_sbe_cnt     = 0;
       frame_dbe_cnt     = 0;
       frame_dbe         = 0;
@@ -954,6 +1234,11 @@ package ctc_model_pkg;
       orbit_err         = 0;
       foreach (drop_cnt[b]) drop_cnt[b] = 0;
       l1_sbe_cnt        = 0;
+      l1_dbe_cnt        = 0;
+      run_lost          = 0;
+      strobe_err_cnt    = 0;
+      strobe_err        = 0;
+      scan.clear_counters();
       busy_event_cnt    = 0;
       tp_ignored_cnt    = 0;
       tp_ignored        = 0;
@@ -986,10 +1271,25 @@ package ctc_model_pkg;
             cmd.l1id = evcnt;
             evcnt = (evcnt + 1) % L1ID_MOD;
             released.push_back(cmd);
+            three_bunch(cmd.trig);
           end
           default: ;
         endcase
       end
+    endfunction
+
+    // Hits per board of records T-1, T and T+1; no-data and double-error
+    // records count 0
+    function void three_bunch(longint t);
+      int counts[16][3];
+      for (int g = 0; g < 16; g++) for (int k = 0; k < 3; k++) counts[g][k] = 0;
+      for (int k = 0; k < 3; k++) begin
+        longint x;
+        x = t - 1 + k;
+        if (x < 0 || !record.exists(x) || record[x].dbe) continue;
+        for (int g = 0; g < n_boards; g++) counts[g][k] = $countones(record[x].map[16 * g +: 16]);
+      end
+      scan.count_l1a(t, counts);
     endfunction
 
     // -----------------------------------------------------------------------
@@ -1099,7 +1399,7 @@ package ctc_model_pkg;
       e.trig = cmd.trig;
       e.release_xing = cmd.release_xing;
       rt = window_record(cmd.trig);
-      bcid_na = rt.nodata;
+      bcid_na = rt.nodata || rt.dbe;
       bcid_t  = bcid_na ? 0 : rt.bcid;
       e.words.push_back({WT_HDR0, 4'h0, cmd.l1id[23:0]});
       if (busy) begin
@@ -1112,17 +1412,19 @@ package ctc_model_pkg;
           r = window_record(cmd.first + p);
           nodata |= r.nodata;
           dbe    |= r.dbe;
-          trunc  |= r.trunc;
-          ovf    |= r.overflow;
           if (r.sbe_words > 0 && !r.nodata) begin
             sbe = 1;
             l1_sbe_cnt = sat16(l1_sbe_cnt + r.sbe_words);
           end
-          if (r.count == 0 && !r.nodata && !r.dbe && !r.overflow) continue;
-          if (r.dbe) begin
-            blocks.push_back({WT_XING, 3'(p), 1'b0, 1'b1, 1'b0, 1'b0, 9'd0, 12'(r.bcid)});
+          // A double error leaves the crossing word alone, every field 0
+          if (r.dbe && !r.nodata) begin
+            l1_dbe_cnt = sat16(l1_dbe_cnt + r.dbe_words);
+            blocks.push_back({WT_XING, 3'(p), 1'b0, 1'b1, 1'b0, 1'b0, 9'd0, 12'd0});
             continue;
           end
+          trunc  |= r.trunc;
+          ovf    |= r.overflow;
+          if (r.count == 0 && !r.nodata && !r.overflow) continue;
           blocks.push_back({WT_XING, 3'(p), r.nodata, 1'b0, r.trunc, r.overflow, 9'(r.count), 12'(r.bcid)});
           for (int j = 0; j < r.count && j < REC_SLOTS; j++)
             blocks.push_back({WT_HIT, 3'd0, r.slot_double[j], 8'(r.slot_ch[j]), 2'd0,
@@ -1159,31 +1461,40 @@ package ctc_model_pkg;
         A_CHIP_ID:        value = 16'hC7C1;
         A_VERSION:        value = 16'h0100;
         A_CMD:            value = 0;
-        A_CFG_STATUS:     value = {13'd0, cfg.range_err, 1'b0, cfg.commit_armed};
+        A_CFG_STATUS:     value = {13'd0, cfg.range_err, cfg.commit_refused, cfg.commit_armed};
         A_SCRUB_CNT:      value = sat16(cfg.scrub_cnt);
         A_RANGE_ERR_CNT:  value = sat16(cfg.range_err_cnt);
         A_COMMIT_CNT:     value = sat16(cfg.commit_cnt);
-        A_COMMIT_REF_CNT: value = 0;
-        A_TIMING_STATUS:  value = {10'd0, write_err, frame_dbe, orbit_err, 1'b0, bc_locked, running};
+        A_COMMIT_REF_CNT: value = sat16(cfg.commit_refused_cnt);
+        A_TIMING_STATUS:  value = {10'd0, write_err, frame_dbe, orbit_err, strobe_err, bc_locked, running};
         A_FRAME_SBE_CNT:  value = sat16(frame_sbe_cnt);
         A_FRAME_DBE_CNT:  value = sat16(frame_dbe_cnt);
         A_WRITE_ERR_CNT:  value = sat16(write_err_cnt);
         A_ORBIT_ERR_CNT:  value = sat16(orbit_err_cnt);
-        A_STROBE_ERR_CNT: value = 0;
+        A_STROBE_ERR_CNT: value = sat16(strobe_err_cnt);
         A_EVCNT_LO:       value = evcnt[15:0];
         A_EVCNT_HI:       value = {8'd0, evcnt[23:16]};
         A_L1_SBE_CNT:     value = sat16(l1_sbe_cnt);
-        A_L1_DBE_CNT:     value = 0;
+        A_L1_DBE_CNT:     value = sat16(l1_dbe_cnt);
         A_BUSY_EVENT_CNT: value = sat16(busy_event_cnt);
         A_TP_IGNORED_CNT: value = sat16(tp_ignored_cnt);
-        A_BCID, A_XING, A_READOUT_STATUS, A_TP_STATUS: return 0;
+        // Quiet state: every slot free, the generator idle
+        A_READOUT_STATUS: begin
+          if (event_queue.size() > 0 || released.size() > 0) return 0;
+          value = {3'd0, 5'(free_slots(xing_cycle)), 6'd0, busy_at(xing_cycle), run_lost};
+        end
+        A_TP_STATUS: begin
+          if (xing <= tp_busy_until + 1) return 0;
+          value = {14'd0, tp_ignored, 1'b0};
+        end
+        A_BCID, A_XING: return 0;
         default: begin
           if (address >= A_DROP_CNT && address < A_DROP_CNT + 16) begin
             if (address - A_DROP_CNT < n_boards) value = sat16(drop_cnt[address - A_DROP_CNT]);
             return 1;
           end
-          // Scan monitor space and unmapped addresses are not predicted here
-          if (address >= 16'h0238) return 0;
+          if (address >= A_SCAN_STATUS && address <= A_SWAP_XING || address >= A_TRIPLE)
+            return scan.read(address, xing, xing_cycle, value);
           value = 0;
         end
       endcase

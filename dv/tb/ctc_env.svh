@@ -23,6 +23,8 @@ class ctc_env;
   int               sbe_ppm;
   int               dbe_ppm;
   bit [10:0]        extra_bits;
+  longint           scheduled_xing[$];
+  bit [10:0]        scheduled_bits[$];
   bit [15:0]        write_address[$];
   bit [15:0]        write_data[$];
   int               write_pos;
@@ -75,6 +77,22 @@ class ctc_env;
   int               tp_errors;
   int               tp_words_checked;
 
+  // -------------------------------------------------------------------------
+  // Test-pulse feedback, irregular strobes, captured events
+  // -------------------------------------------------------------------------
+  typedef bit [31:0] word_list_t[$];
+  bit               tp_feedback;
+  longint           strobe_extra_cycle;
+  longint           strobe_drop_cycle;
+  longint           extra_strobe_seen;
+  bit               irregular_xing[longint];
+  bit [BINS-1:0]    zero_vec[];
+  bit               keep_events;
+  word_list_t       seen_events[$];
+  bit               loose_busy;
+  int               loose_checked;
+  int               hist_words_checked;
+
   function new(virtual ctc_tb_if vif, int n_boards, string test_name);
     this.vif       = vif;
     this.n_boards  = n_boards;
@@ -97,6 +115,10 @@ class ctc_env;
     max_cycles      = 2_000_000;
     k_min           = 1000;
     k_max           = -1000;
+    strobe_extra_cycle = -1;
+    strobe_drop_cycle  = -1;
+    extra_strobe_seen  = -1;
+    zero_vec        = new[n_ch];
     prev_rst_n      = 0;
     reset_start.push_back(1);
     reset_length.push_back(8);
@@ -173,6 +195,21 @@ class ctc_env;
       make_frame(g, fv, fr);
       vif.fcmd_valid = fv;
       vif.fcmd_frame = fr;
+      // The crossing that an early strobe inserted, with no frame and no hit
+      if (rst_n && extra_strobe_seen >= 0) begin
+        model.step_crossing(zero_vec, 1'b0, 16'h0, extra_strobe_seen);
+        model.cycle0 -= 10;
+        model.strobe_err_cnt = model.sat16(model.strobe_err_cnt + 2);
+        model.strobe_err = 1;
+        take_primitives(extra_strobe_seen);
+        irregular_xing[model.xing - 1] = 1;
+        irregular_xing[model.xing] = 1;
+        extra_strobe_seen = -1;
+      end
+      if (rst_n && n == strobe_drop_cycle) begin
+        model.strobe_err_cnt = model.sat16(model.strobe_err_cnt + 1);
+        model.strobe_err = 1;
+      end
       if (rst_n) begin
         released_from_reset = 1;
         model.step_crossing(hits.vec, fv, fr, n);
@@ -183,18 +220,18 @@ class ctc_env;
             aim_offset = 3 - aim_offset;
           end else aim_cycle = -1;
         end
-        while (model.prim_queue.size() > 0) begin
-          ctc_primitive p;
-          p = model.prim_queue.pop_front();
-          exp_prim.push_back(p);
-          exp_prim_cycle.push_back(n + 10 * (p.xing - model.xing) + TRIG_LATENCY);
-          cov.sample_primitive(p, model.cfg.at(p.xing).road_width());
-        end
+        take_primitives(n);
         while (model.hit_log.size() > 0) cov.sample_hit(model.hit_log.pop_front());
       end
     end else begin
       vif.fcmd_valid = 1'($urandom_range(0, 1));
       vif.fcmd_frame = 16'($urandom);
+    end
+    if (n == strobe_drop_cycle) vif.bc_strobe = 1'b0;
+    if (n == strobe_extra_cycle && ph != 0) begin
+      vif.bc_strobe  = 1'b1;
+      vif.fcmd_valid = 1'b0;
+      if (rst_n) extra_strobe_seen = n;
     end
     foreach (hits.active_ch[i]) begin
       int c;
@@ -208,6 +245,18 @@ class ctc_env;
       READY_AIM:       vif.data_ready = aimed_ready(n);
       default:         vif.data_ready = 1'b0;
     endcase
+  endfunction
+
+  // Primitives of the crossings the model has just stepped, whose phase 0
+  // was cycle n
+  function void take_primitives(longint n);
+    while (model.prim_queue.size() > 0) begin
+      ctc_primitive p;
+      p = model.prim_queue.pop_front();
+      exp_prim.push_back(p);
+      exp_prim_cycle.push_back(n + 10 * (p.xing - model.xing) + TRIG_LATENCY);
+      cov.sample_primitive(p, model.cfg.at(p.xing).road_width());
+    end
   endfunction
 
   // Holds the trailer of a slot-holding event until the aimed cycle
@@ -239,6 +288,18 @@ class ctc_env;
       skew = model.cfg.at(model.xing).cmd_delay(CMD_BCR);
       if ((model.bcid_next + skew) % 3564 == 3563) d[FC_BCR] = 1;
     end
+    // Commands aimed at a crossing index of the block
+    if (model.running)
+      for (int i = 0; i < scheduled_xing.size(); i++) begin
+        if (scheduled_xing[i] == model.xing + 1) extra_bits |= scheduled_bits[i];
+        if (scheduled_xing[i] <= model.xing + 1) begin
+          if (scheduled_xing[i] < model.xing + 1)
+            fail($sformatf("command for crossing %0d scheduled too late", scheduled_xing[i]));
+          scheduled_xing.delete(i);
+          scheduled_bits.delete(i);
+          i--;
+        end
+      end
     if (extra_bits[FC_L1A]) last_l1a_g = g;
     d |= extra_bits;
     extra_bits = '0;
@@ -316,12 +377,35 @@ class ctc_env;
     // Trigger primitives and test-pulse samples
     check_primitive(n);
     check_tp(n);
+    if (tp_feedback) feed_back_tp(n);
 
     // Slot decisions in phase 9, then the busy output
     if (model.running && (n - model.cycle0) % 10 == 9)
       model.decide_slots((n - model.cycle0) / 10, n);
     check_busy(n);
     prev_rst_n = 1;
+  endfunction
+
+  // The strobe words of cycle n hold testbench bins 4n to 4n+3
+  function void feed_back_tp(longint n);
+    for (int b = 0; b < n_boards; b++) begin
+      bit [3:0] w;
+      int j;
+      w = vif.tp_samples[4 * b +: 4];
+      if ($isunknown(w) || w == 0) continue;
+      j = 0;
+      while (j < 4) begin
+        int e;
+        if (!w[j]) begin
+          j++;
+          continue;
+        end
+        e = j;
+        while (e < 4 && w[e]) e++;
+        hits.add_strobe(b, 4 * n + j, 4 * n + e);
+        j = e;
+      end
+    end
   endfunction
 
   function void take_word(longint n, bit [31:0] word, bit last);
@@ -349,6 +433,11 @@ class ctc_env;
     end
     e = model.event_queue.pop_front();
     if (!e.busy) model.trailer_transferred(n);
+    if (keep_events) seen_events.push_back(words);
+    if (loose_busy && e.busy) begin
+      check_busy_form(e);
+      return;
+    end
     ok = (words.size() == e.words.size());
     run_form = 0;
     if (ok) begin
@@ -378,6 +467,21 @@ class ctc_env;
     cov.sample_event(e, run_form);
   endfunction
 
+  // Form of a busy event whose L1ID the stall rules leave open
+  function void check_busy_form(ctc_event e);
+    bit ok;
+    ok = words.size() == 3 && words[0][31:24] == 8'hA0 && words[1][31:27] == 5'b10111 &&
+         words[1][24:12] == 0 && words[2][31:28] == WT_TRAILER && words[2][27:16] == words[0][11:0] &&
+         words[2][15:0] == 3;
+    if (!ok) fail($sformatf("busy event form: %08h %08h %08h (%0d words)", words[0],
+                            (words.size() > 1) ? words[1] : 0, words[words.size() - 1], words.size()));
+    events_checked++;
+    busy_events_seen++;
+    loose_checked++;
+    prev_event_busy = 1;
+    prev_event_l1id = words[0][23:0];
+  endfunction
+
   function void check_primitive(longint n);
     while (exp_prim.size() > 0 && exp_prim_cycle[0] + 10 < n) begin
       fail($sformatf("primitive missing: %s", exp_prim[0].sprint()));
@@ -393,9 +497,12 @@ class ctc_env;
       end
       p = exp_prim.pop_front();
       k = int'(n - (exp_prim_cycle.pop_front() - TRIG_LATENCY));
-      if (k < k_min) k_min = k;
-      if (k > k_max) k_max = k;
-      if (k != TRIG_LATENCY) fail($sformatf("primitive of crossing %0d after %0d cycles", p.xing, k));
+      // Crossings shortened by an early strobe have no specified timing
+      if (!irregular_xing.exists(p.xing)) begin
+        if (k < k_min) k_min = k;
+        if (k > k_max) k_max = k;
+        if (k != TRIG_LATENCY) fail($sformatf("primitive of crossing %0d after %0d cycles", p.xing, k));
+      end
       if (vif.trig_bcid !== p.bcid || vif.trig_count !== p.count || vif.trig_strip !== p.strip ||
           vif.trig_layers !== p.layers || vif.trig_overflow !== p.overflow)
         fail($sformatf("primitive mismatch\n  expected %s\n  seen     bcid=%0d count=%0d strip=%06h layers=%04h ovf=%0d",
@@ -441,6 +548,30 @@ class ctc_env;
   task automatic wait_crossings(int count);
     repeat (10 * count) @(posedge vif.clk);
   endtask
+
+  // Frame bits decoded in crossing x of the block
+  function void schedule(longint x, int bit_no);
+    bit [10:0] d;
+    d = '0;
+    d[bit_no] = 1'b1;
+    scheduled_xing.push_back(x);
+    scheduled_bits.push_back(d);
+  endfunction
+
+  // An addressed write whose eighth frame is decoded in crossing x
+  function void schedule_write(longint x, bit [15:0] address, bit [15:0] data);
+    bit [31:0] word;
+    word = {address, data};
+    for (int i = 0; i < 8; i++) begin
+      bit [10:0] d;
+      d = '0;
+      d[FC_WR_VALID] = 1'b1;
+      d[FC_WR_FIRST] = (i == 0);
+      d[10:7] = word[31 - 4 * i -: 4];
+      scheduled_xing.push_back(x - 7 + i);
+      scheduled_bits.push_back(d);
+    end
+  endfunction
 
   task automatic fc_write(bit [15:0] address, bit [15:0] data);
     write_address.push_back(address);
@@ -492,6 +623,145 @@ class ctc_env;
     end
   endtask
 
+  task automatic i2c_read(bit [15:0] pointer, int count, output bit [15:0] data[$]);
+    bit ok;
+    i2c.read(pointer, count, data, ok);
+    if (!ok) fail($sformatf("I2C read of %04h not acknowledged", pointer));
+  endtask
+
+  // Compares words read from the pointer on; unknown model values are skipped
+  // and counted
+  function int compare_reads(bit [15:0] pointer, bit [15:0] data[$], string what);
+    int bad;
+    bad = 0;
+    foreach (data[i]) begin
+      bit [15:0] expected;
+      if (!model.read_register(pointer + i, expected)) begin
+        fail($sformatf("%s: register %04h read while the model does not know it", what, pointer + i));
+        continue;
+      end
+      hist_words_checked++;
+      reads_checked++;
+      if (data[i] !== expected) begin
+        bad++;
+        if (bad <= 8)
+          fail($sformatf("%s: register %04h read %04h, expected %04h", what, pointer + i, data[i], expected));
+      end
+    end
+    if (bad > 8) fail($sformatf("%s: %0d mismatches in all", what, bad));
+    return bad;
+  endfunction
+
+  // BCID and XING move during the read: the value read must be one that the
+  // model held while the transaction ran
+  task automatic check_time_registers();
+    bit [15:0] data[$];
+    longint lo, hi, x_lo, x_hi;
+    bit found;
+    lo = clock.cycle;
+    i2c_read(A_BCID, 1, data);
+    hi = clock.cycle;
+    x_lo = (lo - model.cycle0) / 10;
+    x_hi = (hi - model.cycle0) / 10;
+    found = 0;
+    for (longint x = x_lo; x <= x_hi; x++) if (model.bcid(x) == data[0]) found = 1;
+    if (!found) fail($sformatf("BCID read %0d, not held in crossings %0d to %0d", data[0], x_lo, x_hi));
+    else reads_checked++;
+    lo = clock.cycle;
+    i2c_read(A_XING, 1, data);
+    hi = clock.cycle;
+    x_lo = (lo - model.cycle0) / 10;
+    x_hi = (hi - model.cycle0) / 10;
+    if (16'(data[0] - 16'(x_lo)) > 16'(x_hi - x_lo))
+      fail($sformatf("XING read %0d, not in crossings %0d to %0d", data[0], x_lo, x_hi));
+    else reads_checked++;
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Scan monitor control
+  // -------------------------------------------------------------------------
+  task automatic read_scan_status(output bit [15:0] status);
+    bit [15:0] data[$];
+    i2c_read(A_SCAN_STATUS, 1, data);
+    status = data.size() > 0 ? data[0] : 16'hFFFF;
+  endtask
+
+  // Polls until the sweep after reset or release has ended
+  task automatic wait_sweep_done(string what);
+    bit [15:0] status;
+    longint start;
+    start = clock.cycle;
+    forever begin
+      read_scan_status(status);
+      if (status[0] && !status[3]) break;
+      if (clock.cycle - start > 600_000) begin
+        fail($sformatf("%s: sweep not finished after %0d cycles, SCAN_STATUS %04h", what,
+                       clock.cycle - start, status));
+        break;
+      end
+    end
+    $display("SWEEP %s ended within %0d cycles of the request", what, clock.cycle - start);
+    model.scan.sweep_seen_done(clock.cycle);
+  endtask
+
+  // Polls until the frozen bank is valid; it must not be so before the
+  // model has closed S+512
+  task automatic wait_frozen();
+    bit [15:0] status;
+    longint start;
+    start = clock.cycle;
+    forever begin
+      read_scan_status(status);
+      if (status[1]) begin
+        if (!model.scan.frozen_valid)
+          fail($sformatf("FROZEN_VALID set before the close of crossing S+512 (S=%0d, crossing %0d)",
+                         model.scan.swap_xing, model.xing));
+        break;
+      end
+      if (clock.cycle - start > 600_000) begin
+        fail($sformatf("FROZEN_VALID not set after %0d cycles, SCAN_STATUS %04h", clock.cycle - start,
+                       status));
+        break;
+      end
+    end
+    // Later reads of the status are predictable once the drain margin passed
+    while (clock.cycle < model.scan.frozen_cycle + 400) @(posedge vif.clk);
+  endtask
+
+  // Swap and release requests through I2C, placed away from boundaries
+  task automatic i2c_command(bit [15:0] value);
+    i2c_write(A_CMD, '{value});
+  endtask
+
+  // A BCR whose boundary closes well after every request so far
+  task automatic bcr_boundary();
+    extra_bits[FC_BCR] = 1;
+    wait_crossings(8);
+  endtask
+
+  // Reads the whole frozen fine-time histogram of the given channels
+  task automatic compare_fine(int channels[$], string what);
+    foreach (channels[i]) begin
+      bit [15:0] data[$];
+      bit [15:0] pointer;
+      pointer = A_FINE_HIST + 64 * channels[i];
+      i2c_read(pointer, BINS, data);
+      void'(compare_reads(pointer, data, what));
+    end
+  endtask
+
+  task automatic compare_bcid(int first, int count, string what);
+    bit [15:0] data[$];
+    i2c_read(A_BCID_HIST + first, count, data);
+    void'(compare_reads(A_BCID_HIST + first, data, what));
+  endtask
+
+  task automatic compare_triple(string what);
+    bit [15:0] data[$];
+    i2c_read(A_TRIPLE, 8 * n_boards, data);
+    void'(compare_reads(A_TRIPLE, data, what));
+  endtask
+
   // Deskew settings that line every channel up on one crossing
   function bit [15:0] aligned_ch_cfg(int c, int k0);
     int total;
@@ -529,19 +799,27 @@ class ctc_env;
     i2c_check(A_DROP_CNT, n_boards);
     i2c_check(A_L1_SBE_CNT, 2);
     i2c_check(A_BUSY_EVENT_CNT, 1);
-    i2c_check(A_TP_IGNORED_CNT, 1);
+    i2c_check(A_TP_IGNORED_CNT, 2);
+    i2c_check(A_READOUT_STATUS, 1);
+    i2c_check(A_HIST_LOST_CNT, 1);
+    check_time_registers();
   endtask
 
   function void report();
     foreach (model.warnings[i]) fail({"stimulus in an unspecified case: ", model.warnings[i]});
     foreach (model.cfg.warnings[i]) fail({"stimulus in an unspecified case: ", model.cfg.warnings[i]});
+    foreach (model.scan.warnings[i]) fail({"stimulus in an unspecified case: ", model.scan.warnings[i]});
     model.warnings.delete();
     model.cfg.warnings.delete();
+    model.scan.warnings.delete();
     $display("SUMMARY %s cycles=%0d events=%0d busy=%0d run=%0d words=%0d primitives=%0d reads=%0d",
              test_name, clock.cycle, events_checked, busy_events_seen, run_events_seen, words_checked,
              prims_checked, reads_checked);
     $display("SUMMARY %s test pulses=%0d ignored=%0d nonzero sample words=%0d", test_name,
              model.tp_fired, model.tp_ignored_cnt, tp_words_checked);
+    $display("SUMMARY %s swaps=%0d histogram words=%0d fine increments=%0d three-bunch updates=%0d loose busy=%0d strobe errors=%0d",
+             test_name, model.scan.swaps, hist_words_checked, model.scan.fine_total, model.scan.l1a_total,
+             loose_checked, model.strobe_err_cnt);
     $display("SUMMARY %s hits pushed=%0d merged=%0d dropped=%0d tracks=%0d noise=%0d l1a=%0d frames=%0d sbe=%0d dbe=%0d resets=%0d",
              test_name, model.hits_pushed, model.hits_merged, model.hits_dropped, hits.tracks,
              hits.noise_pulses, l1a_sent, frames_sent, sbe_injected, dbe_injected, resets_done);

@@ -36,8 +36,10 @@ class ctc_hit_gen;
   bit [39:0]      vec[];
   int             active_ch[$];
 
-  // Cable and flight time per channel, in bins (65 to 116 ns)
+  // Cable and flight time per channel, in bins (65 to 116 ns), and a
+  // shift of every arrival
   int             cable[];
+  int             shift;
 
   // Knobs, in parts per million per crossing unless named otherwise
   int             noise_ppm;
@@ -91,9 +93,16 @@ class ctc_hit_gen;
       if (s < 0) s = 0;
       if (s >= n_strips) s = n_strips - 1;
       c = l * n_strips + s;
-      add_shaped(c, 40 * g + cable[c] + $urandom_range(0, jitter_bins));
+      add_shaped(c, 40 * g + cable[c] + shift + int'($urandom_range(0, jitter_bins)));
     end
     tracks++;
+  endfunction
+
+  // A test-pulse strobe high over bins start to end - 1 of board b reaches
+  // every channel of the board through its own delay
+  function void add_strobe(int b, longint start, longint stop);
+    for (int c = 16 * b; c < 16 * b + 16 && c < n_ch; c++)
+      spans[c].add(start + cable[c] + shift, stop + cable[c] + shift);
   endfunction
 
   // Stimulus whose pulses start two or more crossings after g

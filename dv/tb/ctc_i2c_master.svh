@@ -101,6 +101,13 @@ class ctc_i2c_master;
     send_bit(!ack);
   endtask
 
+  // Cycles from the call of a one-word write to the rising SCL edge of the
+  // low-byte acknowledge: the start, four bytes with their acknowledges and
+  // eight data bits, then half a bit
+  function int ack_delay();
+    return (1 + 4 * 18 + 16 + 1) * half;
+  endfunction
+
   // -------------------------------------------------------------------------
   // Transactions
   // -------------------------------------------------------------------------

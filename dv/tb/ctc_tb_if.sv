@@ -26,4 +26,14 @@ interface ctc_tb_if (
   logic          data_ready;
   logic          busy;
   logic [63:0]   tp_samples;
+
+  // Bit flip in the level-1 storage, applied by the testbench top
+  logic          flip_request;
+  int            flip_slot;
+  int            flip_bit;
+
+  // Bit flip in the configuration: 0 shadow, 1 to 3 the active copies
+  logic          cfg_flip_request;
+  int            cfg_flip_target;
+  int            cfg_flip_bit;
 endinterface

@@ -47,8 +47,15 @@ class ctc_tests extends ctc_env;
       "trig_latency":    test_trig_latency();
       "test_pulse":      test_test_pulse();
       "slot_edge":       test_slot_edge();
-      "l1_upset":        test_upset("level-1 SRAM");
-      "cfg_upset":       test_upset("configuration triplet");
+      "l1_upset":        test_l1_upset();
+      "cfg_upset":       test_cfg_upset();
+      "hist_swap":       test_hist_swap();
+      "cal_align":       test_cal_align();
+      "phase_scan":      test_phase_scan();
+      "bcr_place":       test_bcr_place();
+      "strobe_error":    test_strobe_error();
+      "run_lost":        test_run_lost();
+      "write_race":      test_write_race();
       default: fail($sformatf("no test named %s", test_name));
     endcase
     finish();
@@ -72,7 +79,7 @@ class ctc_tests extends ctc_env;
   task automatic test_smoke();
     hits.noise_ppm = 2000;
     hits.track_ppm = 50000;
-    max_cycles = 120_000;
+    max_cycles = 160_000;
     wait_crossings(420);
     for (int i = 0; i < 12; i++) begin
       extra_bits[FC_L1A] = 1;
@@ -110,7 +117,7 @@ class ctc_tests extends ctc_env;
   // Reset under traffic, twice, with accesses in the first cycles after it
   // -------------------------------------------------------------------------
   task automatic test_reset_traffic();
-    max_cycles = 120_000;
+    max_cycles = 200_000;
     hits.noise_ppm = 20000;
     hits.track_ppm = 30000;
     l1a_enable = 1;
@@ -281,7 +288,7 @@ class ctc_tests extends ctc_env;
   // Event counter rollover at 2^24
   // -------------------------------------------------------------------------
   task automatic test_evcnt_rollover();
-    max_cycles = 100_000;
+    max_cycles = 150_000;
     hits.noise_ppm = 20000;
     fc_write(A_ECR_RESET_LO, 16'hFFF0);
     fc_write(A_ECR_RESET_HI, 16'h00FF);
@@ -436,10 +443,779 @@ class ctc_tests extends ctc_env;
   endtask
 
   // -------------------------------------------------------------------------
-  // Single-event upsets need a documented reference into the design
+  // Level-1 storage upsets: single flips corrected, double flips flagged
   // -------------------------------------------------------------------------
-  task automatic test_upset(string where);
-    fail($sformatf("no documented hierarchical reference for a bit flip in the %s", where));
+  task automatic flip(int slot, int position);
+    vif.flip_slot    = slot;
+    vif.flip_bit     = position;
+    vif.flip_request = 1'b1;
+    while (vif.flip_request) @(posedge vif.clk);
+  endtask
+
+  task automatic test_l1_upset();
+    int singles, doubles, reads;
+    int words;
+    max_cycles = 600_000;
+    words = (n_ch + 439 + 63) / 64;
+    fc_write(A_L1_LATENCY, 16'd100);
+    fc_flush();
+    fc_commit_now();
+    hits.noise_ppm = 20000;
+    hits.track_ppm = 50000;
+    ready_mode = READY_ALWAYS;
+    wait_crossings(600);
+    for (int i = 0; i < 120; i++) begin
+      longint x;
+      int word, kind;
+      x = model.xing - 8;
+      word = $urandom_range(0, words - 1);
+      kind = $urandom_range(0, 2);
+      if (model.record[x].dbe || model.record[x].sbe_words > 0) begin
+        wait_crossings(3);
+        continue;
+      end
+      if (kind == 0) begin
+        // Two flips in one word
+        int a, b;
+        a = $urandom_range(0, 71);
+        b = (a + $urandom_range(1, 71)) % 72;
+        flip(x % 512, 72 * word + a);
+        flip(x % 512, 72 * word + b);
+        model.record[x].dbe = 1;
+        model.record[x].dbe_words++;
+        doubles++;
+        // A single flip in another word as well, now and then
+        if ($urandom_range(0, 1) == 0) begin
+          int other;
+          other = (word + $urandom_range(1, words - 1)) % words;
+          flip(x % 512, 72 * other + $urandom_range(0, 71));
+          model.record[x].sbe_words++;
+          singles++;
+        end
+      end else begin
+        flip(x % 512, 72 * word + $urandom_range(0, 71));
+        model.record[x].sbe_words++;
+        singles++;
+      end
+      // L1As whose windows read the record, once or twice
+      schedule(x + 1 + 100, FC_L1A);
+      reads++;
+      if ($urandom_range(0, 2) == 0) begin
+        schedule(x - 1 + 100, FC_L1A);
+        reads++;
+      end
+      wait_crossings($urandom_range(8, 20));
+    end
+    wait_crossings(200);
+    drain();
+    final_reads();
+    $display("UPSETS single=%0d double=%0d reads=%0d sbe_cnt=%0d dbe_cnt=%0d", singles, doubles, reads,
+             model.l1_sbe_cnt, model.l1_dbe_cnt);
+    if (model.l1_sbe_cnt == 0 || model.l1_dbe_cnt == 0) fail("no corrected or no double error was read");
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Histogram banks under traffic: swap, pending swap, release, reset
+  // -------------------------------------------------------------------------
+  int hist_channels[$];
+
+  // Every channel of the BCID board, and two of the others
+  function void pick_hist_channels(int board);
+    hist_channels.delete();
+    for (int c = 16 * board; c < 16 * board + 16; c++) hist_channels.push_back(c);
+    for (int i = 0; i < 2; i++) hist_channels.push_back((16 * board + 16 + $urandom_range(0, n_ch - 17)) % n_ch);
+  endfunction
+
+  // Reads the frozen bank: fine time of the picked channels, the BCID bins
+  // the bank can hold, and every three-bunch counter
+  task automatic compare_bank(string what);
+    int last;
+    last = 0;
+    for (int n = 0; n < BCID_BINS; n++) if (model.scan.bcid_hist[1 - model.scan.active][n] != 0) last = n;
+    compare_triple({what, " three-bunch"});
+    compare_fine(hist_channels, {what, " fine time"});
+    compare_bcid(0, last + 16, {what, " BCID"});
+    $display("BANK %s: S=%0d, BCID bins 0 to %0d read", what, model.scan.swap_xing, last + 15);
+  endtask
+
+  task automatic traffic(bit on);
+    hits.enable = on;
+    l1a_enable  = on;
+  endtask
+
+  task automatic wait_swap(int count);
+    longint start;
+    start = clock.cycle;
+    while (model.scan.swaps < count) begin
+      @(posedge vif.clk);
+      if (clock.cycle - start > 20_000) begin
+        fail($sformatf("swap %0d not taken within 2,000 crossings", count));
+        break;
+      end
+    end
+    wait_crossings(4);
+  endtask
+
+  // A BCR every 300 crossings keeps the BCID range of a bank short
+  bit periodic_bcr;
+  task automatic bcr_loop();
+    forever begin
+      wait_crossings(300);
+      if (periodic_bcr) extra_bits[FC_BCR] = 1;
+    end
+  endtask
+
+  task automatic hist_setup(int board);
+    for (int b = 0; b < n_boards; b++)
+      fc_write(A_TP_DELAY + b, {5'd0, 3'($urandom_range(0, 7)), 2'd0, 6'($urandom_range(0, 39))});
+    fc_write(A_HIST_BOARD, 16'(board));
+    fc_write(A_L1_LATENCY, 16'd60);
+    fc_write(A_TP_WIDTH, 16'($urandom_range(2, 30)));
+    fc_flush();
+    fc_commit_now();
+  endtask
+
+  task automatic test_hist_swap();
+    int board;
+    longint x;
+    max_cycles = 12_000_000;
+    i2c.half = 40;
+    model.scan.strict = 1;
+    traffic(0);
+    wait_sweep_done("reset");
+    board = $urandom_range(0, n_boards - 1);
+    pick_hist_channels(board);
+    hist_setup(board);
+    tp_feedback = 1;
+    hits.noise_ppm = 20000;
+    hits.track_ppm = 30000;
+    l1a_mean = 10;
+    ready_mode = READY_ALWAYS;
+    fork
+      bcr_loop();
+    join_none
+    periodic_bcr = 1;
+    traffic(1);
+
+    for (int round = 0; round < 3; round++) begin
+      // Test pulses through the cable model during the bank
+      fork
+        begin
+          for (int i = 0; i < 6; i++) begin
+            wait_crossings($urandom_range(40, 80));
+            extra_bits[FC_TP] = 1;
+          end
+        end
+      join_none
+      wait_crossings(300);
+
+      // Swap at the next BCR; the bank freezes 512 crossings on
+      i2c_command(16'h0002);
+      wait_swap(model.scan.swaps + 1);
+      i2c_check(A_SWAP_XING, 1);
+      wait_frozen();
+      i2c_check(A_SCAN_STATUS, 3);
+
+      // A swap before the release waits over a boundary
+      if (round == 1) begin
+        i2c_command(16'h0002);
+        i2c_check(A_SCAN_STATUS, 1);
+        wait_crossings(450);
+        i2c_check(A_SCAN_STATUS, 3);
+      end
+      compare_bank($sformatf("bank %0d", round));
+
+      if (round < 2) begin
+        // No boundary while a waiting swap depends on the sweep end
+        periodic_bcr = round != 1;
+        i2c_command(16'h0004);
+        wait_sweep_done("release");
+        periodic_bcr = 1;
+        if (round == 1) begin
+          // The waiting swap takes the next boundary after the sweep
+          wait_swap(model.scan.swaps + 1);
+          i2c_check(A_SWAP_XING, 1);
+          wait_frozen();
+          compare_bank("bank of the waiting swap");
+          i2c_command(16'h0004);
+          wait_sweep_done("release");
+        end
+      end else begin
+        // Release by fast command, and a reset a few cycles after it
+        x = model.xing + 12;
+        schedule_write(x, A_CMD, 16'h0004);
+        reset_start.push_back(model.cycle0 + 10 * x + 3 + $urandom_range(1, 30));
+        reset_length.push_back($urandom_range(2, 10));
+        traffic(0);
+        wait_crossings(30);
+        wait_sweep_done("reset during the sweep");
+        i2c_check(A_SCAN_STATUS, 3);
+        hist_setup(board);
+        traffic(1);
+        wait_crossings(300);
+        i2c_command(16'h0002);
+        wait_swap(model.scan.swaps + 1);
+        wait_frozen();
+        compare_bank("bank after the reset");
+      end
+    end
+    periodic_bcr = 0;
+    drain();
+    final_reads();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Alignment target: one test-pulse calibration pass, then physics hits
+  // -------------------------------------------------------------------------
+  // Hit words of one captured event as (assigned crossing, fine time) per
+  // channel, with F the first crossing of its window
+  function void parse_event(bit [31:0] event_words[$], longint first, ref int times[][$]);
+    longint a;
+    a = first;
+    foreach (event_words[i]) begin
+      bit [31:0] w;
+      w = event_words[i];
+      if (i < 2) continue;
+      if (w[31:28] == WT_XING) a = first + w[27:25];
+      else if (w[31:28] == WT_HIT && w[23:16] < n_ch) times[w[23:16]].push_back(int'(40 * a + w[13:8]));
+    end
+  endfunction
+
+  function int median(int values[$]);
+    values.sort();
+    return values[values.size() / 2];
+  endfunction
+
+  task automatic wait_events(int count);
+    longint start;
+    start = clock.cycle;
+    while (seen_events.size() < count) begin
+      @(posedge vif.clk);
+      if (clock.cycle - start > 100_000) begin
+        fail($sformatf("only %0d of %0d events arrived", seen_events.size(), count));
+        break;
+      end
+    end
+  endtask
+
+  task automatic test_cal_align();
+    int coarse[16], fine[16];
+    int arrival[][$];
+    int corrected[][$];
+    int delay[];
+    int events, misses, aligned;
+    bit [15:0] settings[$];
+    bit ok;
+    max_cycles = 3_000_000;
+    k0 = 6;
+    i2c.half = 40;
+    arrival = new[n_ch];
+    corrected = new[n_ch];
+    delay = new[n_ch];
+    hits.noise_ppm = 2000;
+    hits.track_ppm = 0;
+    tp_feedback = 1;
+    keep_events = 1;
+    ready_mode = READY_ALWAYS;
+
+    // Board delays as for flight and cable time, a window of five from T
+    for (int b = 0; b < n_boards; b++) begin
+      coarse[b] = $urandom_range(0, 7);
+      fine[b] = $urandom_range(0, 39);
+      fc_write(A_TP_DELAY + b, {5'd0, 3'(coarse[b]), 2'd0, 6'(fine[b])});
+    end
+    fc_write(A_WINDOW, 16'h0005);
+    fc_write(A_L1_LATENCY, 16'd16);
+    fc_flush();
+
+    // One board at a time, three pulses each, read back as events
+    for (int b = 0; b < n_boards; b++) begin
+      fc_write(A_TP_BOARD_MASK, 16'(1 << b));
+      fc_flush();
+      fc_commit_now();
+      for (int n = 0; n < 3; n++) begin
+        longint r, t;
+        int times[][$];
+        times = new[n_ch];
+        r = model.xing + 4;
+        t = r + 3 + coarse[b];
+        schedule(r, FC_TP);
+        schedule(t + 16, FC_L1A);
+        events = seen_events.size() + 1;
+        wait_events(events);
+        parse_event(seen_events[events - 1], t, times);
+        for (int c = 16 * b; c < 16 * b + 16; c++)
+          if (times[c].size() > 0) arrival[c].push_back(times[c][0] - 40 * int'(r + 1 + coarse[b]) - fine[b]);
+        wait_crossings(4);
+      end
+    end
+
+    // Offsets that put every arrival at bin 20 of crossing k0 after it
+    for (int c = 0; c < n_ch; c++) begin
+      int total;
+      if (arrival[c].size() == 0) begin
+        $display("CALIBRATION channel %0d: no test pulse seen", c);
+        total = 40 * k0 + 20 - 145;
+      end else begin
+        delay[c] = median(arrival[c]);
+        total = 40 * k0 + 20 - delay[c];
+      end
+      if (total < 0) total = 0;
+      if (total > 15 * 40 + 39) total = 15 * 40 + 39;
+      settings.push_back({4'd0, 4'(total / 40), 2'd0, 6'(total % 40)});
+    end
+    i2c.write(A_CH_CFG, settings, ok);
+    if (!ok) fail("offset write not acknowledged");
+    i2c.write(A_WINDOW, '{16'h0013}, ok);
+    i2c.write(A_TP_BOARD_MASK, '{16'h0000}, ok);
+    i2c_write(A_CMD, '{16'h0001});
+    bcr_boundary();
+    wait_crossings(20);
+    i2c_check(A_ACTIVE | A_CH_CFG, 8);
+
+    // Physics-like hits: one channel in eleven per bunch, L1A on T = g + k0
+    tp_feedback = 0;
+    events = seen_events.size();
+    for (int i = 0; i < 44; i++) begin
+      longint g, t;
+      g = clock.cycle / 10;
+      for (int c = i % 11; c < n_ch; c += 11) hits.add_shaped(c, 40 * g + hits.cable[c] + $urandom_range(0, 3));
+      t = g - model.cycle0 / 10 + k0;
+      schedule(t + 16, FC_L1A);
+      wait_crossings(6);
+      // Events come back in L1A order
+      events++;
+      wait_events(events - 2);
+    end
+    wait_events(events);
+    for (int i = 0; i < 44; i++) begin
+      int times[][$];
+      longint t;
+      bit [31:0] w;
+      times = new[n_ch];
+      w = seen_events[seen_events.size() - 44 + i][0];
+      parse_event(seen_events[seen_events.size() - 44 + i], 0, times);
+      for (int c = i % 11; c < n_ch; c += 11)
+        if (times[c].size() > 0) corrected[c].push_back(times[c][0]);
+    end
+
+    // Common target: bin 20 of the window's middle crossing (position 1)
+    aligned = 0;
+    for (int c = 0; c < n_ch; c++) begin
+      int m;
+      if (corrected[c].size() == 0) begin
+        $display("MISS channel %0d: no hit read back (cable %0d bins, measured %0d)", c, hits.cable[c],
+                 delay[c]);
+        continue;
+      end
+      m = median(corrected[c]) - 40 - 20;
+      if (m >= -4 && m <= 4) aligned++;
+      else $display("MISS channel %0d: %0d bins from the target (cable %0d bins, measured %0d)", c, m,
+                    hits.cable[c], delay[c]);
+    end
+    misses = n_ch - aligned;
+    $display("TARGET alignment %0d of %0d channels within +-4 bins (%0.1f%%), %0d misses, target 99%%",
+             aligned, n_ch, 100.0 * aligned / n_ch, misses);
+    if (aligned * 100 < 99 * n_ch) fail("alignment target missed");
+    drain();
+    final_reads();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Phase-scan target: find an injected global shift with the counters
+  // -------------------------------------------------------------------------
+  real ratio[40];
+
+  // Reads the frozen three-bunch counters of the last point and releases;
+  // point -1 is the bank from before the scan
+  task automatic scan_point_read(int point);
+    bit [15:0] data[$];
+    longint sums[3];
+    wait_frozen();
+    i2c_read(A_TRIPLE, 8 * n_boards, data);
+    void'(compare_reads(A_TRIPLE, data, $sformatf("phase %0d three-bunch", point)));
+    sums = '{0, 0, 0};
+    for (int b = 0; b < n_boards; b++)
+      for (int k = 0; k < 3; k++) sums[k] += {data[8 * b + 2 * k + 1][7:0], data[8 * b + 2 * k]};
+    if (point >= 0) begin
+      ratio[point] = (sums[0] + sums[1] + sums[2] == 0) ? 0.0 :
+                     real'(sums[1]) / real'(sums[0] + sums[1] + sums[2]);
+      $display("SCAN phase %2d: T-1 %0d, T %0d, T+1 %0d, ratio %0.3f", point, sums[0], sums[1], sums[2],
+               ratio[point]);
+    end
+    i2c_command(16'h0004);
+    wait_sweep_done("release");
+  endtask
+
+  task automatic test_phase_scan();
+    int shift, triggers;
+    real top, bottom, threshold, crossing_phase, found;
+    int edge_at;
+    max_cycles = 8_000_000;
+    k0 = 8;
+    triggers = 1000;
+    if (!$value$plusargs("TRIGGERS=%d", triggers)) triggers = 1000;
+    i2c.half = 40;
+    model.scan.strict = 1;
+    hits.enable = 0;
+    hits.track_ppm = 0;
+    hits.noise_ppm = 5000;
+    ready_mode = READY_ALWAYS;
+    wait_sweep_done("reset");
+    calibrate(k0);
+    fc_write(A_L1_LATENCY, 16'd40);
+    fc_flush();
+    fc_commit_now();
+    shift = $urandom_range(0, 32) - 16;
+    hits.shift = shift;
+    hits.enable = 1;
+
+    for (int point = 0; point <= 40; point++) begin
+      // Quiet, then the new phase and a swap at one BCR boundary
+      wait_crossings(60);
+      if (point < 40) fc_write(A_PHASE, 16'(point));
+      fc_write(A_CMD, 16'h0003);
+      fc_flush();
+      wait_crossings(4);
+      bcr_boundary();
+      if (model.scan.swaps != point + 1) fail($sformatf("swap of point %0d not taken", point));
+      fork
+        begin
+          // Tracks in the triggered bunch, an L1A every two crossings
+          if (point < 40)
+            for (int i = 0; i < triggers; i++) begin
+              longint g;
+              g = clock.cycle / 10;
+              hits.add_track(g, $urandom_range(0, n_strips() - 1), 4'hF);
+              schedule(g - model.cycle0 / 10 + k0 + 40, FC_L1A);
+              wait_crossings(2);
+            end
+        end
+        scan_point_read(point - 1);
+      join
+    end
+
+    // Half height of the falling edge, between the plateau and the floor
+    top = 0.0;
+    bottom = 1.0;
+    foreach (ratio[p]) begin
+      if (ratio[p] > top) top = ratio[p];
+      if (ratio[p] < bottom) bottom = ratio[p];
+    end
+    threshold = (top + bottom) / 2.0;
+    edge_at = -1;
+    for (int p = 1; p < 40; p++)
+      if (edge_at < 0 && ratio[p - 1] >= threshold && ratio[p] < threshold) edge_at = p;
+    if (edge_at < 0) begin
+      fail("no falling edge in the phase scan");
+      found = 99.0;
+    end else begin
+      crossing_phase = (edge_at - 1) + (ratio[edge_at - 1] - threshold) / (ratio[edge_at - 1] - ratio[edge_at]);
+      // Hits sit at bins 20 to 23 with no shift, so half of them cross at 18
+      found = 18.0 - crossing_phase;
+    end
+    $display("TARGET phase_scan injected shift %0d bins, found %0.1f bins (edge at phase %0.1f), error %0.1f, target 2",
+             shift, found, crossing_phase, found - shift);
+    if (found - shift > 2.0 || shift - found > 2.0) fail("phase-scan target missed");
+    drain();
+    final_reads();
+  endtask
+
+  function int n_strips();
+    return n_ch / 4;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // BCR placement: find an injected BCR offset with the BCID histogram
+  // -------------------------------------------------------------------------
+  task automatic test_bcr_place();
+    bit filled[BCID_BINS];
+    int delta, board, found, best, hits_sent;
+    longint g1, s1;
+    bit [15:0] data[$];
+    int score[BCID_BINS];
+    max_cycles = 9_000_000;
+    k0 = 8;
+    i2c.half = 40;
+    model.scan.strict = 1;
+    hits.enable = 0;
+    hits.track_ppm = 0;
+    hits.noise_ppm = 1000;
+    wait_sweep_done("reset");
+    board = $urandom_range(0, n_boards - 1);
+    calibrate(k0);
+    fc_write(A_HIST_BOARD, 16'(board));
+    fc_flush();
+    fc_commit_now();
+    hits.enable = 1;
+
+    // Machine bunch pattern: trains of random length at random places
+    foreach (filled[m]) filled[m] = 0;
+    for (int i = 0; i < 14; i++) begin
+      int start, length;
+      start = $urandom_range(0, BCID_BINS - 1);
+      length = $urandom_range(3, 30);
+      for (int m = start; m < start + length; m++) filled[m % BCID_BINS] = 1;
+    end
+
+    // The machine's BCR makes the bunch counter read m - delta; a swap
+    // waits for it, so the bank holds exactly one orbit
+    delta = $urandom_range(0, BCID_BINS - 1);
+    i2c_command(16'h0002);
+    g1 = clock.cycle / 10 + 30;
+    schedule(g1 - model.cycle0 / 10 - 1, FC_BCR);
+    wait_swap(1);
+    s1 = model.scan.swap_xing;
+    if (s1 != g1 - model.cycle0 / 10) fail($sformatf("swap at %0d, not at the BCR boundary %0d", s1,
+                                                     g1 - model.cycle0 / 10));
+    fork
+      begin
+        // The bank from before S1 is released, so the next swap is free to
+        // take the natural boundary one orbit after S1
+        wait_frozen();
+        i2c_command(16'h0004);
+        wait_sweep_done("release");
+        i2c_command(16'h0002);
+      end
+    join_none
+    while (clock.cycle / 10 < g1 + BCID_BINS - k0 - 12) begin
+      longint g;
+      int m;
+      g = clock.cycle / 10;
+      m = int'((g - g1 + delta) % BCID_BINS);
+      if (filled[m] && $urandom_range(0, 9) < 6) begin
+        hits.add_track(g, $urandom_range(0, n_strips() - 1), 4'hF);
+        hits_sent++;
+      end
+      wait_crossings(1);
+    end
+    wait_swap(2);
+    wait_frozen();
+    i2c_read(A_BCID_HIST, BCID_BINS, data);
+    void'(compare_reads(A_BCID_HIST, data, "BCID histogram"));
+
+    // Software side: correlate the histogram with the known pattern
+    best = -1;
+    found = -1;
+    for (int d = 0; d < BCID_BINS; d++) begin
+      score[d] = 0;
+      for (int m = 0; m < BCID_BINS; m++)
+        if (filled[m]) score[d] += data[(m + k0 - d + 2 * BCID_BINS) % BCID_BINS];
+      if (score[d] > best) begin
+        best = score[d];
+        found = d;
+      end
+    end
+    $display("TARGET bcr_place injected offset %0d, found %0d (score %0d, %0d tracks on board %0d)", delta,
+             found, best, hits_sent, board);
+    if (found != delta) fail("BCR offset not found");
+    drain();
+    final_reads();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Missing and early strobes
+  // -------------------------------------------------------------------------
+  task automatic test_strobe_error();
+    max_cycles = 300_000;
+    hits.noise_ppm = 20000;
+    hits.track_ppm = 30000;
+    l1a_enable = 1;
+    l1a_mean = 12;
+    fc_write(A_L1_LATENCY, 16'd40);
+    fc_flush();
+    fc_commit_now();
+    for (int i = 0; i < 6; i++) begin
+      longint at;
+      wait_crossings(300);
+      // Quiet around the irregular strobe, whose neighbours are unspecified
+      traffic(0);
+      wait_crossings(80);
+      at = 10 * (clock.cycle / 10 + 5);
+      if (i % 2 == 0) strobe_drop_cycle = at;
+      else strobe_extra_cycle = at + $urandom_range(1, 9);
+      wait_crossings(30);
+      hits.enable = 1;
+      // No L1A window may reach the irregular crossings
+      wait_crossings(50);
+      l1a_enable = 1;
+      i2c_check(A_TIMING_STATUS, 6);
+    end
+    wait_crossings(300);
+    drain();
+    final_reads();
+    if (model.strobe_err_cnt == 0) fail("no strobe error stimulated");
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Descriptor queue overflow: more than 15 ECRs within one stall
+  // -------------------------------------------------------------------------
+  task automatic test_run_lost();
+    max_cycles = 600_000;
+    fc_write(A_L1_LATENCY, 16'd20);
+    fc_flush();
+    fc_commit_now();
+    hits.noise_ppm = 20000;
+    ready_mode = READY_STALL;
+    // 130 L1As fill every descriptor entry that single events may take
+    for (int i = 0; i < 130; i++) begin
+      extra_bits[FC_L1A] = 1;
+      wait_crossings(2);
+    end
+    loose_busy = 1;
+    // Each ECR makes the next busy L1A open a run; the 17th has no entry
+    for (int i = 0; i < 24; i++) begin
+      extra_bits[FC_ECR] = 1;
+      wait_crossings(2);
+      extra_bits[FC_L1A] = 1;
+      wait_crossings(2);
+      extra_bits[FC_L1A] = 1;
+      wait_crossings(2);
+    end
+    wait_crossings(100);
+    begin
+      bit [15:0] data[$];
+      i2c_read(A_READOUT_STATUS, 1, data);
+      if (data[0][0] !== 1'b1) fail($sformatf("RUN_LOST not set after the stall: READOUT_STATUS %04h", data[0]));
+      else reads_checked++;
+    end
+    model.run_lost = 1;
+    ready_mode = READY_ALTERNATE;
+    drain();
+    final_reads();
+    i2c_write(A_CMD, '{16'h0008});
+    model.run_lost = 0;
+    i2c_check(A_READOUT_STATUS, 1);
+  endtask
+
+  // -------------------------------------------------------------------------
+  // I2C and fast-command writes to one address around the same cycle
+  // -------------------------------------------------------------------------
+  // The I2C completion is swept over the fast-command completion (phase 3
+  // of the eighth frame's crossing), first in steps of 20 cycles, then one
+  // cycle at a time over the change. The fast-command value must remain up
+  // to some offset and the I2C value after it, with one change only.
+  task automatic race_point(int offset, output int outcome);
+    bit [15:0] data[$];
+    bit [15:0] fc_value, i2c_value;
+    longint ack, x;
+    bit ok;
+    fc_value  = 16'($urandom_range(0, 31));
+    i2c_value = 16'(32 + $urandom_range(0, 7));
+    // Start the I2C write in the cycle that puts its acknowledge edge at the
+    // wanted offset from the fast-command completion
+    x = (clock.cycle + i2c.ack_delay() + 400 - model.cycle0) / 10;
+    ack = model.cycle0 + 10 * x + 3 + offset;
+    while (clock.cycle + i2c.ack_delay() < ack) @(negedge vif.clk);
+    schedule_write(x, A_PHASE, fc_value);
+    i2c.write(A_PHASE, '{i2c_value}, ok);
+    if (!ok) fail("I2C write not acknowledged");
+    wait_crossings(4);
+    i2c_read(A_PHASE, 1, data);
+    if (data[0] == fc_value) outcome = 0;
+    else if (data[0] == i2c_value) outcome = 1;
+    else begin
+      outcome = 2;
+      fail($sformatf("PHASE read %0d after writes of %0d (I2C) and %0d (fast command)", data[0],
+                     i2c_value, fc_value));
+    end
+  endtask
+
+  task automatic race_sweep(int first, int last, int step, output int change_at);
+    int outcome, previous, changes;
+    string line;
+    changes = 0;
+    change_at = last + step;
+    line = "";
+    for (int offset = first; offset <= last; offset += step) begin
+      race_point(offset, outcome);
+      line = {line, $sformatf(" %0d:%0d", offset, outcome)};
+      if (offset == first) begin
+        if (outcome != 0) fail($sformatf("I2C value kept at offset %0d, the start of the sweep", offset));
+      end else if (outcome != previous) begin
+        changes++;
+        if (changes == 1) change_at = offset;
+      end
+      previous = outcome;
+    end
+    $display("RACE sweep%s", line);
+    if (changes != 1) fail($sformatf("outcome changed %0d times between offsets %0d and %0d", changes, first, last));
+  endtask
+
+  task automatic test_write_race();
+    int coarse, fine;
+    max_cycles = 3_000_000;
+    hits.noise_ppm = 0;
+    hits.track_ppm = 0;
+    i2c.half = 40;
+    race_sweep(-400, 400, 20, coarse);
+    race_sweep(coarse - 24, coarse + 4, 1, fine);
+    $display("RACE the I2C value first remains when its acknowledge edge comes %0d cycles after the fast-command completion",
+             fine);
+    // Both sides agree on the shadow again
+    i2c_write(A_PHASE, '{16'd5});
+    i2c_check(A_PHASE, 1);
+    final_reads();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Configuration upsets: one active copy repaired, a refused commit
+  // -------------------------------------------------------------------------
+  task automatic cfg_flip(int target, int position);
+    vif.cfg_flip_target  = target;
+    vif.cfg_flip_bit     = position;
+    vif.cfg_flip_request = 1'b1;
+    while (vif.cfg_flip_request) @(posedge vif.clk);
+  endtask
+
+  task automatic test_cfg_upset();
+    int width;
+    max_cycles = 900_000;
+    // Configuration vector: 100 bits of globals, then 186 bits per board
+    width = 100 + 186 * n_boards;
+    if (!this.randomize()) fail("knob randomization failed");
+    hits.enable = 0;
+    calibrate(k0);
+    apply_knobs();
+    fc_flush();
+    fc_commit_now();
+    hits.enable = 1;
+    hits.noise_ppm = 20000;
+    hits.track_ppm = 30000;
+    l1a_enable = 1;
+
+    // Single flips in the active copies, each repaired by the scrub
+    for (int i = 0; i < 40; i++) begin
+      wait_crossings($urandom_range(20, 120));
+      cfg_flip($urandom_range(1, 3), $urandom_range(0, width - 1));
+      model.cfg.scrub_cnt++;
+    end
+    wait_crossings(20);
+    i2c_check(A_SCRUB_CNT, 1);
+    i2c_check(A_ACTIVE | A_PHASE, 17);
+
+    // A shadow flip behind the parity refuses the next commit whole
+    i2c_write(A_PHASE, '{16'd7});
+    i2c_write(A_DEAD_TIME, '{16'd9});
+    i2c_write(A_CMD, '{16'h0001});
+    cfg_flip(0, 1);
+    model.cfg.upset_shadow(A_PHASE, 16'h0002);
+    bcr_boundary();
+    wait_crossings(20);
+    i2c_check(A_CFG_STATUS, 5);
+    i2c_check(A_ACTIVE | A_PHASE, 2);
+    i2c_check(A_PHASE, 2);
+
+    // Rewriting the register mends the parity, and the next commit is taken
+    i2c_write(A_PHASE, '{16'd7});
+    i2c_write(A_CMD, '{16'h0001});
+    bcr_boundary();
+    wait_crossings(20);
+    i2c_check(A_CFG_STATUS, 5);
+    i2c_check(A_ACTIVE | A_PHASE, 2);
+    wait_crossings(300);
+    drain();
+    final_reads();
   endtask
 
 endclass

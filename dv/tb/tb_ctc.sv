@@ -43,6 +43,31 @@ module tb_ctc #(
       .m_tp_samples   (vif.tp_samples[4*N_BOARDS-1:0])
   );
 
+  // Level-1 storage upsets
+  initial vif.flip_request = 1'b0;
+  always @(negedge clk) begin
+    if (vif.flip_request) begin
+      dut.u_l1buf.u_ram.g_array.memory[vif.flip_slot][vif.flip_bit] =
+          ~dut.u_l1buf.u_ram.g_array.memory[vif.flip_slot][vif.flip_bit];
+      vif.flip_request = 1'b0;
+    end
+  end
+
+  // Configuration upsets, one-time assignments that the design repairs
+  initial vif.cfg_flip_request = 1'b0;
+  always @(negedge clk) begin
+    if (vif.cfg_flip_request) begin
+      case (vif.cfg_flip_target)
+        0: dut.u_cfg.u_regs.shadow_reg[vif.cfg_flip_bit] = ~dut.u_cfg.u_regs.shadow_reg[vif.cfg_flip_bit];
+        1: dut.u_cfg.u_copy_a.copy_reg[vif.cfg_flip_bit] = ~dut.u_cfg.u_copy_a.copy_reg[vif.cfg_flip_bit];
+        2: dut.u_cfg.u_copy_b.copy_reg[vif.cfg_flip_bit] = ~dut.u_cfg.u_copy_b.copy_reg[vif.cfg_flip_bit];
+        default:
+        dut.u_cfg.u_copy_c.copy_reg[vif.cfg_flip_bit] = ~dut.u_cfg.u_copy_c.copy_reg[vif.cfg_flip_bit];
+      endcase
+      vif.cfg_flip_request = 1'b0;
+    end
+  end
+
   initial begin
     string    name;
     ctc_tests test;
