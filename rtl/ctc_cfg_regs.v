@@ -390,21 +390,24 @@ module ctc_cfg_regs #(
   // -------------------------------------------------------------------------
   // Range errors
   // -------------------------------------------------------------------------
-  wire [ 1:0] range_events;
+  // The events are registered before the count, because the write decode
+  // and range check already fill the cycle.
+  reg  [ 1:0] range_events_reg;
   wire [16:0] range_sum;
   reg         range_err_reg;
   reg  [15:0] range_err_cnt_reg;
 
-  assign range_events = {1'b0, first_valid && first_range_err} +
-                        {1'b0, second_valid && second_range_err};
-  assign range_sum = {1'b0, range_err_cnt_reg} + {15'd0, range_events};
+  assign range_sum = {1'b0, range_err_cnt_reg} + {15'd0, range_events_reg};
 
   always @(posedge clk) begin
     if (!rst_n || clear_reg) begin
+      range_events_reg  <= 2'd0;
       range_err_reg     <= 1'b0;
       range_err_cnt_reg <= 16'd0;
     end else begin
-      if (range_events != 2'd0) begin
+      range_events_reg <= {1'b0, first_valid && first_range_err} +
+                          {1'b0, second_valid && second_range_err};
+      if (range_events_reg != 2'd0) begin
         range_err_reg <= 1'b1;
       end
       range_err_cnt_reg <= range_sum[16] ? 16'hFFFF : range_sum[15:0];

@@ -206,12 +206,14 @@ module ctc_scanmon_engine #(
         end
         if (clr0[slot]) occ0_reg[slot] <= 1'b0;
         if (clr1[slot]) occ1_reg[slot] <= 1'b0;
+        // A slot drained in this cycle counts as taken, which keeps the
+        // selection out of the insert path.
         if (i_enable & i_pop_valid & i_pop_hit[slot]) begin
-          if (~occ0_reg[slot] | clr0[slot]) begin
+          if (~occ0_reg[slot]) begin
             occ0_reg[slot]  <= 1'b1;
             pend0_reg[slot] <= i_pop_pending;
             bank0_reg[slot] <= i_pop_bank;
-          end else if (~occ1_reg[slot] | clr1[slot]) begin
+          end else if (~occ1_reg[slot]) begin
             occ1_reg[slot]  <= 1'b1;
             pend1_reg[slot] <= i_pop_pending;
             bank1_reg[slot] <= i_pop_bank;
@@ -227,9 +229,9 @@ module ctc_scanmon_engine #(
   always @(posedge clk) begin
     for (slot = 0; slot < N_LOCAL; slot = slot + 1) begin
       if (i_enable & i_pop_valid & i_pop_hit[slot]) begin
-        if (~occ0_reg[slot] | clr0[slot]) begin
+        if (~occ0_reg[slot]) begin
           fine0_reg[slot] <= i_pop_fine[`CTC_FINE_W*slot+:`CTC_FINE_W];
-        end else if (~occ1_reg[slot] | clr1[slot]) begin
+        end else if (~occ1_reg[slot]) begin
           fine1_reg[slot] <= i_pop_fine[`CTC_FINE_W*slot+:`CTC_FINE_W];
         end
       end

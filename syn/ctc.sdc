@@ -19,12 +19,15 @@ set data_outputs [all_outputs]
 # registers of its neighbours rather than the pads, so its ports take a fifth
 # of the period each way. The paths between units are timed whole in the
 # synthesis of the full design.
+# Those neighbours launch after their own clock-tree latency, about 200 ps in
+# these layouts, so the earliest arrival at a unit port is taken as 250 ps.
 if {[info exists ::env(CTC_UNIT_PORTS)] && $::env(CTC_UNIT_PORTS) ne ""} {
   set port_max [expr {$clk_period / 5}]
+  set port_min 250
 } else {
   set port_max 1000
+  set port_min 100
 }
-set port_min 100
 
 set_input_delay  -clock clk -max $port_max $data_inputs
 set_input_delay  -clock clk -min $port_min $data_inputs
