@@ -87,34 +87,34 @@ module ctc_scanmon_engine #(
   // -------------------------------------------------------------------------
   // Selection: channels holding two entries go first
   // -------------------------------------------------------------------------
-  reg                            sel_found;
+  // The lowest candidate is isolated as a one-hot word with a two's
+  // complement, so selection and the field mux stay logarithmic in depth.
+  wire [N_LOCAL-1:0]             cand;
+  wire [N_LOCAL-1:0]             lowest;
+  wire                           sel_found;
   reg  [LOCAL_W-1:0]             sel_ch;
+  reg  [`CTC_FINE_W-1:0]         sel_fine;
+  reg                            sel_bank;
   integer                        scan;
 
+  assign cand      = (|cand_hi) ? cand_hi : cand_lo;
+  assign lowest    = cand & (~cand + {{(N_LOCAL - 1) {1'b0}}, 1'b1});
+  assign sel_found = |cand_lo;
+
   always @(*) begin
-    sel_found = 1'b0;
-    sel_ch    = {LOCAL_W{1'b0}};
-    for (scan = N_LOCAL - 1; scan >= 0; scan = scan - 1) begin
-      if (cand_lo[scan]) begin
-        sel_found = 1'b1;
-        sel_ch    = scan[LOCAL_W-1:0];
-      end
-    end
-    for (scan = N_LOCAL - 1; scan >= 0; scan = scan - 1) begin
-      if (cand_hi[scan]) begin
-        sel_ch = scan[LOCAL_W-1:0];
+    sel_ch   = {LOCAL_W{1'b0}};
+    sel_fine = {`CTC_FINE_W{1'b0}};
+    sel_bank = 1'b0;
+    for (scan = 0; scan < N_LOCAL; scan = scan + 1) begin
+      if (lowest[scan]) begin
+        sel_ch   = sel_ch | scan[LOCAL_W-1:0];
+        sel_fine = sel_fine | (avail0[scan] ? fine0_reg[scan] : fine1_reg[scan]);
+        sel_bank = sel_bank | (avail0[scan] ? bank0_reg[scan] : bank1_reg[scan]);
       end
     end
   end
 
-  wire                   sel_slot1;
-  wire                   take;
-  wire [`CTC_FINE_W-1:0] sel_fine;
-  wire                   sel_bank;
-
-  assign sel_slot1 = ~avail0[sel_ch];
-  assign sel_fine  = sel_slot1 ? fine1_reg[sel_ch] : fine0_reg[sel_ch];
-  assign sel_bank  = sel_slot1 ? bank1_reg[sel_ch] : bank0_reg[sel_ch];
+  wire take;
 
   // -------------------------------------------------------------------------
   // Entry register and address stage
@@ -134,9 +134,8 @@ module ctc_scanmon_engine #(
   genvar ch;
   generate
     for (ch = 0; ch < N_LOCAL; ch = ch + 1) begin : g_clr
-      localparam [LOCAL_W-1:0] CH_ID = ch;
-      assign clr0[ch] = take & (sel_ch == CH_ID) & ~sel_slot1;
-      assign clr1[ch] = take & (sel_ch == CH_ID) & sel_slot1;
+      assign clr0[ch] = take & lowest[ch] & avail0[ch];
+      assign clr1[ch] = take & lowest[ch] & ~avail0[ch];
     end
   endgenerate
 
