@@ -417,8 +417,8 @@ module tb_cfg;
   task automatic compare_outputs();
     if (dut.i_orbit) last_orbit_cycle = cycle;
     for (int channel = 0; channel < N_CH; channel++) begin
-      if (cycle > last_orbit_cycle + DELAY_MAX + 4 && cycle % 8 != 0) break;
       logic [15:0] word;
+      if (cycle > last_orbit_cycle + DELAY_MAX + 4 && cycle % 8 != 0) break;
       word = m_active['h100+channel];
       checks++;
       if (ch_mask[channel] !== word[15] || ch_fine[6*channel+:6] !== word[5:0] ||
