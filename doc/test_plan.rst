@@ -35,8 +35,19 @@ computes the following:
   transfers that the monitor has seen;
 * the pulses of every TP and CAL, the generator's busy window and ignored
   commands, and so every ``m_tp_samples`` word;
-* the shadow and committed configuration with range handling, and the
-  register values that software can read in a quiet state.
+* the shadow and committed configuration with range handling, shadow parity
+  and refused commits, and the register values that software can read in a
+  quiet state;
+* the scan monitor: both banks of the fine-time, BCID and three-bunch
+  histograms, the swap crossing S, the frozen point after S+512, release,
+  sweep and the waiting swap;
+* level-1 words corrected or flagged after a bit flip, strobe errors and the
+  crossing that an early strobe inserts.
+
+The specification leaves the length of a sweep and of the drain after
+S+512 open. The model takes them from what the testbench has seen in
+``SCAN_STATUS``, and a prediction that depends on an unseen time is reported
+as unknown, never compared.
 
 The model has its own directed self-check (``tb_model``), whose expected
 values were worked out by hand from the specification.
@@ -60,12 +71,20 @@ The drivers and monitors are listed in the following table.
                        an orbit, ECR, addressed writes, injected single and
                        double bit errors, random frames outside phase 0
    I2C master          Bit-level and open drain, 50 core cycles per SCL half
-                       period, writes with auto-increment, reads with a
-                       repeated start
+                       period (40 in the histogram tests), writes with
+                       auto-increment, reads with a repeated start
+   Pulse driver        Feeds ``m_tp_samples`` of board b back to the 16
+                       channels of board b, each through its own cable and
+                       flight time, OR'ed with the other hits
+   Fault injector      Bit flips in the level-1 storage and in the shadow or
+                       one active copy of the configuration, by one-time
+                       assignment
+   Strobe driver       Missing strobes and strobes at a wrong phase
    Serializer sink     Ready every other cycle, random, always, or held low
    Reset driver        Initial reset and resets in mid-traffic at any phase
    Readout monitor     Valid/ready rules, event assembly, trailer times for the
-                       slot decisions
+                       slot decisions, captured events for the calibration
+                       software
    Primitive monitor   Content and cycle of every primitive
    Test-pulse monitor  Every ``m_tp_samples`` word of every cycle
    ==================  =========================================================
@@ -93,7 +112,17 @@ Every test applies the checks of the following table.
                                  one of the last three cycles
    Readout protocol              Valid held and data stable until the transfer
    Reset                         Outputs idle from the second cycle of reset
-   Registers                     I2C reads equal the model in a quiet state
+   Registers                     I2C reads equal the model in a quiet state,
+                                 including ``READOUT_STATUS``, ``TP_STATUS``
+                                 and ``HIST_LOST_CNT`` at the end of every test
+   Moving counters               ``BCID`` and ``XING`` read a value the model
+                                 held while the read ran
+   Histograms                    Every frozen word read equals the model's bank
+   Frozen point                  ``FROZEN_VALID`` is never read 1 before the
+                                 model has closed crossing S+512
+   Busy events of a lost run     Header-only form and one event per L1A
+                                 (``run_lost`` only, where the L1IDs of runs
+                                 are left open by the stall rules)
    Drain                         No event or primitive left expected at the end
    Unspecified cases             A stimulus that falls where the specification
                                  leaves the outcome free fails the test
@@ -109,40 +138,59 @@ fixed seed of the following table.
 
 .. table:: Top-level tests
 
-   ===================  ======  ========================================================
-   Test                 Boards  Content
-   ===================  ======  ========================================================
-   model_selfcheck      4       Hand-worked cases of the model alone
-   smoke                4       Default settings, a few tracks, twelve L1As
-   random_main          4       Aligned channels, random latency, window, road width,
-                                phase and dead time, 2% noise, tracks, 1 MHz L1As, BCRs,
-                                frame errors (two seeds)
-   random_main_16       16      The same at full size
-   reset_traffic        4       Two resets in mid-traffic, an L1A frame and a hit in the
-                                first crossing after each, an I2C read starting in the
-                                first cycle after each (two seeds)
-   config_commit        4       I2C and fast-command writes, refused and clamped values,
-                                shadow and active reads, commits at a natural boundary
-                                and at a BCR boundary, CMD.CLEAR, a foreign address
-   phase_change         4       Six committed phase changes under traffic
-   boundary_wrap        4       Sums of exactly 39, 40, 79 and 80 bins on channels at
-                                every coarse offset, through the bunch counter wrap
-   evcnt_rollover       4       ECR_RESET near 2^24, L1As through the wrap, ECR and L1A
-                                in one frame
-   derand_full          4       L1As with ``m_data_ready`` held low, busy events and runs
-   slot_edge            4       With every slot held, trailers released exactly one and
-                                two cycles before the slot decision of an L1A
-   test_pulse           4       Random board delays, width, mask, burst count and spacing
-                                and skew B, TPs and CALs at random times, some while the
-                                generator is busy
-   l1_upset             4       Bit flip in the level-1 SRAM (see section 5)
-   cfg_upset            4       Bit flip in one copy of a configuration triplet
-                                (see section 5)
-   trig_latency         16      Random coarse and fine offsets, dense tracks, K of every
-                                primitive
-   zero_loss            16      20,000 events at 1 MHz with 2% occupancy and ready every
-                                other cycle
-   ===================  ======  ========================================================
+   ==========================  ======  ========================================================
+   Test                        Boards  Content
+   ==========================  ======  ========================================================
+   model_selfcheck             4       Hand-worked cases of the model alone
+   smoke                       4       Default settings, a few tracks, twelve L1As
+   random_main                 4       Aligned channels, random latency, window, road width,
+                                       phase and dead time, 2% noise, tracks, 1 MHz L1As, BCRs,
+                                       frame errors (two seeds)
+   random_main_16              16      The same at full size
+   reset_traffic               4       Two resets in mid-traffic, an L1A frame and a hit in the
+                                       first crossing after each, an I2C read starting in the
+                                       first cycle after each (two seeds)
+   config_commit               4       I2C and fast-command writes, refused and clamped values,
+                                       shadow and active reads, commits at a natural boundary
+                                       and at a BCR boundary, CMD.CLEAR, a foreign address
+   phase_change                4       Six committed phase changes under traffic
+   boundary_wrap               4       Sums of exactly 39, 40, 79 and 80 bins on channels at
+                                       every coarse offset, through the bunch counter wrap
+   evcnt_rollover              4       ECR_RESET near 2^24, L1As through the wrap, ECR and L1A
+                                       in one frame
+   derand_full                 4       L1As with ``m_data_ready`` held low, busy events and runs
+   slot_edge                   4       With every slot held, trailers released exactly one and
+                                       two cycles before the slot decision of an L1A
+   test_pulse                  4       Random board delays, width, mask, burst count and spacing
+                                       and skew B, TPs and CALs at random times, some while the
+                                       generator is busy
+   l1_upset                    4       Single flips in every word of the level-1 storage, double
+                                       flips in one word with and without a single flip in
+                                       another, records read by one and by two L1As
+   cfg_upset                   4       40 flips in the active copies under traffic (scrub
+                                       count, voted reads), a shadow flip that refuses a commit,
+                                       the commit after the register is rewritten
+   strobe_error                4       Three missing strobes and three strobes at a wrong
+                                       phase under traffic, status and counter reads
+   run_lost                    4       130 L1As with ``m_data_ready`` low, then 24 ECRs each
+                                       followed by two L1As, ``RUN_LOST`` and its clear
+   write_race                  4       I2C and fast-command writes to one address with the I2C
+                                       acknowledge swept over the fast-command completion
+   hist_swap                   4       Swaps under noise, tracks, L1As and test pulses fed back
+                                       through the cable model, a swap waiting for the release,
+                                       a reset a few cycles after a release, the frozen banks
+                                       read and compared
+   smoke_random_start          4       Smoke from a random initial state of ``ctc_top``
+   random_main_random_start    4       random_main from a random initial state
+   reset_traffic_random_start  4       reset_traffic from a random initial state
+   trig_latency                16      Random coarse and fine offsets, dense tracks, K of every
+                                       primitive
+   zero_loss                   16      20,000 events at 1 MHz with 2% occupancy and ready every
+                                       other cycle
+   cal_align                   16      Alignment target (section 4)
+   phase_scan                  4       Phase-scan target (section 4)
+   bcr_place                   4       BCR placement by the BCID histogram (section 4)
+   ==========================  ======  ========================================================
 
 3 Cover Points
 ==============
@@ -166,6 +214,28 @@ following table.
    Primitive overflow           0 and 1
    ===========================  ==================================================
 
+The scan monitor, upsets and status registers have no covergroup yet. The
+tests that reach each of their features are given in the following table.
+
+.. table:: Features reached by directed tests
+
+   =============================================  ===============================
+   Feature                                        Tests
+   =============================================  ===============================
+   Fine-time, BCID and three-bunch banks read     hist_swap, phase_scan, bcr_place
+   Swap at a BCR boundary and at a natural one    hist_swap, bcr_place
+   Swap waiting for the release and the sweep     hist_swap
+   Reset a few cycles after a release             hist_swap
+   Test pulses through the cable model            hist_swap, cal_align
+   Level-1 single and double errors, re-reads     l1_upset
+   Scrub of an active copy, refused commit        cfg_upset
+   Missing and early strobes                      strobe_error
+   ``RUN_LOST`` and its clear                     run_lost
+   I2C and fast-command write on one address      write_race
+   ``READOUT_STATUS``, ``TP_STATUS``, ``BCID``,   every test (final reads)
+   ``XING`` and ``HIST_LOST_CNT`` reads
+   =============================================  ===============================
+
 4 Customer Corner Cases and Targets
 ===================================
 
@@ -178,12 +248,36 @@ The customer's corner cases map to tests as follows.
    ===============================================  =================================
    Corrected time exactly on a crossing boundary    boundary_wrap
    Assigned crossing past BCID 3563                 boundary_wrap
-   L1A while the derandomizer is full               derand_full
-   Global phase change under traffic                phase_change
+   L1A while the derandomizer is full               derand_full, run_lost
+   Global phase change under traffic                phase_change, phase_scan
    Event-counter rollover at 2^24                   evcnt_rollover
    Single-bit upset in the level-1 SRAM             l1_upset
    Single-bit upset in a configuration triplet      cfg_upset
    ===============================================  =================================
+
+The targets are measured as follows.
+
+* Alignment. Each board in turn fires three test pulses with a random board
+  delay (0 to 7 crossings and 0 to 39 bins), the pulse driver feeds them to
+  the board's channels through a random cable and flight time of 104 to 186
+  bins, and an L1A with a five-crossing window reads them back. The
+  testbench's calibration software takes the median arrival of each
+  channel, writes the fine and coarse offsets through I2C and commits them
+  at a BCR boundary. Physics-like pulses (the same cable model plus 0 to 3
+  bins of jitter) then read back through L1As must sit within 4 bins of
+  bin 20 of the triggered crossing.
+* Phase scan. The channels are aligned, every arrival is shifted by a random
+  16 bins or less, and ``PHASE`` is stepped from 0 to 39. Each point is
+  committed with a swap at one BCR boundary and gets 1,000 L1As two
+  crossings apart with a track in every triggered bunch. The frozen
+  three-bunch counters give the ratio of T hits to T-1, T and T+1 hits, and
+  the phase where it falls through half height gives the shift.
+* BCR placement. Tracks fill a random set of bunch trains of the machine
+  orbit, and the machine's BCR is sent with a random offset. One orbit of
+  the BCID histogram of a random board is read whole, and its correlation
+  with the train pattern gives the offset.
+* Swap under traffic. Four banks in a row are read, and per channel their
+  sum must equal the model's count of entries removed since ``HIST_READY``.
 
 The measured targets are written into the test log as ``TARGET`` lines, as
 the following table shows.
@@ -197,6 +291,11 @@ the following table shows.
                           equal to the specification's 24
    Zero loss              No lost and no busy event over      zero_loss
                           20,000 events
+   Alignment              99% of channels within 4 bins       cal_align
+                          (2.5 ns) of the common target
+   Phase scan             Injected shift found within 2 bins  phase_scan
+   BCR placement          Injected offset found exactly       bcr_place
+   Swap under traffic     Every entry in exactly one bank     hist_swap
    =====================  ==================================  ===================
 
 The figures measured by ``python3 scripts/run_tests.py --list dv/tb/tests.list
@@ -211,20 +310,43 @@ The figures measured by ``python3 scripts/run_tests.py --list dv/tb/tests.list
    zero_loss          20,000 events, 0 lost, 0 busy (8.08 M cycles)   238 s
    =================  ==============================================  ===========
 
+The figures measured by ``python3 scripts/run_tests.py --list dv/tb/tests.list
+--only "cal_align phase_scan bcr_place hist_swap"`` are given in the
+following table.
+
+.. table:: Measured scan targets
+
+   =================  ==============================================  ===========
+   Test               Result                                          Wall time
+   =================  ==============================================  ===========
+   cal_align          256 of 256 channels within 4 bins, 0 misses     40 s
+                      (16 boards)
+   phase_scan         Shift 4 bins injected, 4.5 found                31 s
+   bcr_place          Offset 2546 injected, 2546 found                31 s
+   hist_swap          248,275 entries of 18 channels over four        62 s
+                      banks, each counted exactly once
+   =================  ==============================================  ===========
+
 5 Limitations
 =============
 
-The following items are not yet verified at the top level:
+The following items are not verified at the top level, or only in part:
 
-* The calibration target, the phase scan and the histograms. The model does
-  not yet predict the scan monitor, so its registers are not compared, and
-  the test pulses are not yet fed back through the cable model.
-* The upset tests fail on purpose until the design documents a hierarchical
-  reference for the bit flip. They are listed as known issues.
-* Runs from a random initial state of the design wait for a make variable
-  of the simulator include that selects it.
-* Irregular strobes (``STROBE_ERR``) and refused commits are not stimulated.
-* Descriptor-queue overflow (``RUN_LOST``), double errors in the level-1
-  buffer and the ``READOUT_STATUS``, ``TP_STATUS``, ``BCID`` and ``XING``
-  registers are not compared.
-* I2C and fast-command writes completing in one cycle are not aimed at.
+* Only the frozen fine-time words of the BCID board and two more channels
+  are read in each bank of hist_swap, and the BCID bins up to 16 past the
+  last bin the model has filled. A full read of the fine-time histogram
+  takes 2,560 I2C reads at 4 boards and 10,240 at 16.
+* The order of an I2C and a fast-command write completing in one cycle
+  cannot be told apart from a one-cycle shift of the I2C latency, which the
+  specification does not fix. write_race checks that the outcome changes
+  once over the sweep.
+* ``SWAP_PENDING`` between a plain swap request and its boundary, a swap
+  requested while another is armed or during the drain after S, and
+  increments lost by the fine-time histogram (``HIST_LOST``) are not
+  stimulated.
+* Primitives and L1A windows of the crossings next to an irregular strobe
+  are not compared, as the specification leaves them open.
+* Which busy L1As of a stall become runs is left open by the specification,
+  so run_lost checks the form and number of busy events, not their L1IDs.
+* cfg_upset fails on ``CFG_STATUS.COMMIT_REFUSED`` and is listed as a known
+  issue.

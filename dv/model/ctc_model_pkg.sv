@@ -528,14 +528,19 @@ package ctc_model_pkg;
     bit      strict;
     string   warnings[$];
 
-    // Totals of the active and frozen banks since reset, for the log
+    // Totals since HIST_READY, whatever the bank, and their values at the
+    // last swap
     longint  fine_total;
     longint  l1a_total;
+    longint  channel_total[];
+    longint  channel_at_swap[];
 
     function new(int n_boards);
       this.n_boards = n_boards;
       n_ch = 16 * n_boards;
       for (int b = 0; b < 2; b++) fine[b] = new[n_ch * BINS];
+      channel_total   = new[n_ch];
+      channel_at_swap = new[n_ch];
       reset(0);
     endfunction
 
@@ -562,6 +567,10 @@ package ctc_model_pkg;
       lost         = 0;
       fine_total   = 0;
       l1a_total    = 0;
+      foreach (channel_total[c]) begin
+        channel_total[c]   = 0;
+        channel_at_swap[c] = 0;
+      end
     endfunction
 
     // The testbench read SWEEP_BUSY 0 (and HIST_READY 1) in this cycle
@@ -615,6 +624,7 @@ package ctc_model_pkg;
         draining     = 1;
         frozen_valid = 0;
         swaps++;
+        foreach (channel_total[c]) channel_at_swap[c] = channel_total[c];
       end
       if (draining && x == swap_xing + FROZEN_XINGS) begin
         draining     = 0;
@@ -633,6 +643,7 @@ package ctc_model_pkg;
       if (!counting(1, "fine-time increment")) return;
       if (fine[active][c * BINS + f] < HIST_MAX) fine[active][c * BINS + f]++;
       fine_total++;
+      channel_total[c]++;
     endfunction
 
     function void count_bcid(int bcid, int hits);

@@ -92,6 +92,7 @@ class ctc_env;
   bit               loose_busy;
   int               loose_checked;
   int               hist_words_checked;
+  longint           bank_sum[int];
 
   function new(virtual ctc_tb_if vif, int n_boards, string test_name);
     this.vif       = vif;
@@ -747,6 +748,8 @@ class ctc_env;
       pointer = A_FINE_HIST + 64 * channels[i];
       i2c_read(pointer, BINS, data);
       void'(compare_reads(pointer, data, what));
+      if (!bank_sum.exists(channels[i])) bank_sum[channels[i]] = 0;
+      foreach (data[f]) bank_sum[channels[i]] += data[f];
     end
   endtask
 

@@ -641,6 +641,25 @@ class ctc_tests extends ctc_env;
           wait_sweep_done("release");
         end
       end else begin
+        // Four banks in a row hold every entry removed since HIST_READY
+        // exactly once: their sums match the model's count up to the
+        // last swap, whatever the bank
+        int sum_errors;
+        longint entries;
+        sum_errors = 0;
+        entries = 0;
+        foreach (hist_channels[i]) begin
+          int c;
+          c = hist_channels[i];
+          entries += model.scan.channel_at_swap[c];
+          if (bank_sum[c] != model.scan.channel_at_swap[c]) begin
+            sum_errors++;
+            fail($sformatf("channel %0d: %0d counts in four banks, %0d entries removed", c, bank_sum[c],
+                           model.scan.channel_at_swap[c]));
+          end
+        end
+        $display("TARGET swap_under_traffic %0d channels, %0d entries over four banks, %0d channels not counted exactly once",
+                 hist_channels.size(), entries, sum_errors);
         // Release by fast command, and a reset a few cycles after it
         x = model.xing + 12;
         schedule_write(x, A_CMD, 16'h0004);
