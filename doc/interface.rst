@@ -453,7 +453,8 @@ A record with a double error is delivered empty (BCID 0) with the DBE flag,
 and with SBE as well when another of its words was corrected. Three or more
 flips that decode as a single error in an unused pad bit are reported as a
 double error. ``L1_SBE_CNT`` and ``L1_DBE_CNT`` count per 64-bit word per
-read, so a record read for several L1As counts each time.
+read, so a record read for several L1As, or for the three-bunch counts of
+any L1A, busy or not, counts each time.
 
 8.5 Three-bunch counts
 ----------------------
@@ -605,12 +606,16 @@ new bank when ``T >= S``. ``SWAP_XING`` reads S.
 
 The old bank becomes readable when its queued increments have drained and
 the record of crossing S+512 has closed, because L1As of crossings before S
-arrive up to one level-1 latency later. ``FROZEN_VALID`` is then set. Software reads it and writes ``CMD.RELEASE``,
-which clears ``FROZEN_VALID`` and sweeps the bank to zero. A swap requested
-while a frozen bank is valid or being swept waits, and ``SWAP_PENDING``
+arrive up to one level-1 latency later. ``FROZEN_VALID`` is then set.
+Software reads it and writes ``CMD.RELEASE``, which clears ``FROZEN_VALID``
+and sweeps the bank to zero. A swap requested while a frozen bank is valid or
+being swept, or between S and the frozen point, waits, and ``SWAP_PENDING``
 reads 1. It then takes effect by the same rule, counted from the end of the
-sweep. A release with no frozen bank is ignored. A swap and a release in one
-write act release first.
+sweep. A swap requested while another is armed is ignored, and
+``SWAP_PENDING`` reads 1 only while a request waits. A release with no
+frozen bank is ignored. A swap and a release in one write act release first.
+A sweep writes one memory row per idle cycle of each engine, about 250
+cycles without traffic and longer under traffic.
 
 After reset both banks are swept. ``HIST_READY`` is set when the sweep ends.
 Records closed before that are not counted.
@@ -738,8 +743,9 @@ event counter, BCID, XING and the histograms alone.
    0x0000          CHIP_ID                 R     0xC7C1   Identifier
    0x0001          VERSION                 R     0x0100   Version
    0x0002          CMD                     C     0        [0] COMMIT, [1] SWAP, [2] RELEASE, [3] CLEAR
-   0x0003          CFG_STATUS              R     0        [0] COMMIT_PENDING, [1] COMMIT_REFUSED,
-                                                          [2] RANGE_ERR (sticky)
+   0x0003          CFG_STATUS              R     0        [0] COMMIT_PENDING, [1] COMMIT_REFUSED
+                                                          (until a commit is taken), [2] RANGE_ERR
+                                                          (sticky)
    0x0004          SCRUB_CNT               R     0        Registers repaired by the scrub
    0x0005          RANGE_ERR_CNT           R     0        Refused or clamped writes
    0x0006          COMMIT_CNT              R     0        Commits taken

@@ -16,7 +16,6 @@ package ctc_model_pkg;
   localparam int TRIG_LATENCY = 24;
   localparam int MAX_CAND     = 4;
   localparam int EVENT_SLOTS  = 16;
-  localparam int COMMIT_GUARD = 16;
   localparam int TOT_MAX      = 63;
   localparam int MAX_CH       = 256;
   localparam int BCID_BINS    = 3564;
@@ -363,23 +362,23 @@ package ctc_model_pkg;
     // depends on them.
     function bit boundary(longint x, longint cb);
       if (!commit_armed) return 0;
+      // A request completed at or before (B,0) is taken at B
       if (commit_fast) begin
-        if (x <= commit_xing + 1) return 0;
-        if (x == commit_xing + 2)
-          warnings.push_back($sformatf("fast-command commit of crossing %0d meets boundary %0d", commit_xing, x));
+        if (x <= commit_xing) return 0;
       end else begin
-        if (cb < commit_lo + COMMIT_GUARD) return 0;
-        if (cb < commit_hi + COMMIT_GUARD)
+        if (cb < commit_lo) return 0;
+        if (cb < commit_hi)
           warnings.push_back($sformatf("commit request near boundary %0d", x));
       end
-      if (write_hi >= cb - COMMIT_GUARD && write_lo < cb)
-        warnings.push_back($sformatf("shadow write in the free window of boundary %0d", x));
+      if (write_hi > cb && write_lo <= cb)
+        warnings.push_back($sformatf("shadow write at boundary %0d", x));
       commit_armed = 0;
       if (parity_bad.size() > 0) begin
         commit_refused = 1;
         if (commit_refused_cnt < 65535) commit_refused_cnt++;
         return 0;
       end
+      commit_refused = 0;
       version.push_back(shadow.copy());
       version_from.push_back(x);
       if (commit_cnt < 65535) commit_cnt++;
