@@ -583,8 +583,8 @@ The monitor keeps three histograms, each in two banks. Counters saturate.
    ===========  ======================  =====  ===============================================
    Fine time    N_CH x 40               16     +1 at (channel, corrected fine time) for every
                                                entry removed by a record close
-   BCID         3564                    16     + hits of board HIST_BOARD in record A, at
-                                               BCID(A)
+   BCID         3564                    16     Hits of board HIST_BOARD in record A, added
+                                               at BCID(A)
    Three-bunch  N_BOARDS x 4            24     Per board: hits in T-1, T, T+1, and +1 L1A
    ===========  ======================  =====  ===============================================
 
@@ -824,9 +824,9 @@ resource.
 
 .. table:: Outcomes of meeting requests
 
-   ================================================  ==========================================
-   Case                                              Outcome
-   ================================================  ==========================================
+   =================================================  ============================================
+   Case                                               Outcome
+   =================================================  ============================================
    I2C and fast-command write in one cycle            I2C first, fast command second (13.1)
    Shadow write and commit boundary                   At or before (B,0): included; later: held
                                                       for the next commit (13.4)
@@ -840,4 +840,4 @@ resource.
    Close, completion and leading edge in one cycle    Close, completion, edge (6.2)
    L1A in the first crossing after reset              Served with no-data records (8.4)
    L1A with no free slot                              Busy header-only event (9.1)
-   ================================================  ==========================================
+   =================================================  ============================================
