@@ -211,7 +211,7 @@ module tb_edge;
   // Main
   // ---------------------------------------------------------------------------
   initial begin
-    int D = 4;
+    automatic int D = 4;
     $display("TEST STARTED tb_edge");
     // Dead time and mask change every 20 crossings, as commits at boundaries
     for (int x = 0; x < XINGS; x++) begin
@@ -229,9 +229,9 @@ module tb_edge;
     end
     // Random levels: channels differ in density and pulse length
     for (int c = 0; c < N_CH; c++) begin
-      int t = $urandom_range(10);
+      automatic int t = $urandom_range(10);
       while (t < N_BINS - 200) begin
-        int width = (c % 4 == 0) ? $urandom_range(50, 80) : $urandom_range(1, 6);
+        automatic int width = (c % 4 == 0) ? $urandom_range(50, 80) : $urandom_range(1, 6);
         for (int k = 0; k < width; k++) stream[c][t+k] = 1;
         t += width + ((c % 2) ? $urandom_range(1, 6) : $urandom_range(1, 100));
       end
