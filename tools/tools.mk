@@ -19,6 +19,17 @@ sim_run = $(SIM) $(SIM_FLAGS) -f $(1) --top $(2) --seed $(5) \
   $(foreach d,$(3),+define+$(d)) $(foreach p,$(4),-G $(p)) $(6) \
   $(if $(7),--two-state=random:$(word 1,$(7)) --two-state-module $(word 2,$(7)))
 
+# Gate-level simulation of a synthesized netlist: the kit's cell models are
+# read as libraries, without their timing, and every flop starts at X. Files
+# with no time unit of their own take 1ns/1ps. $(1) file list, $(2)
+# testbench top, $(3) seed, $(4) plusargs.
+GLS_SIM_FLAGS ?= -nospecify --timescale 1ns/1ps
+
+gls_sim_run = $(SIM) $(GLS_SIM_FLAGS) -f $(1) --top $(2) --seed $(3) $(4)
+
+# File list words that read $(1) as cell libraries
+gls_cell_words = $(foreach f,$(1),-v $(f))
+
 # -----------------------------------------------------------------------------
 # Elaboration check
 # -----------------------------------------------------------------------------
