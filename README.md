@@ -48,7 +48,21 @@ bunch crossing, and is written in Verilog-2005 for ASAP7.
 - I2C and fast-command configuration into shadow registers committed at the
   orbit boundary, with triplicated and scrubbed active registers.
 
-The specification is `doc/interface.rst`. Software uses `sw/ctc_regs.h`.
+The specification is `doc/interface.rst`, the review findings are in
+`doc/design_review.rst`, the test plan is `doc/test_plan.rst` and the mutant
+check is described in `doc/mutants.rst`. Software uses `sw/ctc_regs.h`.
+
+## Layout of the repository
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | RTL, one module per file, and the file list `rtl/ctc.f` |
+| `dv/` | Reference model, testbenches, bound checkers, proofs, test lists and mutant table |
+| `doc/` | Specification, review table, test plan, mutant check |
+| `syn/` | Constraints and the layout settings |
+| `sw/` | Register header |
+| `scripts/` | Test runner, mutant script, report readers |
+| `tools/` | Everything that names the team's tools; `tools/README.rst` lists them, their versions and the step each one runs |
 
 ## Build and test
 
@@ -58,12 +72,51 @@ The test command, which CI runs, is:
 make ci
 ```
 
-It runs `make lint`, `make test`, `make elab` and `make mutants`. Other
-targets are `make coverage`, `make formal`, `make synth` and `make pnr`. The tools behind each step and their versions are listed in
-`tools/README.rst`.
+It runs `make lint`, `make test`, `make elab` and `make mutants`. One test
+runs with `make test T=name`. The other targets are `make coverage`,
+`make formal`, `make synth` and `make pnr`. The tools behind each step and
+their versions are listed in `tools/README.rst`.
+
+`make synth` takes the full 256-channel design through synthesis at the slow
+corner. `make pnr` lays out the four-board top level and the units below
+40,000 cells at full size, each alone, from one configuration and one
+constraint file. The units above 40,000 cells (configuration, edge, deskew
+and scan monitor) are laid out only inside the four-board top level.
 
 ## Measured results
 
-Each figure names the make target that measured it.
+Each figure names the make target that measured it. Target figures are the
+requirements' own.
+
+| Item | Target | Measured | Make target |
+|---|---|---|---|
+| Channels within ±2.5 ns after one calibration pass, 16 boards | 99% | 256 of 256 (100%), no misses | `make test T=cal_align` |
+| Trigger-primitive latency from the start of the assigned crossing | one constant, at most 30 cycles | 24 cycles for every primitive | `make test T=trig_latency` |
+| Lost or busy events at 1 MHz Poisson L1As, 2-crossing spacing, serializer at one word per two cycles, 16 boards | 0 | 20,000 events, 0 lost, 0 busy | `make test T=zero_loss` |
+| Phase scan with the three-bunch counters | within 2 bins | 4 bins injected, 4.5 found | `make test T=phase_scan` |
+| BCR placement from the hits-versus-BCID histogram | found | 2546 injected, 2546 found | `make test T=bcr_place` |
+| Mutants killed | 30 drawn, at most 2 waived | 30 of 30 | `make mutants` |
+| Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +77.8 ps | `make synth` |
+| Cells, flops and area of the full design | | 457,956 cells, 92,436 flops, 122,503 µm² | `make synth` |
+| Flops in each configuration copy | three equal copies | 3,076, 3,076, 3,076 | `make synth` |
+
+The layout results of `make pnr` at the slow (WC) and fast (BC) corners are
+given in the following table. Slacks are in ps after routing.
+
+| Block | Routed cells | DRC | WC setup | WC hold | BC setup | BC hold | Equivalence |
+|---|---|---|---|---|---|---|---|
+| ctc_timing | 8,422 | 0 | 881.5 | 61.4 | 1196.4 | 6.1 | proved |
+| ctc_coinc | 21,458 | 0 | 1637.7 | 59.5 | 1791.6 | 6.7 | proved |
+| ctc_l1buf | 23,206 | 0 | 902.8 | 42.2 | 1270.5 | 6.4 | proved |
+| ctc_match | 18,908 | 0 | 1291.9 | 55.8 | 1383.1 | 5.2 | proved |
+| ctc_derand | 11,920 | 0 | 1118.8 | 52.9 | 1295.1 | 6.9 | proved |
+| ctc_pack | 2,992 | 0 | 1144.8 | 60.9 | 1308.8 | 7.2 | proved |
+| ctc_tpgen | 3,305 | 0 | 1192.0 | 61.9 | 1597.8 | 7.4 | proved |
 
 ## Known issues
+
+- The four-board top level did not finish `make pnr` on the current RTL:
+  the router left 295 DRC violations and the parasitics step stopped. An
+  earlier layout of the same block, before the last RTL changes, routed with
+  0 violations, +98.1 ps setup and +5.8 ps hold at the worst corners, and was
+  proved equal to its RTL.
