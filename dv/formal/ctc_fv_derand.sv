@@ -1,0 +1,592 @@
+// =============================================================================
+// ctc_fv_derand.sv : derandomizer proof harness
+// =============================================================================
+`include "ctc_defs.vh"
+
+module ctc_fv_derand #(
+    parameter N_BOARDS = 4
+) (
+    input wire clk,
+
+    // Free inputs of the proof
+    input wire                          rst_n,
+    input wire                          l1a_valid,
+    input wire  [      `CTC_L1ID_W-1:0] l1a_l1id,
+    input wire                          rec_valid,
+    input wire  [`CTC_REC_W(16*N_BOARDS)-1:0] rec_data,
+    input wire  [  `CTC_REC_FLAG_W-1:0] rec_flags,
+    input wire                          rec_last,
+    input wire  [      `CTC_BCID_W-1:0] rec_bcid,
+    input wire                          rec_bcid_na,
+    input wire  [  `CTC_BUSY_THR_W-1:0] busy_threshold,
+    input wire                          desc_ready,
+    input wire                          drd_valid,
+    input wire  [   `CTC_SLOT_ID_W-1:0] drd_slot,
+    input wire  [                  2:0] drd_pos,
+    input wire                          free_valid,
+    input wire  [   `CTC_SLOT_ID_W-1:0] free_slot,
+    input wire                          clear,
+    input wire                          reg_rd,
+    input wire  [      `CTC_REG_AW-1:0] reg_addr,
+    input wire                          pick
+);
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam N_CH = 16 * N_BOARDS;
+  localparam REC_W = `CTC_REC_W(N_CH);
+  localparam L1ID_W = `CTC_L1ID_W;
+  localparam SLOT_W = `CTC_SLOT_ID_W;
+  localparam SLOTS = `CTC_SLOTS;
+  localparam COUNT_W = `CTC_RUN_CNT_W;
+  localparam PEND_ADDR_W = 5;
+  localparam DESC_ADDR_W = 7;
+
+  // Descriptor entry fields
+  localparam D_RUN = 0;
+  localparam D_L1ID_LSB = 1;
+  localparam D_BUSY = 1 + L1ID_W + `CTC_BCID_W + `CTC_EVF_BUSY;
+  localparam D_PAYLOAD_LSB = 1 + L1ID_W + `CTC_BCID_W + `CTC_EVF_W;
+  localparam D_SLOT_LSB = D_PAYLOAD_LSB + 3 + 2 * `CTC_WIN_MAX;
+  localparam PEND_BUSY = SLOT_W + L1ID_W;
+
+  localparam [`CTC_PHASE_W-1:0] RELEASE_PHASE = 4'd2;
+  localparam [`CTC_PHASE_W-1:0] LAST_PHASE = 4'd9;
+
+  // ---------------------------------------------------------------------------
+  // Time base
+  // ---------------------------------------------------------------------------
+  reg               init_reg = 1'b1;
+  reg [`CTC_PHASE_W-1:0] phase_reg;
+
+  always @(posedge clk) begin
+    init_reg <= 1'b0;
+    phase_reg <= (phase_reg == LAST_PHASE) ? {`CTC_PHASE_W{1'b0}} : phase_reg + 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Unit under proof
+  // ---------------------------------------------------------------------------
+  wire                      rec_ready;
+  wire                      desc_valid;
+  wire [      L1ID_W-1:0]   desc_l1id;
+  wire [ `CTC_BCID_W-1:0]   desc_bcid;
+  wire [  `CTC_EVF_W-1:0]   desc_flags;
+  wire [             2:0]   desc_len;
+  wire [      SLOT_W-1:0]   desc_slot;
+  wire [`CTC_WIN_MAX-1:0]   desc_keep;
+  wire [`CTC_WIN_MAX-1:0]   desc_xing_only;
+  wire [     COUNT_W-1:0]   desc_count;
+  wire                      drsp_valid;
+  wire [       REC_W-1:0]   drsp_rec;
+  wire [`CTC_REC_FLAG_W-1:0] drsp_flags;
+  wire                      busy;
+  wire                      reg_ack;
+  wire [ `CTC_REG_DW-1:0]   reg_rdata;
+
+  ctc_derand #(
+      .N_BOARDS(N_BOARDS)
+  ) u_derand (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .i_phase         (phase_reg),
+      .s_l1a_valid     (l1a_valid),
+      .s_l1a_l1id      (l1a_l1id),
+      .s_rec_valid     (rec_valid),
+      .s_rec_ready     (rec_ready),
+      .s_rec           (rec_data),
+      .s_rec_flags     (rec_flags),
+      .s_rec_last      (rec_last),
+      .s_rec_bcid      (rec_bcid),
+      .s_rec_bcid_na   (rec_bcid_na),
+      .i_busy_threshold(busy_threshold),
+      .m_desc_valid    (desc_valid),
+      .m_desc_ready    (desc_ready),
+      .m_desc_l1id     (desc_l1id),
+      .m_desc_bcid     (desc_bcid),
+      .m_desc_flags    (desc_flags),
+      .m_desc_len      (desc_len),
+      .m_desc_slot     (desc_slot),
+      .m_desc_keep     (desc_keep),
+      .m_desc_xing_only(desc_xing_only),
+      .m_desc_count    (desc_count),
+      .s_drd_valid     (drd_valid),
+      .s_drd_slot      (drd_slot),
+      .s_drd_pos       (drd_pos),
+      .m_drd_valid     (drsp_valid),
+      .m_drd_rec       (drsp_rec),
+      .m_drd_flags     (drsp_flags),
+      .s_free_valid    (free_valid),
+      .s_free_slot     (free_slot),
+      .o_busy          (busy),
+      .i_clear         (clear),
+      .i_reg_rd        (reg_rd),
+      .i_reg_addr      (reg_addr),
+      .o_reg_ack       (reg_ack),
+      .o_reg_rdata     (reg_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Internal views
+  // ---------------------------------------------------------------------------
+  wire                   l1a_wait = u_derand.l1a_wait_reg;
+  wire [     L1ID_W-1:0] l1a_held = u_derand.l1a_l1id_reg;
+  wire                   decide = u_derand.decide;
+  wire                   take_slot = u_derand.take_slot;
+  wire [     SLOT_W-1:0] alloc_slot = u_derand.alloc_slot;
+  wire [      SLOTS-1:0] free_mask = u_derand.free_mask_reg;
+  wire [       SLOT_W:0] free_count = u_derand.free_count_reg;
+  wire [PEND_ADDR_W-1:0] pend_wr = u_derand.pend_wr_ptr_reg;
+  wire [PEND_ADDR_W-1:0] pend_rd = u_derand.pend_rd_ptr_reg;
+  wire [  PEND_ADDR_W:0] pend_count = u_derand.pend_count_reg;
+  wire                   rec_done = u_derand.rec_done;
+  wire [            2:0] rec_pos = u_derand.rec_pos_reg;
+  wire                   enq_valid = u_derand.enq_valid_reg;
+  wire                   enq_busy = u_derand.enq_busy_reg;
+  wire [     SLOT_W-1:0] enq_slot = u_derand.enq_slot_reg;
+  wire [     L1ID_W-1:0] enq_l1id = u_derand.enq_l1id_reg;
+  wire                   demote = u_derand.demote;
+  wire                   push_single = u_derand.push_single;
+  wire                   push_run = u_derand.push_run;
+  wire                   join_run = u_derand.join_run;
+  wire                   tail_joinable = u_derand.tail_joinable;
+  wire                   event_busy = u_derand.event_busy;
+  wire [DESC_ADDR_W:0]   desc_count_q = u_derand.desc_count_reg;
+  wire [DESC_ADDR_W:0]   ram_count = u_derand.ram_count_reg;
+  wire [DESC_ADDR_W-1:0] desc_wr = u_derand.desc_wr_ptr_reg;
+  wire [DESC_ADDR_W-1:0] desc_rd = u_derand.desc_rd_ptr_reg;
+  wire                   desc_re = u_derand.desc_re;
+  wire                   desc_pop = u_derand.desc_pop;
+  wire                   out_valid = u_derand.out_valid_reg;
+  wire                   tail_run = u_derand.tail_run_reg;
+  wire [     L1ID_W-1:0] tail_l1id = u_derand.tail_l1id_reg;
+  wire [     L1ID_W-1:0] tail_next = u_derand.tail_next_reg;
+  wire [    COUNT_W-1:0] tail_count = u_derand.tail_count_reg;
+
+  localparam PEND_W = 1 + SLOT_W + L1ID_W;
+  localparam DESC_W = D_PAYLOAD_LSB + COUNT_W;
+
+  wire [DESC_ADDR_W-1:0] desc_last = desc_wr - 1'b1;
+  wire [     DESC_W-1:0] tail_entry = u_derand.u_desc.g_array.memory[desc_last];
+  wire [     DESC_W-1:0] out_entry = u_derand.u_desc.g_array.rdata_reg;
+
+  function automatic [COUNT_W-1:0] entry_count;
+    input [DESC_W-1:0] entry;
+    begin
+      entry_count = entry[D_BUSY] ? entry[D_PAYLOAD_LSB+:COUNT_W] : {{(COUNT_W - 1) {1'b0}}, 1'b1};
+    end
+  endfunction
+
+  function automatic pend_in_range;
+    input [PEND_ADDR_W-1:0] addr;
+    input [PEND_ADDR_W-1:0] rd;
+    input [PEND_ADDR_W:0] count;
+    reg [PEND_ADDR_W-1:0] offset;
+    begin
+      offset = addr - rd;
+      pend_in_range = {1'b0, offset} < count;
+    end
+  endfunction
+
+  function automatic desc_in_range;
+    input [DESC_ADDR_W-1:0] addr;
+    input [DESC_ADDR_W-1:0] rd;
+    input [DESC_ADDR_W:0] count;
+    reg [DESC_ADDR_W-1:0] offset;
+    begin
+      offset = addr - rd;
+      desc_in_range = {1'b0, offset} < count;
+    end
+  endfunction
+
+
+  // ---------------------------------------------------------------------------
+  // Environment
+  // ---------------------------------------------------------------------------
+  // The timing unit releases one L1A per crossing at phase 2. The matcher
+  // sends 1 to 5 records per L1A and leaves at most 32 L1As waiting for them.
+  // The packer frees only slots that it holds.
+  reg               started_reg = 1'b0;
+  reg [SLOTS-1:0]   held_reg;
+
+  always @(*) begin
+    if (init_reg) assume (!rst_n);
+    assume (phase_reg <= LAST_PHASE);
+    if (l1a_valid) assume (rst_n && phase_reg == RELEASE_PHASE && pend_count < 6'd32);
+    if (rec_valid && rec_pos == 3'd4) assume (rec_last);
+    if (free_valid) assume (held_reg[free_slot]);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      started_reg <= 1'b1;
+      held_reg    <= {SLOTS{1'b0}};
+    end else begin
+      held_reg <= (held_reg & ~(free_valid ? ({{(SLOTS - 1) {1'b0}}, 1'b1} << free_slot) : {SLOTS{1'b0}}))
+          | ((desc_pop && !desc_flags[`CTC_EVF_BUSY]) ? ({{(SLOTS - 1) {1'b0}}, 1'b1} << desc_slot) :
+          {SLOTS{1'b0}});
+    end
+  end
+
+  wire checking = started_reg && rst_n;
+
+  // ---------------------------------------------------------------------------
+  // Two consecutive L1As followed through the unit
+  // ---------------------------------------------------------------------------
+  // The first is any L1A (pick), the second the L1A after it. Every
+  // consecutive pair is covered because pick is free.
+  localparam [2:0] AT_NONE = 3'd0;
+  localparam [2:0] AT_WAIT = 3'd1;
+  localparam [2:0] AT_PEND = 3'd2;
+  localparam [2:0] AT_ENQ = 3'd3;
+  localparam [2:0] AT_DESC = 3'd4;
+  localparam [2:0] AT_OUT = 3'd5;
+  localparam [2:0] AT_GONE = 3'd6;
+
+  reg                     expect_next_reg;
+  wire                    take_first;
+  wire                    take_second;
+
+  genvar e;
+  generate
+    for (e = 0; e < 2; e = e + 1) begin : g_pair
+      reg [        2:0] at_reg;
+      reg [ L1ID_W-1:0] id_reg;
+      reg [PEND_ADDR_W-1:0] pend_addr_reg;
+      reg [DESC_ADDR_W-1:0] desc_addr_reg;
+      reg [COUNT_W-1:0] offset_reg;
+
+      wire take = (e == 0) ? take_first : take_second;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          at_reg <= AT_NONE;
+        end else begin
+          case (at_reg)
+            AT_NONE: begin
+              if (take) begin
+                at_reg <= AT_WAIT;
+                id_reg <= l1a_l1id;
+              end
+            end
+            AT_WAIT: begin
+              if (decide) begin
+                at_reg        <= AT_PEND;
+                pend_addr_reg <= pend_wr;
+              end
+            end
+            AT_PEND: begin
+              if (rec_done && pend_rd == pend_addr_reg) at_reg <= AT_ENQ;
+            end
+            AT_ENQ: begin
+              at_reg <= AT_DESC;
+              if (join_run) begin
+                desc_addr_reg <= desc_last;
+                offset_reg    <= tail_count;
+              end else begin
+                desc_addr_reg <= desc_wr;
+                offset_reg    <= {COUNT_W{1'b0}};
+              end
+            end
+            AT_DESC: begin
+              if (desc_re && desc_rd == desc_addr_reg) at_reg <= AT_OUT;
+            end
+            AT_OUT: begin
+              if (desc_pop) at_reg <= AT_GONE;
+            end
+            default: ;
+          endcase
+        end
+      end
+    end
+  endgenerate
+
+  wire [             2:0] at1 = g_pair[0].at_reg;
+  wire [             2:0] at2 = g_pair[1].at_reg;
+  wire [      L1ID_W-1:0] id1 = g_pair[0].id_reg;
+  wire [      L1ID_W-1:0] id2 = g_pair[1].id_reg;
+  wire [ PEND_ADDR_W-1:0] p1 = g_pair[0].pend_addr_reg;
+  wire [ PEND_ADDR_W-1:0] p2 = g_pair[1].pend_addr_reg;
+  wire [ DESC_ADDR_W-1:0] d1 = g_pair[0].desc_addr_reg;
+  wire [ DESC_ADDR_W-1:0] d2 = g_pair[1].desc_addr_reg;
+  wire [     COUNT_W-1:0] j1 = g_pair[0].offset_reg;
+  wire [     COUNT_W-1:0] j2 = g_pair[1].offset_reg;
+  wire [      DESC_W-1:0] entry1 = u_derand.u_desc.g_array.memory[d1];
+  wire [      DESC_W-1:0] entry2 = u_derand.u_desc.g_array.memory[d2];
+  wire [      PEND_W-1:0] pend1 = u_derand.pend_mem[p1];
+  wire [      PEND_W-1:0] pend2 = u_derand.pend_mem[p2];
+
+  assign take_first  = l1a_valid && pick && at1 == AT_NONE;
+  assign take_second = l1a_valid && at1 != AT_NONE && at2 == AT_NONE;
+
+  // A join with an L1ID that does not follow the run loses events by design
+  // (RUN_LOST), so the pair is only followed in traces without one.
+`ifdef FV_ORDER
+  always @(*) begin
+    if (rst_n) assume (!(join_run && !tail_joinable));
+  end
+`endif
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      expect_next_reg <= 1'b0;
+    end else begin
+      if (at1 == AT_OUT && desc_pop && j1 + 1'b1 == desc_count) expect_next_reg <= 1'b1;
+      else if (desc_pop) expect_next_reg <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Every slot followed through the unit
+  // ---------------------------------------------------------------------------
+  wire [SLOTS-1:0] slot_pend;
+  wire [SLOTS-1:0] slot_desc;
+  wire [SLOTS-1:0] slot_alone;
+  wire [PEND_ADDR_W-1:0] slot_pend_addr [0:SLOTS-1];
+  wire [DESC_ADDR_W-1:0] slot_desc_addr [0:SLOTS-1];
+
+  genvar s;
+  generate
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
+      localparam [SLOT_W-1:0] SLOT = s;
+
+      reg                   pend_reg;
+      reg [PEND_ADDR_W-1:0] pend_addr_reg;
+      reg                   desc_reg;
+      reg [DESC_ADDR_W-1:0] desc_addr_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          pend_reg <= 1'b0;
+          desc_reg <= 1'b0;
+        end else begin
+          if (take_slot && alloc_slot == SLOT) begin
+            pend_reg      <= 1'b1;
+            pend_addr_reg <= pend_wr;
+          end else if (rec_done && pend_rd == pend_addr_reg) begin
+            pend_reg <= 1'b0;
+          end
+          if (push_single && !event_busy && enq_slot == SLOT) begin
+            desc_reg      <= 1'b1;
+            desc_addr_reg <= desc_wr;
+          end else if (desc_re && desc_rd == desc_addr_reg) begin
+            desc_reg <= 1'b0;
+          end
+        end
+      end
+
+      wire [PEND_W-1:0] pend_entry = u_derand.pend_mem[pend_addr_reg];
+      wire [DESC_W-1:0] desc_entry = u_derand.u_desc.g_array.memory[desc_addr_reg];
+      wire at_free = free_mask[s];
+      wire at_enq = enq_valid && !enq_busy && enq_slot == SLOT;
+      wire at_out = out_valid && !out_entry[D_BUSY] && out_entry[D_SLOT_LSB+:SLOT_W] == SLOT;
+      wire at_held = held_reg[s];
+      wire [2:0] places = {2'b00, at_free} + {2'b00, pend_reg} + {2'b00, at_enq} +
+          {2'b00, desc_reg} + {2'b00, at_out} + {2'b00, at_held};
+
+      assign slot_pend[s] = pend_reg;
+      assign slot_desc[s] = desc_reg;
+      assign slot_pend_addr[s] = pend_addr_reg;
+      assign slot_desc_addr[s] = desc_addr_reg;
+      assign slot_alone[s] = places == 3'd1 &&
+          (!pend_reg || (pend_in_range(pend_addr_reg, pend_rd, pend_count) &&
+          !pend_entry[PEND_BUSY] && pend_entry[L1ID_W+:SLOT_W] == SLOT)) &&
+          (!desc_reg || (desc_in_range(desc_addr_reg, desc_rd, ram_count) &&
+          !desc_entry[D_BUSY] && !desc_entry[D_RUN] && desc_entry[D_SLOT_LSB+:SLOT_W] == SLOT));
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Properties at the ports
+  // ---------------------------------------------------------------------------
+  wire [COUNT_W-1:0] j1_next = j1 + 1'b1;
+
+  always @(*) begin
+    if (checking) begin
+`ifdef FV_ORDER
+      // Ordering and completeness of the descriptor stream
+      if (at1 == AT_OUT && desc_pop) begin
+        assert (desc_l1id + j1[L1ID_W-1:0] == id1 && j1 < desc_count);
+        if (j1_next < desc_count) assert (at2 != AT_NONE && desc_l1id + j1_next[L1ID_W-1:0] == id2);
+      end
+      if (expect_next_reg && desc_pop) assert (at2 != AT_NONE && desc_l1id == id2);
+
+`endif
+
+`ifdef FV_SLOTS
+      // Slots
+      if (desc_pop && !desc_flags[`CTC_EVF_BUSY]) assert (!held_reg[desc_slot]);
+      if (take_slot) assert (free_mask[alloc_slot]);
+      assert (free_count == $countones(free_mask));
+`endif
+
+      // Queues
+      assert (desc_count_q <= 8'd128);
+      if (u_derand.desc_push) assert (desc_count_q != 8'd128);
+      assert (pend_count <= 6'd32);
+      if (decide) assert (pend_count != 6'd32 || rec_done);
+      if (l1a_wait) assert (pend_count != 6'd32);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Invariants that make the properties inductive
+  // ---------------------------------------------------------------------------
+  wire [COUNT_W-1:0] tail_entry_count = entry_count(tail_entry);
+  wire [COUNT_W-1:0] out_count = entry_count(out_entry);
+  wire [COUNT_W-1:0] count1 = entry_count(entry1);
+  wire [COUNT_W-1:0] count2 = entry_count(entry2);
+  wire pend_empty = pend_count == 6'd0;
+  wire ram_empty = ram_count == 8'd0;
+
+  // Where one L1A of the pair is
+  function automatic place_ok;
+    input [2:0] at;
+    input [L1ID_W-1:0] id;
+    input [PEND_ADDR_W-1:0] p;
+    input [DESC_ADDR_W-1:0] d;
+    input [COUNT_W-1:0] j;
+    input [PEND_W-1:0] pend_entry;
+    input [DESC_W-1:0] desc_entry;
+    begin
+      case (at)
+        AT_WAIT: place_ok = l1a_wait && l1a_held == id;
+        AT_PEND: place_ok = pend_in_range(p, pend_rd, pend_count) && pend_entry[L1ID_W-1:0] == id;
+        AT_ENQ:  place_ok = enq_valid && enq_l1id == id;
+        AT_DESC:
+        place_ok = desc_in_range(d, desc_rd, ram_count) &&
+            desc_entry[D_L1ID_LSB+:L1ID_W] + j[L1ID_W-1:0] == id && j < entry_count(desc_entry);
+        AT_OUT:
+        place_ok = out_valid && out_entry[D_L1ID_LSB+:L1ID_W] + j[L1ID_W-1:0] == id &&
+            j < out_count;
+        default: place_ok = 1'b1;
+      endcase
+    end
+  endfunction
+
+  // Nothing lies between the pair, and the second never overtakes the first
+  reg pair_ok;
+  always @(*) begin
+    pair_ok = 1'b0;
+    case (at1)
+      AT_NONE: pair_ok = at2 == AT_NONE;
+      AT_WAIT: pair_ok = at2 == AT_NONE;
+      AT_PEND:
+      case (at2)
+        AT_NONE: pair_ok = !l1a_wait && p1 == pend_wr - 1'b1;
+        AT_WAIT: pair_ok = p1 == pend_wr - 1'b1;
+        AT_PEND: pair_ok = p2 == p1 + 1'b1 && p2 != pend_rd;
+        default: pair_ok = 1'b0;
+      endcase
+      AT_ENQ:
+      case (at2)
+        AT_NONE: pair_ok = !l1a_wait && pend_empty;
+        AT_WAIT: pair_ok = pend_empty;
+        AT_PEND: pair_ok = p2 == pend_rd;
+        default: pair_ok = 1'b0;
+      endcase
+      AT_DESC:
+      case (at2)
+        AT_NONE:
+        pair_ok = !l1a_wait && pend_empty && !enq_valid && d1 == desc_last && j1_next == count1;
+        AT_WAIT: pair_ok = pend_empty && !enq_valid && d1 == desc_last && j1_next == count1;
+        AT_PEND: pair_ok = p2 == pend_rd && !enq_valid && d1 == desc_last && j1_next == count1;
+        AT_ENQ:  pair_ok = d1 == desc_last && j1_next == count1;
+        AT_DESC:
+        pair_ok = (d2 == d1 && j2 == j1_next) ||
+            (d2 == d1 + 1'b1 && d2 != desc_rd && j2 == {COUNT_W{1'b0}} && j1_next == count1);
+        default: pair_ok = 1'b0;
+      endcase
+      AT_OUT:
+      case (at2)
+        AT_NONE:
+        pair_ok = !l1a_wait && ram_empty && pend_empty && !enq_valid && j1_next == out_count;
+        AT_WAIT: pair_ok = ram_empty && pend_empty && !enq_valid && j1_next == out_count;
+        AT_PEND: pair_ok = ram_empty && p2 == pend_rd && !enq_valid && j1_next == out_count;
+        AT_ENQ:  pair_ok = ram_empty && j1_next == out_count;
+        AT_DESC: pair_ok = d2 == desc_rd && j2 == {COUNT_W{1'b0}} && j1_next == out_count;
+        AT_OUT:  pair_ok = j2 == j1_next;
+        default: pair_ok = 1'b0;
+      endcase
+      AT_GONE:
+      case (at2)
+        AT_NONE:
+        pair_ok = expect_next_reg && !l1a_wait && !out_valid && ram_empty && pend_empty && !enq_valid;
+        AT_WAIT: pair_ok = expect_next_reg && !out_valid && ram_empty && pend_empty && !enq_valid;
+        AT_PEND: pair_ok = expect_next_reg && !out_valid && ram_empty && p2 == pend_rd && !enq_valid;
+        AT_ENQ:  pair_ok = expect_next_reg && !out_valid && ram_empty;
+        AT_DESC: pair_ok = expect_next_reg && !out_valid && d2 == desc_rd && j2 == {COUNT_W{1'b0}};
+        AT_OUT:  pair_ok = expect_next_reg && j2 == {COUNT_W{1'b0}};
+        AT_GONE: pair_ok = 1'b1;
+        default: pair_ok = 1'b0;
+      endcase
+      default: pair_ok = 1'b0;
+    endcase
+  end
+
+  always @(*) begin
+    if (checking) begin
+      // Queue pointers and counts
+      assert (desc_count_q == ram_count + {7'd0, out_valid});
+      assert (ram_count <= 8'd128);
+      assert (desc_wr == desc_rd + ram_count[DESC_ADDR_W-1:0]);
+      assert (pend_wr == pend_rd + pend_count[PEND_ADDR_W-1:0]);
+      assert (!l1a_wait || (phase_reg >= 4'd3 && phase_reg <= 4'd8));
+      if (!expect_next_reg) assert (at1 != AT_GONE || at2 == AT_GONE);
+      if (expect_next_reg) assert (at1 == AT_GONE && at2 != AT_GONE);
+
+      // Busy run at the tail
+      if (desc_count_q == 8'd128) assert (tail_run);
+`ifdef FV_ORDER
+      if (tail_run) assert (tail_next == tail_l1id + tail_count[L1ID_W-1:0]);
+`endif
+      if (tail_run) assert (u_derand.tail_flags_reg[`CTC_EVF_BUSY] && tail_count != {COUNT_W{1'b0}});
+      if (tail_run && !ram_empty) begin
+        assert (tail_entry[D_RUN] && tail_entry[D_BUSY]);
+        assert (tail_entry[D_L1ID_LSB+:L1ID_W] == tail_l1id);
+        assert (tail_entry[D_PAYLOAD_LSB+:COUNT_W] == tail_count);
+      end
+
+`ifdef FV_ORDER
+      // The pair
+      assert (place_ok(at1, id1, p1, d1, j1, pend1, entry1));
+      assert (place_ok(at2, id2, p2, d2, j2, pend2, entry2));
+      assert (pair_ok);
+
+`endif
+
+`ifdef FV_SLOTS
+      // Each slot is in exactly one place
+      assert (&slot_alone);
+`endif
+    end
+  end
+
+  // Every queue entry, so that the slot is held by no other entry
+`ifdef FV_SLOTS
+  genvar a;
+  generate
+    for (a = 0; a < (1 << PEND_ADDR_W); a = a + 1) begin : g_pend_entry
+      localparam [PEND_ADDR_W-1:0] ADDR = a;
+      wire [PEND_W-1:0] entry = u_derand.pend_mem[a];
+      always @(*) begin
+        if (checking && pend_in_range(ADDR, pend_rd, pend_count) && !entry[PEND_BUSY])
+          assert (slot_pend[entry[L1ID_W+:SLOT_W]] && slot_pend_addr[entry[L1ID_W+:SLOT_W]] == ADDR);
+      end
+    end
+    for (a = 0; a < (1 << DESC_ADDR_W); a = a + 1) begin : g_desc_entry
+      localparam [DESC_ADDR_W-1:0] ADDR = a;
+      wire [DESC_W-1:0] entry = u_derand.u_desc.g_array.memory[a];
+      always @(*) begin
+        if (checking && desc_in_range(ADDR, desc_rd, ram_count) && !entry[D_BUSY]) begin
+          assert (!entry[D_RUN]);
+          assert (slot_desc[entry[D_SLOT_LSB+:SLOT_W]] &&
+                  slot_desc_addr[entry[D_SLOT_LSB+:SLOT_W]] == ADDR);
+        end
+      end
+    end
+  endgenerate
+`endif
+
+endmodule

@@ -1,0 +1,25 @@
+# =============================================================================
+# derand.sby : derandomizer proofs at four boards
+# =============================================================================
+[tasks]
+order
+slots
+
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc boolector
+
+[script]
+order: read_slang -DFV_ORDER -I. ctc_defs.vh ctc_fv_ram_sp_free.v ctc_ram_1r1w.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
+slots: read_slang -DFV_SLOTS -I. ctc_defs.vh ctc_fv_ram_sp_free.v ctc_ram_1r1w.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
+prep -top ctc_fv_derand
+
+[files]
+../../rtl/ctc_defs.vh
+../../rtl/ctc_ram_1r1w.v
+../../rtl/ctc_derand.v
+ctc_fv_ram_sp_free.v
+ctc_fv_derand.sv

@@ -1,0 +1,134 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_formal.py : run the proofs and print one line each
+# =============================================================================
+"""Run every proof task of the .sby files given on the command line.
+
+A proof counts only when the prover reports PASS. A failure, an undecided
+induction, a time-out, an error or a missing status line fails the run.
+"""
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+STATUS = re.compile(r"DONE \((\w+), rc=(\d+)\)")
+TASKS = re.compile(r"^\[tasks\]\s*$")
+SECTION = re.compile(r"^\[\w+\]\s*$")
+MODE = re.compile(r"^(?:(\w+):\s*)?mode\s+(\w+)")
+DEPTH = re.compile(r"^(?:(\w+):\s*)?depth\s+(\d+)")
+
+
+def read_tasks(path):
+    tasks = []
+    mode = {}
+    depth = {}
+    section = None
+    with open(path) as handle:
+        for line in handle:
+            text = line.strip()
+            if not text or text.startswith("#"):
+                continue
+            if SECTION.match(text):
+                section = text
+                continue
+            if section == "[tasks]":
+                tasks.append(text.split()[0])
+            elif section == "[options]":
+                found = MODE.match(text)
+                if found:
+                    mode[found.group(1)] = found.group(2)
+                found = DEPTH.match(text)
+                if found:
+                    depth[found.group(1)] = int(found.group(2))
+    return tasks or [None], mode, depth
+
+
+def describe(task, mode, depth):
+    kind = mode.get(task, mode.get(None))
+    steps = depth.get(task, depth.get(None))
+    if kind == "prove":
+        return "proved (induction, k=%d)" % steps
+    return "no counterexample to depth %d (bounded)" % steps
+
+
+def run_task(sby, sby_path, work, task, timeout):
+    name = os.path.splitext(os.path.basename(sby_path))[0]
+    command = [sby, "-f", sby_path]
+    if task:
+        command.append(task)
+    label = name + (":" + task if task else "")
+    try:
+        result = subprocess.run(command, cwd=work, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT, text=True, timeout=timeout)
+        output = result.stdout
+    except subprocess.TimeoutExpired as expired:
+        output = expired.stdout or ""
+        if isinstance(output, bytes):
+            output = output.decode(errors="replace")
+        return label, "TIMEOUT", output
+    except OSError as error:
+        return label, "ERROR", str(error)
+    found = STATUS.findall(output)
+    status = found[-1][0] if found else "NO STATUS"
+    return label, status, output
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--sby", default="sby")
+    parser.add_argument("--work", required=True)
+    parser.add_argument("--timeout", type=int, default=540)
+    parser.add_argument("files", nargs="+")
+    args = parser.parse_args()
+
+    if shutil.which(args.sby) is None:
+        print("FAIL  prover '%s' not found" % args.sby)
+        return 1
+
+    os.makedirs(args.work, exist_ok=True)
+    failures = 0
+    for path in args.files:
+        source = os.path.abspath(path)
+        if not os.path.isfile(source):
+            print("FAIL  %s: file not found" % path)
+            failures += 1
+            continue
+        copy = os.path.join(args.work, os.path.basename(source))
+        # The file lists in the .sby files are relative to dv/formal
+        with open(source) as handle:
+            text = handle.read()
+        base = os.path.dirname(source)
+        lines = []
+        in_files = False
+        for line in text.splitlines():
+            stripped = line.strip()
+            if SECTION.match(stripped):
+                in_files = stripped == "[files]"
+            elif in_files and stripped and not stripped.startswith("#"):
+                line = os.path.normpath(os.path.join(base, stripped))
+            lines.append(line)
+        with open(copy, "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+        tasks, mode, depth = read_tasks(source)
+        for task in tasks:
+            label, status, output = run_task(args.sby, copy, args.work, task, args.timeout)
+            log = os.path.join(args.work, label.replace(":", "_") + ".log")
+            with open(log, "w") as handle:
+                handle.write(output)
+            if status == "PASS":
+                print("PASS  %-24s %s" % (label, describe(task, mode, depth)))
+            else:
+                failures += 1
+                print("FAIL  %-24s %s (log %s)" % (label, status, log))
+    print("formal: %d of %d proofs failed" % (failures, sum(
+        len(read_tasks(os.path.abspath(p))[0]) for p in args.files if os.path.isfile(p)))
+        if failures else "formal: all proofs passed")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
