@@ -32,7 +32,7 @@ MODELS_macros   := $(MACRO_MODELS)
 VERILATOR_WAIVERS := dv/lint_waivers.vlt
 SLANG_WAIVERS     := dv/lint_waivers_slang.f
 
-.PHONY: ci lint elab test sim mutants coverage formal synth pnr clean
+.PHONY: ci lint elab test sim mutants coverage formal synth pnr gls clean
 
 # -----------------------------------------------------------------------------
 # Continuous integration
@@ -157,8 +157,12 @@ pnr_step = if test "$$(cat $(PNR_DIR)/$(1)/$(2).rc)" = 0; then \
 	  $(4) > $(PNR_DIR)/$(1)/$(3).log 2>&1; echo $$? > $(PNR_DIR)/$(1)/$(3).rc; \
 	  else echo skipped > $(PNR_DIR)/$(1)/$(3).rc; fi
 
+# The gate-level runs take the four-board top's netlist of the layout.
 pnr: $(addprefix pnr-,$(PNR_BLOCKS))
-	$(PYTHON) scripts/pnr_report.py --dir $(PNR_DIR) --out $(PNR_DIR)/summary.txt $(PNR_BLOCKS)
+	@status=0; \
+	$(PYTHON) scripts/pnr_report.py --dir $(PNR_DIR) --out $(PNR_DIR)/summary.txt $(PNR_BLOCKS) || status=1; \
+	$(MAKE) --no-print-directory gls GLS_NETLIST=$(call pnr_netlist,ctc_top) || status=1; \
+	exit $$status
 
 pnr-%: $(BUILD)/design.f
 	@test -d "$(ASAP7_LIB_DIR)" || { echo "make pnr: no ASAP7 libraries in '$(ASAP7_LIB_DIR)'" >&2; exit 1; }
@@ -171,6 +175,60 @@ pnr-%: $(BUILD)/design.f
 	  $(call pnr_script,$(PNR_CONFIG),$*,$(PNR_DIR)/$*,$(call pnr_netlist,$*),$(PNR_FLOW_$*),$(PNR_SIGNOFF)))
 	$(call pnr_step,$*,flow,equiv, \
 	  $(call equiv_run,$<,$*,$(DEFINES_macros),$(PNR_PARAMS_$*),$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v,$(PNR_DIR)/$*/synth/stages,$(PNR_DIR)/$*/equiv))
+
+# -----------------------------------------------------------------------------
+# Gate-level simulation
+# -----------------------------------------------------------------------------
+# The four-board top is synthesized as for its layout, with the copies of the
+# configuration kept whole, unless GLS_NETLIST names a netlist. The netlist
+# then runs from X: a reset check, the smoke test and the copy upset test.
+# Every run records its outcome, and the summary decides.
+GLS_DIR      = $(BUILD)/gls
+GLS_NETLIST ?=
+GLS_SOURCE   = $(or $(GLS_NETLIST),$(GLS_DIR)/synth/netlist.v)
+GLS_CELLS    = $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
+               $(PLATFORM_DIR)/verilog/stdcell/empty.v
+GLS_KNOWN    = dv/gls/known_issues.txt
+
+GLS_RUNS           := reset smoke copy_upset
+GLS_TOP_reset      := tb_gls_reset
+GLS_F_reset        := dv/gls/tb_gls_reset.f
+GLS_SEED_reset     := 1
+GLS_TEST_reset     := gls_reset
+GLS_TOP_smoke      := tb_gls_ctc
+GLS_F_smoke        := dv/gls/tb_gls.f
+GLS_SEED_smoke     := 1
+GLS_TEST_smoke     := smoke
+GLS_TOP_copy_upset := tb_gls_ctc
+GLS_F_copy_upset   := dv/gls/tb_gls.f
+GLS_SEED_copy_upset := 3
+GLS_TEST_copy_upset := cfg_copy_upset
+
+.PHONY: gls-prepare
+
+gls: $(addprefix gls-run-,$(GLS_RUNS))
+	$(PYTHON) dv/gls/gls_report.py --dir $(GLS_DIR) --netlist $(GLS_SOURCE) --known $(GLS_KNOWN) \
+	  --out $(GLS_DIR)/summary.txt $(foreach r,$(GLS_RUNS),$(r)=$(GLS_TEST_$(r)))
+
+gls-prepare: $(BUILD)/design.f
+	@test -d "$(ASAP7_LIB_DIR)" || { echo "make gls: no ASAP7 libraries in '$(ASAP7_LIB_DIR)'" >&2; exit 1; }
+	@rm -rf $(GLS_DIR) && mkdir -p $(GLS_DIR)
+	$(if $(GLS_NETLIST),,$(call synth_run,$<,ctc_top,$(DEFINES_macros),$(PNR_PARAMS_ctc_top),$(GLS_DIR)/synth,$(TMR_MODULE),0) \
+	  > $(GLS_DIR)/synth.log 2>&1 || { tail -n 20 $(GLS_DIR)/synth.log >&2; exit 1; })
+	$(PYTHON) dv/gls/gls_flops.py --netlist $(GLS_SOURCE) --out $(GLS_DIR)/include
+	@{ echo $(GLS_SOURCE); for word in $(call gls_cell_words,$(GLS_CELLS)); do echo "$$word"; done; \
+	  for model in $(MACRO_MODELS); do echo $$model; done; echo +incdir+$(GLS_DIR)/include; } \
+	  > $(GLS_DIR)/netlist.f
+
+# A run that fails still lets the others and the summary run.
+gls-run-%: gls-prepare
+	@rm -rf $(GLS_DIR)/$* && mkdir -p $(GLS_DIR)/$*
+	@{ echo -f $(GLS_DIR)/netlist.f; echo -f $(GLS_F_$*); } > $(GLS_DIR)/$*/files.f
+	@start=$$(date +%s); \
+	$(call gls_sim_run,$(GLS_DIR)/$*/files.f,$(GLS_TOP_$*),$(GLS_SEED_$*),$(if $(filter tb_gls_ctc,$(GLS_TOP_$*)),+TEST=$(GLS_TEST_$*))) \
+	  > $(GLS_DIR)/$*/sim.log 2>&1; echo $$? > $(GLS_DIR)/$*/rc; \
+	echo $$(( $$(date +%s) - start )) > $(GLS_DIR)/$*/seconds; \
+	echo "gls $*: exit $$(cat $(GLS_DIR)/$*/rc) after $$(cat $(GLS_DIR)/$*/seconds) s"
 
 # -----------------------------------------------------------------------------
 # Coverage
