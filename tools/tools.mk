@@ -62,7 +62,6 @@ lint_slang_run = $(SLANG) $(LINT_SLANG_FLAGS) --top $(2) -f $(1) $(6) \
 SYNTH         ?= gatesyn
 EQCHECK       ?= eqcheck
 PNR           ?= laypnr
-FORMAL        ?= sby
 FLOW_MAKEFILE ?= $(FLOW_HOME)/Makefile
 
 SYNTH_SCRIPT  ?= tools/synth.tcl
@@ -94,3 +93,13 @@ pnr_script = $(call pnr_run,$(1),$(2),$(3),$(4),$(5),run RUN_SCRIPT=$(abspath $(
 # Equivalence of a routed netlist with the RTL. $(5) routed netlist, $(6)
 # stages folder of its synthesis, $(7) work folder.
 equiv_run = $(EQUIV_SCRIPT) $(1) $(2) "$(3)" "$(4)" $(5) $(6) $(7) "$(SYNTH_LIBS)"
+
+# -----------------------------------------------------------------------------
+# Proofs
+# -----------------------------------------------------------------------------
+# $(1) work folder, $(2) proof files. Each task must end in PASS.
+FORMAL        ?= sby
+FORMAL_TIMEOUT ?= 540
+
+formal_run = $(PYTHON) dv/formal/run_formal.py --sby $(FORMAL) --timeout $(FORMAL_TIMEOUT) \
+  --work $(1) $(2)
