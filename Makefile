@@ -252,14 +252,15 @@ coverage:
 	  > $(COV_DIR)/annotate.log 2>&1 || status=1; exit $$status
 
 # -----------------------------------------------------------------------------
-# Targets not yet implemented
+# Proofs
 # -----------------------------------------------------------------------------
-# Each one fails until it is written, so that a check that cannot run is
-# never taken for a pass.
-#   formal    proofs in dv/formal at reduced sizes
+# The proofs of dv/formal run at four boards. Each prints one line, and any
+# failed, undecided or timed-out proof fails the target.
+FORMAL_DIR   = $(BUILD)/formal
+FORMAL_FILES = dv/formal/derand.sby
+
 formal:
-	@echo "make $@: not yet implemented" >&2
-	@exit 1
+	$(call formal_run,$(FORMAL_DIR),$(FORMAL_FILES))
 
 # -----------------------------------------------------------------------------
 # Housekeeping
