@@ -533,8 +533,6 @@ module ctc_fv_derand #(
       assert (desc_wr == desc_rd + ram_count[DESC_ADDR_W-1:0]);
       assert (pend_wr == pend_rd + pend_count[PEND_ADDR_W-1:0]);
       assert (!l1a_wait || (phase_reg >= 4'd3 && phase_reg <= 4'd8));
-      if (!expect_next_reg) assert (at1 != AT_GONE || at2 == AT_GONE);
-      if (expect_next_reg) assert (at1 == AT_GONE && at2 != AT_GONE);
 
       // Busy run at the tail
       if (desc_count_q == 8'd128) assert (tail_run);
@@ -550,6 +548,8 @@ module ctc_fv_derand #(
 
 `ifdef FV_ORDER
       // The pair
+      if (!expect_next_reg) assert (at1 != AT_GONE || at2 == AT_GONE);
+      if (expect_next_reg) assert (at1 == AT_GONE && at2 != AT_GONE);
       assert (place_ok(at1, id1, p1, d1, j1, pend1, entry1));
       assert (place_ok(at2, id2, p2, d2, j2, pend2, entry2));
       assert (pair_ok);

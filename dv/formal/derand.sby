@@ -7,7 +7,8 @@ slots
 
 [options]
 mode prove
-depth 2
+order: depth 2
+slots: depth 1
 
 [engines]
 smtbmc boolector
