@@ -1,0 +1,2 @@
+-f dv/unit/derand/derand.f
+dv/formal/ctc_fv_derand_sva.sv
