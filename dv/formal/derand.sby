@@ -9,6 +9,7 @@ slots
 mode prove
 order: depth 2
 slots: depth 1
+timeout 480
 
 [engines]
 smtbmc boolector

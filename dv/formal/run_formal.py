@@ -12,6 +12,7 @@ import argparse
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -62,16 +63,23 @@ def run_task(sby, sby_path, work, task, timeout):
         command.append(task)
     label = name + (":" + task if task else "")
     try:
-        result = subprocess.run(command, cwd=work, stdout=subprocess.PIPE,
-                                stderr=subprocess.STDOUT, text=True, timeout=timeout)
-        output = result.stdout
-    except subprocess.TimeoutExpired as expired:
-        output = expired.stdout or ""
-        if isinstance(output, bytes):
-            output = output.decode(errors="replace")
-        return label, "TIMEOUT", output
+        process = subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, text=True,
+                                   start_new_session=True)
     except OSError as error:
         return label, "ERROR", str(error)
+    try:
+        output, _ = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        # An interrupt lets the prover stop its solvers, which run in
+        # process groups of their own
+        os.killpg(process.pid, signal.SIGINT)
+        try:
+            output, _ = process.communicate(timeout=20)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            output, _ = process.communicate()
+        return label, "TIMEOUT", output or ""
     found = STATUS.findall(output)
     status = found[-1][0] if found else "NO STATUS"
     return label, status, output
@@ -97,7 +105,7 @@ def main():
             print("FAIL  %s: file not found" % path)
             failures += 1
             continue
-        copy = os.path.join(args.work, os.path.basename(source))
+        copy = os.path.abspath(os.path.join(args.work, os.path.basename(source)))
         # The file lists in the .sby files are relative to dv/formal
         with open(source) as handle:
             text = handle.read()
