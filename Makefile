@@ -241,9 +241,13 @@ COV_DIR        ?= $(BUILD)/cov
 COV_JOBS       ?= $(shell nproc)
 COV_EXCLUSIONS ?= dv/coverage_exclusions.txt
 COV_MINIMUM    ?= 90
+# The deskew testbench compiles to one function of some 200,000 lines, which
+# takes half an hour with optimization and half a minute without.
+COV_QUICK      ?= tb_deskew
 
 coverage:
-	$(PYTHON) scripts/coverage.py plan --out $(COV_DIR) --exclusions $(COV_EXCLUSIONS)
+	$(PYTHON) scripts/coverage.py plan --out $(COV_DIR) --exclusions $(COV_EXCLUSIONS) \
+	  --quick "$(COV_QUICK)"
 	$(MAKE) --no-print-directory -f $(COV_DIR)/plan.mk -j $(COV_JOBS) all
 	@rm -rf $(COV_DIR)/annotated
 	$(PYTHON) scripts/coverage.py report --out $(COV_DIR) --exclusions $(COV_EXCLUSIONS) \
