@@ -500,7 +500,9 @@ event per L1ID, the BCID marked unavailable after the first.
 
 Which busy L1As become runs depends on the packer's progress, so the split
 between busy single events and runs is not specified beyond these rules.
-Every L1ID still appears exactly once and in order.
+Every L1ID still appears exactly once and in order, except after
+``RUN_LOST``. The derandomizer holds up to 32 L1As whose records have not all
+arrived, which covers the matcher's queue of 16 and the L1As it is reading.
 
 10 Event Format
 ===============
