@@ -157,12 +157,12 @@ pnr_step = if test "$$(cat $(PNR_DIR)/$(1)/$(2).rc)" = 0; then \
 	  $(4) > $(PNR_DIR)/$(1)/$(3).log 2>&1; echo $$? > $(PNR_DIR)/$(1)/$(3).rc; \
 	  else echo skipped > $(PNR_DIR)/$(1)/$(3).rc; fi
 
-# The gate-level runs take the four-board top's netlist of the layout.
+# The gate-level runs take the four-board top's netlist of the layout, and
+# either summary can fail the target.
 pnr: $(addprefix pnr-,$(PNR_BLOCKS))
-	@status=0; \
-	$(PYTHON) scripts/pnr_report.py --dir $(PNR_DIR) --out $(PNR_DIR)/summary.txt $(PNR_BLOCKS) || status=1; \
-	$(MAKE) --no-print-directory gls GLS_NETLIST=$(call pnr_netlist,ctc_top) || status=1; \
-	exit $$status
+	$(MAKE) --no-print-directory gls GLS_NETLIST=$(call pnr_netlist,ctc_top); echo $$? > $(PNR_DIR)/gls.rc
+	$(PYTHON) scripts/pnr_report.py --dir $(PNR_DIR) --out $(PNR_DIR)/summary.txt $(PNR_BLOCKS)
+	@test "$$(cat $(PNR_DIR)/gls.rc)" = 0 || { echo "make pnr: the gate-level runs failed, see $(GLS_DIR)/summary.txt" >&2; exit 1; }
 
 pnr-%: $(BUILD)/design.f
 	@test -d "$(ASAP7_LIB_DIR)" || { echo "make pnr: no ASAP7 libraries in '$(ASAP7_LIB_DIR)'" >&2; exit 1; }
