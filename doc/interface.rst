@@ -134,7 +134,8 @@ table. Widths use the parameters of section 1.
    =================  =====  ==============  =================================================
 
 ``m_data`` follows the usual valid/ready rules. A word transfers in a cycle
-with ``m_data_valid`` and ``m_data_ready`` both high. Once ``m_data_valid`` is
+with ``m_data_valid`` and ``m_data_ready`` both high. ``m_data`` and
+``m_data_last`` are undefined while ``m_data_valid`` is low. Once ``m_data_valid`` is
 high it stays high and ``m_data`` and ``m_data_last`` stay stable until the
 transfer. Only reset drops it early. ``m_trig_*`` and ``m_tp_samples`` have
 no backpressure.
@@ -814,7 +815,8 @@ acknowledged, and from the first clock edge with ``rst_n`` low
 ``m_data_valid``, ``m_trig_valid``, ``m_tp_samples`` and ``m_busy`` are 0. After reset the block waits for the first strobe
 (section 2.1). The first event after reset starts with a fresh header, and
 its L1ID is 0 unless an ECR preceded it. The RAM contents are not reset and
-no control state depends on RAM contents written before reset. An L1A in the
+no control state depends on RAM contents written before reset. Every RAM
+enable is low while ``rst_n`` is low. An L1A in the
 first crossing after reset is served, its window records being no-data
 records (section 8.4).
 

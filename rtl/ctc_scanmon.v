@@ -525,7 +525,7 @@ module ctc_scanmon #(
       assign bcid_read_rd[bank] = brd_pend_reg & (frozen_bank == bank) & ~rmw_rd & ~rmw_wr;
       assign bcid_blocked[bank] = rmw_rd | rmw_wr | bcid_read_rd[bank];
       assign sweep_wr           = bcid_sweep_reg[bank] & bsweep_go;
-      assign enable             = rmw_rd | rmw_wr | sweep_wr | bcid_read_rd[bank];
+      assign enable             = (rmw_rd | rmw_wr | sweep_wr | bcid_read_rd[bank]) & rst_n;
       assign write              = rmw_wr | sweep_wr;
       assign ram_addr           = rmw_wr ? bh2_row_reg : rmw_rd ? bh1_row_reg :
                                   bcid_read_rd[bank] ? brd_row_reg : bsweep_row_reg;

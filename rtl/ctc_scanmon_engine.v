@@ -290,13 +290,15 @@ module ctc_scanmon_engine #(
     end
   end
 
+  // The enable is held low in reset, because the schedule registers are
+  // unknown until the first reset edge.
   ctc_ram_sp #(
       .WIDTH  (256),
       .DEPTH  (ROWS),
       .ADDR_W (ROW_W)
   ) u_ram (
       .clk     (clk),
-      .i_en    (do_wb | do_rd | do_rmw | do_sweep),
+      .i_en    ((do_wb | do_rd | do_rmw | do_sweep) & rst_n),
       .i_we    (do_wb | do_sweep),
       .i_addr  (ram_addr),
       .i_wdata (ram_wdata),
