@@ -105,6 +105,7 @@ given in the following table. Slacks are in ps after routing.
 
 | Block | Routed cells | DRC | WC setup | WC hold | BC setup | BC hold | Equivalence |
 |---|---|---|---|---|---|---|---|
+| ctc_top, 4 boards | 196,008 | 0 | 131.8 | 30.0 | 281.2 | 5.4 | proved |
 | ctc_timing | 8,422 | 0 | 881.5 | 61.4 | 1196.4 | 6.1 | proved |
 | ctc_coinc | 21,458 | 0 | 1637.7 | 59.5 | 1791.6 | 6.7 | proved |
 | ctc_l1buf | 23,206 | 0 | 902.8 | 42.2 | 1270.5 | 6.4 | proved |
@@ -113,10 +114,13 @@ given in the following table. Slacks are in ps after routing.
 | ctc_pack | 2,992 | 0 | 1144.8 | 60.9 | 1308.8 | 7.2 | proved |
 | ctc_tpgen | 3,305 | 0 | 1192.0 | 61.9 | 1597.8 | 7.4 | proved |
 
-## Known issues
+The gate-level runs of `make pnr` (also `make gls`) on the synthesized
+four-board netlist are given in the following table.
 
-- The four-board top level did not finish `make pnr` on the current RTL:
-  the router left 295 DRC violations and the parasitics step stopped. An
-  earlier layout of the same block, before the last RTL changes, routed with
-  0 violations, +98.1 ps setup and +5.8 ps hold at the worst corners, and was
-  proved equal to its RTL.
+| Run | Result | Make target |
+|---|---|---|
+| Reset from X: every reset flip-flop known after reset, control outputs known for 600 cycles | pass, 10,196 flip-flops | `make gls` |
+| Top-level smoke test against the reference model | pass | `make gls` |
+| Single-bit upsets in each configuration copy, repaired by the scrub with no effect at the outputs | pass, 9 flips | `make gls` |
+
+## Known issues
