@@ -9,26 +9,27 @@ module ctc_fv_derand #(
     input wire clk,
 
     // Free inputs of the proof
-    input wire                          rst_n,
-    input wire                          l1a_valid,
-    input wire  [      `CTC_L1ID_W-1:0] l1a_l1id,
-    input wire                          rec_valid,
-    input wire  [`CTC_REC_W(16*N_BOARDS)-1:0] rec_data,
-    input wire  [  `CTC_REC_FLAG_W-1:0] rec_flags,
-    input wire                          rec_last,
-    input wire  [      `CTC_BCID_W-1:0] rec_bcid,
-    input wire                          rec_bcid_na,
-    input wire  [  `CTC_BUSY_THR_W-1:0] busy_threshold,
-    input wire                          desc_ready,
-    input wire                          drd_valid,
-    input wire  [   `CTC_SLOT_ID_W-1:0] drd_slot,
-    input wire  [                  2:0] drd_pos,
-    input wire                          free_valid,
-    input wire  [   `CTC_SLOT_ID_W-1:0] free_slot,
-    input wire                          clear,
-    input wire                          reg_rd,
-    input wire  [      `CTC_REG_AW-1:0] reg_addr,
-    input wire                          pick
+    input wire                               rst_n,
+    input wire                               l1a_valid,
+    input wire [            `CTC_L1ID_W-1:0] l1a_l1id,
+    input wire                               rec_valid,
+    input wire [`CTC_REC_W(16*N_BOARDS)-1:0] rec_data,
+    input wire [        `CTC_REC_FLAG_W-1:0] rec_flags,
+    input wire                               rec_last,
+    input wire [            `CTC_BCID_W-1:0] rec_bcid,
+    input wire                               rec_bcid_na,
+    input wire [        `CTC_BUSY_THR_W-1:0] busy_threshold,
+    input wire                               desc_ready,
+    input wire                               drd_valid,
+    input wire [         `CTC_SLOT_ID_W-1:0] drd_slot,
+    input wire [                        2:0] drd_pos,
+    input wire                               free_valid,
+    input wire [         `CTC_SLOT_ID_W-1:0] free_slot,
+    input wire                               clear,
+    input wire                               reg_rd,
+    input wire [            `CTC_REG_AW-1:0] reg_addr,
+    input wire                               pick,
+    input wire [         `CTC_SLOT_ID_W-1:0] watch_slot
 );
 
   // ---------------------------------------------------------------------------
@@ -57,33 +58,33 @@ module ctc_fv_derand #(
   // ---------------------------------------------------------------------------
   // Time base
   // ---------------------------------------------------------------------------
-  reg               init_reg = 1'b1;
+  reg                    init_reg = 1'b1;
   reg [`CTC_PHASE_W-1:0] phase_reg;
 
   always @(posedge clk) begin
-    init_reg <= 1'b0;
+    init_reg  <= 1'b0;
     phase_reg <= (phase_reg == LAST_PHASE) ? {`CTC_PHASE_W{1'b0}} : phase_reg + 1'b1;
   end
 
   // ---------------------------------------------------------------------------
   // Unit under proof
   // ---------------------------------------------------------------------------
-  wire                      rec_ready;
-  wire                      desc_valid;
-  wire [      L1ID_W-1:0]   desc_l1id;
-  wire [ `CTC_BCID_W-1:0]   desc_bcid;
-  wire [  `CTC_EVF_W-1:0]   desc_flags;
-  wire [             2:0]   desc_len;
-  wire [      SLOT_W-1:0]   desc_slot;
-  wire [`CTC_WIN_MAX-1:0]   desc_keep;
-  wire [`CTC_WIN_MAX-1:0]   desc_xing_only;
-  wire [     COUNT_W-1:0]   desc_count;
-  wire                      drsp_valid;
-  wire [       REC_W-1:0]   drsp_rec;
+  wire                       rec_ready;
+  wire                       desc_valid;
+  wire [         L1ID_W-1:0] desc_l1id;
+  wire [    `CTC_BCID_W-1:0] desc_bcid;
+  wire [     `CTC_EVF_W-1:0] desc_flags;
+  wire [                2:0] desc_len;
+  wire [         SLOT_W-1:0] desc_slot;
+  wire [   `CTC_WIN_MAX-1:0] desc_keep;
+  wire [   `CTC_WIN_MAX-1:0] desc_xing_only;
+  wire [        COUNT_W-1:0] desc_count;
+  wire                       drsp_valid;
+  wire [          REC_W-1:0] drsp_rec;
   wire [`CTC_REC_FLAG_W-1:0] drsp_flags;
-  wire                      busy;
-  wire                      reg_ack;
-  wire [ `CTC_REG_DW-1:0]   reg_rdata;
+  wire                       busy;
+  wire                       reg_ack;
+  wire [    `CTC_REG_DW-1:0] reg_rdata;
 
   ctc_derand #(
       .N_BOARDS(N_BOARDS)
@@ -152,8 +153,8 @@ module ctc_fv_derand #(
   wire                   join_run = u_derand.join_run;
   wire                   tail_joinable = u_derand.tail_joinable;
   wire                   event_busy = u_derand.event_busy;
-  wire [DESC_ADDR_W:0]   desc_count_q = u_derand.desc_count_reg;
-  wire [DESC_ADDR_W:0]   ram_count = u_derand.ram_count_reg;
+  wire [  DESC_ADDR_W:0] desc_count_q = u_derand.desc_count_reg;
+  wire [  DESC_ADDR_W:0] ram_count = u_derand.ram_count_reg;
   wire [DESC_ADDR_W-1:0] desc_wr = u_derand.desc_wr_ptr_reg;
   wire [DESC_ADDR_W-1:0] desc_rd = u_derand.desc_rd_ptr_reg;
   wire                   desc_re = u_derand.desc_re;
@@ -207,8 +208,8 @@ module ctc_fv_derand #(
   // The timing unit releases one L1A per crossing at phase 2. The matcher
   // sends 1 to 5 records per L1A and leaves at most 32 L1As waiting for them.
   // The packer frees only slots that it holds.
-  reg               started_reg = 1'b0;
-  reg [SLOTS-1:0]   held_reg;
+  reg             started_reg = 1'b0;
+  reg [SLOTS-1:0] held_reg;
 
   always @(*) begin
     if (init_reg) assume (!rst_n);
@@ -244,20 +245,20 @@ module ctc_fv_derand #(
   localparam [2:0] AT_OUT = 3'd5;
   localparam [2:0] AT_GONE = 3'd6;
 
-  reg                     expect_next_reg;
-  wire                    take_first;
-  wire                    take_second;
+  reg  expect_next_reg;
+  wire take_first;
+  wire take_second;
 
   genvar e;
   generate
     for (e = 0; e < 2; e = e + 1) begin : g_pair
-      reg [        2:0] at_reg;
-      reg [ L1ID_W-1:0] id_reg;
-      reg [PEND_ADDR_W-1:0] pend_addr_reg;
-      reg [DESC_ADDR_W-1:0] desc_addr_reg;
-      reg [COUNT_W-1:0] offset_reg;
+      reg  [            2:0] at_reg;
+      reg  [     L1ID_W-1:0] id_reg;
+      reg  [PEND_ADDR_W-1:0] pend_addr_reg;
+      reg  [DESC_ADDR_W-1:0] desc_addr_reg;
+      reg  [    COUNT_W-1:0] offset_reg;
 
-      wire take = (e == 0) ? take_first : take_second;
+      wire                   take = (e == 0) ? take_first : take_second;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -302,20 +303,20 @@ module ctc_fv_derand #(
     end
   endgenerate
 
-  wire [             2:0] at1 = g_pair[0].at_reg;
-  wire [             2:0] at2 = g_pair[1].at_reg;
-  wire [      L1ID_W-1:0] id1 = g_pair[0].id_reg;
-  wire [      L1ID_W-1:0] id2 = g_pair[1].id_reg;
-  wire [ PEND_ADDR_W-1:0] p1 = g_pair[0].pend_addr_reg;
-  wire [ PEND_ADDR_W-1:0] p2 = g_pair[1].pend_addr_reg;
-  wire [ DESC_ADDR_W-1:0] d1 = g_pair[0].desc_addr_reg;
-  wire [ DESC_ADDR_W-1:0] d2 = g_pair[1].desc_addr_reg;
-  wire [     COUNT_W-1:0] j1 = g_pair[0].offset_reg;
-  wire [     COUNT_W-1:0] j2 = g_pair[1].offset_reg;
-  wire [      DESC_W-1:0] entry1 = u_derand.u_desc.g_array.memory[d1];
-  wire [      DESC_W-1:0] entry2 = u_derand.u_desc.g_array.memory[d2];
-  wire [      PEND_W-1:0] pend1 = u_derand.pend_mem[p1];
-  wire [      PEND_W-1:0] pend2 = u_derand.pend_mem[p2];
+  wire [            2:0] at1 = g_pair[0].at_reg;
+  wire [            2:0] at2 = g_pair[1].at_reg;
+  wire [     L1ID_W-1:0] id1 = g_pair[0].id_reg;
+  wire [     L1ID_W-1:0] id2 = g_pair[1].id_reg;
+  wire [PEND_ADDR_W-1:0] p1 = g_pair[0].pend_addr_reg;
+  wire [PEND_ADDR_W-1:0] p2 = g_pair[1].pend_addr_reg;
+  wire [DESC_ADDR_W-1:0] d1 = g_pair[0].desc_addr_reg;
+  wire [DESC_ADDR_W-1:0] d2 = g_pair[1].desc_addr_reg;
+  wire [    COUNT_W-1:0] j1 = g_pair[0].offset_reg;
+  wire [    COUNT_W-1:0] j2 = g_pair[1].offset_reg;
+  wire [     DESC_W-1:0] entry1 = u_derand.u_desc.g_array.memory[d1];
+  wire [     DESC_W-1:0] entry2 = u_derand.u_desc.g_array.memory[d2];
+  wire [     PEND_W-1:0] pend1 = u_derand.pend_mem[p1];
+  wire [     PEND_W-1:0] pend2 = u_derand.pend_mem[p2];
 
   assign take_first  = l1a_valid && pick && at1 == AT_NONE;
   assign take_second = l1a_valid && at1 != AT_NONE && at2 == AT_NONE;
@@ -338,64 +339,59 @@ module ctc_fv_derand #(
   end
 
   // ---------------------------------------------------------------------------
-  // Every slot followed through the unit
+  // One slot followed through the unit
   // ---------------------------------------------------------------------------
-  wire [SLOTS-1:0] slot_pend;
-  wire [SLOTS-1:0] slot_desc;
-  wire [SLOTS-1:0] slot_alone;
-  wire [PEND_ADDR_W-1:0] slot_pend_addr [0:SLOTS-1];
-  wire [DESC_ADDR_W-1:0] slot_desc_addr [0:SLOTS-1];
+  // The watched slot is free and constant, so the proof holds for every slot.
+  reg [SLOT_W-1:0] watch_reg;
 
-  genvar s;
-  generate
-    for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
-      localparam [SLOT_W-1:0] SLOT = s;
+  always @(posedge clk) watch_reg <= watch_slot;
 
-      reg                   pend_reg;
-      reg [PEND_ADDR_W-1:0] pend_addr_reg;
-      reg                   desc_reg;
-      reg [DESC_ADDR_W-1:0] desc_addr_reg;
+  always @(*) begin
+    if (!init_reg) assume (watch_slot == watch_reg);
+  end
 
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          pend_reg <= 1'b0;
-          desc_reg <= 1'b0;
-        end else begin
-          if (take_slot && alloc_slot == SLOT) begin
-            pend_reg      <= 1'b1;
-            pend_addr_reg <= pend_wr;
-          end else if (rec_done && pend_rd == pend_addr_reg) begin
-            pend_reg <= 1'b0;
-          end
-          if (push_single && !event_busy && enq_slot == SLOT) begin
-            desc_reg      <= 1'b1;
-            desc_addr_reg <= desc_wr;
-          end else if (desc_re && desc_rd == desc_addr_reg) begin
-            desc_reg <= 1'b0;
-          end
-        end
+  reg                   watch_pend_reg;
+  reg [PEND_ADDR_W-1:0] watch_pend_addr_reg;
+  reg                   watch_desc_reg;
+  reg [DESC_ADDR_W-1:0] watch_desc_addr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      watch_pend_reg <= 1'b0;
+      watch_desc_reg <= 1'b0;
+    end else begin
+      if (take_slot && alloc_slot == watch_slot) begin
+        watch_pend_reg      <= 1'b1;
+        watch_pend_addr_reg <= pend_wr;
+      end else if (rec_done && pend_rd == watch_pend_addr_reg) begin
+        watch_pend_reg <= 1'b0;
       end
-
-      wire [PEND_W-1:0] pend_entry = u_derand.pend_mem[pend_addr_reg];
-      wire [DESC_W-1:0] desc_entry = u_derand.u_desc.g_array.memory[desc_addr_reg];
-      wire at_free = free_mask[s];
-      wire at_enq = enq_valid && !enq_busy && enq_slot == SLOT;
-      wire at_out = out_valid && !out_entry[D_BUSY] && out_entry[D_SLOT_LSB+:SLOT_W] == SLOT;
-      wire at_held = held_reg[s];
-      wire [2:0] places = {2'b00, at_free} + {2'b00, pend_reg} + {2'b00, at_enq} +
-          {2'b00, desc_reg} + {2'b00, at_out} + {2'b00, at_held};
-
-      assign slot_pend[s] = pend_reg;
-      assign slot_desc[s] = desc_reg;
-      assign slot_pend_addr[s] = pend_addr_reg;
-      assign slot_desc_addr[s] = desc_addr_reg;
-      assign slot_alone[s] = places == 3'd1 &&
-          (!pend_reg || (pend_in_range(pend_addr_reg, pend_rd, pend_count) &&
-          !pend_entry[PEND_BUSY] && pend_entry[L1ID_W+:SLOT_W] == SLOT)) &&
-          (!desc_reg || (desc_in_range(desc_addr_reg, desc_rd, ram_count) &&
-          !desc_entry[D_BUSY] && !desc_entry[D_RUN] && desc_entry[D_SLOT_LSB+:SLOT_W] == SLOT));
+      if (push_single && !event_busy && enq_slot == watch_slot) begin
+        watch_desc_reg      <= 1'b1;
+        watch_desc_addr_reg <= desc_wr;
+      end else if (desc_re && desc_rd == watch_desc_addr_reg) begin
+        watch_desc_reg <= 1'b0;
+      end
     end
-  endgenerate
+  end
+
+  wire [PEND_W-1:0] watch_pend_entry = u_derand.pend_mem[watch_pend_addr_reg];
+  wire [DESC_W-1:0] watch_desc_entry = u_derand.u_desc.g_array.memory[watch_desc_addr_reg];
+  wire watch_free = free_mask[watch_slot];
+  wire watch_enq = enq_valid && !enq_busy && enq_slot == watch_slot;
+  wire watch_out = out_valid && !out_entry[D_BUSY] && out_entry[D_SLOT_LSB+:SLOT_W] == watch_slot;
+  wire watch_held = held_reg[watch_slot];
+  wire [2:0] watch_places = {2'b00, watch_free} + {2'b00, watch_pend_reg} + {2'b00, watch_enq} +
+      {2'b00, watch_desc_reg} + {2'b00, watch_out} + {2'b00, watch_held};
+
+  // Where the watched slot is
+  wire watch_pend_ok = !watch_pend_reg || (pend_in_range(
+      watch_pend_addr_reg, pend_rd, pend_count
+  ) && !watch_pend_entry[PEND_BUSY] && watch_pend_entry[L1ID_W+:SLOT_W] == watch_slot);
+  wire watch_desc_ok = !watch_desc_reg || (desc_in_range(
+      watch_desc_addr_reg, desc_rd, ram_count
+  ) && !watch_desc_entry[D_BUSY] && !watch_desc_entry[D_RUN] &&
+      watch_desc_entry[D_SLOT_LSB+:SLOT_W] == watch_slot);
 
   // ---------------------------------------------------------------------------
   // Properties at the ports
@@ -416,8 +412,12 @@ module ctc_fv_derand #(
 
 `ifdef FV_SLOTS
       // Slots
-      if (desc_pop && !desc_flags[`CTC_EVF_BUSY]) assert (!held_reg[desc_slot]);
+      if (desc_pop && !desc_flags[`CTC_EVF_BUSY] && desc_slot == watch_slot)
+        assert (!held_reg[desc_slot]);
       if (take_slot) assert (free_mask[alloc_slot]);
+`endif
+
+`ifdef FV_COUNT
       assert (free_count == $countones(free_mask));
 `endif
 
@@ -453,7 +453,7 @@ module ctc_fv_derand #(
       case (at)
         AT_WAIT: place_ok = l1a_wait && l1a_held == id;
         AT_PEND: place_ok = pend_in_range(p, pend_rd, pend_count) && pend_entry[L1ID_W-1:0] == id;
-        AT_ENQ:  place_ok = enq_valid && enq_l1id == id;
+        AT_ENQ: place_ok = enq_valid && enq_l1id == id;
         AT_DESC:
         place_ok = desc_in_range(d, desc_rd, ram_count) &&
             desc_entry[D_L1ID_LSB+:L1ID_W] + j[L1ID_W-1:0] == id && j < entry_count(desc_entry);
@@ -492,7 +492,7 @@ module ctc_fv_derand #(
         pair_ok = !l1a_wait && pend_empty && !enq_valid && d1 == desc_last && j1_next == count1;
         AT_WAIT: pair_ok = pend_empty && !enq_valid && d1 == desc_last && j1_next == count1;
         AT_PEND: pair_ok = p2 == pend_rd && !enq_valid && d1 == desc_last && j1_next == count1;
-        AT_ENQ:  pair_ok = d1 == desc_last && j1_next == count1;
+        AT_ENQ: pair_ok = d1 == desc_last && j1_next == count1;
         AT_DESC:
         pair_ok = (d2 == d1 && j2 == j1_next) ||
             (d2 == d1 + 1'b1 && d2 != desc_rd && j2 == {COUNT_W{1'b0}} && j1_next == count1);
@@ -504,9 +504,9 @@ module ctc_fv_derand #(
         pair_ok = !l1a_wait && ram_empty && pend_empty && !enq_valid && j1_next == out_count;
         AT_WAIT: pair_ok = ram_empty && pend_empty && !enq_valid && j1_next == out_count;
         AT_PEND: pair_ok = ram_empty && p2 == pend_rd && !enq_valid && j1_next == out_count;
-        AT_ENQ:  pair_ok = ram_empty && j1_next == out_count;
+        AT_ENQ: pair_ok = ram_empty && j1_next == out_count;
         AT_DESC: pair_ok = d2 == desc_rd && j2 == {COUNT_W{1'b0}} && j1_next == out_count;
-        AT_OUT:  pair_ok = j2 == j1_next;
+        AT_OUT: pair_ok = j2 == j1_next;
         default: pair_ok = 1'b0;
       endcase
       AT_GONE:
@@ -514,10 +514,11 @@ module ctc_fv_derand #(
         AT_NONE:
         pair_ok = expect_next_reg && !l1a_wait && !out_valid && ram_empty && pend_empty && !enq_valid;
         AT_WAIT: pair_ok = expect_next_reg && !out_valid && ram_empty && pend_empty && !enq_valid;
-        AT_PEND: pair_ok = expect_next_reg && !out_valid && ram_empty && p2 == pend_rd && !enq_valid;
-        AT_ENQ:  pair_ok = expect_next_reg && !out_valid && ram_empty;
+        AT_PEND:
+        pair_ok = expect_next_reg && !out_valid && ram_empty && p2 == pend_rd && !enq_valid;
+        AT_ENQ: pair_ok = expect_next_reg && !out_valid && ram_empty;
         AT_DESC: pair_ok = expect_next_reg && !out_valid && d2 == desc_rd && j2 == {COUNT_W{1'b0}};
-        AT_OUT:  pair_ok = expect_next_reg && j2 == {COUNT_W{1'b0}};
+        AT_OUT: pair_ok = expect_next_reg && j2 == {COUNT_W{1'b0}};
         AT_GONE: pair_ok = 1'b1;
         default: pair_ok = 1'b0;
       endcase
@@ -539,7 +540,8 @@ module ctc_fv_derand #(
 `ifdef FV_ORDER
       if (tail_run) assert (tail_next == tail_l1id + tail_count[L1ID_W-1:0]);
 `endif
-      if (tail_run) assert (u_derand.tail_flags_reg[`CTC_EVF_BUSY] && tail_count != {COUNT_W{1'b0}});
+      if (tail_run)
+        assert (u_derand.tail_flags_reg[`CTC_EVF_BUSY] && tail_count != {COUNT_W{1'b0}});
       if (tail_run && !ram_empty) begin
         assert (tail_entry[D_RUN] && tail_entry[D_BUSY]);
         assert (tail_entry[D_L1ID_LSB+:L1ID_W] == tail_l1id);
@@ -557,13 +559,28 @@ module ctc_fv_derand #(
 `endif
 
 `ifdef FV_SLOTS
-      // Each slot is in exactly one place
-      assert (&slot_alone);
+      // The watched slot is in exactly one place
+      assert (watch_places == 3'd1);
+      assert (watch_pend_ok);
+      assert (watch_desc_ok);
 `endif
     end
   end
 
-  // Every queue entry, so that the slot is held by no other entry
+  // The count proof takes as given what the slot proof shows for every slot:
+  // a slot held by the packer or waiting at the enqueue stage is not free.
+`ifdef FV_COUNT
+  wire enq_slotted = enq_valid && !enq_busy;
+
+  always @(*) begin
+    if (rst_n) begin
+      assume (!(held_reg & free_mask));
+      if (enq_slotted) assume (!free_mask[enq_slot] && !held_reg[enq_slot]);
+    end
+  end
+`endif
+
+  // No other queue entry holds the watched slot
 `ifdef FV_SLOTS
   genvar a;
   generate
@@ -571,8 +588,10 @@ module ctc_fv_derand #(
       localparam [PEND_ADDR_W-1:0] ADDR = a;
       wire [PEND_W-1:0] entry = u_derand.pend_mem[a];
       always @(*) begin
-        if (checking && pend_in_range(ADDR, pend_rd, pend_count) && !entry[PEND_BUSY])
-          assert (slot_pend[entry[L1ID_W+:SLOT_W]] && slot_pend_addr[entry[L1ID_W+:SLOT_W]] == ADDR);
+        if (checking && pend_in_range(
+                ADDR, pend_rd, pend_count
+            ) && !entry[PEND_BUSY] && entry[L1ID_W+:SLOT_W] == watch_slot)
+          assert (watch_pend_reg && watch_pend_addr_reg == ADDR);
       end
     end
     for (a = 0; a < (1 << DESC_ADDR_W); a = a + 1) begin : g_desc_entry
@@ -581,8 +600,8 @@ module ctc_fv_derand #(
       always @(*) begin
         if (checking && desc_in_range(ADDR, desc_rd, ram_count) && !entry[D_BUSY]) begin
           assert (!entry[D_RUN]);
-          assert (slot_desc[entry[D_SLOT_LSB+:SLOT_W]] &&
-                  slot_desc_addr[entry[D_SLOT_LSB+:SLOT_W]] == ADDR);
+          if (entry[D_SLOT_LSB+:SLOT_W] == watch_slot)
+            assert (watch_desc_reg && watch_desc_addr_reg == ADDR);
         end
       end
     end

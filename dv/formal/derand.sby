@@ -4,19 +4,24 @@
 [tasks]
 order
 slots
+count
 
 [options]
 mode prove
 order: depth 2
 slots: depth 1
-timeout 480
+count: depth 1
+timeout 170
 
 [engines]
-smtbmc boolector
+order: smtbmc boolector
+slots: smtbmc --nomem bitwuzla
+count: smtbmc boolector
 
 [script]
 order: read_slang -DFV_ORDER -I. ctc_defs.vh ctc_fv_ram_sp_free.v ctc_ram_1r1w.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
 slots: read_slang -DFV_SLOTS -I. ctc_defs.vh ctc_fv_ram_sp_free.v ctc_ram_1r1w.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
+count: read_slang -DFV_COUNT -I. ctc_defs.vh ctc_fv_ram_sp_free.v ctc_ram_1r1w.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
 prep -top ctc_fv_derand
 
 [files]

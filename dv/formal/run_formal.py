@@ -52,8 +52,8 @@ def describe(task, mode, depth):
     kind = mode.get(task, mode.get(None))
     steps = depth.get(task, depth.get(None))
     if kind == "prove":
-        return "proved (induction, k=%d)" % steps
-    return "no counterexample to depth %d (bounded)" % steps
+        return "proved (induction k=%d)" % steps
+    return "bounded, depth %d, no counterexample" % steps
 
 
 def run_task(sby, sby_path, work, task, timeout):
