@@ -130,7 +130,7 @@ equiv_run = $(EQUIV_SCRIPT) $(1) $(2) "$(3)" "$(4)" $(5) $(6) $(7) "$(SYNTH_LIBS
 # -----------------------------------------------------------------------------
 # $(1) work folder, $(2) proof files. Each task must end in PASS.
 FORMAL        ?= sby
-FORMAL_TIMEOUT ?= 540
+FORMAL_TIMEOUT ?= 200
 
 formal_run = $(PYTHON) dv/formal/run_formal.py --sby $(FORMAL) --timeout $(FORMAL_TIMEOUT) \
   --work $(1) $(2)
