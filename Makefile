@@ -235,8 +235,8 @@ gls-run-%: gls-prepare
 # -----------------------------------------------------------------------------
 # The tests of the list, but for those that the exclusion list skips, are
 # built and run again to count line, branch and cover-point coverage. The
-# summary in $(COV_DIR)/summary.txt decides, and annotated sources are left
-# in $(COV_DIR)/annotated.
+# summary in $(COV_DIR)/summary.txt decides. The RTL annotated with the counts
+# of every point, before exclusions, is left in $(COV_DIR)/annotated.
 COV_DIR        ?= $(BUILD)/cov
 COV_JOBS       ?= $(shell nproc)
 COV_EXCLUSIONS ?= dv/coverage_exclusions.txt
@@ -252,7 +252,7 @@ coverage:
 	@rm -rf $(COV_DIR)/annotated
 	$(PYTHON) scripts/coverage.py report --out $(COV_DIR) --exclusions $(COV_EXCLUSIONS) \
 	  --minimum $(COV_MINIMUM); status=$$?; \
-	  $(call cov_annotate,$(COV_DIR)/merged.dat,$(COV_DIR)/annotated) \
+	  $(call cov_annotate,$(COV_DIR)/rtl.dat,$(COV_DIR)/annotated) \
 	  > $(COV_DIR)/annotate.log 2>&1 || status=1; exit $$status
 
 # -----------------------------------------------------------------------------

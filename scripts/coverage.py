@@ -64,7 +64,15 @@ def sim_settings(command):
 
 
 def read_exclusions(path):
-    """Return ({test: reason}, [(file, first, last, reason)])."""
+    """Return ({test: reason}, [(file, first text, last text, reason)]).
+
+    A test line is 'test NAME REASON'. A code line is
+    'code FILE | TEXT | REASON' or 'code FILE | TEXT ... END | REASON': the
+    one line of FILE that holds TEXT, or the lines from there to the next
+    one that holds END. Text rather than line numbers keeps an entry on its
+    code while the file around it changes. 'code FILE | TEXT | ARM | REASON'
+    leaves out only the branches of that arm (else, cond_then, ...).
+    """
     tests = {}
     code = []
     with open(path) as handle:
@@ -72,21 +80,42 @@ def read_exclusions(path):
             line = line.strip()
             if not line or line.startswith("#"):
                 continue
-            fields = line.split(None, 2)
-            if len(fields) < 3:
-                sys.exit(f"{path}:{number}: expected a kind, a target and a reason")
-            kind, target, reason = fields
+            kind = line.split(None, 1)[0]
             if kind == "test":
-                tests[target] = reason
+                fields = line.split(None, 2)
+                if len(fields) < 3:
+                    sys.exit(f"{path}:{number}: expected 'test NAME REASON'")
+                tests[fields[1]] = fields[2]
             elif kind == "code":
-                file_name, _, lines = target.partition(":")
-                first, _, last = lines.partition("-")
-                if not first.isdigit() or (last and not last.isdigit()):
-                    sys.exit(f"{path}:{number}: expected FILE:LINE or FILE:FIRST-LAST")
-                code.append((file_name, int(first), int(last or first), reason))
+                fields = [field.strip() for field in line[len(kind):].split(" | ")]
+                if len(fields) not in (3, 4) or not all(fields):
+                    sys.exit(f"{path}:{number}: expected 'code FILE | TEXT [| ARM] | REASON'")
+                name, text, reason = fields[0], fields[1], fields[-1]
+                arm = fields[2] if len(fields) == 4 else ""
+                first, _, last = text.partition(" ... ")
+                code.append((name, first.strip(), last.strip(), arm, reason))
             else:
                 sys.exit(f"{path}:{number}: unknown kind {kind}")
     return tests, code
+
+
+def find_span(name, first, last):
+    """Line numbers of an exclusion, or an error text."""
+    path = os.path.join(ROOT, name)
+    if not os.path.isfile(path):
+        return None, "no such file"
+    lines = open(path, errors="replace").read().splitlines()
+    starts = [index for index, line in enumerate(lines) if first in line]
+    if len(starts) != 1:
+        return None, f"'{first}' is on {len(starts)} lines, not one"
+    start = starts[0]
+    end = start
+    if last:
+        ends = [index for index in range(start, len(lines)) if last in lines[index]]
+        if not ends:
+            return None, f"no '{last}' after '{first}'"
+        end = ends[0]
+    return range(start + 1, end + 2), ""
 
 
 # -----------------------------------------------------------------------------
@@ -170,9 +199,13 @@ def plan(args):
                                make_words(settings.get("DEFINES", "")),
                                make_words(settings.get("PARAMS", "")), f"{folder}/obj",
                                "1" if settings["TOP_TB"] in quick else ""])
+        # A change of compiler flags invalidates the objects and headers
+        flags = "$(COV_QUICK_FLAGS)" if settings["TOP_TB"] in quick else "$(COV_COMPILE_FLAGS)"
         lines += [
             f"{folder}/done: FORCE",
             f"\t@rm -f {folder}/rc && echo build {name}",
+            f"\t@test \"$$(cat {folder}/flags 2>/dev/null)\" = \"{flags}\" || "
+            f"rm -rf {folder}/obj; echo \"{flags}\" > {folder}/flags",
             f"\t@{{ $(call cov_build,{build_args}); }} > {folder}/build.log 2>&1; "
             f"echo $$? > {folder}/rc",
             "\t@touch $@",
@@ -268,26 +301,38 @@ def line_set(spans):
 
 
 class FileCoverage:
+    """Points of one file: {(line, arm, span, rank): count}.
+
+    Every point covers the lines of its span, and a line counts as hit when
+    one of its points is. A point other than the entry of a block is one
+    outcome of a decision: an if or else arm, a case item or a side of a
+    conditional operator.
+    """
+
     def __init__(self):
-        self.lines = collections.defaultdict(int)
-        self.branches = collections.defaultdict(int)
+        self.points = collections.defaultdict(int)
+
+    def lines(self):
+        counts = {}
+        for (_, _, span, _), count in self.points.items():
+            for line in line_set(span):
+                counts[line] = max(counts.get(line, 0), count)
+        return counts
+
+    def branches(self):
+        return {key: count for key, count in self.points.items() if key[1] != "block"}
 
     def line_figures(self):
-        hit = sum(1 for count in self.lines.values() if count)
-        return hit, len(self.lines)
+        counts = self.lines()
+        return sum(1 for count in counts.values() if count), len(counts)
 
     def branch_figures(self):
-        hit = sum(1 for count in self.branches.values() if count)
-        return hit, len(self.branches)
+        counts = self.branches()
+        return sum(1 for count in counts.values() if count), len(counts)
 
 
 def rtl_coverage(points):
-    """Per RTL file: line counts and branch counts, merged over instances.
-
-    Every point covers the lines of its span. A point other than the entry of
-    a block is one outcome of a decision: an if or else arm, a case item or a
-    side of a conditional operator.
-    """
+    """Per RTL file, its points merged over instances and builds."""
     files = collections.defaultdict(FileCoverage)
     for source, count in points.items():
         if source[0] == "covergroup":
@@ -297,11 +342,7 @@ def rtl_coverage(points):
             continue
         if kind not in ("line", "branch"):
             continue
-        cover = files[name]
-        for line in line_set(span):
-            cover.lines[line] = max(cover.lines[line], count)
-        if arm != "block":
-            cover.branches[(line_number, arm, span, rank)] += count
+        files[name].points[(line_number, arm, span, rank)] += count
     return files
 
 
@@ -322,26 +363,30 @@ def cover_points(points):
 def apply_exclusions(files, code, problems):
     """Drop excluded lines and branches; return notes on each exclusion."""
     notes = []
-    for name, first, last, reason in code:
-        span = range(first, last + 1)
-        where = f"{name}:{first}" + (f"-{last}" if last != first else "")
-        if not os.path.isfile(os.path.join(ROOT, name)):
-            problems.append(f"exclusion {where}: no such file")
+    for name, first, last, arm, reason in code:
+        span, error = find_span(name, first, last)
+        where = f"{name}:{span[0]}" + (f"-{span[-1]}" if span and len(span) > 1 else "") \
+            if span else name
+        if error:
+            problems.append(f"exclusion {name} '{first}': {error}, the list is stale")
             continue
-        cover = files.get(name)
-        lines = [line for line in span if cover and line in cover.lines]
-        branches = [b for b in (cover.branches if cover else {}) if b[0] in span]
-        if not lines and not branches:
+        cover = files.get(name, FileCoverage())
+        lines_before = set(cover.lines())
+        chosen = [key for key in cover.points
+                  if key[0] in span and (not arm or key[1] == arm)]
+        if not chosen:
             problems.append(f"exclusion {where}: no line or branch there, the list is stale")
             continue
-        hit = [line for line in lines if cover.lines[line]]
-        hit += [b for b in branches if cover.branches[b]]
-        for line in lines:
-            del cover.lines[line]
-        for branch in branches:
-            del cover.branches[branch]
-        state = "hit by a test, so no longer needed" if hit else "unhit"
-        notes.append(f"{where:34s} {len(lines)} lines, {len(branches)} branches, {state}: {reason}")
+        if any(cover.points[key] for key in chosen):
+            problems.append(f"exclusion {where}: a test reaches it, so it is not unreachable")
+            continue
+        branches = [key for key in chosen if key[1] != "block"]
+        for key in chosen:
+            del cover.points[key]
+        lines = lines_before - set(cover.lines())
+        what = f"{arm} arm" if arm else "lines"
+        notes.append(f"{where + ' ' + what:40s} lines {len(lines):2d}, branches "
+                     f"{len(branches):2d}: {reason}")
     return notes
 
 
@@ -364,6 +409,10 @@ def spans(numbers):
 
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
+
+
+def shown_percent(hit, total):
+    return f"{percent(hit, total):.1f}" if total else "-"
 
 
 # -----------------------------------------------------------------------------
@@ -455,6 +504,12 @@ def report(args):
         handle.write(DATA_HEADER + "\n")
         for key in sorted(merged):
             handle.write(f"C '{key}' {merged[key]}\n")
+    with open(os.path.join(out, "rtl.dat"), "w") as handle:
+        handle.write(DATA_HEADER + "\n")
+        for key in sorted(merged):
+            name = fields(key).get("f", "")
+            if name.startswith(RTL_PREFIX) and name.endswith(RTL_SUFFIX):
+                handle.write(f"C '{key}' {merged[key]}\n")
 
     files = rtl_coverage(points)
     measured = set()
@@ -495,7 +550,8 @@ def report(args):
     text.append("tasks. Branches are the if and else arms, case items and both sides")
     text.append("of every conditional operator. Continuous assignments without a")
     text.append("conditional operator hold no point. Counts are merged over every")
-    text.append("instance and every parameter setting of a module.")
+    text.append("instance and every parameter setting of a module. Files without a")
+    text.append("point show a dash.")
     if problems:
         text.append("")
         text.append("Problems")
@@ -509,8 +565,8 @@ def report(args):
         lh, lt = files[name].line_figures()
         bh, bt = files[name].branch_figures()
         ranked.append((percent(lh, lt) + percent(bh, bt), name))
-        text.append(f"  {name:32s} {lh:6d}/{lt:<6d} {percent(lh, lt):6.1f} "
-                    f"{bh:6d}/{bt:<6d} {percent(bh, bt):6.1f}")
+        text.append(f"  {name:32s} {lh:6d}/{lt:<6d} {shown_percent(lh, lt):>6s} "
+                    f"{bh:6d}/{bt:<6d} {shown_percent(bh, bt):>6s}")
 
     text.append("")
     text.append("Runs")
@@ -522,6 +578,10 @@ def report(args):
             text.append(f"  {outcome.upper():8s}{name:28s} {detail}{note}")
     for name, reason in skipped.items():
         text.append(f"  SKIPPED {name:28s} {reason}")
+    timed = sorted(((run_seconds(os.path.join(out, "runs", name)), name) for name, _ in runs),
+                   reverse=True)
+    text.append("  longest: " + ", ".join(f"{name} {seconds:.0f} s"
+                                           for seconds, name in timed[:5]))
     for name in unsupported:
         text.append(f"  NOT RUN {name:28s} not a simulation the coverage build can take")
 
@@ -552,8 +612,8 @@ def report(args):
     text.append("Uncovered lines and branches, least covered files first")
     for _, name in sorted(ranked):
         cover = files[name]
-        lines = [line for line, count in cover.lines.items() if not count]
-        branches = sorted(b for b, count in cover.branches.items() if not count)
+        lines = [line for line, count in cover.lines().items() if not count]
+        branches = sorted(b for b, count in cover.branches().items() if not count)
         if not lines and not branches:
             continue
         text.append(f"  {name}")
