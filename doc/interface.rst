@@ -228,7 +228,8 @@ previous command of the same type. No command is lost, repeated or
 reordered when a delay changes. Release happens before phase 5 of crossing r.
 
 Within one release crossing the commands act in this order: BCR, ECR, L1A,
-TP, CAL.
+TP, CAL. Each crossing index gets exactly one release step, so the step
+crossing advances by one per step.
 
 4.5 Level-1 accept
 ------------------

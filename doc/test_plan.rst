@@ -327,7 +327,45 @@ following table.
                       banks, each counted exactly once
    =================  ==============================================  ===========
 
-5 Limitations
+5 Proofs
+========
+
+``make formal`` runs the SymbiYosys proofs of ``dv/formal`` at four boards,
+with record contents left free. It prints one line per proof and fails on
+any failed, undecided or timed-out proof. Each proof is stopped after 200
+seconds. All six proofs are closed by k-induction, and none is bounded.
+
+The proofs are listed in the following table.
+
+.. table:: Proofs
+
+   ==================  ===============================================  ==============
+   Proof               Property                                         Result
+   ==================  ===============================================  ==============
+   ``derand:order``    Every accepted L1A leaves the descriptor queue   induction k=2
+                       once, in order, including busy events and runs
+   ``derand:slots``    Every slot is in exactly one place, and the      induction k=1
+                       packer is never handed a slot it holds
+   ``derand:count``    The free count equals the number of free slots   induction k=1
+   ``pack:events``     Headers L to L+count-1 in order, one trailer     induction k=2
+                       per event, each slot freed once after its
+                       trailer
+   ``pack:progress``   With ``m_data_ready`` high, a trailer leaves     induction k=1
+                       within 178 cycles of its header 0
+   ``relq:release``    Each command leaves once, in order, in crossing  induction k=1
+                       max(t, r_prev+1), with its payload
+   ==================  ===============================================  ==============
+
+The ordering proof holds in traces without ``RUN_LOST``. The slot proof
+follows one watched slot, which is free and constant, so it holds for every
+slot. The count proof assumes the exclusivity that the slot proof
+establishes. The packer proofs assume a descriptor source that holds each
+descriptor until it is taken and sends a count of one with every slotted
+descriptor. The release-queue proof assumes one step per crossing. The same
+properties are written as concurrent assertions in ``dv/formal`` and run in
+the simulator by the tests of ``dv/formal/tests.list``.
+
+6 Limitations
 =============
 
 The following items are not verified at the top level, or only in part:
@@ -348,5 +386,3 @@ The following items are not verified at the top level, or only in part:
   are not compared, as the specification leaves them open.
 * Which busy L1As of a stall become runs is left open by the specification,
   so run_lost checks the form and number of busy events, not their L1IDs.
-* cfg_upset fails on ``CFG_STATUS.COMMIT_REFUSED`` and is listed as a known
-  issue.
