@@ -95,6 +95,9 @@ requirements' own.
 | Lost or busy events at 1 MHz Poisson L1As, 2-crossing spacing, serializer at one word per two cycles, 16 boards | 0 | 20,000 events, 0 lost, 0 busy | `make test T=zero_loss` |
 | Phase scan with the three-bunch counters | within 2 bins | 4 bins injected, 4.5 found | `make test T=phase_scan` |
 | BCR placement from the hits-versus-BCID histogram | found | 2546 injected, 2546 found | `make test T=bcr_place` |
+| Line coverage of the RTL by the test list | 90% | 99.6% (2,171 of 2,180) | `make coverage` |
+| Branch coverage of the RTL by the test list | 90% | 98.3% (968 of 985) | `make coverage` |
+| Proofs of ordering, completeness, slot ownership and bounded progress | decided | 6 of 6 proved by k-induction | `make formal` |
 | Mutants killed | 30 drawn, at most 2 waived | 30 of 30 | `make mutants` |
 | Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +77.8 ps | `make synth` |
 | Cells, flops and area of the full design | | 457,956 cells, 92,436 flops, 122,503 µm² | `make synth` |
@@ -124,3 +127,50 @@ four-board netlist are given in the following table.
 | Single-bit upsets in each configuration copy, repaired by the scrub with no effect at the outputs | pass, 9 flips | `make gls` |
 
 ## Known issues
+
+No test of the lists fails. The following limits and weaknesses are known.
+
+- The units above 40,000 cells (configuration, edge, deskew and scan
+  monitor) are laid out only inside the four-board top level. The full-size
+  design is synthesized and timed by `make synth` with ideal clocks and
+  fan-out wire loads, but not laid out.
+- Equivalence is proved only for the routed blocks of `make pnr`, not for the
+  full-size netlist. The check takes an x in the RTL as any value and lets the
+  RTL start in any state.
+- The fast corner ignores the fast library's extra XOR and XNOR timing arcs,
+  which the timer reports as STA-1122.
+- `make coverage` leaves out the four longest tests (zero_loss, hist_swap,
+  bcr_place and phase_scan) and the random-start runs, each with its reason in
+  `dv/coverage_exclusions.txt`. Their cover points are not counted. Of the
+  test plan's cover-point bins 61 of 71 are hit, and cover points do not gate
+  the target. The scan monitor has no covergroup.
+- CI takes about half an hour on 8 cores and over an hour on 2, mostly in
+  `make coverage`.
+- The matcher drops an L1A that finds its 16-entry queue full, with only an
+  assertion. This cannot happen while the derandomizer takes records within
+  the asserted bound of 150 cycles, and no status counter shows it.
+- If the derandomizer held records beyond that bound, the oldest window
+  records could be overwritten in the level-1 ring. This is asserted, not
+  prevented.
+- The commit's parity check covers the shadow as it stood at the boundary.
+  An upset in the shadow during the switch window of about 36 cycles is not
+  caught by that commit.
+- The I2C target takes a reset released with SCL high and SDA low for a
+  START condition.
+- During the switch window the configuration unit holds one write per
+  source. A second one cannot arrive there from either source at the
+  specified rates, which is asserted.
+- More than 15 ECRs within one readout stall set `RUN_LOST`, and the L1IDs of
+  that stall's busy events are then wrong.
+- The fine-time histogram holds two waiting increments per channel. A third
+  hit on one channel before the first is counted is lost and counted in
+  `HIST_LOST_CNT`. At the specified load none was lost in the tests.
+- The records of crossings next to an irregular strobe are not specified.
+  One test saw a stale record read there.
+- The gate-level reset check cannot see 148 register bits that synthesis
+  turned into constants.
+- write_race cannot tell the order of an I2C and a fast-command write in one
+  cycle from a one-cycle shift of the I2C latency, which the specification
+  does not fix.
+- The proofs hold under the assumptions stated in the test plan, at four
+  boards, with record contents left free, and without `RUN_LOST`.
