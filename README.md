@@ -99,9 +99,26 @@ requirements' own.
 | Branch coverage of the RTL by the test list | 90% | 98.3% (968 of 985) | `make coverage` |
 | Proofs of ordering, completeness, slot ownership and bounded progress | decided | 6 of 6 proved by k-induction | `make formal` |
 | Mutants killed | 30 drawn, at most 2 waived | 30 of 30 | `make mutants` |
-| Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +77.8 ps | `make synth` |
-| Cells, flops and area of the full design | | 457,956 cells, 92,436 flops, 122,503 µm² | `make synth` |
+| Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +191.5 ps | `make synth` |
+| Cells, flops and area of the full design | | 458,105 cells, 92,436 flops, 122,550 µm² | `make synth` |
 | Flops in each configuration copy | three equal copies | 3,076, 3,076, 3,076 | `make synth` |
+
+The full design of `make synth` is broken down by unit in the following
+table. Slacks are in ps with ideal clocks, before any repair.
+
+| Unit | Cells | Flops | Macros | Area µm² | Worst slack |
+|---|---|---|---|---|---|
+| u_timing | 7,127 | 1,694 | 0 | 986.8 | 249.6 |
+| u_cfg | 89,677 | 13,879 | 0 | 11,845.0 | 301.3 |
+| u_edge | 68,587 | 9,235 | 0 | 8,343.7 | 368.9 |
+| u_deskew | 169,484 | 42,309 | 0 | 26,176.6 | 579.7 |
+| u_coinc | 18,374 | 3,791 | 0 | 2,665.5 | 852.9 |
+| u_l1buf | 15,607 | 3,921 | 8 | 24,376.3 | 697.6 |
+| u_match | 13,111 | 3,645 | 0 | 1,948.8 | 654.0 |
+| u_derand | 7,223 | 2,005 | 5 | 9,847.4 | 313.2 |
+| u_pack | 1,942 | 258 | 0 | 251.3 | 283.5 |
+| u_tpgen | 3,127 | 419 | 0 | 377.5 | 658.6 |
+| u_scanmon | 63,786 | 11,280 | 10 | 35,719.2 | 191.5 |
 
 The layout results of `make pnr` at the slow (WC) and fast (BC) corners are
 given in the following table. Slacks are in ps after routing.
