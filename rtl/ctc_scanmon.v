@@ -103,7 +103,7 @@ module ctc_scanmon #(
   wire                     sweep_busy;
   wire                     sweep_start;
   wire                     sweep_all;
-  wire                     sweep_bank;
+  wire                     frozen_bank;
 
   assign sweep_busy = (|eng_sweep_busy) | (|bcid_sweep_reg);
 
@@ -187,7 +187,7 @@ module ctc_scanmon #(
           .o_lost         (lost_local),
           .i_sweep_start  (sweep_start),
           .i_sweep_all    (sweep_all),
-          .i_sweep_bank   (sweep_bank),
+          .i_sweep_bank   (frozen_bank),
           .o_sweep_busy   (eng_sweep_busy[eng]),
           .i_rd_req       (eng_rd_req[eng]),
           .i_rd_row       (eng_rd_row),
@@ -276,7 +276,7 @@ module ctc_scanmon #(
 
   assign sweep_start  = (init_reg == 2'd1) | rel_start_reg;
   assign sweep_all    = (init_reg == 2'd1);
-  assign sweep_bank   = ~cur_bank_reg;
+  assign frozen_bank  = ~cur_bank_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -365,10 +365,8 @@ module ctc_scanmon #(
 
   reg  [`CTC_TRIPLE_W-1:0] triple_reg [0:TRIPLES-1];
   wire                     tb_bank;
-  wire                     frozen_bank;
 
-  assign tb_bank     = bank_of(s_tb_trig, draining_reg, swap_xing_reg, cur_bank_reg);
-  assign frozen_bank = ~cur_bank_reg;
+  assign tb_bank = bank_of(s_tb_trig, draining_reg, swap_xing_reg, cur_bank_reg);
 
   genvar tbank;
   genvar tboard;
@@ -493,7 +491,7 @@ module ctc_scanmon #(
       bh2_add_reg   <= bh1_add_reg;
 
       if (sweep_start) begin
-        bcid_sweep_reg <= sweep_all ? 2'b11 : (sweep_bank ? 2'b10 : 2'b01);
+        bcid_sweep_reg <= sweep_all ? 2'b11 : (frozen_bank ? 2'b10 : 2'b01);
         bsweep_row_reg <= {BCID_ROW_W{1'b0}};
       end else if (bsweep_go) begin
         if (bsweep_row_reg == BCID_LAST_ROW) begin
