@@ -250,7 +250,7 @@ module ctc_match #(
     end
   end
 
-  assign last_bcid    = resp_is_trig ? resp_bcid : trig_bcid_reg;
+  assign last_bcid = resp_is_trig ? resp_bcid : trig_bcid_reg;
   assign last_bcid_na = resp_is_trig ? (s_rd_flags[`CTC_REC_FLAG_NODATA] | s_rd_flags[`CTC_REC_FLAG_DBE]) :
                         trig_nodata_reg;
 

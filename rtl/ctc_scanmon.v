@@ -7,60 +7,60 @@ module ctc_scanmon #(
     parameter N_BOARDS  = 16,
     parameter REC_DELAY = `CTC_REC_DELAY
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // Pending-queue pops
-    input  wire                        s_pop_valid,
-    input  wire [`CTC_XING_W-1:0]      s_pop_xing,
-    input  wire [16*N_BOARDS-1:0]      s_pop_hit,
-    input  wire [6*16*N_BOARDS-1:0]    s_pop_fine,
+    input wire                     s_pop_valid,
+    input wire [  `CTC_XING_W-1:0] s_pop_xing,
+    input wire [  16*N_BOARDS-1:0] s_pop_hit,
+    input wire [6*16*N_BOARDS-1:0] s_pop_fine,
 
     // Crossing records
-    input  wire                        s_rec_valid,
-    input  wire [`CTC_XING_W-1:0]      s_rec_xing,
-    input  wire [16*N_BOARDS+438:0]    s_rec,
+    input wire                     s_rec_valid,
+    input wire [  `CTC_XING_W-1:0] s_rec_xing,
+    input wire [16*N_BOARDS+438:0] s_rec,
 
     // Three-bunch updates
-    input  wire                        s_tb_valid,
-    input  wire [`CTC_XING_W-1:0]      s_tb_trig,
-    input  wire [15*N_BOARDS-1:0]      s_tb_counts,
+    input wire                   s_tb_valid,
+    input wire [`CTC_XING_W-1:0] s_tb_trig,
+    input wire [15*N_BOARDS-1:0] s_tb_counts,
 
     // Control
-    input  wire [3:0]                  i_hist_board,
-    input  wire                        i_swap,
-    input  wire                        i_release,
-    input  wire                        i_clear,
+    input wire [3:0] i_hist_board,
+    input wire       i_swap,
+    input wire       i_release,
+    input wire       i_clear,
 
     // Register read bus
-    input  wire                        i_reg_rd,
-    input  wire [`CTC_REG_AW-1:0]      i_reg_addr,
-    output reg                         o_reg_ack,
-    output reg  [`CTC_REG_DW-1:0]      o_reg_rdata
+    input  wire                   i_reg_rd,
+    input  wire [`CTC_REG_AW-1:0] i_reg_addr,
+    output reg                    o_reg_ack,
+    output reg  [`CTC_REG_DW-1:0] o_reg_rdata
 );
 
   // -------------------------------------------------------------------------
   // Geometry
   // -------------------------------------------------------------------------
-  localparam N_CH          = 16 * N_BOARDS;
-  localparam N_ENG         = 8;
-  localparam N_LOCAL       = N_CH / N_ENG;
+  localparam N_CH = 16 * N_BOARDS;
+  localparam N_ENG = 8;
+  localparam N_LOCAL = N_CH / N_ENG;
   localparam ROWS_PER_BANK = (N_LOCAL * `CTC_BINS) / 16;
-  localparam ROW_W         = clog2(2 * ROWS_PER_BANK);
-  localparam LOCAL_W       = clog2(N_LOCAL);
-  localparam INDEX_W       = clog2(N_LOCAL * `CTC_BINS);
-  localparam BCID_ROWS     = (`CTC_BCID_BINS + 15) / 16;
-  localparam BCID_ROW_W    = 8;
+  localparam ROW_W = clog2(2 * ROWS_PER_BANK);
+  localparam LOCAL_W = clog2(N_LOCAL);
+  localparam INDEX_W = clog2(N_LOCAL * `CTC_BINS);
+  localparam BCID_ROWS = (`CTC_BCID_BINS + 15) / 16;
+  localparam BCID_ROW_W = 8;
   localparam [BCID_ROW_W-1:0] BCID_LAST_ROW = BCID_ROWS[BCID_ROW_W-1:0] - 1'b1;
-  localparam BOARD_W       = clog2(N_BOARDS);
-  localparam TRIPLE_COUNT  = 8 * N_BOARDS;
+  localparam BOARD_W = clog2(N_BOARDS);
+  localparam TRIPLE_COUNT = 8 * N_BOARDS;
   localparam [`CTC_REG_AW-1:0] TRIPLE_REGS = TRIPLE_COUNT[`CTC_REG_AW-1:0];
   localparam [8:0] N_CH_LIMIT = N_CH[8:0];
   localparam ARM_GUARD_INT = `CTC_SWAP_GUARD + REC_DELAY;
-  localparam AGE_W         = 8;
+  localparam AGE_W = 8;
   localparam [AGE_W-1:0] ARM_GUARD = ARM_GUARD_INT[AGE_W-1:0];
   localparam [`CTC_XING_W-1:0] DRAIN_XINGS = 16'd512;
-  localparam TRIPLE_MAX    = {`CTC_TRIPLE_W{1'b1}};
+  localparam TRIPLE_MAX = {`CTC_TRIPLE_W{1'b1}};
 
   function integer clog2;
     input integer value;
@@ -79,44 +79,44 @@ module ctc_scanmon #(
   // -------------------------------------------------------------------------
   // Bank state
   // -------------------------------------------------------------------------
-  reg  [1:0]               init_reg;
-  reg                      ready_reg;
-  reg                      cur_bank_reg;
-  reg  [`CTC_XING_W-1:0]   swap_xing_reg;
-  reg                      draining_reg;
-  reg                      armed_reg;
-  reg  [AGE_W-1:0]         arm_age_reg;
-  reg                      swap_pend_reg;
-  reg                      frozen_reg;
-  reg                      rel_sweep_reg;
-  reg                      rel_start_reg;
-  reg                      rec_seen_reg;
-  reg  [`CTC_XING_W-1:0]   last_rec_xing_reg;
-  reg                      pend_valid_reg;
-  reg  [`CTC_XING_W-1:0]   pend_xing_reg;
-  reg  [`CTC_HIST_W-1:0]   lost_cnt_reg;
-  reg                      lost_sticky_reg;
+  reg  [            1:0] init_reg;
+  reg                    ready_reg;
+  reg                    cur_bank_reg;
+  reg  [`CTC_XING_W-1:0] swap_xing_reg;
+  reg                    draining_reg;
+  reg                    armed_reg;
+  reg  [      AGE_W-1:0] arm_age_reg;
+  reg                    swap_pend_reg;
+  reg                    frozen_reg;
+  reg                    rel_sweep_reg;
+  reg                    rel_start_reg;
+  reg                    rec_seen_reg;
+  reg  [`CTC_XING_W-1:0] last_rec_xing_reg;
+  reg                    pend_valid_reg;
+  reg  [`CTC_XING_W-1:0] pend_xing_reg;
+  reg  [`CTC_HIST_W-1:0] lost_cnt_reg;
+  reg                    lost_sticky_reg;
 
-  wire [N_ENG-1:0]         eng_sweep_busy;
-  wire [2*N_ENG-1:0]       eng_bank_busy;
-  reg  [1:0]               bcid_sweep_reg;
-  wire                     sweep_busy;
-  wire                     sweep_start;
-  wire                     sweep_all;
-  wire                     frozen_bank;
+  wire [      N_ENG-1:0] eng_sweep_busy;
+  wire [    2*N_ENG-1:0] eng_bank_busy;
+  reg  [            1:0] bcid_sweep_reg;
+  wire                   sweep_busy;
+  wire                   sweep_start;
+  wire                   sweep_all;
+  wire                   frozen_bank;
 
   assign sweep_busy = (|eng_sweep_busy) | (|bcid_sweep_reg);
 
   // -------------------------------------------------------------------------
   // Swap decision at a record with BCID 0
   // -------------------------------------------------------------------------
-  wire [`CTC_BCID_W-1:0]   rec_bcid;
-  wire                     rec_in;
-  wire                     swap_now;
-  wire                     rec_bank;
+  wire [`CTC_BCID_W-1:0] rec_bcid;
+  wire                   rec_in;
+  wire                   swap_now;
+  wire                   rec_bank;
 
   assign rec_bcid = s_rec[`CTC_REC_BCID_LSB(N_CH)+:`CTC_BCID_W];
-  assign rec_in   = ready_reg & s_rec_valid;
+  assign rec_in = ready_reg & s_rec_valid;
   assign swap_now = rec_in & armed_reg & (arm_age_reg >= ARM_GUARD) & (rec_bcid == {`CTC_BCID_W{1'b0}});
 
   function bank_of;
@@ -129,39 +129,45 @@ module ctc_scanmon #(
     end
   endfunction
 
-  assign rec_bank = swap_now ? ~cur_bank_reg :
-                    bank_of(s_rec_xing, draining_reg, swap_xing_reg, cur_bank_reg);
+  assign rec_bank = swap_now ? ~cur_bank_reg : bank_of(
+      s_rec_xing, draining_reg, swap_xing_reg, cur_bank_reg
+  );
 
   // -------------------------------------------------------------------------
   // Pops: bank known once the record of their crossing has arrived
   // -------------------------------------------------------------------------
-  wire                     pop_with_rec;
-  wire                     pop_known;
-  wire                     pop_bank;
-  wire                     resolve;
+  wire pop_with_rec;
+  wire pop_known;
+  wire pop_bank;
+  wire resolve;
 
   assign pop_with_rec = rec_in & (s_rec_xing == s_pop_xing);
-  assign pop_known    = pop_with_rec | (rec_seen_reg & ($signed(last_rec_xing_reg - s_pop_xing) >= $signed(16'd0)));
-  assign pop_bank     = pop_with_rec ? rec_bank :
-                        bank_of(s_pop_xing, draining_reg, swap_xing_reg, cur_bank_reg);
-  assign resolve      = rec_in & pend_valid_reg & (s_rec_xing == pend_xing_reg);
+  assign pop_known = pop_with_rec | (rec_seen_reg & ($signed(
+      last_rec_xing_reg - s_pop_xing
+  ) >= $signed(
+      16'd0
+  )));
+  assign pop_bank = pop_with_rec ? rec_bank : bank_of(
+      s_pop_xing, draining_reg, swap_xing_reg, cur_bank_reg
+  );
+  assign resolve = rec_in & pend_valid_reg & (s_rec_xing == pend_xing_reg);
 
   // -------------------------------------------------------------------------
   // Fine-time engines, channel c served by engine c mod 8
   // -------------------------------------------------------------------------
-  reg  [N_ENG-1:0]         eng_rd_req;
-  reg  [ROW_W-1:0]         eng_rd_row;
-  wire [N_ENG-1:0]         eng_rd_valid;
-  wire [256*N_ENG-1:0]     eng_rd_data;
-  wire [N_CH-1:0]          lost;
+  reg  [    N_ENG-1:0] eng_rd_req;
+  reg  [    ROW_W-1:0] eng_rd_row;
+  wire [    N_ENG-1:0] eng_rd_valid;
+  wire [256*N_ENG-1:0] eng_rd_data;
+  wire [     N_CH-1:0] lost;
 
   genvar eng;
   genvar loc;
   generate
     for (eng = 0; eng < N_ENG; eng = eng + 1) begin : g_eng
-      wire [N_LOCAL-1:0]             hit;
+      wire [            N_LOCAL-1:0] hit;
       wire [`CTC_FINE_W*N_LOCAL-1:0] fine;
-      wire [N_LOCAL-1:0]             lost_local;
+      wire [            N_LOCAL-1:0] lost_local;
 
       for (loc = 0; loc < N_LOCAL; loc = loc + 1) begin : g_map
         assign hit[loc] = s_pop_hit[N_ENG*loc+eng];
@@ -171,29 +177,29 @@ module ctc_scanmon #(
       end
 
       ctc_scanmon_engine #(
-          .N_LOCAL (N_LOCAL),
-          .ROW_W   (ROW_W)
+          .N_LOCAL(N_LOCAL),
+          .ROW_W  (ROW_W)
       ) u_engine (
-          .clk            (clk),
-          .rst_n          (rst_n),
-          .i_enable       (ready_reg),
-          .i_pop_valid    (s_pop_valid),
-          .i_pop_hit      (hit),
-          .i_pop_fine     (fine),
-          .i_pop_pending  (~pop_known),
-          .i_pop_bank     (pop_bank),
-          .i_resolve      (resolve),
-          .i_resolve_bank (rec_bank),
-          .o_lost         (lost_local),
-          .i_sweep_start  (sweep_start),
-          .i_sweep_all    (sweep_all),
-          .i_sweep_bank   (frozen_bank),
-          .o_sweep_busy   (eng_sweep_busy[eng]),
-          .i_rd_req       (eng_rd_req[eng]),
-          .i_rd_row       (eng_rd_row),
-          .o_rd_valid     (eng_rd_valid[eng]),
-          .o_rd_data      (eng_rd_data[256*eng+:256]),
-          .o_bank_busy    (eng_bank_busy[2*eng+:2])
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .i_enable      (ready_reg),
+          .i_pop_valid   (s_pop_valid),
+          .i_pop_hit     (hit),
+          .i_pop_fine    (fine),
+          .i_pop_pending (~pop_known),
+          .i_pop_bank    (pop_bank),
+          .i_resolve     (resolve),
+          .i_resolve_bank(rec_bank),
+          .o_lost        (lost_local),
+          .i_sweep_start (sweep_start),
+          .i_sweep_all   (sweep_all),
+          .i_sweep_bank  (frozen_bank),
+          .o_sweep_busy  (eng_sweep_busy[eng]),
+          .i_rd_req      (eng_rd_req[eng]),
+          .i_rd_row      (eng_rd_row),
+          .o_rd_valid    (eng_rd_valid[eng]),
+          .o_rd_data     (eng_rd_data[256*eng+:256]),
+          .o_bank_busy   (eng_bank_busy[2*eng+:2])
       );
     end
   endgenerate
@@ -203,9 +209,9 @@ module ctc_scanmon #(
   // -------------------------------------------------------------------------
   localparam GROUPS = N_CH / 16;
 
-  reg  [4:0]               lost_group_reg [0:GROUPS-1];
-  reg  [8:0]               lost_sum;
-  integer                  group;
+  reg     [4:0] lost_group_reg[0:GROUPS-1];
+  reg     [8:0] lost_sum;
+  integer       group;
 
   function [4:0] popcount16;
     input [15:0] value;
@@ -257,26 +263,25 @@ module ctc_scanmon #(
   // -------------------------------------------------------------------------
   // Swap, drain, release and sweep control
   // -------------------------------------------------------------------------
-  wire                     release_now;
-  wire                     swap_blocked;
-  wire [`CTC_XING_W-1:0]   drain_age;
-  wire                     old_busy;
-  wire                     drain_done;
-  wire                     arm_now;
+  wire                   release_now;
+  wire                   swap_blocked;
+  wire [`CTC_XING_W-1:0] drain_age;
+  wire                   old_busy;
+  wire                   drain_done;
+  wire                   arm_now;
 
-  assign release_now  = i_release & frozen_reg;
+  assign release_now = i_release & frozen_reg;
   assign swap_blocked = frozen_reg | rel_sweep_reg | draining_reg | ~ready_reg;
-  assign drain_age    = last_rec_xing_reg - swap_xing_reg;
+  assign drain_age = last_rec_xing_reg - swap_xing_reg;
   assign old_busy     = cur_bank_reg ? (|(eng_bank_busy & {N_ENG{2'b01}}))
                                      : (|(eng_bank_busy & {N_ENG{2'b10}}));
   assign drain_done   = draining_reg & ~swap_now & ~drain_age[`CTC_XING_W-1] &
                         (drain_age >= DRAIN_XINGS) & ~old_busy;
-  assign arm_now      = (i_swap & ~swap_blocked & ~release_now) |
-                        (swap_pend_reg & ~swap_blocked);
+  assign arm_now = (i_swap & ~swap_blocked & ~release_now) | (swap_pend_reg & ~swap_blocked);
 
-  assign sweep_start  = (init_reg == 2'd1) | rel_start_reg;
-  assign sweep_all    = (init_reg == 2'd1);
-  assign frozen_bank  = ~cur_bank_reg;
+  assign sweep_start = (init_reg == 2'd1) | rel_start_reg;
+  assign sweep_all = (init_reg == 2'd1);
+  assign frozen_bank = ~cur_bank_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -363,7 +368,7 @@ module ctc_scanmon #(
   // -------------------------------------------------------------------------
   localparam TRIPLES = 2 * N_BOARDS * 4;
 
-  reg  [`CTC_TRIPLE_W-1:0] triple_reg [0:TRIPLES-1];
+  reg  [`CTC_TRIPLE_W-1:0] triple_reg[0:TRIPLES-1];
   wire                     tb_bank;
 
   assign tb_bank = bank_of(s_tb_trig, draining_reg, swap_xing_reg, cur_bank_reg);
@@ -376,10 +381,10 @@ module ctc_scanmon #(
       for (tboard = 0; tboard < N_BOARDS; tboard = tboard + 1) begin : g_triple_board
         for (tkind = 0; tkind < 4; tkind = tkind + 1) begin : g_triple_kind
           localparam INDEX = (tbank * N_BOARDS + tboard) * 4 + tkind;
-          wire [4:0]               add;
-          wire [`CTC_TRIPLE_W:0]   sum;
-          wire                     hit_bank;
-          wire                     clear_bank;
+          wire [            4:0] add;
+          wire [`CTC_TRIPLE_W:0] sum;
+          wire                   hit_bank;
+          wire                   clear_bank;
 
           if (tkind == 3) begin : g_l1a
             assign add = 5'd1;
@@ -409,25 +414,25 @@ module ctc_scanmon #(
   // -------------------------------------------------------------------------
   reg                      bh1_valid_reg;
   reg                      bh1_bank_reg;
-  reg  [BCID_ROW_W-1:0]    bh1_row_reg;
-  reg  [3:0]               bh1_lane_reg;
-  reg  [4:0]               bh1_add_reg;
+  reg     [BCID_ROW_W-1:0] bh1_row_reg;
+  reg     [           3:0] bh1_lane_reg;
+  reg     [           4:0] bh1_add_reg;
   reg                      bh2_valid_reg;
   reg                      bh2_bank_reg;
-  reg  [BCID_ROW_W-1:0]    bh2_row_reg;
-  reg  [3:0]               bh2_lane_reg;
-  reg  [4:0]               bh2_add_reg;
-  reg  [4:0]               board_hits;
-  reg  [15:0]              board_map;
+  reg     [BCID_ROW_W-1:0] bh2_row_reg;
+  reg     [           3:0] bh2_lane_reg;
+  reg     [           4:0] bh2_add_reg;
+  reg     [           4:0] board_hits;
+  reg     [          15:0] board_map;
   integer                  board;
-  reg  [BCID_ROW_W-1:0]    bsweep_row_reg;
+  reg     [BCID_ROW_W-1:0] bsweep_row_reg;
   reg                      brd_pend_reg;
-  reg  [BCID_ROW_W-1:0]    brd_row_reg;
+  reg     [BCID_ROW_W-1:0] brd_row_reg;
   reg                      brd_valid_reg;
-  wire [255:0]             bram_rdata    [0:1];
-  reg  [255:0]             bh_wdata;
-  wire [1:0]               bcid_read_rd;
-  wire [1:0]               bcid_blocked;
+  wire    [         255:0] bram_rdata     [0:1];
+  reg     [         255:0] bh_wdata;
+  wire    [           1:0] bcid_read_rd;
+  wire    [           1:0] bcid_blocked;
   wire                     bsweep_go;
   integer                  lane;
 
@@ -516,30 +521,30 @@ module ctc_scanmon #(
       wire                  enable;
       wire                  write;
       wire [BCID_ROW_W-1:0] ram_addr;
-      wire [255:0]          wdata;
+      wire [         255:0] wdata;
 
-      assign rmw_rd             = bh1_valid_reg & (bh1_bank_reg == bank);
-      assign rmw_wr             = bh2_valid_reg & (bh2_bank_reg == bank);
+      assign rmw_rd = bh1_valid_reg & (bh1_bank_reg == bank);
+      assign rmw_wr = bh2_valid_reg & (bh2_bank_reg == bank);
       assign bcid_read_rd[bank] = brd_pend_reg & (frozen_bank == bank) & ~rmw_rd & ~rmw_wr;
       assign bcid_blocked[bank] = rmw_rd | rmw_wr | bcid_read_rd[bank];
-      assign sweep_wr           = bcid_sweep_reg[bank] & bsweep_go;
-      assign enable             = (rmw_rd | rmw_wr | sweep_wr | bcid_read_rd[bank]) & rst_n;
-      assign write              = rmw_wr | sweep_wr;
+      assign sweep_wr = bcid_sweep_reg[bank] & bsweep_go;
+      assign enable = (rmw_rd | rmw_wr | sweep_wr | bcid_read_rd[bank]) & rst_n;
+      assign write = rmw_wr | sweep_wr;
       assign ram_addr           = rmw_wr ? bh2_row_reg : rmw_rd ? bh1_row_reg :
                                   bcid_read_rd[bank] ? brd_row_reg : bsweep_row_reg;
-      assign wdata              = rmw_wr ? bh_wdata : {256{1'b0}};
+      assign wdata = rmw_wr ? bh_wdata : {256{1'b0}};
 
       ctc_ram_sp #(
-          .WIDTH  (256),
-          .DEPTH  (BCID_ROWS),
-          .ADDR_W (BCID_ROW_W)
+          .WIDTH (256),
+          .DEPTH (BCID_ROWS),
+          .ADDR_W(BCID_ROW_W)
       ) u_ram (
-          .clk     (clk),
-          .i_en    (enable),
-          .i_we    (write),
-          .i_addr  (ram_addr),
-          .i_wdata (wdata),
-          .o_rdata (bram_rdata[bank])
+          .clk    (clk),
+          .i_en   (enable),
+          .i_we   (write),
+          .i_addr (ram_addr),
+          .i_wdata(wdata),
+          .o_rdata(bram_rdata[bank])
       );
     end
   endgenerate
@@ -548,47 +553,47 @@ module ctc_scanmon #(
   // Register reads
   // -------------------------------------------------------------------------
   localparam [INDEX_W-1:0] BINS = `CTC_BINS;
-  localparam [ROW_W-1:0]   BANK_OFFSET = ROWS_PER_BANK[ROW_W-1:0];
-  localparam RD_IDLE   = 2'd0;
-  localparam RD_BCID   = 2'd1;
-  localparam RD_FINE   = 2'd2;
+  localparam [ROW_W-1:0] BANK_OFFSET = ROWS_PER_BANK[ROW_W-1:0];
+  localparam RD_IDLE = 2'd0;
+  localparam RD_BCID = 2'd1;
+  localparam RD_FINE = 2'd2;
 
-  reg  [1:0]               rd_state_reg;
-  reg  [3:0]               rd_lane_reg;
-  reg  [2:0]               rd_eng_reg;
+  reg  [              1:0] rd_state_reg;
+  reg  [              3:0] rd_lane_reg;
+  reg  [              2:0] rd_eng_reg;
   reg                      rd_ack_reg;
-  reg  [`CTC_REG_DW-1:0]   rd_data_reg;
+  reg  [  `CTC_REG_DW-1:0] rd_data_reg;
 
-  wire [`CTC_REG_AW-1:0]   addr;
+  wire [  `CTC_REG_AW-1:0] addr;
   wire                     is_status;
   wire                     is_triple;
   wire                     is_bcid;
   wire                     is_fine;
-  wire [`CTC_REG_AW-1:0]   triple_offset;
-  wire [`CTC_REG_AW-1:0]   bcid_offset;
-  wire [13:0]              fine_offset;
-  wire [7:0]               fine_ch;
-  wire [5:0]               fine_bin;
-  wire [2:0]               fine_eng;
-  wire [LOCAL_W-1:0]       fine_local;
-  wire [INDEX_W-1:0]       fine_index;
-  wire [ROW_W-1:0]         fine_row;
-  reg  [`CTC_REG_DW-1:0]   status_data;
+  wire [  `CTC_REG_AW-1:0] triple_offset;
+  wire [  `CTC_REG_AW-1:0] bcid_offset;
+  wire [             13:0] fine_offset;
+  wire [              7:0] fine_ch;
+  wire [              5:0] fine_bin;
+  wire [              2:0] fine_eng;
+  wire [      LOCAL_W-1:0] fine_local;
+  wire [      INDEX_W-1:0] fine_index;
+  wire [        ROW_W-1:0] fine_row;
+  reg  [  `CTC_REG_DW-1:0] status_data;
   reg  [`CTC_TRIPLE_W-1:0] triple_value;
 
-  assign addr          = i_reg_addr;
+  assign addr = i_reg_addr;
   assign triple_offset = addr - `CTC_A_TRIPLE;
-  assign bcid_offset   = addr - `CTC_A_BCID_HIST;
-  assign fine_offset   = addr[13:0];
+  assign bcid_offset = addr - `CTC_A_BCID_HIST;
+  assign fine_offset = addr[13:0];
   assign is_status     = (addr == `CTC_A_SCAN_STATUS) | (addr == `CTC_A_HIST_LOST_CNT) |
                          (addr == `CTC_A_SWAP_XING);
-  assign is_triple     = (addr >= `CTC_A_TRIPLE) && (triple_offset < TRIPLE_REGS);
-  assign is_bcid       = (addr >= `CTC_A_BCID_HIST) && (bcid_offset < `CTC_BCID_BINS);
-  assign is_fine       = (addr >= `CTC_A_FINE_HIST) && (addr < `CTC_A_ACTIVE);
-  assign fine_ch       = fine_offset[13:6];
-  assign fine_bin      = fine_offset[5:0];
-  assign fine_eng      = fine_ch[2:0];
-  assign fine_local    = fine_ch[LOCAL_W+2:3];
+  assign is_triple = (addr >= `CTC_A_TRIPLE) && (triple_offset < TRIPLE_REGS);
+  assign is_bcid = (addr >= `CTC_A_BCID_HIST) && (bcid_offset < `CTC_BCID_BINS);
+  assign is_fine = (addr >= `CTC_A_FINE_HIST) && (addr < `CTC_A_ACTIVE);
+  assign fine_ch = fine_offset[13:6];
+  assign fine_bin = fine_offset[5:0];
+  assign fine_eng = fine_ch[2:0];
+  assign fine_local = fine_ch[LOCAL_W+2:3];
   assign fine_index    = {{(INDEX_W - LOCAL_W) {1'b0}}, fine_local} * BINS +
                          {{(INDEX_W - 6) {1'b0}}, fine_bin};
   assign fine_row      = (cur_bank_reg ? {ROW_W{1'b0}} : BANK_OFFSET) +
@@ -597,8 +602,9 @@ module ctc_scanmon #(
   always @(*) begin
     case (addr)
       `CTC_A_SCAN_STATUS:
-      status_data = {11'd0, lost_sticky_reg, rel_sweep_reg | ~ready_reg, swap_pend_reg,
-                     frozen_reg, ready_reg};
+      status_data = {
+        11'd0, lost_sticky_reg, rel_sweep_reg | ~ready_reg, swap_pend_reg, frozen_reg, ready_reg
+      };
       `CTC_A_HIST_LOST_CNT: status_data = lost_cnt_reg;
       default: status_data = swap_xing_reg;
     endcase

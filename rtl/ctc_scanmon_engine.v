@@ -7,34 +7,34 @@ module ctc_scanmon_engine #(
     parameter N_LOCAL = 32,
     parameter ROW_W   = 8
 ) (
-    input  wire                            clk,
-    input  wire                            rst_n,
-    input  wire                            i_enable,
+    input wire clk,
+    input wire rst_n,
+    input wire i_enable,
 
     // Pops of this engine's channels
-    input  wire                            i_pop_valid,
-    input  wire [N_LOCAL-1:0]              i_pop_hit,
-    input  wire [`CTC_FINE_W*N_LOCAL-1:0]  i_pop_fine,
-    input  wire                            i_pop_pending,
-    input  wire                            i_pop_bank,
-    input  wire                            i_resolve,
-    input  wire                            i_resolve_bank,
-    output reg  [N_LOCAL-1:0]              o_lost,
+    input  wire                           i_pop_valid,
+    input  wire [            N_LOCAL-1:0] i_pop_hit,
+    input  wire [`CTC_FINE_W*N_LOCAL-1:0] i_pop_fine,
+    input  wire                           i_pop_pending,
+    input  wire                           i_pop_bank,
+    input  wire                           i_resolve,
+    input  wire                           i_resolve_bank,
+    output reg  [            N_LOCAL-1:0] o_lost,
 
     // Sweep
-    input  wire                            i_sweep_start,
-    input  wire                            i_sweep_all,
-    input  wire                            i_sweep_bank,
-    output wire                            o_sweep_busy,
+    input  wire i_sweep_start,
+    input  wire i_sweep_all,
+    input  wire i_sweep_bank,
+    output wire o_sweep_busy,
 
     // Readout
-    input  wire                            i_rd_req,
-    input  wire [ROW_W-1:0]                i_rd_row,
-    output reg                             o_rd_valid,
-    output wire [255:0]                    o_rd_data,
+    input  wire             i_rd_req,
+    input  wire [ROW_W-1:0] i_rd_row,
+    output reg              o_rd_valid,
+    output wire [    255:0] o_rd_data,
 
     // Banks with increments still queued
-    output reg  [1:0]                      o_bank_busy
+    output reg [1:0] o_bank_busy
 );
 
   // -------------------------------------------------------------------------
@@ -63,21 +63,21 @@ module ctc_scanmon_engine #(
   // -------------------------------------------------------------------------
   // Channel slots, two per channel
   // -------------------------------------------------------------------------
-  reg  [N_LOCAL-1:0]             occ0_reg;
-  reg  [N_LOCAL-1:0]             occ1_reg;
-  reg  [N_LOCAL-1:0]             pend0_reg;
-  reg  [N_LOCAL-1:0]             pend1_reg;
-  reg  [N_LOCAL-1:0]             bank0_reg;
-  reg  [N_LOCAL-1:0]             bank1_reg;
-  reg  [`CTC_FINE_W-1:0]         fine0_reg    [0:N_LOCAL-1];
-  reg  [`CTC_FINE_W-1:0]         fine1_reg    [0:N_LOCAL-1];
+  reg  [    N_LOCAL-1:0] occ0_reg;
+  reg  [    N_LOCAL-1:0] occ1_reg;
+  reg  [    N_LOCAL-1:0] pend0_reg;
+  reg  [    N_LOCAL-1:0] pend1_reg;
+  reg  [    N_LOCAL-1:0] bank0_reg;
+  reg  [    N_LOCAL-1:0] bank1_reg;
+  reg  [`CTC_FINE_W-1:0] fine0_reg [0:N_LOCAL-1];
+  reg  [`CTC_FINE_W-1:0] fine1_reg [0:N_LOCAL-1];
 
-  wire [N_LOCAL-1:0]             avail0;
-  wire [N_LOCAL-1:0]             avail1;
-  wire [N_LOCAL-1:0]             cand_hi;
-  wire [N_LOCAL-1:0]             cand_lo;
-  wire [N_LOCAL-1:0]             clr0;
-  wire [N_LOCAL-1:0]             clr1;
+  wire [    N_LOCAL-1:0] avail0;
+  wire [    N_LOCAL-1:0] avail1;
+  wire [    N_LOCAL-1:0] cand_hi;
+  wire [    N_LOCAL-1:0] cand_lo;
+  wire [    N_LOCAL-1:0] clr0;
+  wire [    N_LOCAL-1:0] clr1;
 
   assign avail0  = occ0_reg & ~pend0_reg;
   assign avail1  = occ1_reg & ~pend1_reg;
@@ -89,13 +89,13 @@ module ctc_scanmon_engine #(
   // -------------------------------------------------------------------------
   // The lowest candidate is isolated as a one-hot word with a two's
   // complement, so selection and the field mux stay logarithmic in depth.
-  wire [N_LOCAL-1:0]             cand;
-  wire [N_LOCAL-1:0]             lowest;
-  wire                           sel_found;
-  reg  [LOCAL_W-1:0]             sel_ch;
-  reg  [`CTC_FINE_W-1:0]         sel_fine;
-  reg                            sel_bank;
-  integer                        scan;
+  wire    [    N_LOCAL-1:0] cand;
+  wire    [    N_LOCAL-1:0] lowest;
+  wire                      sel_found;
+  reg     [    LOCAL_W-1:0] sel_ch;
+  reg     [`CTC_FINE_W-1:0] sel_fine;
+  reg                       sel_bank;
+  integer                   scan;
 
   assign cand      = (|cand_hi) ? cand_hi : cand_lo;
   assign lowest    = cand & (~cand + {{(N_LOCAL - 1) {1'b0}}, 1'b1});
@@ -114,20 +114,20 @@ module ctc_scanmon_engine #(
     end
   end
 
-  wire take;
+  wire                   take;
 
   // -------------------------------------------------------------------------
   // Entry register and address stage
   // -------------------------------------------------------------------------
-  reg                      entry_valid_reg;
-  reg  [LOCAL_W-1:0]       entry_ch_reg;
-  reg  [`CTC_FINE_W-1:0]   entry_fine_reg;
-  reg                      entry_bank_reg;
-  reg                      addr_valid_reg;
-  reg  [ROW_W-1:0]         addr_row_reg;
-  reg  [3:0]               addr_lane_reg;
-  reg                      addr_bank_reg;
-  wire                     addr_take;
+  reg                    entry_valid_reg;
+  reg  [    LOCAL_W-1:0] entry_ch_reg;
+  reg  [`CTC_FINE_W-1:0] entry_fine_reg;
+  reg                    entry_bank_reg;
+  reg                    addr_valid_reg;
+  reg  [      ROW_W-1:0] addr_row_reg;
+  reg  [            3:0] addr_lane_reg;
+  reg                    addr_bank_reg;
+  wire                   addr_take;
 
   assign take = sel_found & (~entry_valid_reg | (~addr_valid_reg | addr_take));
 
@@ -140,12 +140,12 @@ module ctc_scanmon_engine #(
   endgenerate
 
   localparam [INDEX_W-1:0] BINS = `CTC_BINS;
-  localparam [ROW_W-1:0]   BANK_OFFSET = ROWS_PER_BANK[ROW_W-1:0];
-  localparam [ROW_W-1:0]   LAST_ROW = ROWS[ROW_W-1:0] - 1'b1;
-  localparam [ROW_W-1:0]   BANK0_LAST = ROWS_PER_BANK[ROW_W-1:0] - 1'b1;
+  localparam [ROW_W-1:0] BANK_OFFSET = ROWS_PER_BANK[ROW_W-1:0];
+  localparam [ROW_W-1:0] LAST_ROW = ROWS[ROW_W-1:0] - 1'b1;
+  localparam [ROW_W-1:0] BANK0_LAST = ROWS_PER_BANK[ROW_W-1:0] - 1'b1;
 
   wire [INDEX_W-1:0] entry_index;
-  wire [ROW_W-1:0]   entry_row;
+  wire [  ROW_W-1:0] entry_row;
 
   assign entry_index = {{(INDEX_W - LOCAL_W) {1'b0}}, entry_ch_reg} * BINS +
                        {{(INDEX_W - `CTC_FINE_W) {1'b0}}, entry_fine_reg};
@@ -240,24 +240,24 @@ module ctc_scanmon_engine #(
   // -------------------------------------------------------------------------
   // Port schedule: write-back, readout, RMW read, sweep
   // -------------------------------------------------------------------------
-  reg                wb_valid_reg;
-  reg  [ROW_W-1:0]   wb_row_reg;
-  reg  [3:0]         wb_lane_reg;
-  reg                wb_bank_reg;
-  reg                rd_pend_reg;
-  reg  [ROW_W-1:0]   rd_row_reg;
-  reg                sweep_reg;
-  reg  [ROW_W-1:0]   sweep_row_reg;
-  reg  [ROW_W-1:0]   sweep_last_reg;
+  reg              wb_valid_reg;
+  reg  [ROW_W-1:0] wb_row_reg;
+  reg  [      3:0] wb_lane_reg;
+  reg              wb_bank_reg;
+  reg              rd_pend_reg;
+  reg  [ROW_W-1:0] rd_row_reg;
+  reg              sweep_reg;
+  reg  [ROW_W-1:0] sweep_row_reg;
+  reg  [ROW_W-1:0] sweep_last_reg;
 
-  wire               do_wb;
-  wire               do_rd;
-  wire               do_rmw;
-  wire               do_sweep;
-  wire [255:0]       ram_rdata;
-  reg  [255:0]       wb_data;
-  reg  [ROW_W-1:0]   ram_addr;
-  reg  [255:0]       ram_wdata;
+  wire             do_wb;
+  wire             do_rd;
+  wire             do_rmw;
+  wire             do_sweep;
+  wire [    255:0] ram_rdata;
+  reg  [    255:0] wb_data;
+  reg  [ROW_W-1:0] ram_addr;
+  reg  [    255:0] ram_wdata;
 
   assign do_wb     = wb_valid_reg;
   assign do_rd     = ~do_wb & rd_pend_reg;
@@ -293,16 +293,16 @@ module ctc_scanmon_engine #(
   // The enable is held low in reset, because the schedule registers are
   // unknown until the first reset edge.
   ctc_ram_sp #(
-      .WIDTH  (256),
-      .DEPTH  (ROWS),
-      .ADDR_W (ROW_W)
+      .WIDTH (256),
+      .DEPTH (ROWS),
+      .ADDR_W(ROW_W)
   ) u_ram (
-      .clk     (clk),
-      .i_en    ((do_wb | do_rd | do_rmw | do_sweep) & rst_n),
-      .i_we    (do_wb | do_sweep),
-      .i_addr  (ram_addr),
-      .i_wdata (ram_wdata),
-      .o_rdata (ram_rdata)
+      .clk    (clk),
+      .i_en   ((do_wb | do_rd | do_rmw | do_sweep) & rst_n),
+      .i_we   (do_wb | do_sweep),
+      .i_addr (ram_addr),
+      .i_wdata(ram_wdata),
+      .o_rdata(ram_rdata)
   );
 
   assign o_rd_data = ram_rdata;
