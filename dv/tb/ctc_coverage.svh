@@ -18,6 +18,17 @@ class ctc_coverage;
   bit pr_overflow;
   int pr_width;
 
+  // Bin counts, kept in every simulator for the log and the tests' checks
+  int n_carry[3];
+  int n_coarse[16];
+  int n_outcome[3];
+  int n_flag[7][2];
+  int n_win_len[6];
+  int n_words[4];
+  int n_count_width[5][3];
+  int n_overflow[2];
+  int n_overflow_width[3];
+
   covergroup cg_hit;
     cp_carry: coverpoint carry {
       bins value[] = {[0:2]};
@@ -73,6 +84,9 @@ class ctc_coverage;
     coarse  = info.coarse;
     outcome = info.outcome;
     cg_hit.sample();
+    if (carry >= 0 && carry < 3) n_carry[carry]++;
+    if (coarse >= 0 && coarse < 16) n_coarse[coarse]++;
+    if (outcome >= 0 && outcome < 3) n_outcome[outcome]++;
   endfunction
 
   function void sample_event(ctc_event e, bit run_form);
@@ -88,6 +102,18 @@ class ctc_coverage;
     ev_win_len  = h[14:12];
     ev_words    = e.words.size();
     cg_event.sample();
+    n_flag[0][ev_busy]++;
+    n_flag[1][ev_run]++;
+    n_flag[2][ev_bcid_na]++;
+    n_flag[3][ev_nodata]++;
+    n_flag[4][ev_sbe]++;
+    n_flag[5][ev_trunc]++;
+    n_flag[6][ev_overflow]++;
+    if (ev_win_len < 6) n_win_len[ev_win_len]++;
+    if (ev_words == 3) n_words[0]++;
+    else if (ev_words >= 4 && ev_words <= 10) n_words[1]++;
+    else if (ev_words >= 11 && ev_words <= 40) n_words[2]++;
+    else if (ev_words >= 41) n_words[3]++;
   endfunction
 
   function void sample_primitive(ctc_primitive p, int width);
@@ -95,10 +121,84 @@ class ctc_coverage;
     pr_overflow = p.overflow;
     pr_width    = width;
     cg_primitive.sample();
+    if (pr_count < 5 && pr_width < 3) n_count_width[pr_count][pr_width]++;
+    n_overflow[pr_overflow]++;
+    if (pr_overflow && pr_width < 3) n_overflow_width[pr_width]++;
   endfunction
 
   function void report();
     $display("COVERAGE hit=%0.1f event=%0.1f primitive=%0.1f", cg_hit.get_coverage(),
              cg_event.get_coverage(), cg_primitive.get_coverage());
+    report_bins();
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Bin counts of the test plan, one line per cover point
+  // -------------------------------------------------------------------------
+  function string counts(int values[$]);
+    string s;
+    s = "";
+    foreach (values[i]) s = {s, $sformatf(" %0d", values[i])};
+    return s;
+  endfunction
+
+  function int flag_count(int flag, int value);
+    return n_flag[flag][value];
+  endfunction
+
+  function int width_count(int count, int width);
+    return n_count_width[count][width];
+  endfunction
+
+  // Names of the bins with no sample
+  function void missed_bins(output string names[$]);
+    string flags[7] = '{"busy", "run", "bcid_na", "nodata", "sbe", "trunc", "overflow"};
+    string sizes[4] = '{"header_only", "few", "several", "many"};
+    string outcomes[3] = '{"pushed", "merged", "dropped"};
+    int count_total[5];
+    int width_total[3];
+    names.delete();
+    foreach (n_carry[i]) if (n_carry[i] == 0) names.push_back($sformatf("carry=%0d", i));
+    foreach (n_coarse[i]) if (n_coarse[i] == 0) names.push_back($sformatf("coarse=%0d", i));
+    foreach (n_outcome[i]) if (n_outcome[i] == 0) names.push_back(outcomes[i]);
+    for (int f = 0; f < 7; f++)
+      for (int v = 0; v < 2; v++) if (n_flag[f][v] == 0) names.push_back($sformatf("%s=%0d", flags[f], v));
+    foreach (n_win_len[i]) if (n_win_len[i] == 0) names.push_back($sformatf("win_len=%0d", i));
+    foreach (n_words[i]) if (n_words[i] == 0) names.push_back(sizes[i]);
+    count_total = '{0, 0, 0, 0, 0};
+    width_total = '{0, 0, 0};
+    for (int c = 0; c < 5; c++)
+      for (int w = 0; w < 3; w++) begin
+        count_total[c] += n_count_width[c][w];
+        width_total[w] += n_count_width[c][w];
+      end
+    foreach (count_total[c]) if (count_total[c] == 0) names.push_back($sformatf("candidates=%0d", c));
+    foreach (n_overflow[v]) if (n_overflow[v] == 0) names.push_back($sformatf("primitive_overflow=%0d", v));
+    foreach (width_total[w]) if (width_total[w] == 0) names.push_back($sformatf("road_width=%0d", w));
+    for (int c = 0; c < 5; c++)
+      for (int w = 0; w < 3; w++)
+        if (n_count_width[c][w] == 0) names.push_back($sformatf("candidates=%0d/width=%0d", c, w));
+  endfunction
+
+  function void report_bins();
+    string names[$];
+    string list;
+    $display("BINS carry%s", counts(n_carry));
+    $display("BINS coarse%s", counts(n_coarse));
+    $display("BINS outcome pushed/merged/dropped%s", counts(n_outcome));
+    $display("BINS flags 0/1 busy %0d %0d run %0d %0d bcid_na %0d %0d nodata %0d %0d sbe %0d %0d trunc %0d %0d overflow %0d %0d",
+             n_flag[0][0], n_flag[0][1], n_flag[1][0], n_flag[1][1], n_flag[2][0], n_flag[2][1],
+             n_flag[3][0], n_flag[3][1], n_flag[4][0], n_flag[4][1], n_flag[5][0], n_flag[5][1],
+             n_flag[6][0], n_flag[6][1]);
+    $display("BINS win_len 0-5%s", counts(n_win_len));
+    $display("BINS words header_only/few/several/many%s", counts(n_words));
+    for (int w = 0; w < 3; w++)
+      $display("BINS candidates 0-4 at width %0d:%s, overflow %0d", w,
+               counts('{n_count_width[0][w], n_count_width[1][w], n_count_width[2][w],
+                        n_count_width[3][w], n_count_width[4][w]}), n_overflow_width[w]);
+    missed_bins(names);
+    list = "";
+    foreach (names[i]) list = {list, " ", names[i]};
+    $display("BINS missed %0d of 71:%s", names.size(), list);
   endfunction
 endclass
