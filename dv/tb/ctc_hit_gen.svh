@@ -105,6 +105,19 @@ class ctc_hit_gen;
       spans[c].add(start + cable[c] + shift, stop + cable[c] + shift);
   endfunction
 
+  // A pulse that the calibration of aligned_ch_cfg puts at bin 20 to 23 of
+  // crossing g + k0
+  function void add_aligned(int c, longint g, int width);
+    add_pulse(c, 40 * g + cable[c] + shift + int'($urandom_range(0, jitter_bins)), width);
+  endfunction
+
+  // A straight track of bunch g: every layer of the mask hit at the strip
+  function void add_straight_track(longint g, int strip, int layers_mask);
+    for (int l = 0; l < 4; l++)
+      if (layers_mask[l]) add_aligned(l * n_strips + strip, g, $urandom_range(3, 24));
+    tracks++;
+  endfunction
+
   // Stimulus whose pulses start two or more crossings after g
   function void generate_for(longint g);
     if (!enable) return;

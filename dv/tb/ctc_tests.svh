@@ -56,6 +56,9 @@ class ctc_tests extends ctc_env;
       "strobe_error":    test_strobe_error();
       "run_lost":        test_run_lost();
       "write_race":      test_write_race();
+      "coinc_features":  test_coinc_features();
+      "trunc_windows":   test_trunc_windows();
+      "window_sweep":    test_window_sweep();
       default: fail($sformatf("no test named %s", test_name));
     endcase
     finish();
@@ -1235,6 +1238,476 @@ class ctc_tests extends ctc_env;
     wait_crossings(300);
     drain();
     final_reads();
+  endtask
+
+  // =========================================================================
+  // Coincidence, record truncation and window features
+  // =========================================================================
+  // Testbench bunch whose aligned pulses are assigned to crossing a
+  function longint bunch_for(longint a);
+    return a - k0 + model.cycle0 / 10;
+  endfunction
+
+  // Earliest crossing that aligned pulses placed now still reach
+  function longint next_reachable();
+    return model.xing + k0 + 4;
+  endfunction
+
+  // Channels aligned on crossing k0 after their bunch, then the settings
+  task automatic aligned_setup(int road, int window, int l1_latency);
+    hits.enable = 0;
+    calibrate(k0);
+    fc_write(A_ROAD_WIDTH, 16'(road));
+    fc_write(A_WINDOW, 16'(window));
+    fc_write(A_L1_LATENCY, 16'(l1_latency));
+    fc_flush();
+    fc_commit_now();
+  endtask
+
+  // Commits one register value by fast command and checks that the model
+  // took it
+  task automatic commit_setting(bit [15:0] address, bit [15:0] data);
+    fc_write(address, data);
+    fc_flush();
+    fc_commit_now();
+    if (model.cfg.at(model.xing).get(address) != data)
+      fail($sformatf("register %04h is %04h after the commit, %04h written", address,
+                     model.cfg.at(model.xing).get(address), data));
+  endtask
+
+  // Blocks of one captured event as window position, COUNT, BCID and flags.
+  // Each block is also checked against its own crossing word: the kept hit
+  // words, and map words whose ones add up to COUNT when TRUNC is set.
+  typedef struct {
+    int position;
+    int count;
+    int bcid;
+    bit nodata;
+    bit dbe;
+    bit trunc;
+  } block_t;
+
+  function void event_blocks(bit [31:0] ev[$], output block_t blocks[$]);
+    int i;
+    blocks.delete();
+    i = 2;
+    while (i < ev.size() - 1) begin
+      bit [31:0] w;
+      block_t b;
+      int kept;
+      w = ev[i];
+      if (w[31:28] != WT_XING) begin
+        fail($sformatf("word %0d of event %06h is %08h where a crossing word belongs", i, ev[0][23:0], w));
+        return;
+      end
+      b.position = w[27:25];
+      b.nodata   = w[24];
+      b.dbe      = w[23];
+      b.trunc    = w[22];
+      b.count    = w[20:12];
+      b.bcid     = w[11:0];
+      blocks.push_back(b);
+      i++;
+      if (b.dbe) continue;
+      kept = (b.count > REC_SLOTS) ? REC_SLOTS : b.count;
+      for (int j = 0; j < kept; j++)
+        if (i + j >= ev.size() || ev[i + j][31:28] != WT_HIT)
+          fail($sformatf("event %06h: block at position %0d lacks hit word %0d", ev[0][23:0], b.position, j));
+      i += kept;
+      if (b.trunc != (b.count > REC_SLOTS))
+        fail($sformatf("event %06h: TRUNC %0d with COUNT %0d", ev[0][23:0], b.trunc, b.count));
+      if (b.trunc) begin
+        int ones;
+        ones = 0;
+        for (int j = 0; j < n_ch / 32 && i + j < ev.size(); j++) ones += $countones(ev[i + j]);
+        if (ones != b.count)
+          fail($sformatf("event %06h: map words hold %0d hits, COUNT %0d", ev[0][23:0], ones, b.count));
+        i += n_ch / 32;
+      end
+    end
+  endfunction
+
+  // Waits until every L1A sent so far has left as an event
+  task automatic wait_l1as_done();
+    longint start;
+    start = clock.cycle;
+    while (scheduled_xing.size() > 0 || model.cmd_queue[CMD_L1A].size() > 0 ||
+           model.released.size() > 0 || model.event_queue.size() > 0) begin
+      @(posedge vif.clk);
+      if (clock.cycle - start > 100_000) begin
+        fail($sformatf("%0d events still expected", model.event_queue.size()));
+        break;
+      end
+    end
+  endtask
+
+  // Fails for every bin of the list that the test did not reach
+  function void require(bit reached, string what);
+    if (!reached) fail({what, " was never reached"});
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Coincidence at full size: road widths 0 to 2 under traffic, overflow,
+  // touching roads, a mid-chamber block and the whole chamber hit
+  // -------------------------------------------------------------------------
+  localparam int PLAN_TRACKS = 0;
+  localparam int PLAN_TOUCH  = 1;
+  localparam int PLAN_MID    = 2;
+  localparam int PLAN_FULL   = 3;
+
+  int plan_kind[longint];
+  int plan_strip[longint];
+  int plan_tracks[longint];
+  int touch_tried[3];
+  int touch_split[3];
+  int many_tried[3];
+  int many_overflow[3];
+  int block_overflow[3];
+  int plans_judged;
+
+  // Judges each directed crossing on its expected primitive, which the
+  // scoreboard compares with the block later
+  task automatic watch_plans();
+    forever begin
+      @(posedge vif.clk);
+      foreach (exp_prim[i]) begin
+        ctc_primitive p;
+        int w;
+        p = exp_prim[i];
+        if (!plan_kind.exists(p.xing)) continue;
+        w = model.cfg.at(p.xing).road_width();
+        case (plan_kind[p.xing])
+          PLAN_TOUCH: begin
+            bit low, high;
+            low = 0;
+            high = 0;
+            for (int k = 0; k < p.count; k++) begin
+              if (p.strip[6 * k +: 6] == plan_strip[p.xing]) low = 1;
+              if (p.strip[6 * k +: 6] == plan_strip[p.xing] + 2 * w + 1) high = 1;
+            end
+            touch_tried[w]++;
+            if (low && high) touch_split[w]++;
+          end
+          PLAN_TRACKS: begin
+            if (plan_tracks[p.xing] > MAX_CAND) begin
+              many_tried[w]++;
+              if (p.overflow) many_overflow[w]++;
+            end
+          end
+          default: if (p.overflow && p.count == MAX_CAND) block_overflow[w]++;
+        endcase
+        plan_kind.delete(p.xing);
+        plans_judged++;
+      end
+    end
+  endtask
+
+  // Tracks of one crossing, apart by more than a road so none touch
+  function void place_tracks(longint a, int count, int w);
+    int strip;
+    strip = $urandom_range(0, 3);
+    for (int t = 0; t < count && strip < n_strips; t++) begin
+      bit [3:0] mask;
+      mask = ($urandom_range(0, 2) == 0) ? (4'hF & ~(4'h1 << $urandom_range(0, 3))) : 4'hF;
+      hits.add_straight_track(bunch_for(a), strip, mask);
+      strip += 2 * w + 3 + $urandom_range(0, 2);
+    end
+  endfunction
+
+  task automatic test_coinc_features();
+    int full_events;
+    max_cycles = 200_000;
+    k0 = 8;
+    keep_events = 1;
+    aligned_setup(1, 16'h0013, 40);
+    fork
+      watch_plans();
+    join_none
+    hits.enable = 1;
+    hits.noise_ppm = 20000;
+    hits.track_ppm = 50000;
+    l1a_enable = 1;
+    l1a_mean = 40;
+
+    for (int w = 0; w < 3; w++) begin
+      commit_setting(A_ROAD_WIDTH, 16'(w));
+      for (int i = 0; i < 48; i++) begin
+        longint a;
+        a = next_reachable();
+        if (i == 16 || i == 40) begin
+          // Whole chamber, then strips 16 to 47 of every layer, each read by an L1A
+          int first, last;
+          first = (i == 16) ? 0 : n_strips / 4;
+          last  = (i == 16) ? n_strips - 1 : 3 * n_strips / 4 - 1;
+          for (int l = 0; l < 4; l++)
+            for (int s = first; s <= last; s++) hits.add_aligned(l * n_strips + s, bunch_for(a), 6);
+          plan_kind[a] = (i == 16) ? PLAN_FULL : PLAN_MID;
+          schedule(a + 40, FC_L1A);
+        end else if (i % 3 == 2) begin
+          // Two tracks whose roads touch
+          int strip;
+          strip = $urandom_range(w + 1, n_strips - 3 * w - 3);
+          hits.add_straight_track(bunch_for(a), strip, 4'hF);
+          hits.add_straight_track(bunch_for(a), strip + 2 * w + 1, 4'hF);
+          plan_kind[a] = PLAN_TOUCH;
+          plan_strip[a] = strip;
+        end else begin
+          plan_kind[a] = PLAN_TRACKS;
+          plan_tracks[a] = 1 + i % 7;
+          place_tracks(a, 1 + i % 7, w);
+        end
+        wait_crossings(8);
+      end
+    end
+    drain();
+    final_reads();
+
+    // Every width with every candidate count, overflow and split touching roads
+    full_events = 0;
+    foreach (seen_events[e]) begin
+      block_t blocks[$];
+      event_blocks(seen_events[e], blocks);
+      foreach (blocks[j]) if (blocks[j].count == n_ch) full_events++;
+    end
+    for (int w = 0; w < 3; w++) begin
+      int total;
+      total = 0;
+      for (int c = 0; c <= MAX_CAND; c++) begin
+        total += cov.width_count(c, w);
+        require(cov.width_count(c, w) > 0, $sformatf("%0d candidates at road width %0d", c, w));
+      end
+      $display("FEATURE coinc width %0d: %0d primitives, %0d with overflow; %0d of %0d crossings of 5 to 7 tracks overflowed; touching pairs split %0d of %0d; %0d all-hit blocks overflowed",
+               w, total, cov.n_overflow_width[w], many_overflow[w], many_tried[w], touch_split[w],
+               touch_tried[w], block_overflow[w]);
+      require(many_overflow[w] > 0, $sformatf("overflow of 5 to 7 tracks at road width %0d", w));
+      require(block_overflow[w] == 2, $sformatf("overflow of both all-hit blocks at road width %0d", w));
+      require(touch_tried[w] > 0 && 2 * touch_split[w] >= touch_tried[w],
+              $sformatf("two candidates from touching roads at road width %0d", w));
+    end
+    $display("FEATURE coinc: %0d directed crossings judged, %0d events with a 256-hit block", plans_judged,
+             full_events);
+    require(full_events >= 3, "an event with every channel hit in one crossing");
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Truncated records at full size: crossings of 33, 64 and 256 hits read
+  // at the triggered crossing and at both ends of the window
+  // -------------------------------------------------------------------------
+  int trunc_blocks[string];
+
+  // Distinct random channels
+  function void pick_channels(int count, output int channels[$]);
+    int order[$];
+    for (int c = 0; c < n_ch; c++) order.push_back(c);
+    order.shuffle();
+    channels.delete();
+    for (int i = 0; i < count; i++) channels.push_back(order[i]);
+  endfunction
+
+  // Traffic stops long enough that no noise pulse reaches the crossings
+  // placed next
+  task automatic quiet(bit on);
+    if (on) begin
+      hits.noise_ppm = 0;
+      hits.track_ppm = 0;
+      wait_crossings(10);
+    end else begin
+      hits.noise_ppm = 20000;
+      hits.track_ppm = 30000;
+    end
+  endtask
+
+  // One dense crossing d read by an L1A for each window position in the list
+  task automatic dense_crossing(int size, int positions[$], int pre);
+    longint d;
+    int channels[$];
+    quiet(1);
+    d = next_reachable();
+    pick_channels(size, channels);
+    foreach (channels[i]) hits.add_aligned(channels[i], bunch_for(d), 6);
+    // A few hits either side, one of them a double pulse that merges
+    pick_channels(6, channels);
+    for (int i = 0; i < 3; i++) hits.add_aligned(channels[i], bunch_for(d - 1), 5);
+    for (int i = 3; i < 6; i++) hits.add_aligned(channels[i], bunch_for(d + 1), 3);
+    hits.add_pulse(channels[5], 40 * bunch_for(d + 1) + hits.cable[channels[5]] + 12, 3);
+    positions.sort();
+    positions.reverse();
+    foreach (positions[i]) schedule(d - positions[i] + pre + int'(latency), FC_L1A);
+    while (model.xing <= d + 6) wait_crossings(1);
+    quiet(0);
+  endtask
+
+  // Hits on one channel in ten crossings in a row, so its queue overflows;
+  // an L1A reads the last five
+  task automatic queue_overflow(int pre);
+    longint a;
+    int c;
+    quiet(1);
+    c = 0;
+    for (int i = 1; i < n_ch; i++) if (hits.cable[i] < hits.cable[c]) c = i;
+    a = next_reachable();
+    for (int i = 0; i < 10; i++) hits.add_aligned(c, bunch_for(a + i), 4);
+    schedule(a + 7 + int'(latency), FC_L1A);
+    while (model.xing <= a + 14) wait_crossings(1);
+    quiet(0);
+  endtask
+
+  task automatic test_trunc_windows();
+    int settings[4][2] = '{'{5, 2}, '{4, 3}, '{3, 0}, '{1, 0}};
+    int sizes[3] = '{33, 64, 256};
+    int dropped;
+    max_cycles = 300_000;
+    k0 = 8;
+    latency = 24;
+    keep_events = 1;
+    ready_mode = READY_ALWAYS;
+    aligned_setup(1, 16'h0013, latency);
+    hits.enable = 1;
+    quiet(0);
+
+    foreach (settings[s]) begin
+      int len, pre;
+      len = settings[s][0];
+      pre = settings[s][1];
+      commit_setting(A_WINDOW, 16'((pre << 4) | len));
+      if (s == 0) begin
+        dropped = model.hits_dropped;
+        queue_overflow(pre);
+      end
+      foreach (sizes[k]) begin
+        int positions[$];
+        positions = '{0};
+        if (pre != 0) positions.push_back(pre);
+        if (len - 1 != pre) positions.push_back(len - 1);
+        // The fine-time histogram takes one 256-hit crossing in 64
+        wait_crossings(60);
+        dense_crossing(sizes[k], positions, pre);
+      end
+      wait_l1as_done();
+
+      // Truncated blocks by size and window position
+      foreach (seen_events[e]) begin
+        block_t blocks[$];
+        event_blocks(seen_events[e], blocks);
+        foreach (blocks[j])
+          if (blocks[j].trunc) begin
+            string key;
+            key = $sformatf("%0d/%0d %0d@%0d", len, pre, blocks[j].count, blocks[j].position);
+            if (!trunc_blocks.exists(key)) trunc_blocks[key] = 0;
+            trunc_blocks[key]++;
+          end
+      end
+      seen_events.delete();
+      foreach (sizes[k]) begin
+        int positions[$];
+        positions = '{0, pre, len - 1};
+        foreach (positions[i]) begin
+          string key;
+          key = $sformatf("%0d/%0d %0d@%0d", len, pre, sizes[k], positions[i]);
+          require(trunc_blocks.exists(key), {"truncated block of window/pre count@position ", key});
+        end
+      end
+    end
+    drain();
+    final_reads();
+    foreach (trunc_blocks[key]) $display("FEATURE trunc window %s: %0d blocks", key, trunc_blocks[key]);
+    $display("FEATURE trunc: %0d events with TRUNC, %0d hits dropped, %0d events with OVERFLOW",
+             cov.flag_count(5, 1), model.hits_dropped - dropped, cov.flag_count(6, 1));
+    require(model.hits_dropped > dropped, "a hit dropped on a full queue");
+    require(cov.flag_count(6, 1) > 0, "an event with OVERFLOW");
+    require(cov.n_outcome[1] > 0, "a merged hit");
+    require(cov.n_words[3] > 0, "an event of over 40 words");
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Every legal window, with L1As one and two crossings apart
+  // -------------------------------------------------------------------------
+  task automatic test_window_sweep();
+    int windows[6][5];
+    int pairs_one[6][5];
+    int pairs_two[6][5];
+    int unresolved;
+    int prev_len, prev_pre, prev_bcid;
+    max_cycles = 400_000;
+    keep_events = 1;
+    hits.noise_ppm = 20000;
+    hits.track_ppm = 30000;
+    l1a_enable = 1;
+    l1a_mean = 8;
+    l1a_min_spacing = 2;
+
+    for (int len = 1; len <= 5; len++)
+      for (int pre = 0; pre < len; pre++) begin
+        int setting_latency;
+        setting_latency = (pre == 0) ? 16 : $urandom_range(16, 80);
+        fc_write(A_L1_LATENCY, 16'(setting_latency));
+        commit_setting(A_WINDOW, 16'((pre << 4) | len));
+        if (model.cfg.at(model.xing).l1_latency() != setting_latency)
+          fail($sformatf("L1_LATENCY %0d not taken", setting_latency));
+        $display("WINDOW length %0d pre %0d latency %0d from crossing %0d", len, pre, setting_latency,
+                 model.xing);
+        // Pairs two crossings apart, and one apart for the short windows
+        for (int i = 0; i < 6; i++) begin
+          longint x;
+          x = model.xing + 4;
+          schedule(x, FC_L1A);
+          schedule(x + ((i % 2 == 1 && len <= 2) ? 1 : 2), FC_L1A);
+          wait_crossings(25);
+        end
+      end
+    drain();
+    final_reads();
+
+    // Window length from header 1, WIN_PRE from the BCIDs of T and of any
+    // block; windows across a BCR give no answer
+    unresolved = 0;
+    prev_len = -1;
+    foreach (seen_events[e]) begin
+      bit [31:0] h;
+      block_t blocks[$];
+      int len, pre, bcid_t;
+      h = seen_events[e][1];
+      if (h[27] || h[26]) begin
+        prev_len = -1;
+        continue;
+      end
+      len = h[14:12];
+      bcid_t = h[11:0];
+      event_blocks(seen_events[e], blocks);
+      pre = -1;
+      foreach (blocks[j])
+        if (!blocks[j].nodata && !blocks[j].dbe) begin
+          pre = (bcid_t - (blocks[j].bcid - blocks[j].position) + 2 * BCID_BINS) % BCID_BINS;
+          break;
+        end
+      if (pre < 0 || pre >= len) begin
+        unresolved++;
+        prev_len = -1;
+        continue;
+      end
+      windows[len][pre]++;
+      if (prev_len == len && prev_pre == pre) begin
+        int apart;
+        apart = (bcid_t - prev_bcid + BCID_BINS) % BCID_BINS;
+        if (apart == 1) pairs_one[len][pre]++;
+        if (apart == 2) pairs_two[len][pre]++;
+      end
+      prev_len = len;
+      prev_pre = pre;
+      prev_bcid = bcid_t;
+    end
+    for (int len = 1; len <= 5; len++)
+      for (int pre = 0; pre < len; pre++) begin
+        $display("FEATURE window length %0d pre %0d: %0d events, %0d pairs one crossing apart, %0d two apart",
+                 len, pre, windows[len][pre], pairs_one[len][pre], pairs_two[len][pre]);
+        require(windows[len][pre] >= 10, $sformatf("ten events of window length %0d pre %0d", len, pre));
+        require(pairs_two[len][pre] > 0, $sformatf("L1As two crossings apart at window length %0d pre %0d",
+                                                   len, pre));
+        if (len <= 2)
+          require(pairs_one[len][pre] > 0, $sformatf("L1As one crossing apart at window length %0d pre %0d",
+                                                     len, pre));
+      end
+    $display("FEATURE window: %0d events without a block to place T", unresolved);
   endtask
 
 endclass
