@@ -1341,6 +1341,22 @@ class ctc_tests extends ctc_env;
     end
   endtask
 
+  // Traffic stops long enough that no noise pulse reaches the crossings
+  // placed next, so that a pulse never lands on a noise pulse still high
+  int traffic_noise_ppm = 20000;
+  int traffic_track_ppm = 30000;
+
+  task automatic quiet(bit on);
+    if (on) begin
+      hits.noise_ppm = 0;
+      hits.track_ppm = 0;
+      wait_crossings(10);
+    end else begin
+      hits.noise_ppm = traffic_noise_ppm;
+      hits.track_ppm = traffic_track_ppm;
+    end
+  endtask
+
   // Fails for every bin of the list that the test did not reach
   function void require(bit reached, string what);
     if (!reached) fail({what, " was never reached"});
@@ -1416,7 +1432,7 @@ class ctc_tests extends ctc_env;
 
   task automatic test_coinc_features();
     int full_events;
-    max_cycles = 200_000;
+    max_cycles = 400_000;
     k0 = 8;
     keep_events = 1;
     aligned_setup(1, 16'h0013, 40);
@@ -1424,8 +1440,8 @@ class ctc_tests extends ctc_env;
       watch_plans();
     join_none
     hits.enable = 1;
-    hits.noise_ppm = 20000;
-    hits.track_ppm = 50000;
+    traffic_track_ppm = 50000;
+    quiet(0);
     l1a_enable = 1;
     l1a_mean = 40;
 
@@ -1439,10 +1455,14 @@ class ctc_tests extends ctc_env;
           int first, last;
           first = (i == 16) ? 0 : n_strips / 4;
           last  = (i == 16) ? n_strips - 1 : 3 * n_strips / 4 - 1;
+          quiet(1);
+          a = next_reachable();
           for (int l = 0; l < 4; l++)
             for (int s = first; s <= last; s++) hits.add_aligned(l * n_strips + s, bunch_for(a), 6);
           plan_kind[a] = (i == 16) ? PLAN_FULL : PLAN_MID;
           schedule(a + 40, FC_L1A);
+          while (model.xing <= a + 2) wait_crossings(1);
+          quiet(0);
         end else if (i % 3 == 2) begin
           // Two tracks whose roads touch
           int strip;
@@ -1486,7 +1506,7 @@ class ctc_tests extends ctc_env;
     end
     $display("FEATURE coinc: %0d directed crossings judged, %0d events with a 256-hit block", plans_judged,
              full_events);
-    require(full_events >= 3, "an event with every channel hit in one crossing");
+    require(full_events >= 3, "an event of every width with every channel hit in one crossing");
   endtask
 
   // -------------------------------------------------------------------------
@@ -1504,18 +1524,6 @@ class ctc_tests extends ctc_env;
     for (int i = 0; i < count; i++) channels.push_back(order[i]);
   endfunction
 
-  // Traffic stops long enough that no noise pulse reaches the crossings
-  // placed next
-  task automatic quiet(bit on);
-    if (on) begin
-      hits.noise_ppm = 0;
-      hits.track_ppm = 0;
-      wait_crossings(10);
-    end else begin
-      hits.noise_ppm = 20000;
-      hits.track_ppm = 30000;
-    end
-  endtask
 
   // One dense crossing d read by an L1A for each window position in the list
   task automatic dense_crossing(int size, int positions[$], int pre);
