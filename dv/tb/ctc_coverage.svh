@@ -94,7 +94,8 @@ class ctc_coverage;
     h = e.words[1];
     ev_busy     = h[27];
     ev_run      = run_form;
-    ev_bcid_na  = h[26];
+    // A run's later events carry BCID_NA where the model's header does not
+    ev_bcid_na  = h[26] | run_form;
     ev_nodata   = h[25];
     ev_sbe      = h[23];
     ev_trunc    = h[22];

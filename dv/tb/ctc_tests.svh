@@ -342,6 +342,7 @@ class ctc_tests extends ctc_env;
     drain();
     final_reads();
     if (busy_events_seen == 0) fail("no busy event was produced");
+    if (run_events_seen == 0) fail("no busy event in the run form");
   endtask
 
   // -------------------------------------------------------------------------
@@ -1644,6 +1645,10 @@ class ctc_tests extends ctc_env;
     l1a_mean = 8;
     l1a_min_spacing = 2;
 
+    // Every coarse offset, and fine offsets that with PHASE 39 give every carry
+    for (int c = 0; c < n_ch; c++) fc_write(A_CH_CFG + c, {4'd0, 4'(c % 16), 2'd0, 6'((7 * c) % 40)});
+    fc_write(A_PHASE, 16'd39);
+
     for (int len = 1; len <= 5; len++)
       for (int pre = 0; pre < len; pre++) begin
         int setting_latency;
@@ -1716,6 +1721,11 @@ class ctc_tests extends ctc_env;
                                                      len, pre));
       end
     $display("FEATURE window: %0d events without a block to place T", unresolved);
+    foreach (cov.n_carry[i]) require(cov.n_carry[i] > 0, $sformatf("carry %0d", i));
+    foreach (cov.n_coarse[i]) require(cov.n_coarse[i] > 0, $sformatf("coarse offset %0d", i));
+    for (int len = 1; len <= 5; len++) require(cov.n_win_len[len] > 0, $sformatf("an event of window length %0d", len));
+    require(cov.flag_count(3, 1) > 0, "an event with NODATA");
+    require(cov.flag_count(2, 1) > 0, "an event with BCID_NA");
   endtask
 
 endclass
