@@ -190,12 +190,26 @@ fixed seed of the following table.
    cal_align                   16      Alignment target (section 4)
    phase_scan                  4       Phase-scan target (section 4)
    bcr_place                   4       BCR placement by the BCID histogram (section 4)
+   coinc_features              16      Aligned channels, 2% noise and tracks, road widths 0, 1
+                                       and 2 in turn, each with 48 directed crossings: 1 to 7
+                                       straight tracks, two tracks whose roads touch, strips
+                                       16 to 47 of every layer hit and every channel hit, the
+                                       last two read by L1As
+   trunc_windows               16      Crossings of 33, 64 and 256 hits each read by L1As with
+                                       the crossing at window position 0, WIN_PRE and
+                                       WIN_LEN - 1, under windows of 5/2, 4/3, 3/0 and 1/0
+                                       (length/pre), one channel hit in ten crossings in a row
+                                       so that its queue drops hits, a merged double pulse
+   window_sweep                4       Each of the 15 legal WIN_LEN and WIN_PRE pairs committed
+                                       in turn with L1_LATENCY 16 or random up to 80, 2% noise,
+                                       L1As at 1 in 8 crossings and in pairs one or two
+                                       crossings apart, every coarse offset and PHASE 39
    ==========================  ======  ========================================================
 
 3 Cover Points
 ==============
 
-The covergroups of ``dv/tb/ctc_coverage.svh`` hold the cover points of the
+The covergroups of ``dv/tb/ctc_coverage.svh`` hold the 71 bins of the
 following table.
 
 .. table:: Cover points
@@ -213,6 +227,65 @@ following table.
    Primitive candidates         0 to 4, crossed with road width 0 to 2
    Primitive overflow           0 and 1
    ===========================  ==================================================
+
+The covergroups are counted only in the coverage build of ``make coverage``.
+The testbench therefore also counts every bin itself, in every simulator,
+and prints at the end of each test one ``BINS`` line per cover point with
+its sample counts and a ``BINS missed`` line that names each bin without a
+sample. Event bins are sampled on events that the scoreboard has compared,
+and primitive bins on the model's primitives, each of which is compared
+when it leaves the block.
+
+Every bin is reached by a top-level test, and each bin named in the
+following table is reached by a test that fails when it is not reached.
+The table was read from the ``BINS`` lines of ``python3 scripts/run_tests.py
+--list dv/tb/tests.list --only "coinc_features trunc_windows window_sweep
+derand_full l1_upset"``.
+
+.. table:: Bins and the tests that reach them
+
+   ===============================  ========================  ===============================
+   Bins                             Test                      Check in the test
+   ===============================  ========================  ===============================
+   Carry 0, 1, 2                    window_sweep              Each carry sampled
+   Coarse offset 0 to 15            window_sweep              Each offset sampled
+   Pushed, merged                   trunc_windows             Merged hit sampled
+   Dropped, event OVERFLOW 1        trunc_windows             Hit dropped, OVERFLOW event
+   Event TRUNC 1, over 40 words     trunc_windows             Each size at each position
+   BUSY 1, window length 0,         derand_full               Busy events seen
+   header only
+   Run form 1                       derand_full               Run-form events seen
+   BCID_NA 1, NODATA 1              window_sweep              Each flag sampled
+   SBE 1                            l1_upset                  Corrected words read
+   Window length 1 to 5             window_sweep              Each length and WIN_PRE seen
+   Candidates 0 to 4 crossed with   coinc_features            Each pair sampled
+   road width 0 to 2
+   Primitive overflow 1             coinc_features            Overflow at each width
+   ===============================  ========================  ===============================
+
+The bins of value 0 of every event flag, and events of 4 to 40 words, are
+reached by every test with L1As.
+
+The feature tests print ``FEATURE`` lines with what they reached. The
+figures of the same run are given in the following table, with the wall
+time of each test at two tests at a time.
+
+.. table:: Features reached
+
+   ===============  ===============================================================  =========
+   Test             Result                                                           Wall time
+   ===============  ===============================================================  =========
+   coinc_features   14 primitives with overflow at each road width, 12 of 12          37 s
+                    crossings of 5 to 7 tracks with overflow, 16 of 16 touching
+                    pairs at each width giving both candidates, 3 events with a
+                    256-hit crossing, 15,789 primitives compared
+   trunc_windows    24 events with TRUNC, a block of 33, 64 and 256 hits at each     26 s
+                    of positions 0, WIN_PRE and WIN_LEN - 1 of all four windows, 3
+                    hits dropped and one event with OVERFLOW
+   window_sweep     580 events, 21 to 53 per setting, at least 4 pairs two           7 s
+                    crossings apart per setting and at least 2 one apart at
+                    lengths 1 and 2, every carry and coarse offset
+   ===============  ===============================================================  =========
 
 The scan monitor, upsets and status registers have no covergroup yet. The
 tests that reach each of their features are given in the following table.
@@ -386,3 +459,15 @@ The following items are not verified at the top level, or only in part:
   are not compared, as the specification leaves them open.
 * Which busy L1As of a stall become runs is left open by the specification,
   so run_lost checks the form and number of busy events, not their L1IDs.
+* L1As two crossings apart have overlapping windows only at window lengths
+  of 3 and more. At lengths 1 and 2 window_sweep also sends pairs one
+  crossing apart, whose windows touch (length 1) or share one crossing
+  (length 2).
+* window_sweep finds WIN_PRE from the BCIDs in each event, so an event whose
+  window holds no block, or crosses a BCR, is not counted for its setting.
+* The share of bins counted by ``make coverage`` was not measured again
+  after coinc_features, trunc_windows and window_sweep were added.
+* boundary_wrap places no hit at a sum of exactly 80 bins, because the raw
+  fine time this needs is 40 or more for every channel, so its carry-2 side
+  of the boundary is reached only by random hits (window_sweep,
+  random_main).
