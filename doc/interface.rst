@@ -637,9 +637,11 @@ a histogram while ``FROZEN_VALID`` is 0 return 0.
 ----------------------
 
 Two sources write the 16-bit register space: the I2C target and
-fast-command addressed writes. When both complete in one cycle, the I2C
-write is applied first and the fast-command write second, so on one address
-the fast-command value remains.
+fast-command addressed writes. A write completes in one port cycle, given for
+each source in sections 13.2 and 13.4, and the register holds the new value
+from the next port cycle on. When both complete in one cycle, the I2C write
+is applied first and the fast-command write second, so on one address the
+fast-command value remains.
 
 13.2 I2C target
 ---------------
@@ -662,10 +664,23 @@ P is the register pointer and D the data. Every data word written goes to the
 pointer, which then increments. A lone trailing byte is discarded. A read
 without a pointer phase uses the current pointer. The pointer increments once
 a word's low byte has been sent, and a NACK ends the read (a NACK after the
-high byte leaves the pointer). A foreign address is not acknowledged. While
-reset is asserted, and until the first filtered START after it, the target
-acknowledges nothing. A write is complete, and applied, at the SCL fall that
-starts the acknowledge of its low byte.
+high byte leaves the pointer). A foreign address is not acknowledged.
+
+A write completes at the SCL fall that starts the acknowledge of its low
+byte. If the first rising edge of ``clk`` that samples ``i_scl`` low at that
+fall closes port cycle F, the write completes in port cycle F + 7. This
+holds for pins that change cleanly with ``clk``. An asynchronous fall can
+land one cycle later in the synchronizer.
+
+While reset is asserted, and until the first START after it, the target
+acknowledges nothing. The synchronizer and the filter restart low at reset,
+so a filtered level is high only after four high samples taken after reset.
+A START is SDA falling while SCL is high, as seen through the filter, and the
+filtered bus must be idle (SCL and SDA both high) before it. A bus held with
+SCL high and SDA low across the end of reset is therefore not a START. When
+both lines are high at the pins from the end of reset, SDA can fall for a
+START in the fifth port cycle after reset at the earliest, counting the first
+cycle with ``rst_n`` high as cycle 1.
 
 13.3 Register kinds
 -------------------
@@ -689,13 +704,15 @@ active value is always legal.
 next orbit boundary B whose phase-0 cycle (B, 0) is at or after the cycle in
 which the request completed. A fast-command write completes in phase 3 of the
 decode crossing X of its eighth frame, so a commit sent that way takes effect
-at the first boundary after X. The shadow parity is checked once, on the
-shadow as it stood at (B, 0). If any register's parity is wrong the commit is
-refused whole, ``COMMIT_REFUSED`` is set, ``COMMIT_REFUSED_CNT`` increments,
-and the commit is disarmed. ``COMMIT_REFUSED`` clears at the next accepted
-commit or at ``CMD.CLEAR``. Otherwise
-``COMMIT_CNT`` increments and every static register takes its shadow value,
-as follows.
+at the first boundary after X.
+
+The commit takes the shadow as it stands after every write completed at or
+before (B, 0). Its parity is checked in port cycle (B, 0) + 1 on every
+register. If any register's parity is wrong the commit is refused whole,
+``COMMIT_REFUSED`` is set, ``COMMIT_REFUSED_CNT`` increments, and the commit
+is disarmed. ``COMMIT_REFUSED`` clears at the next accepted commit or at
+``CMD.CLEAR``. Otherwise ``COMMIT_CNT`` increments and every static register
+takes its shadow value, as follows.
 
 .. table:: First items that use committed values
 
@@ -718,6 +735,31 @@ taken the commit (at most 40 cycles), and is then applied, so it belongs to
 the next commit. Command writes are never held. A boundary that comes while
 an earlier commit is still being taken takes nothing, and an armed request
 waits for the next one.
+
+The active copies load in groups, each in the port cycle its unit needs, and
+each group is checked again in its own load cycle on the shadow values it
+loads. A group is checked on every register that holds one of its fields.
+The groups are given in the following table.
+
+.. table:: Load groups of a commit
+
+   ========  ===========================================  ==============
+   Group     Registers checked                            Load cycle
+   ========  ===========================================  ==============
+   Edge      CH_CFG, DEAD_TIME                            (B, 0) + 1
+   Others    Every register not named in another group    (B, 0) + 1
+   Deskew    CH_CFG, PHASE                                (B, 0) + 2
+   Coinc     ROAD_WIDTH                                   (B, 0) + 10
+   Scan      HIST_BOARD                                   (B, 0) + 36
+   ========  ===========================================  ==============
+
+Writes are held while the groups load, so a group can only fail on a shadow
+upset after the commit was accepted. A group that fails keeps its previous
+active values, while the groups loaded before and after it take the new
+ones. Each failed group increments ``LOAD_ERR_CNT`` and sets the sticky
+``LOAD_ERR``, and the commit still counts in ``COMMIT_CNT``. The upset stays
+in the shadow, so the next commit is refused until the register is written
+again.
 
 13.5 Triplication and scrub
 ---------------------------
@@ -749,11 +791,12 @@ event counter, BCID, XING and the histograms alone.
    0x0002          CMD                     C     0        [0] COMMIT, [1] SWAP, [2] RELEASE, [3] CLEAR
    0x0003          CFG_STATUS              R     0        [0] COMMIT_PENDING, [1] COMMIT_REFUSED
                                                           (until a commit is taken), [2] RANGE_ERR
-                                                          (sticky)
+                                                          (sticky), [3] LOAD_ERR (sticky)
    0x0004          SCRUB_CNT               R     0        Registers repaired by the scrub
    0x0005          RANGE_ERR_CNT           R     0        Refused or clamped writes
    0x0006          COMMIT_CNT              R     0        Commits taken
    0x0007          COMMIT_REFUSED_CNT      R     0        Commits refused
+   0x0008          LOAD_ERR_CNT            R     0        Commit groups not loaded (13.4)
    0x0010          PHASE                   S     0        [5:0] 0 to 39, refused above
    0x0011          DEAD_TIME               S     4        [5:0] 0 to 63
    0x0012          L1A_DELAY               S     0        [3:0] 0 to 15
@@ -836,6 +879,10 @@ resource.
    Shadow write and commit boundary                   At or before (B,0): included; later: held
                                                       for the next commit (13.4)
    Commit request and boundary                        At or before (B,0): at B (13.4)
+   Shadow upset and commit                            By (B,0) + 1: refused whole; later: the
+                                                      groups loading after it keep their old
+                                                      values if checked on it (13.4)
+   I2C START and end of reset                         Taken only after an idle filtered bus (13.2)
    Swap and release in one write                      Release first (12.2)
    Two commands of one type targeting one crossing    Released in successive crossings (4.4)
    Commands of several types in one release crossing  BCR, ECR, L1A, TP, CAL (4.4)
