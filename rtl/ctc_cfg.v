@@ -96,7 +96,7 @@ module ctc_cfg #(
   // -------------------------------------------------------------------------
   wire [    CFG_W-1:0] shadow;
   wire [16*N_REGS-1:0] shadow_words;
-  wire                 parity_err;
+  wire [   N_REGS-1:0] parity_err;
   wire                 hold;
   wire                 commit;
   wire                 clear;
@@ -138,8 +138,20 @@ module ctc_cfg #(
   wire        load_now;
   wire        commit_pending;
   wire        commit_refused;
+  wire        load_err;
   wire [15:0] commit_cnt;
   wire [15:0] refused_cnt;
+  wire [15:0] load_err_cnt;
+  wire        any_err;
+  wire        channel_err;
+  wire        edge_err;
+  wire        deskew_err;
+
+  // Group checks over the registers that hold the group's fields
+  assign any_err     = |parity_err;
+  assign channel_err = |parity_err[R_CH_CFG+:N_CH];
+  assign edge_err    = channel_err || parity_err[R_DEAD_TIME];
+  assign deskew_err  = channel_err || parity_err[R_PHASE];
 
   ctc_cfg_commit u_commit (
       .clk          (clk),
@@ -147,8 +159,12 @@ module ctc_cfg #(
       .i_run        (i_run),
       .i_orbit      (i_orbit),
       .i_commit     (commit),
-      .i_parity_err (parity_err),
       .i_clear      (clear),
+      .i_parity_err (any_err),
+      .i_edge_err   (edge_err),
+      .i_deskew_err (deskew_err),
+      .i_coinc_err  (parity_err[R_ROAD_WIDTH]),
+      .i_scan_err   (parity_err[R_HIST_BOARD]),
       .o_load_edge  (load_edge),
       .o_load_deskew(load_deskew),
       .o_load_coinc (load_coinc),
@@ -156,9 +172,11 @@ module ctc_cfg #(
       .o_load_now   (load_now),
       .o_hold       (hold),
       .o_pending    (commit_pending),
-      .o_refused    (commit_refused),
-      .o_commit_cnt (commit_cnt),
-      .o_refused_cnt(refused_cnt)
+      .o_refused     (commit_refused),
+      .o_load_err    (load_err),
+      .o_commit_cnt  (commit_cnt),
+      .o_refused_cnt (refused_cnt),
+      .o_load_err_cnt(load_err_cnt)
   );
 
   // Per-bit load enables from the group of each field
@@ -268,7 +286,7 @@ module ctc_cfg #(
   // Register reads
   // -------------------------------------------------------------------------
   wire [16*N_REGS-1:0] active_words;
-  wire [     16*8-1:0] status_words;
+  wire [    16*16-1:0] status_words;
 
   ctc_cfg_view #(
       .N_BOARDS(N_BOARDS)
@@ -278,11 +296,13 @@ module ctc_cfg #(
   );
 
   assign status_words = {
+    112'd0,
+    load_err_cnt,
     refused_cnt,
     commit_cnt,
     range_err_cnt,
     scrub_cnt,
-    {13'd0, range_err, commit_refused, commit_pending},
+    {12'd0, load_err, range_err, commit_refused, commit_pending},
     16'd0,
     `CTC_VERSION,
     `CTC_CHIP_ID

@@ -13,8 +13,14 @@ module ctc_cfg_commit (
 
     // Requests
     input wire i_commit,
-    input wire i_parity_err,
     input wire i_clear,
+
+    // Shadow parity, whole and by group
+    input wire i_parity_err,
+    input wire i_edge_err,
+    input wire i_deskew_err,
+    input wire i_coinc_err,
+    input wire i_scan_err,
 
     // Group switches
     output wire o_load_edge,
@@ -27,8 +33,10 @@ module ctc_cfg_commit (
     // Status
     output wire        o_pending,
     output wire        o_refused,
+    output wire        o_load_err,
     output wire [15:0] o_commit_cnt,
-    output wire [15:0] o_refused_cnt
+    output wire [15:0] o_refused_cnt,
+    output wire [15:0] o_load_err_cnt
 );
 
   // -------------------------------------------------------------------------
@@ -92,12 +100,23 @@ module ctc_cfg_commit (
     end
   end
 
-  assign o_load_edge = (DELAY_EDGE == 0) ? accept : (switching_reg && count_reg == COUNT_EDGE);
-  assign o_load_deskew = (DELAY_DESKEW == 0) ? accept : (switching_reg && count_reg == COUNT_DESKEW);
-  assign o_load_coinc = (DELAY_COINC == 0) ? accept : (switching_reg && count_reg == COUNT_COINC);
-  assign o_load_scan = (DELAY_SCAN == 0) ? accept : (switching_reg && count_reg == COUNT_SCAN);
-  assign o_load_now = accept;
-  assign o_hold = accept || switching_reg;
+  wire due_edge;
+  wire due_deskew;
+  wire due_coinc;
+  wire due_scan;
+
+  assign due_edge   = (DELAY_EDGE == 0) ? accept : (switching_reg && count_reg == COUNT_EDGE);
+  assign due_deskew = (DELAY_DESKEW == 0) ? accept : (switching_reg && count_reg == COUNT_DESKEW);
+  assign due_coinc  = (DELAY_COINC == 0) ? accept : (switching_reg && count_reg == COUNT_COINC);
+  assign due_scan   = (DELAY_SCAN == 0) ? accept : (switching_reg && count_reg == COUNT_SCAN);
+
+  // A group whose shadow fails its own check keeps its active values
+  assign o_load_edge   = due_edge && !i_edge_err;
+  assign o_load_deskew = due_deskew && !i_deskew_err;
+  assign o_load_coinc  = due_coinc && !i_coinc_err;
+  assign o_load_scan   = due_scan && !i_scan_err;
+  assign o_load_now    = accept;
+  assign o_hold        = accept || switching_reg;
 
   // -------------------------------------------------------------------------
   // Status
@@ -127,9 +146,38 @@ module ctc_cfg_commit (
     end
   end
 
-  assign o_pending     = armed_reg;
-  assign o_refused     = refused_reg;
-  assign o_commit_cnt  = commit_cnt_reg;
-  assign o_refused_cnt = refused_cnt_reg;
+  // -------------------------------------------------------------------------
+  // Groups not loaded
+  // -------------------------------------------------------------------------
+  // The events are registered before the count, to keep the adder off the
+  // parity trees.
+  reg  [ 2:0] skip_events_reg;
+  reg         load_err_reg;
+  reg  [15:0] load_err_cnt_reg;
+  wire [16:0] load_err_sum;
+
+  assign load_err_sum = {1'b0, load_err_cnt_reg} + {14'd0, skip_events_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n || i_clear) begin
+      skip_events_reg  <= 3'd0;
+      load_err_reg     <= 1'b0;
+      load_err_cnt_reg <= 16'd0;
+    end else begin
+      skip_events_reg <= {2'd0, due_edge && i_edge_err} + {2'd0, due_deskew && i_deskew_err} +
+                         {2'd0, due_coinc && i_coinc_err} + {2'd0, due_scan && i_scan_err};
+      if (skip_events_reg != 3'd0) begin
+        load_err_reg <= 1'b1;
+      end
+      load_err_cnt_reg <= load_err_sum[16] ? 16'hFFFF : load_err_sum[15:0];
+    end
+  end
+
+  assign o_pending      = armed_reg;
+  assign o_refused      = refused_reg;
+  assign o_load_err     = load_err_reg;
+  assign o_commit_cnt   = commit_cnt_reg;
+  assign o_refused_cnt  = refused_cnt_reg;
+  assign o_load_err_cnt = load_err_cnt_reg;
 
 endmodule

@@ -45,7 +45,7 @@ module ctc_cfg_i2c (
 
   ctc_sync #(
       .WIDTH      (2),
-      .RESET_VALUE(2'b11)
+      .RESET_VALUE(2'b00)
   ) u_sync (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -64,12 +64,14 @@ module ctc_cfg_i2c (
   reg       scl_prev_reg;
   reg       sda_prev_reg;
 
+  // Every stage restarts low. A START then needs both lines seen high after
+  // reset, so a bus held with SCL high and SDA low across reset is no START.
   always @(posedge clk) begin
     if (!rst_n) begin
-      scl_history_reg <= 3'b111;
-      sda_history_reg <= 3'b111;
-      scl_level_reg   <= 1'b1;
-      sda_level_reg   <= 1'b1;
+      scl_history_reg <= 3'b000;
+      sda_history_reg <= 3'b000;
+      scl_level_reg   <= 1'b0;
+      sda_level_reg   <= 1'b0;
     end else begin
       scl_history_reg <= {scl_history_reg[1:0], scl_sync};
       sda_history_reg <= {sda_history_reg[1:0], sda_sync};
@@ -91,9 +93,9 @@ module ctc_cfg_i2c (
   // which would otherwise read as a START or STOP.
   always @(posedge clk) begin
     if (!rst_n) begin
-      sda_delay_reg <= 2'b11;
-      scl_prev_reg  <= 1'b1;
-      sda_prev_reg  <= 1'b1;
+      sda_delay_reg <= 2'b00;
+      scl_prev_reg  <= 1'b0;
+      sda_prev_reg  <= 1'b0;
     end else begin
       sda_delay_reg <= {sda_delay_reg[0], sda_level_reg};
       scl_prev_reg  <= scl_level_reg;

@@ -19,7 +19,7 @@ module ctc_cfg_read #(
     // Local registers
     input wire [16*`CTC_CFG_REGS(N_BOARDS)-1:0] i_shadow_words,
     input wire [16*`CTC_CFG_REGS(N_BOARDS)-1:0] i_active_words,
-    input wire [                      16*8-1:0] i_status_words,
+    input wire [                     16*16-1:0] i_status_words,
 
     // Read bus to the other units
     output wire        m_reg_rd,
@@ -81,7 +81,7 @@ module ctc_cfg_read #(
 
   assign active = addr_reg[15];
   assign offset = addr_reg[14:0];
-  assign is_status = !active && (offset[14:3] == 12'd0);
+  assign is_status = !active && (offset[14:4] == 11'd0);
   assign is_global = ({1'b0, offset} >= `CTC_A_PHASE) && ({1'b0, offset} <= `CTC_A_HIST_BOARD);
   assign is_tp_delay = (offset[14:4] == A_TP_DELAY[14:4]) && ({1'b0, offset[3:0]} < BOARD_COUNT);
   assign is_ch_cfg = (offset[14:8] == A_CH_CFG[14:8]) && ({1'b0, offset[7:0]} < CHANNEL_COUNT);
@@ -140,7 +140,7 @@ module ctc_cfg_read #(
     group_reg       <= index[8:4];
     mapped_reg      <= is_global || is_tp_delay || is_ch_cfg;
     status_reg      <= is_status;
-    status_word_reg <= i_status_words[{offset[2:0], 4'd0}+:16];
+    status_word_reg <= i_status_words[{offset[3:0], 4'd0}+:16];
   end
 
   always @(posedge clk) begin

@@ -24,7 +24,7 @@ module ctc_cfg_regs #(
     // Shadow contents
     output wire [      `CTC_CFG_W(N_BOARDS)-1:0] o_shadow,
     output wire [16*`CTC_CFG_REGS(N_BOARDS)-1:0] o_shadow_words,
-    output wire                                  o_parity_err,
+    output wire [   `CTC_CFG_REGS(N_BOARDS)-1:0] o_parity_err,
 
     // Commands
     output wire o_commit,
@@ -333,31 +333,14 @@ module ctc_cfg_regs #(
   // -------------------------------------------------------------------------
   // Parity check
   // -------------------------------------------------------------------------
-  // Two stages: one XOR tree per register, then the OR over all registers
-  reg [N_REGS-1:0] parity_err_reg;
-  reg              parity_any_reg;
-
+  // Not registered. The commit checks each group on the very values it loads
+  // in the same cycle, so an upset between a registered check and the load
+  // would pass unseen.
   generate
     for (index = 0; index < N_REGS; index = index + 1) begin : g_parity_check
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          parity_err_reg[index] <= 1'b0;
-        end else begin
-          parity_err_reg[index] <= ^{o_shadow_words[16*index+:16], parity_reg[index]};
-        end
-      end
+      assign o_parity_err[index] = ^{o_shadow_words[16*index+:16], parity_reg[index]};
     end
   endgenerate
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      parity_any_reg <= 1'b0;
-    end else begin
-      parity_any_reg <= |parity_err_reg;
-    end
-  end
-
-  assign o_parity_err = parity_any_reg;
 
   // -------------------------------------------------------------------------
   // Commands

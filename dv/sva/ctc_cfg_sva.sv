@@ -57,6 +57,7 @@ module ctc_cfg_sva #(
     input wire             load_coinc,
     input wire             load_scan,
     input wire             load_now,
+    input wire             load_bad,
     input wire             bus_wait,
     input wire             read_busy,
     input wire             i2c_rd_valid,
@@ -177,6 +178,10 @@ module ctc_cfg_sva #(
   a_load_now :
   assert property (@(posedge clk) disable iff (!rst_n) load_now |-> accept)
   else $error("ctc_cfg: immediate group switched without a commit");
+
+  a_load_checked :
+  assert property (@(posedge clk) disable iff (!rst_n) !load_bad)
+  else $error("ctc_cfg: group loaded from a shadow with a parity error");
 
   a_accept_orbit :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> i_orbit && i_run)
@@ -316,11 +321,14 @@ bind ctc_cfg ctc_cfg_sva #(
     .copy_c(copy_c),
     .differ(differ),
     .accept(u_commit.accept),
-    .load_edge(load_edge),
-    .load_deskew(load_deskew),
-    .load_coinc(load_coinc),
-    .load_scan(load_scan),
+    .load_edge(u_commit.due_edge),
+    .load_deskew(u_commit.due_deskew),
+    .load_coinc(u_commit.due_coinc),
+    .load_scan(u_commit.due_scan),
     .load_now(load_now),
+    .load_bad((load_edge && edge_err) || (load_deskew && deskew_err) ||
+              (load_coinc && parity_err[u_regs.R_ROAD_WIDTH]) ||
+              (load_scan && parity_err[u_regs.R_HIST_BOARD]) || (load_now && any_err)),
     .bus_wait(u_read.bus_wait_reg),
     .read_busy(u_read.local_reg || u_read.stage_reg || u_read.bus_rd_reg || u_read.bus_wait_reg),
     .i2c_rd_valid(i2c_rd_valid),

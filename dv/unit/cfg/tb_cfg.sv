@@ -20,6 +20,11 @@ module tb_cfg;
   localparam int DELAY_MAX_34 = DELAY_COINC > DELAY_SCAN ? DELAY_COINC : DELAY_SCAN;
   localparam int DELAY_MAX = DELAY_MAX_12 > DELAY_MAX_34 ? DELAY_MAX_12 : DELAY_MAX_34;
   localparam int WATCHDOG = 10_000_000;
+  // Port cycles from the first cycle with SCL low at the low-byte acknowledge
+  // to the cycle the I2C write completes
+  localparam int I2C_WRITE_CYCLES = 7;
+  // First port cycle after reset in which SDA may fall for a START
+  localparam int I2C_FIRST_START = 5;
 
   // Commit groups
   localparam int G_EDGE = 0;
@@ -165,7 +170,7 @@ module tb_cfg;
   int                 static_addrs    [       $];
   logic        [15:0] m_shadow        [int];
   logic        [15:0] m_active        [int];
-  logic        [15:0] m_snapshot      [int];
+  logic        [15:0] m_staged        [int];
   int unsigned        m_range_cnt;
   int unsigned        m_commit_cnt;
   int unsigned        m_refused_cnt;
@@ -173,11 +178,15 @@ module tb_cfg;
   bit                 m_range_flag;
   bit                 m_refused_flag;
   bit                 m_armed;
-  bit                 m_parity_bad;
+  bit                 m_parity_bad    [int];
+  int unsigned        m_load_err_cnt;
+  bit                 m_load_err_flag;
+  int unsigned        groups_skipped;
   int                 m_take_cycle;
   bit                 m_switching;
   bit                 m_group_due     [N_GROUPS];
   int                 m_group_cycle   [N_GROUPS];
+  bit                 m_group_staged  [N_GROUPS];
   int                 group_delay     [N_GROUPS];
   int unsigned        want_swap;
   int unsigned        want_release;
@@ -317,6 +326,74 @@ module tb_cfg;
     endcase
   endfunction
 
+  // Registers checked for each group at its load
+  function automatic bit group_bad(input int group);
+    foreach (m_parity_bad[addr]) begin
+      case (group)
+        G_EDGE:   if (addr >= 'h100 || addr == 'h11) return 1;
+        G_DESKEW: if (addr >= 'h100 || addr == 'h10) return 1;
+        G_COINC:  if (addr == 'h1A) return 1;
+        G_SCAN:   if (addr == 'h20) return 1;
+        default:  return 1;
+      endcase
+    end
+    return 0;
+  endfunction
+
+  // Register and word bit of a position in the shadow vector, in the field
+  // order of the configuration vector
+  task automatic shadow_field(input int position, output int addr, output int word_bit);
+    int base;
+    int index;
+    int offsets[17] = '{0, 6, 12, 16, 20, 24, 28, 37, 40, 43, 59, 67, 69, 74, 80, 88, 96};
+    int widths[17] = '{6, 6, 4, 4, 4, 4, 9, 3, 3, 16, 8, 2, 5, 6, 8, 8, 4};
+    int addrs[17] = '{'h10, 'h11, 'h12, 'h13, 'h14, 'h15, 'h16, 'h17, 'h17, 'h18, 'h19, 'h1A,
+                      'h1B, 'h1D, 'h1E, 'h1F, 'h20};
+    int shifts[17] = '{0, 0, 0, 0, 0, 0, 0, 0, 4, 0, 0, 0, 0, 0, 0, 0, 0};
+    for (int field = 0; field < 17; field++) begin
+      if (position >= offsets[field] && position < offsets[field] + widths[field]) begin
+        addr     = addrs[field];
+        word_bit = shifts[field] + position - offsets[field];
+        return;
+      end
+    end
+    base = 100;
+    if (position < base + N_BOARDS) begin
+      addr     = 'h1C;
+      word_bit = position - base;
+      return;
+    end
+    base += N_BOARDS;
+    if (position < base + 6 * N_BOARDS) begin
+      index    = (position - base) / 6;
+      addr     = 'h30 + index;
+      word_bit = (position - base) % 6;
+      return;
+    end
+    base += 6 * N_BOARDS;
+    if (position < base + 3 * N_BOARDS) begin
+      index    = (position - base) / 3;
+      addr     = 'h30 + index;
+      word_bit = 8 + (position - base) % 3;
+      return;
+    end
+    base += 3 * N_BOARDS;
+    if (position < base + N_CH) begin
+      addr     = 'h100 + position - base;
+      word_bit = 15;
+      return;
+    end
+    base += N_CH;
+    if (position < base + 6 * N_CH) begin
+      addr     = 'h100 + (position - base) / 6;
+      word_bit = (position - base) % 6;
+      return;
+    end
+    base += 6 * N_CH;
+    addr     = 'h100 + (position - base) / 4;
+    word_bit = 8 + (position - base) % 4;
+  endtask
+
   task automatic model_reset();
     foreach (static_addrs[index]) begin
       m_shadow[static_addrs[index]] = reset_value(static_addrs[index]);
@@ -330,8 +407,13 @@ module tb_cfg;
     m_refused_flag = 0;
     m_armed        = 0;
     m_switching    = 0;
-    m_parity_bad   = 0;
-    foreach (m_group_due[group]) m_group_due[group] = 0;
+    m_parity_bad.delete();
+    m_load_err_cnt  = 0;
+    m_load_err_flag = 0;
+    foreach (m_group_due[group]) begin
+      m_group_due[group]    = 0;
+      m_group_staged[group] = 0;
+    end
     m_held.delete();
     i2c_sent.delete();
     i2c_sent_cycle.delete();
@@ -353,7 +435,10 @@ module tb_cfg;
     logic [15:0] value;
     if (is_static(write.addr)) begin
       legalize(write.addr, write.data, accept, range_err, value);
-      if (accept) m_shadow[write.addr] = value;
+      if (accept) begin
+        m_shadow[write.addr] = value;
+        if (m_parity_bad.exists(write.addr)) m_parity_bad.delete(write.addr);
+      end
       if (range_err) begin
         m_range_cnt  = saturate(m_range_cnt + 1);
         m_range_flag = 1;
@@ -370,11 +455,12 @@ module tb_cfg;
     case (addr)
       0: return `CTC_CHIP_ID;
       1: return `CTC_VERSION;
-      3: return {13'd0, m_range_flag, m_refused_flag, m_armed};
+      3: return {12'd0, m_load_err_flag, m_range_flag, m_refused_flag, m_armed};
       4: return m_scrub_cnt;
       5: return m_range_cnt;
       6: return m_commit_cnt;
       7: return m_refused_cnt;
+      8: return m_load_err_cnt;
       default: return 16'd0;
     endcase
   endfunction
@@ -392,7 +478,7 @@ module tb_cfg;
     int offset;
     offset = addr[14:0];
     if (addr[15]) return is_static(offset) ? m_active[offset] : 16'd0;
-    if (addr < 8) return status_word(addr);
+    if (addr < 16) return status_word(addr);
     if (addr < 'h200) return is_static(addr) ? m_shadow[addr] : 16'd0;
     return remote_answers(addr) ? remote_value(addr) : 16'd0;
   endfunction
@@ -474,17 +560,17 @@ module tb_cfg;
       bit     have_i2c;
       bit     have_fc;
 
-      // Scheduled group switches become visible in this cycle
+      // Groups loaded in the previous cycle become visible in this one
       for (int group = 0; group < N_GROUPS; group++) begin
-        if (m_group_due[group] && m_group_cycle[group] == cycle) begin
+        if (m_group_staged[group]) begin
           foreach (static_addrs[index]) begin
             int          addr;
             logic [15:0] mask;
             addr = static_addrs[index];
             mask = group_mask(addr, group);
-            m_active[addr] = (m_active[addr] & ~mask) | (m_snapshot[addr] & mask);
+            if (mask != 0) m_active[addr] = (m_active[addr] & ~mask) | (m_staged[addr] & mask);
           end
-          m_group_due[group] = 0;
+          m_group_staged[group] = 0;
         end
       end
       if (m_switching && cycle > m_take_cycle + DELAY_MAX) m_switching = 0;
@@ -512,6 +598,8 @@ module tb_cfg;
         m_scrub_cnt    = 0;
         m_range_flag   = 0;
         m_refused_flag = 0;
+        m_load_err_cnt  = 0;
+        m_load_err_flag = 0;
         clear_pending  = 0;
       end
 
@@ -520,22 +608,42 @@ module tb_cfg;
       hold = m_switching;
       if (take) begin
         m_armed = 0;
-        if (m_parity_bad) begin
+        if (m_parity_bad.size() > 0) begin
           m_refused_cnt  = saturate(m_refused_cnt + 1);
           m_refused_flag = 1;
           commits_refused++;
         end else begin
           m_commit_cnt   = saturate(m_commit_cnt + 1);
           m_refused_flag = 0;
-          m_snapshot     = m_shadow;
           m_take_cycle   = cycle;
           m_switching    = DELAY_MAX > 0;
           hold           = 1;
           foreach (group_delay[group]) begin
             m_group_due[group]   = 1;
-            m_group_cycle[group] = cycle + 1 + group_delay[group];
+            m_group_cycle[group] = cycle + group_delay[group];
           end
           commits_taken++;
+        end
+      end
+
+      // Each group loads the shadow of its load cycle, if its check passes
+      for (int group = 0; group < N_GROUPS; group++) begin
+        if (m_group_due[group] && m_group_cycle[group] == cycle) begin
+          if (group_bad(group)) begin
+            m_load_err_cnt  = saturate(m_load_err_cnt + 1);
+            m_load_err_flag = 1;
+            groups_skipped++;
+          end else begin
+            foreach (static_addrs[index]) begin
+              int          addr;
+              logic [15:0] mask;
+              addr = static_addrs[index];
+              mask = group_mask(addr, group);
+              if (mask != 0) m_staged[addr] = m_shadow[addr];
+            end
+            m_group_staged[group] = 1;
+          end
+          m_group_due[group] = 0;
         end
       end
 
@@ -546,8 +654,16 @@ module tb_cfg;
         if (i2c_sent.size() == 0) begin
           fail("I2C write with no write on the bus");
         end else begin
-          i2c_write = i2c_sent.pop_front();
-          void'(i2c_sent_cycle.pop_front());
+          int fall_cycle;
+          i2c_write  = i2c_sent.pop_front();
+          fall_cycle = i2c_sent_cycle.pop_front();
+          checks++;
+          if (cycle != fall_cycle + I2C_WRITE_CYCLES)
+            fail($sformatf(
+                 "I2C write completed %0d cycles after the SCL fall, expected %0d",
+                 cycle - fall_cycle,
+                 I2C_WRITE_CYCLES
+                 ));
           checks++;
           if (dut.u_i2c.m_wr_addr !== i2c_write.addr || dut.u_i2c.m_wr_data !== i2c_write.data)
             fail($sformatf(
@@ -560,8 +676,8 @@ module tb_cfg;
           have_i2c = 1;
         end
       end
-      if (i2c_sent.size() > 0 && cycle > i2c_sent_cycle[0] + 20) begin
-        fail("I2C write not applied within 20 cycles of its acknowledge");
+      if (i2c_sent.size() > 0 && cycle > i2c_sent_cycle[0] + I2C_WRITE_CYCLES) begin
+        fail("I2C write not completed at its acknowledge");
         i2c_sent.pop_front();
         void'(i2c_sent_cycle.pop_front());
       end
@@ -779,11 +895,11 @@ module tb_cfg;
 
   // Write transaction: pointer, then words; an odd trailing byte when asked
   task automatic i2c_write(input logic [6:0] device, input int pointer, input logic [15:0] words[$],
-                           input bit trailing_byte = 0);
+                           input bit trailing_byte = 0, input bit unseen_start = 0);
     bit ack;
     bit expect_ack;
     i2c_active = 1;
-    expect_ack = (device == i2c_addr);
+    expect_ack = (device == i2c_addr) && !unseen_start;
     bus_start();
     write_byte({device, 1'b0}, expect_ack, 0, 0, 0, ack);
     write_byte(pointer[15:8], expect_ack, 0, 0, 0, ack);
@@ -937,11 +1053,19 @@ module tb_cfg;
       fail("copies still differ one cycle after an upset");
   endtask
 
-  task automatic flip_shadow(input int position);
-    @(posedge clk);
-    #2;
+  // An upset in the shadow, in the current cycle when now is set
+  task automatic flip_shadow(input int position, input bit now = 0);
+    int addr;
+    int word_bit;
+    if (!now) begin
+      @(posedge clk);
+      #2;
+    end
+    shadow_field(position, addr, word_bit);
     dut.u_regs.shadow_reg[position] = !dut.u_regs.shadow_reg[position];
-    m_parity_bad = !m_parity_bad;
+    m_shadow[addr][word_bit] = !m_shadow[addr][word_bit];
+    if (m_parity_bad.exists(addr)) m_parity_bad.delete(addr);
+    else m_parity_bad[addr] = 1;
   endtask
 
   function automatic logic [15:0] random_value(input int addr);
@@ -969,7 +1093,7 @@ module tb_cfg;
 
   task automatic check_status();
     idle(20);
-    read_check(0, 8);
+    read_check(0, 9);
   endtask
 
   task automatic apply_reset(input int count);
@@ -985,8 +1109,9 @@ module tb_cfg;
   // ---------------------------------------------------------------------------
   // Scenarios
   // ---------------------------------------------------------------------------
-  // Reset is released at the start of this task. A fast-command write and an
-  // I2C START both land in the first cycle after it.
+  // Reset is released at the start of this task. A fast-command write lands
+  // in the first cycle after it, and an I2C START at the earliest cycle the
+  // idle rule allows.
   task automatic scenario_first_cycle();
     logic [15:0] words[$];
     @(posedge clk);
@@ -1003,9 +1128,156 @@ module tb_cfg;
       end
       begin
         words = '{16'd20, 16'd3};
+        tick(I2C_FIRST_START - 1);
         i2c_write(i2c_addr, `CTC_A_TP_WIDTH, words);
       end
     join
+  endtask
+
+  // Reset with the bus pins held at a level, returning in the first cycle
+  // after reset at the time the master moves its pins
+  task automatic reset_with_bus(input bit scl, input bit sda);
+    @(posedge clk);
+    #1;
+    rst_n       = 1'b0;
+    scl_master  = scl;
+    sda_master  = sda;
+    i2c_pointer = 0;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    #2;
+  endtask
+
+  task automatic scenario_reset_bus();
+    logic [15:0] words[$];
+    bit          ack;
+    int          addr;
+    $display("tb_cfg: cycle %0d: reset released with the bus in each state", cycle);
+    for (int state = 0; state < 4; state++) begin
+      bit scl;
+      bit sda;
+      scl = state[1];
+      sda = state[0];
+
+      // The bus state at reset is no START, so an address byte clocked from
+      // the first cycle on is not acknowledged
+      reset_with_bus(scl, sda);
+      scl_master = 1'b0;
+      write_byte({i2c_addr, 1'b0}, 0, 0, 0, 0, ack);
+      write_byte(8'h00, 0, 0, 0, 0, ack);
+      bus_stop();
+
+      // SDA falling in the cycle before the earliest allowed one is no START
+      reset_with_bus(scl, sda);
+      scl_master = 1'b1;
+      sda_master = 1'b1;
+      tick(I2C_FIRST_START - 2);
+      words = '{16'h0005};
+      i2c_write(i2c_addr, 'h12, words, 0, 1);
+
+      // A real access with the bus idle from the first cycle and SDA falling
+      // in the earliest allowed cycle
+      reset_with_bus(scl, sda);
+      scl_master = 1'b1;
+      sda_master = 1'b1;
+      tick(I2C_FIRST_START - 1);
+      addr  = 'h100 + state;
+      words = '{16'h0800 | 16'(state + 30), 16'h0007};
+      i2c_write(i2c_addr, addr, words);
+      read_check(addr, 2);
+      read_check(`CTC_A_CFG_STATUS, 1);
+    end
+  endtask
+
+  // Shadow position of a bit of a register word
+  function automatic int shadow_position(input int addr, input int word_bit);
+    for (int position = 0; position < shadow_width; position++) begin
+      int field_addr;
+      int field_bit;
+      shadow_field(position, field_addr, field_bit);
+      if (field_addr == addr && field_bit == word_bit) return position;
+    end
+    fail($sformatf("no shadow bit for 0x%04h[%0d]", addr, word_bit));
+    return 0;
+  endfunction
+
+  // An upset in the shadow after the commit was accepted and before, at or
+  // after the load of the group that holds the bit
+  task automatic scenario_window_upset();
+    int cases_addr   [7] = '{'h100, 'h100, 'h1A, 'h20, 'h16, 'h10, 'h100};
+    int cases_bit    [7] = '{2, 9, 0, 1, 3, 0, 15};
+    int cases_delay  [7] = '{DELAY_DESKEW, DELAY_DESKEW + 1, DELAY_COINC, DELAY_SCAN, 1, 0, 1};
+    int cases_skips  [7] = '{1, 0, 1, 1, 0, 0, 1};
+    bit cases_refused[7] = '{0, 0, 0, 0, 0, 1, 0};
+    $display("tb_cfg: cycle %0d: shadow upsets inside the commit window", cycle);
+    foreach (cases_addr[round]) begin
+      int          position;
+      int unsigned skips_before;
+      int unsigned refused_before;
+      int          channel;
+      logic [15:0] mended;
+      channel = $urandom_range(0, N_CH - 1);
+      if (cases_addr[round] == 'h100) cases_addr[round] = 'h100 + channel;
+
+      // New values in every group
+      fc_write('h10, 16'($urandom_range(0, 39)));
+      fc_write('h11, 16'($urandom_range(0, 63)));
+      fc_write('h16, 16'($urandom_range(16, 480)));
+      fc_write('h1A, 16'((m_active['h1A] + 1) % 3));
+      fc_write('h20, 16'((m_active['h20] + 1) % 16));
+      fc_write(16'('h100 + channel), 16'(m_active['h100+channel] ^ 16'h8301) & 16'h8F1F);
+      fc_write(`CTC_A_CMD, 16'h0001);
+      idle(5);
+      position       = shadow_position(cases_addr[round], cases_bit[round]);
+      skips_before   = groups_skipped;
+      refused_before = commits_refused;
+
+      // Take cycle, then the upset a given number of cycles into the window
+      @(posedge clk);
+      #1;
+      orbit = 1'b1;
+      if (cases_delay[round] == 0) begin
+        #1;
+        flip_shadow(position, 1);
+      end
+      @(posedge clk);
+      #1;
+      orbit = 1'b0;
+      if (cases_delay[round] > 0) begin
+        repeat (cases_delay[round] - 1) @(posedge clk);
+        #1;
+        flip_shadow(position, 1);
+      end
+      idle(DELAY_MAX + 10);
+      checks++;
+      if (groups_skipped - skips_before != cases_skips[round] ||
+          commits_refused - refused_before != 32'(cases_refused[round]))
+        fail($sformatf(
+             "upset 0x%04h[%0d] at +%0d: %0d groups skipped, %0d refused",
+             cases_addr[round],
+             cases_bit[round],
+             cases_delay[round],
+             groups_skipped - skips_before,
+             commits_refused - refused_before
+             ));
+      read_check(`CTC_A_CFG_STATUS, 6);
+      read_check(16'h8000 | 16'(cases_addr[round]), 1);
+      read_check(cases_addr[round], 1);
+
+      // The upset refuses the next commit until the register is written
+      fc_write(`CTC_A_CMD, 16'h0001);
+      boundary();
+      idle(DELAY_MAX + 10);
+      mended = m_shadow[cases_addr[round]];
+      mended[cases_bit[round]] = !mended[cases_bit[round]];
+      fc_write(16'(cases_addr[round]), mended);
+      fc_write(`CTC_A_CMD, 16'h0001);
+      boundary();
+      idle(DELAY_MAX + 10);
+      read_check(`CTC_A_CFG_STATUS, 6);
+    end
+    fc_write(`CTC_A_CMD, 16'h0008);
   endtask
 
   task automatic scenario_basic();
@@ -1237,13 +1509,13 @@ module tb_cfg;
     end
     // A flipped parity bit is refused as well
     dut.u_regs.parity_reg[0] = !dut.u_regs.parity_reg[0];
-    m_parity_bad = 1;
+    m_parity_bad['h10] = 1;
     fc_write(`CTC_A_CMD, 16'h0001);
     idle(10);
     boundary();
     idle(DELAY_MAX + 10);
     dut.u_regs.parity_reg[0] = !dut.u_regs.parity_reg[0];
-    m_parity_bad = 0;
+    m_parity_bad.delete('h10);
     check_status();
   endtask
 
@@ -1261,7 +1533,7 @@ module tb_cfg;
     fc_write(`CTC_A_CMD, 16'h0002);
     fc_write(`CTC_A_CMD, 16'h0004);
     fc_write(`CTC_A_CMD, 16'h0006);
-    read_check(0, 8);
+    read_check(0, 9);
     fc_write(`CTC_A_CMD, 16'h0008);
     check_status();
     fc_write(`CTC_A_CMD, 16'h000F);
@@ -1370,9 +1642,11 @@ module tb_cfg;
     scenario_i2c_boundary();
     if (!SHORT) scenario_same_cycle();
     scenario_parity();
+    scenario_window_upset();
     scenario_upsets();
     scenario_commands();
     if (!SHORT) scenario_reset_mid_transfer();
+    scenario_reset_bus();
     scenario_traffic();
 
     idle(50);
