@@ -105,18 +105,18 @@ module ctc_cfg_commit (
   wire due_coinc;
   wire due_scan;
 
-  assign due_edge   = (DELAY_EDGE == 0) ? accept : (switching_reg && count_reg == COUNT_EDGE);
+  assign due_edge = (DELAY_EDGE == 0) ? accept : (switching_reg && count_reg == COUNT_EDGE);
   assign due_deskew = (DELAY_DESKEW == 0) ? accept : (switching_reg && count_reg == COUNT_DESKEW);
-  assign due_coinc  = (DELAY_COINC == 0) ? accept : (switching_reg && count_reg == COUNT_COINC);
-  assign due_scan   = (DELAY_SCAN == 0) ? accept : (switching_reg && count_reg == COUNT_SCAN);
+  assign due_coinc = (DELAY_COINC == 0) ? accept : (switching_reg && count_reg == COUNT_COINC);
+  assign due_scan = (DELAY_SCAN == 0) ? accept : (switching_reg && count_reg == COUNT_SCAN);
 
   // A group whose shadow fails its own check keeps its active values
-  assign o_load_edge   = due_edge && !i_edge_err;
+  assign o_load_edge = due_edge && !i_edge_err;
   assign o_load_deskew = due_deskew && !i_deskew_err;
-  assign o_load_coinc  = due_coinc && !i_coinc_err;
-  assign o_load_scan   = due_scan && !i_scan_err;
-  assign o_load_now    = accept;
-  assign o_hold        = accept || switching_reg;
+  assign o_load_coinc = due_coinc && !i_coinc_err;
+  assign o_load_scan = due_scan && !i_scan_err;
+  assign o_load_now = accept;
+  assign o_hold = accept || switching_reg;
 
   // -------------------------------------------------------------------------
   // Status

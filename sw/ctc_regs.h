@@ -15,6 +15,7 @@
 #define CTC_RANGE_ERR_CNT           0x0005u
 #define CTC_COMMIT_CNT              0x0006u
 #define CTC_COMMIT_REFUSED_CNT      0x0007u
+#define CTC_LOAD_ERR_CNT            0x0008u
 
 #define CTC_CHIP_ID_VALUE           0xC7C1u
 #define CTC_VERSION_VALUE           0x0100u
@@ -27,6 +28,7 @@
 #define CTC_CFG_STATUS_COMMIT_PENDING  (1u << 0)
 #define CTC_CFG_STATUS_COMMIT_REFUSED  (1u << 1)
 #define CTC_CFG_STATUS_RANGE_ERR       (1u << 2)
+#define CTC_CFG_STATUS_LOAD_ERR        (1u << 3)
 
 /* --------------------------------------------------------------------------
  * Static configuration
