@@ -54,12 +54,41 @@ frames presented before it are ignored.
 
 The phase counter then runs freely. A strobe in a cycle whose phase would not
 be 0, or a missing strobe in a cycle whose phase would be 0, sets the sticky
-``STROBE_ERR`` flag and increments ``STROBE_ERR_CNT``. A strobe at a wrong
-phase restarts the counter, so that cycle is phase 0 of the next crossing. A
-missing strobe does not stop the counter, so that cycle is still phase 0 and
-its frame is sampled. Data in the crossings either side of an irregular
-strobe are not specified, but every crossing index still gets exactly one
-release step, so no command is lost or reordered.
+``STROBE_ERR`` flag and increments ``STROBE_ERR_CNT``. A missing strobe does
+not stop the counter, so that cycle is still phase 0 and its frame is
+sampled. Apart from the flag and the count it changes nothing, and every
+output stays exact.
+
+A strobe at a wrong phase restarts the counter, so that cycle is phase 0 of
+the next crossing, X. Crossing X-1 is cut short to L cycles (1 to 9), and its
+bins from 4L on never arrive. Every crossing index still gets exactly one
+release step, so no command is lost or reordered, and exactly one crossing
+record, written in crossing order with BCID(A) in its BCID field. The strobe
+has the following effects, and every other hit, record and primitive is
+exact.
+
+* Hits near the cut. Time over threshold and dead time run on the samples as
+  they arrive, while the absolute bins of section 2.3 skip the missing ones.
+  A hit is not specified (it may be missing or extra, and its ToT and double
+  flag may differ) when its leading edge lies in the words of the 16 cycles
+  before (X, 0) or of the 16 cycles from (X, 0) on, or within ``DEAD_TIME``
+  bins after the leading edge of another such hit of its channel. It goes to
+  the record of its assigned crossing, up to 17 crossings later, and to the
+  primitives and histograms fed from there.
+* Record of X-3. It closes while crossing X-1 is cut short, so it is written
+  void: MAP, SLOT, COUNT and TRUNC 0, OVERFLOW 1 and BCID(X-3). Its close adds
+  nothing to the fine-time histogram.
+* Primitives of X-2 and X-1. Their timing and contents are not specified.
+
+An extra strobe between two regular ones is two wrong-phase strobes, at X and
+at X+1, so it voids the records of X-3 and X-2. A record read from the
+level-1 buffer for crossing A is always either a no-data record or the record
+written for A (section 8.4), and ``L1_STALE_CNT`` counts no read because of
+an irregular strobe. While every ten consecutive crossings include two of
+full length, every window record is written before it is read, so no record
+becomes a no-data record either. With wrong-phase strobes denser than that,
+a window record can be read before it is written, and is then a no-data
+record.
 
 2.2 Crossing index and bunch number
 -----------------------------------
@@ -414,10 +443,13 @@ its raw crossing starts. ``ROAD_WIDTH`` in force is the one of crossing A.
 ------------------
 
 Every crossing record is written into a ring of 512 entries addressed by the
-low 9 bits of its crossing index. A record is stored as ``ceil(REC_W/64)``
-words of 64 bits, each with 8 check bits of the (72,64) code of section 8.2.
-One record is written per crossing at a fixed cycle. Every record of
-crossing X is written by (X+5, 0).
+low 9 bits of its crossing index. Bits 15:9 of the index, the tag, are stored
+directly above the record, at bits REC_W to REC_W+6, and the bits above the
+tag are 0. The record and its tag are stored as ``ceil((REC_W+7)/64)`` words
+of 64 bits (11 words at 16 boards, 8 at 4 boards), each with 8 check bits of
+the (72,64) code of section 8.2. One record is written per crossing, 23
+cycles after the start of crossing X+2 for the record of crossing X, so every
+record of crossing X is written by (X+5, 0) when crossings have full length.
 
 8.2 SECDED code
 ---------------
@@ -446,17 +478,39 @@ overwritten, for L1As in every crossing.
 -------------------
 
 The level-1 buffer keeps the newest crossing written and a count of records
-written since reset, saturating at 512. A record of a crossing outside that
-range (not written since reset, or already overwritten) is replaced by an
-empty record with the no-data flag. It is not decoded and counts no error.
-Its BCID is 0.
+written since reset, saturating at 512. A record read for crossing X is
+replaced by an empty record with the no-data flag and BCID 0 in the
+following cases, taken in this order.
 
-A record with a double error is delivered empty (BCID 0) with the DBE flag,
-and with SBE as well when another of its words was corrected. Three or more
-flips that decode as a single error in an unused pad bit are reported as a
-double error. ``L1_SBE_CNT`` and ``L1_DBE_CNT`` count per 64-bit word per
-read, so a record read for several L1As, or for the three-bunch counts of
-any L1A, busy or not, counts each time.
+.. table:: No-data records
+
+   ==========================================  ==============  ================
+   Case                                        Decoded         ``L1_STALE_CNT``
+   ==========================================  ==============  ================
+   X not written since reset: after the        No, no error    Not counted
+   newest written (signed difference), or
+   before the oldest while fewer than 512
+   have been written
+   X overwritten: older than the 512 newest    No, no error    +1
+   written
+   The entry's tag, after correction, differs  Yes, no error   +1
+   from bits 15:9 of X, and no word is         counted
+   uncorrectable
+   ==========================================  ==============  ================
+
+A no-data record carries no SBE or DBE flag and counts no error. Only the
+first case depends on reset, so no record written before reset is ever read.
+The tag turns an entry that still holds another crossing, such as the
+crossing 512 earlier, into a no-data record, so a record read for crossing X
+is never another crossing's. ``L1_STALE_CNT`` counts per read.
+
+A record with an uncorrectable word is delivered empty (BCID 0) with the DBE
+flag, whatever its tag, and with SBE as well when another of its words was
+corrected. Three or more flips that decode as a single error in a pad bit
+above the tag are reported as a double error. ``L1_SBE_CNT`` and
+``L1_DBE_CNT`` count per 64-bit word per read, so a record read for several
+L1As, or for the three-bunch counts of any L1A, busy or not, counts each
+time.
 
 8.5 Three-bunch counts
 ----------------------
@@ -790,6 +844,8 @@ event counter, BCID, XING and the histograms alone.
    0x0210+b        DROP_CNT[b]             R     0        Hits dropped on full queues, board b
    0x0220          L1_SBE_CNT              R     0        Corrected level-1 words
    0x0221          L1_DBE_CNT              R     0        Uncorrectable level-1 words
+   0x0222          L1_STALE_CNT            R     0        Level-1 reads whose entry held another
+                                                          crossing (8.4)
    0x0228          READOUT_STATUS          R     0x1000   [0] RUN_LOST, [1] m_busy, [12:8] free slots
    0x0229          BUSY_EVENT_CNT          R     0        Busy events
    0x0230          TP_IGNORED_CNT          R     0        TPs and CALs ignored while busy
@@ -844,5 +900,6 @@ resource.
    Two hits of one channel in one crossing            Merged, double flag (6.2)
    Close, completion and leading edge in one cycle    Close, completion, edge (6.2)
    L1A in the first crossing after reset              Served with no-data records (8.4)
+   Uncorrectable word in another crossing's entry     Double-error record, not counted stale (8.4)
    L1A with no free slot                              Busy header-only event (9.1)
    =================================================  ============================================
