@@ -76,7 +76,8 @@
 `define CTC_L1_ADDR_W         9
 `define CTC_ECC_DATA_W        64
 `define CTC_ECC_CODE_W        72
-`define CTC_L1_WORDS(nch)     (((nch) + 439 + 63) / 64)
+`define CTC_L1_TAG_W          7
+`define CTC_L1_WORDS(nch)     (((nch) + 439 + 7 + 63) / 64)
 `define CTC_REC_FLAG_NODATA   0
 `define CTC_REC_FLAG_SBE      1
 `define CTC_REC_FLAG_DBE      2
@@ -212,6 +213,7 @@
 `define CTC_A_DROP_CNT        16'h0210
 `define CTC_A_L1_SBE_CNT      16'h0220
 `define CTC_A_L1_DBE_CNT      16'h0221
+`define CTC_A_L1_STALE_CNT    16'h0222
 `define CTC_A_READOUT_STATUS  16'h0228
 `define CTC_A_BUSY_EVENT_CNT  16'h0229
 `define CTC_A_TP_IGNORED_CNT  16'h0230

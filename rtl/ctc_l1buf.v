@@ -34,7 +34,10 @@ module ctc_l1buf #(
   localparam CODE_W = `CTC_ECC_CODE_W;
   localparam PADDED_W = WORDS * DATA_W;
   localparam STORED_W = WORDS * CODE_W;
-  localparam PAD_W = PADDED_W - REC_W;
+  localparam TAG_W = `CTC_L1_TAG_W;
+  localparam TAG_LSB = REC_W;
+  localparam PAD_LSB = REC_W + TAG_W;
+  localparam PAD_W = PADDED_W - PAD_LSB;
   localparam FLAG_W = `CTC_REC_FLAG_W;
   localparam DEPTH = `CTC_L1_DEPTH;
   localparam ADDR_W = `CTC_L1_ADDR_W;
@@ -78,7 +81,8 @@ module ctc_l1buf #(
     end
   end
 
-  assign capture_padded = {{PAD_W{1'b0}}, capture_rec_reg};
+  // Crossing tag above the record
+  assign capture_padded = {{PAD_W{1'b0}}, capture_xing_reg[XING_W-1:ADDR_W], capture_rec_reg};
 
   genvar word;
   generate
@@ -95,6 +99,8 @@ module ctc_l1buf #(
   // ---------------------------------------------------------------------------
   // The ring holds the FILL records up to and including LAST. Anything else
   // reads as a no-data record, so no state depends on RAM written before reset.
+  // Records arrive one per crossing in crossing order, so FILL is also the
+  // span of crossings written.
   reg [XING_W-1:0] last_xing_reg;
   reg [FILL_W-1:0] fill_reg;
 
@@ -142,15 +148,23 @@ module ctc_l1buf #(
   // ---------------------------------------------------------------------------
   reg                 age_valid_reg;
   reg  [  XING_W-1:0] age_reg;
+  reg  [   TAG_W-1:0] age_tag_reg;
   reg                 fetch_valid_reg;
   reg                 fetch_nodata_reg;
+  reg                 fetch_gone_reg;
+  reg  [   TAG_W-1:0] fetch_tag_reg;
   reg  [STORED_W-1:0] fetch_code_reg;
   reg                 out_valid_reg;
   reg  [   REC_W-1:0] out_rec_reg;
   reg  [  FLAG_W-1:0] out_flags_reg;
   reg  [   WORDS-1:0] out_sbe_reg;
   reg  [   WORDS-1:0] out_dbe_reg;
+  reg                 out_stale_reg;
   wire                age_in_ring;
+  wire                age_gone;
+  wire                any_dbe;
+  wire                tag_differs;
+  wire                nodata;
   wire [PADDED_W-1:0] fetch_data;
   wire [   WORDS-1:0] fetch_sbe;
   wire [   WORDS-1:0] fetch_dbe;
@@ -173,13 +187,22 @@ module ctc_l1buf #(
     end
   end
 
+  // Outside the ring, a crossing behind the newest was overwritten once the
+  // ring is full. One ahead of it, or any before the ring fills, was never
+  // written since reset and is not counted stale.
   assign age_in_ring = (age_reg[XING_W-1:FILL_W] == {(XING_W - FILL_W) {1'b0}}) &&
       (age_reg[FILL_W-1:0] < fill_reg);
+  assign age_gone = ~age_in_ring & ~age_reg[XING_W-1] & (fill_reg == FILL_FULL);
 
   always @(posedge clk) begin
-    if (read_accept) age_reg <= last_xing_reg - s_rd_xing;
+    if (read_accept) begin
+      age_reg     <= last_xing_reg - s_rd_xing;
+      age_tag_reg <= s_rd_xing[XING_W-1:ADDR_W];
+    end
     if (age_valid_reg) begin
       fetch_nodata_reg <= ~age_in_ring;
+      fetch_gone_reg   <= age_gone;
+      fetch_tag_reg    <= age_tag_reg;
       fetch_code_reg   <= ram_rdata;
     end
   end
@@ -195,20 +218,27 @@ module ctc_l1buf #(
     end
   endgenerate
 
-  // The pad bits above the record are stored as zeros. A corrected last word
+  // The pad bits above the tag are stored as zeros. A corrected last word
   // with a pad bit set was miscorrected by three or more flips, so it is
   // reported as uncorrectable instead.
-  assign pad_flag = {|fetch_data[PADDED_W-1:REC_W], {(WORDS - 1) {1'b0}}};
-  assign word_sbe = fetch_sbe & ~pad_flag & {WORDS{~fetch_nodata_reg}};
+  assign pad_flag = {|fetch_data[PADDED_W-1:PAD_LSB], {(WORDS - 1) {1'b0}}};
+  assign any_dbe = |(fetch_dbe | pad_flag);
+
+  // An entry whose corrected tag is not the crossing read still holds another
+  // crossing. An uncorrectable word wins, since its tag cannot be trusted.
+  assign tag_differs = ~fetch_nodata_reg & ~any_dbe & (fetch_data[TAG_LSB+:TAG_W] != fetch_tag_reg);
+  assign nodata = fetch_nodata_reg | tag_differs;
+
+  assign word_sbe = fetch_sbe & ~pad_flag & {WORDS{~nodata}};
   assign word_dbe = (fetch_dbe | pad_flag) & {WORDS{~fetch_nodata_reg}};
 
   // A record with an uncorrectable word leaves empty, like a no-data record,
   // so that nothing downstream counts hits from a corrupted map.
-  assign fetch_empty = fetch_nodata_reg | (|word_dbe);
+  assign fetch_empty = nodata | any_dbe;
 
-  assign fetch_flags[`CTC_REC_FLAG_NODATA] = fetch_nodata_reg;
-  assign fetch_flags[`CTC_REC_FLAG_SBE]    = |word_sbe;
-  assign fetch_flags[`CTC_REC_FLAG_DBE]    = |word_dbe;
+  assign fetch_flags[`CTC_REC_FLAG_NODATA] = nodata;
+  assign fetch_flags[`CTC_REC_FLAG_SBE] = |word_sbe;
+  assign fetch_flags[`CTC_REC_FLAG_DBE] = |word_dbe;
 
   always @(posedge clk) begin
     if (fetch_valid_reg) begin
@@ -216,6 +246,7 @@ module ctc_l1buf #(
       out_sbe_reg   <= word_sbe;
       out_dbe_reg   <= word_dbe;
       out_flags_reg <= fetch_flags;
+      out_stale_reg <= fetch_gone_reg | tag_differs;
     end
   end
 
@@ -232,8 +263,10 @@ module ctc_l1buf #(
   reg                     tally_valid_reg;
   reg     [ERR_SUM_W-1:0] tally_sbe_reg;
   reg     [ERR_SUM_W-1:0] tally_dbe_reg;
+  reg                     tally_stale_reg;
   reg     [    CNT_W-1:0] sbe_count_reg;
   reg     [    CNT_W-1:0] dbe_count_reg;
+  reg     [    CNT_W-1:0] stale_count_reg;
   reg     [ERR_SUM_W-1:0] sbe_words;
   reg     [ERR_SUM_W-1:0] dbe_words;
   wire    [      CNT_W:0] sbe_sum;
@@ -254,10 +287,12 @@ module ctc_l1buf #(
       tally_valid_reg <= 1'b0;
       tally_sbe_reg   <= {ERR_SUM_W{1'b0}};
       tally_dbe_reg   <= {ERR_SUM_W{1'b0}};
+      tally_stale_reg <= 1'b0;
     end else begin
       tally_valid_reg <= out_valid_reg;
       tally_sbe_reg   <= out_valid_reg ? sbe_words : {ERR_SUM_W{1'b0}};
       tally_dbe_reg   <= out_valid_reg ? dbe_words : {ERR_SUM_W{1'b0}};
+      tally_stale_reg <= out_valid_reg & out_stale_reg;
     end
   end
 
@@ -266,11 +301,15 @@ module ctc_l1buf #(
 
   always @(posedge clk) begin
     if (!rst_n || i_clear) begin
-      sbe_count_reg <= {CNT_W{1'b0}};
-      dbe_count_reg <= {CNT_W{1'b0}};
+      sbe_count_reg   <= {CNT_W{1'b0}};
+      dbe_count_reg   <= {CNT_W{1'b0}};
+      stale_count_reg <= {CNT_W{1'b0}};
     end else if (tally_valid_reg) begin
       sbe_count_reg <= sbe_sum[CNT_W] ? CNT_MAX : sbe_sum[CNT_W-1:0];
       dbe_count_reg <= dbe_sum[CNT_W] ? CNT_MAX : dbe_sum[CNT_W-1:0];
+      if (tally_stale_reg && stale_count_reg != CNT_MAX) begin
+        stale_count_reg <= stale_count_reg + 1'b1;
+      end
     end
   end
 
@@ -281,18 +320,21 @@ module ctc_l1buf #(
   reg  [`CTC_REG_DW-1:0] reg_rdata_reg;
   wire                   hit_sbe;
   wire                   hit_dbe;
+  wire                   hit_stale;
 
-  assign hit_sbe = i_reg_rd && (i_reg_addr == `CTC_A_L1_SBE_CNT);
-  assign hit_dbe = i_reg_rd && (i_reg_addr == `CTC_A_L1_DBE_CNT);
+  assign hit_sbe   = i_reg_rd && (i_reg_addr == `CTC_A_L1_SBE_CNT);
+  assign hit_dbe   = i_reg_rd && (i_reg_addr == `CTC_A_L1_DBE_CNT);
+  assign hit_stale = i_reg_rd && (i_reg_addr == `CTC_A_L1_STALE_CNT);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       reg_ack_reg   <= 1'b0;
       reg_rdata_reg <= {`CTC_REG_DW{1'b0}};
     end else begin
-      reg_ack_reg <= hit_sbe | hit_dbe;
+      reg_ack_reg <= hit_sbe | hit_dbe | hit_stale;
       reg_rdata_reg <= ({`CTC_REG_DW{hit_sbe}} & sbe_count_reg) |
-          ({`CTC_REG_DW{hit_dbe}} & dbe_count_reg);
+          ({`CTC_REG_DW{hit_dbe}} & dbe_count_reg) |
+          ({`CTC_REG_DW{hit_stale}} & stale_count_reg);
     end
   end
 

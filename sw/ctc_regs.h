@@ -95,6 +95,7 @@
 #define CTC_DROP_CNT(b)             (0x0210u + (unsigned)(b))
 #define CTC_L1_SBE_CNT              0x0220u
 #define CTC_L1_DBE_CNT              0x0221u
+#define CTC_L1_STALE_CNT            0x0222u
 #define CTC_READOUT_STATUS          0x0228u
 #define CTC_BUSY_EVENT_CNT          0x0229u
 #define CTC_TP_IGNORED_CNT          0x0230u

@@ -16,15 +16,18 @@ module tb_l1buf #(
   // ---------------------------------------------------------------------------
   localparam N_CH = 16 * N_BOARDS;
   localparam REC_W = `CTC_REC_W(N_CH);
+  localparam TAG_W = `CTC_L1_TAG_W;
+  localparam PAD_LSB = REC_W + TAG_W;
   localparam WORDS = `CTC_L1_WORDS(N_CH);
   localparam CODE_W = `CTC_ECC_CODE_W;
   localparam STORED_W = WORDS * CODE_W;
   localparam DEPTH = `CTC_L1_DEPTH;
   localparam XING_W = `CTC_XING_W;
+  localparam ADDR_W = `CTC_L1_ADDR_W;
   localparam READ_LATENCY = 3;
   localparam WRITE_DELAY = 2;
   localparam CNT_MAX = 65535;
-  localparam WATCHDOG_CYCLES = 4 * TRAFFIC + 60000;
+  localparam WATCHDOG_CYCLES = 4 * TRAFFIC + 140000;
 
   // ---------------------------------------------------------------------------
   // Device under test
@@ -83,6 +86,8 @@ module tb_l1buf #(
   int n_flips = 0;
   int n_ready_checks = 0;
   int n_first_cycle = 0;
+  int n_stale = 0;
+  int n_tag_checks = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -94,15 +99,20 @@ module tb_l1buf #(
   // ---------------------------------------------------------------------------
   // Ring model
   // ---------------------------------------------------------------------------
-  // Each slot keeps its record and the number of flips injected per word
-  // since it was last written. The set of crossings written since reset is
-  // tracked as the spec counts it: the newest and how many, up to the ring.
+  // Each slot keeps its record, the crossing it was written for and the
+  // number of flips injected per word since it was last written. The set of
+  // crossings written since reset is tracked as the spec counts it: the
+  // newest and how many, up to the ring. A slot whose tag was miscorrected
+  // by three flips is marked.
   logic [ REC_W-1:0] slot_rec            [DEPTH];
+  logic [XING_W-1:0] slot_xing           [DEPTH];
+  bit                slot_tag_alias      [DEPTH];
   int                slot_flips          [DEPTH] [WORDS];
   int                model_fill = 0;
   logic [XING_W-1:0] model_last = '0;
   int                model_sbe_count = 0;
   int                model_dbe_count = 0;
+  int                model_stale_count = 0;
 
   typedef struct {
     int                due;
@@ -117,6 +127,7 @@ module tb_l1buf #(
     bit               check_data;
     int               sbe_words;
     int               dbe_words;
+    bit               stale;
   } response_t;
 
   write_t    writes_pending[$];
@@ -136,13 +147,26 @@ module tb_l1buf #(
     r.check_data = 1'b1;
     r.sbe_words = 0;
     r.dbe_words = 0;
+    r.stale = 1'b0;
     if (!in_ring(xing)) begin
+      logic [XING_W-1:0] age = model_last - xing;
+      // Overwritten once the ring is full, else never written since reset
       r.flags[`CTC_REC_FLAG_NODATA] = 1'b1;
+      r.stale = (model_fill == DEPTH) && !age[XING_W-1];
       return r;
     end
     for (int w = 0; w < WORDS; w++) begin
       if (slot_flips[slot][w] == 1) r.sbe_words++;
-      if (slot_flips[slot][w] >= 2) r.dbe_words++;
+      if (slot_flips[slot][w] == 2 || (slot_flips[slot][w] == 3 && !slot_tag_alias[slot]))
+        r.dbe_words++;
+    end
+    if (r.dbe_words == 0 && (slot_tag_alias[slot] ||
+        slot_xing[slot][XING_W-1:ADDR_W] != xing[XING_W-1:ADDR_W])) begin
+      // The entry holds another crossing
+      r.flags[`CTC_REC_FLAG_NODATA] = 1'b1;
+      r.sbe_words = 0;
+      r.stale = 1'b1;
+      return r;
     end
     r.flags[`CTC_REC_FLAG_SBE] = (r.sbe_words != 0);
     r.flags[`CTC_REC_FLAG_DBE] = (r.dbe_words != 0);
@@ -222,28 +246,63 @@ module tb_l1buf #(
   endfunction
 
   int n_alias = 0;
+  int n_tag_alias = 0;
 
-  task automatic inject_alias(int slot);
+  // A code position of the last word holding a pad bit above the tag, which
+  // makes a miscorrected word uncorrectable
+  function automatic bit is_pad(int position);
+    for (int d = PAD_LSB % `CTC_ECC_DATA_W; d < `CTC_ECC_DATA_W; d++) begin
+      if (code_position(d) == position) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Three flips aliasing to a pad bit above the tag, or with to_tag to a
+  // bit of the tag
+  task automatic inject_alias(int slot, bit to_tag = 1'b0);
     int word;
     int pad;
     int first;
     int second;
     int third;
     word = WORDS - 1;
-    pad = code_position(
-        `CTC_ECC_DATA_W - 1 - $urandom_range(`CTC_ECC_DATA_W - 1 - REC_W % `CTC_ECC_DATA_W));
+    if (to_tag) pad = code_position(REC_W % `CTC_ECC_DATA_W + $urandom_range(TAG_W - 1));
+    else
+      pad = code_position(
+          `CTC_ECC_DATA_W - 1 - $urandom_range(`CTC_ECC_DATA_W - 1 - PAD_LSB % `CTC_ECC_DATA_W));
     do begin
       first  = $urandom_range(1, CODE_W - 1);
       second = $urandom_range(1, CODE_W - 1);
       third  = first ^ second ^ pad;
     end while (first == second || third == 0 || third >= CODE_W || third == first ||
-               third == second || pad == first || pad == second || pad == third);
+               third == second || pad == first || pad == second || pad == third ||
+               (to_tag && (is_pad(first) || is_pad(second) || is_pad(third))));
     flip_storage(slot, word * CODE_W + first);
     flip_storage(slot, word * CODE_W + second);
     flip_storage(slot, word * CODE_W + third);
     slot_flips[slot][word] = 3;
-    n_alias++;
+    if (to_tag) begin
+      slot_tag_alias[slot] = 1'b1;
+      n_tag_alias++;
+    end else begin
+      n_alias++;
+    end
   endtask
+
+  // The data bits of the tag as stored in a slot, read through the back door
+  // from the flop array
+  function automatic logic [TAG_W-1:0] stored_tag(int slot);
+    logic [TAG_W-1:0] tag;
+    for (int i = 0; i < TAG_W; i++) begin
+      int bit_index = (WORDS - 1) * CODE_W + code_position(REC_W % `CTC_ECC_DATA_W + i);
+`ifdef CTC_ASAP7_MACROS
+      tag[i] = 1'bx;
+`else
+      tag[i] = dut.u_ram.g_array.memory[slot][bit_index];
+`endif
+    end
+    return tag;
+  endfunction
 
   // Random injection between cycles
   bit inject_enable = 1'b0;
@@ -272,6 +331,7 @@ module tb_l1buf #(
       model_last = '0;
       model_sbe_count = 0;
       model_dbe_count = 0;
+      model_stale_count = 0;
       was_reset = 1'b1;
     end else begin
       bit write_now;
@@ -294,6 +354,8 @@ module tb_l1buf #(
         int slot;
         slot = int'(writes_pending[0].xing) % DEPTH;
         slot_rec[slot] = writes_pending[0].rec;
+        slot_xing[slot] = writes_pending[0].xing;
+        slot_tag_alias[slot] = 1'b0;
         for (int w = 0; w < WORDS; w++) slot_flips[slot][w] = 0;
         model_last = writes_pending[0].xing;
         if (model_fill < DEPTH) model_fill++;
@@ -315,10 +377,12 @@ module tb_l1buf #(
           if (r.flags[`CTC_REC_FLAG_NODATA]) n_nodata++;
           if (r.flags[`CTC_REC_FLAG_SBE]) n_sbe++;
           if (r.flags[`CTC_REC_FLAG_DBE]) n_dbe++;
+          if (r.stale) n_stale++;
           model_sbe_count = (model_sbe_count + r.sbe_words > CNT_MAX) ? CNT_MAX :
               model_sbe_count + r.sbe_words;
           model_dbe_count = (model_dbe_count + r.dbe_words > CNT_MAX) ? CNT_MAX :
               model_dbe_count + r.dbe_words;
+          if (r.stale && model_stale_count < CNT_MAX) model_stale_count++;
         end
       end else if (responses.size() != 0 && responses[0].due <= cycle) begin
         fail("response missing");
@@ -334,6 +398,8 @@ module tb_l1buf #(
   // One record per crossing at a fixed phase, starting with crossing FIRST
   bit                stream_on = 1'b0;
   bit                stream_pause = 1'b0;
+  bit                skip_next = 1'b0;
+  logic [XING_W-1:0] skipped_xing;
   int                phase = 0;
   int                crossing = 0;
   logic [XING_W-1:0] stream_first = '0;
@@ -353,9 +419,16 @@ module tb_l1buf #(
       phase <= (phase == 9) ? 0 : phase + 1;
       if (phase == 9) crossing <= crossing + 1;
       if (phase == REC_PHASE && crossing >= REC_LAG) begin
-        rec_valid <= 1'b1;
-        rec_xing  <= stream_first + XING_W'(crossing - REC_LAG);
-        rec_data  <= random_record();
+        if (skip_next) begin
+          // A record write lost upstream: the slot keeps the crossing 512
+          // earlier
+          skip_next    <= 1'b0;
+          skipped_xing <= stream_first + XING_W'(crossing - REC_LAG);
+        end else begin
+          rec_valid <= 1'b1;
+          rec_xing  <= stream_first + XING_W'(crossing - REC_LAG);
+          rec_data  <= random_record();
+        end
       end
     end
   end
@@ -368,6 +441,9 @@ module tb_l1buf #(
   int read_percent = 60;
   bit hot_slot_mode = 1'b0;
   logic [XING_W-1:0] hot_xing;
+  bit directed_mode = 1'b0;
+  logic directed_valid = 1'b0;
+  logic [XING_W-1:0] directed_xing;
 
   function automatic logic [XING_W-1:0] pick_crossing();
     int pick;
@@ -382,7 +458,13 @@ module tb_l1buf #(
   // A request may already wait in reset, so that one meets the first cycle
   // after it
   always @(posedge clk) begin
-    if (!rd_valid || rd_ready || !rst_n) begin
+    if (directed_mode) begin
+      if (!rd_valid || rd_ready || !rst_n) begin
+        rd_valid       <= directed_valid;
+        rd_xing        <= directed_xing;
+        directed_valid <= 1'b0;
+      end
+    end else if (!rd_valid || rd_ready || !rst_n) begin
       rd_valid <= ($urandom_range(99) < read_percent);
       rd_xing  <= pick_crossing();
     end
@@ -421,7 +503,9 @@ module tb_l1buf #(
     quiet(12);
     read_register(`CTC_A_L1_SBE_CNT, model_sbe_count, 1'b1);
     read_register(`CTC_A_L1_DBE_CNT, model_dbe_count, 1'b1);
-    read_register(`CTC_A_L1_DBE_CNT + 16'h1, 0, 1'b0);
+    read_register(`CTC_A_L1_STALE_CNT, model_stale_count, 1'b1);
+    read_register(`CTC_A_L1_STALE_CNT + 16'h1, 0, 1'b0);
+    read_register(`CTC_A_L1_SBE_CNT - 16'h1, 0, 1'b0);
     read_register(`CTC_A_DROP_CNT, 0, 1'b0);
   endtask
 
@@ -433,8 +517,10 @@ module tb_l1buf #(
     clear = 1'b0;
     model_sbe_count = 0;
     model_dbe_count = 0;
+    model_stale_count = 0;
     read_register(`CTC_A_L1_SBE_CNT, 0, 1'b1);
     read_register(`CTC_A_L1_DBE_CNT, 0, 1'b1);
+    read_register(`CTC_A_L1_STALE_CNT, 0, 1'b1);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -476,6 +562,145 @@ module tb_l1buf #(
     hot_slot_mode = 1'b1;
     read_percent  = 100;
     wait (model_dbe_count >= reads);
+    hot_slot_mode = 1'b0;
+    stream_pause  = 1'b0;
+    check_registers();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed reads
+  // ---------------------------------------------------------------------------
+  // One read, checked by the monitor against the model, and the stale count
+  // the model expects after it
+  task automatic read_one(logic [XING_W-1:0] xing, int expect_stale, string what);
+    @(negedge clk);
+    directed_xing  = xing;
+    directed_valid = 1'b1;
+    repeat (READ_LATENCY + 6) @(posedge clk);
+    checks++;
+    if (model_stale_count != expect_stale)
+      fail($sformatf("%s: read of %0d leaves a stale count of %0d, expected %0d", what, xing,
+                     model_stale_count, expect_stale));
+  endtask
+
+  task automatic directed_begin();
+    quiet(12);
+    directed_mode = 1'b1;
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic directed_end();
+    directed_mode = 1'b0;
+  endtask
+
+  // A write lost upstream leaves the crossing 512 earlier in its slot, which
+  // must read as no-data and count, like an overwritten crossing. Crossings
+  // not yet written do not count.
+  task automatic stale_cases();
+    logic [XING_W-1:0] skipped;
+    directed_begin();
+    clear_counters();
+    if (model_fill != DEPTH) fail("ring not full before the stale cases");
+
+    // Skipped write
+    dut.u_ctc_l1buf_sva.order_check = 1'b0;
+    @(negedge clk);
+    skip_next = 1'b1;
+    wait (skip_next == 1'b0);
+    skipped = skipped_xing;
+    wait (model_last == skipped + 16'd2);
+    repeat (4) @(posedge clk);
+    dut.u_ctc_l1buf_sva.order_check = 1'b1;
+    read_one(skipped - 16'd1, 0, "crossing before the skipped write");
+    read_one(skipped, 1, "skipped write");
+    read_one(skipped + 16'd1, 1, "crossing after the skipped write");
+    read_one(skipped, 2, "skipped write read again");
+
+    // Overwritten crossings, and the oldest still in the ring
+    stream_pause = 1'b1;
+    repeat (12) @(posedge clk);
+    read_one(model_last - 16'(DEPTH - 1), 2, "oldest crossing in the ring");
+    read_one(model_last - 16'(DEPTH), 3, "crossing just overwritten");
+    read_one(model_last - 16'(DEPTH + 200), 4, "crossing long overwritten");
+    read_one(model_last - 16'h7FFF, 5, "oldest crossing by signed difference");
+
+    // Not yet written
+    read_one(model_last + 16'd1, 5, "next crossing");
+    read_one(model_last + 16'h8000, 5, "crossing half the index range ahead");
+    stream_pause = 1'b0;
+    directed_end();
+
+    // The register reads the count and clears
+    check_registers();
+    if (model_stale_count != 5) fail("stale count not 5 after the directed reads");
+    clear_counters();
+  endtask
+
+  // The tag is stored above the record, and a flip in it is corrected; three
+  // flips that miscorrect it make the entry another crossing's
+  task automatic tag_cases();
+    logic [XING_W-1:0] xing;
+    int slot;
+    directed_begin();
+    stream_pause = 1'b1;
+    repeat (12) @(posedge clk);
+    // Back door: the stored tag of the newest crossings
+`ifndef CTC_ASAP7_MACROS
+    for (int age = 0; age < 40; age++) begin
+      xing = model_last - 16'(age);
+      slot = int'(xing) % DEPTH;
+      n_tag_checks++;
+      checks++;
+      if (slot_flips[slot][WORDS-1] == 0 && stored_tag(slot) !== slot_xing[slot][XING_W-1:ADDR_W])
+        fail($sformatf("slot %0d stores tag %h for crossing %0d", slot, stored_tag(slot),
+                       slot_xing[slot]));
+    end
+`endif
+    if (model_last[XING_W-1:ADDR_W] == '0) fail("tag cases need a crossing with a nonzero tag");
+    // One flip in each tag bit, each in its own slot
+    for (int i = 0; i < TAG_W; i++) begin
+      xing = model_last - 16'(50 + i);
+      slot = int'(xing) % DEPTH;
+      for (int w = 0; w < WORDS; w++) begin
+        if (slot_flips[slot][w] != 0) fail("tag case slot not clean");
+      end
+      @(negedge clk);
+      flip_storage(slot, (WORDS - 1) * CODE_W + code_position(REC_W % `CTC_ECC_DATA_W + i));
+      slot_flips[slot][WORDS-1] = 1;
+      n_flips++;
+      read_one(xing, model_stale_count, $sformatf("flip in tag bit %0d", i));
+    end
+    // Three flips that decode as a single error in a tag bit
+    xing = model_last - 16'd70;
+    slot = int'(xing) % DEPTH;
+    @(negedge clk);
+    inject_alias(slot, 1'b1);
+    read_one(xing, model_stale_count + 1, "tag miscorrected by three flips");
+    stream_pause = 1'b0;
+    directed_end();
+    check_registers();
+  endtask
+
+  // Reads after reset, of crossings written before it, count nothing
+  task automatic reset_cases(logic [XING_W-1:0] old_last);
+    directed_begin();
+    read_one(old_last, 0, "newest crossing before reset");
+    read_one(old_last - 16'd5, 0, "crossing written before reset");
+    read_one(old_last - 16'(DEPTH + 5), 0, "crossing overwritten before reset");
+    read_one(16'd0, 0, "crossing 0 after reset");
+    directed_end();
+    read_register(`CTC_A_L1_STALE_CNT, 0, 1'b1);
+  endtask
+
+  // The stale count saturates
+  task automatic saturate_stale();
+    quiet(12);
+    stream_pause  = 1'b1;
+    hot_xing      = model_last - 16'(DEPTH + 3);
+    hot_slot_mode = 1'b1;
+    read_percent  = 100;
+    wait (model_stale_count == CNT_MAX);
+    repeat (200) @(posedge clk);
     hot_slot_mode = 1'b0;
     stream_pause  = 1'b0;
     check_registers();
@@ -533,10 +758,22 @@ module tb_l1buf #(
     inject_enable = 1'b1;
     traffic(TRAFFIC, 60);
     check_registers();
+    // Every slot rewritten without flips, so the directed cases know their
+    // outcome
+    inject_enable = 1'b0;
+    traffic(DEPTH * 10 + 200, 60);
+    stale_cases();
+    tag_cases();
+    inject_enable = 1'b1;
 
     // Reset in mid-traffic, with stale ring contents and flips left behind
     traffic(137, 80);
-    reset_for(3);
+    begin
+      logic [XING_W-1:0] old_last;
+      old_last = model_last;
+      reset_for(3);
+      reset_cases(old_last);
+    end
     read_percent = 100;
     repeat (30) @(posedge clk);
     stream_on = 1'b1;
@@ -548,6 +785,7 @@ module tb_l1buf #(
     inject_enable = 1'b0;
     saturate(1);
     saturate(2);
+    saturate_stale();
     clear_counters();
     alias_check(20);
     clear_counters();
@@ -565,12 +803,15 @@ module tb_l1buf #(
 
     quiet(10);
     if (errors == 0 && checks > TRAFFIC / 2 && n_nodata > 100 && n_sbe > 20 && n_dbe > 20 &&
-        n_first_cycle >= 2 && n_reg >= 20 && n_alias == 1) begin
-      $display("TEST PASSED tb_l1buf checks=%0d reads=%0d nodata=%0d sbe=%0d dbe=%0d flips=%0d",
-               checks + n_ready_checks, n_reads, n_nodata, n_sbe, n_dbe, n_flips);
+        n_first_cycle >= 2 && n_reg >= 20 && n_alias == 1 && n_tag_alias == 1 &&
+        n_stale > 100) begin
+      $display(
+          "TEST PASSED tb_l1buf checks=%0d reads=%0d nodata=%0d sbe=%0d dbe=%0d stale=%0d flips=%0d tags=%0d",
+          checks + n_ready_checks, n_reads, n_nodata, n_sbe, n_dbe, n_stale, n_flips, n_tag_checks);
     end else begin
-      $error("TEST FAILED tb_l1buf errors=%0d checks=%0d nodata=%0d sbe=%0d dbe=%0d first=%0d",
-             errors, checks, n_nodata, n_sbe, n_dbe, n_first_cycle);
+      $error(
+          "TEST FAILED tb_l1buf errors=%0d checks=%0d nodata=%0d sbe=%0d dbe=%0d stale=%0d first=%0d",
+          errors, checks, n_nodata, n_sbe, n_dbe, n_stale, n_first_cycle);
     end
     $finish;
   end
