@@ -67,6 +67,9 @@ module ctc_deskew #(
   localparam SLOT_W = `CTC_SLOT_W;
   localparam SNAP_DELAY = 6;
   localparam REC_DELAY = 9;
+  localparam BCID_W = `CTC_BCID_W;
+  localparam RING_ADDR_W = 5;
+  localparam RING_DEPTH = 1 << RING_ADDR_W;
   localparam [1:0] STARTED_MAX = 2'd3;
 
   // -------------------------------------------------------------------------
@@ -109,6 +112,8 @@ module ctc_deskew #(
   // -------------------------------------------------------------------------
   // Read schedule: close, map and snapshot share one tag match per channel
   // -------------------------------------------------------------------------
+  // Snapshots, pops and records count their crossing from 0, one per mark,
+  // so a crossing cut short by a strobe can neither repeat nor skip one.
   reg                   map_rd_reg;
   reg  [    XING_W-1:0] map_xing_reg;
   reg  [SNAP_DELAY-1:0] snap_pipe_reg;
@@ -128,14 +133,20 @@ module ctc_deskew #(
       map_rd_reg    <= q_mark_reg && (started_reg != 2'd0);
       snap_pipe_reg <= {snap_pipe_reg[SNAP_DELAY-2:0], q_mark_reg && started_reg[1]};
       if (q_mark_reg) begin
-        map_xing_reg  <= q_xing_reg - 16'd1;
-        snap_xing_reg <= q_xing_reg - 16'd2;
+        map_xing_reg <= q_xing_reg - 16'd1;
+        o_hist_xing  <= q_xing_reg - 16'd1;
       end
-
-      if (q_mark_reg) o_hist_xing <= q_xing_reg - 16'd1;
-      else if (snap_rd) o_hist_xing <= snap_xing_reg;
+      if (snap_rd) snap_xing_reg <= snap_xing_reg + 16'd1;
     end
   end
+
+  // The record of A is void when crossing A+2 was cut short, because its
+  // snapshot, compaction and record registers then meet those of A+1. The
+  // mark that cut it is still in the time-base pipeline at the snapshot.
+  wire snap_void;
+
+  assign snap_void = (i_run && (i_phase == {`CTC_PHASE_W{1'b0}})) || mark1_reg || mark2_reg ||
+      q_mark_reg || (|snap_pipe_reg[SNAP_DELAY-2:0]);
 
   // Tag and close copies per board keep the fan-out of each one small
   reg     [TAG_W-1:0] rd_tag_reg[0:N_BOARDS-1];
@@ -146,7 +157,8 @@ module ctc_deskew #(
     rd_tag_next = rd_tag_reg[0];
     if (mark1_reg) rd_tag_next = xing1_reg[TAG_W-1:0] - 5'd3;
     else if (q_mark_reg) rd_tag_next = q_xing_reg[TAG_W-1:0] - 5'd1;
-    else if (snap_pipe_reg[SNAP_DELAY-2]) rd_tag_next = snap_xing_reg[TAG_W-1:0];
+    else if (snap_pipe_reg[SNAP_DELAY-2])
+      rd_tag_next = snap_xing_reg[TAG_W-1:0] + {{(TAG_W - 1) {1'b0}}, snap_rd};
   end
 
   always @(posedge clk) begin
@@ -268,16 +280,22 @@ module ctc_deskew #(
       .o_count    (count)
   );
 
-  assign m_pop_hit  = snap_hit;
+  reg pop_void_reg;
+
+  assign m_pop_hit  = snap_hit & {N_CH{~pop_void_reg}};
   assign m_pop_fine = snap_fine;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      m_pop_valid <= 1'b0;
-      m_pop_xing  <= {XING_W{1'b0}};
+      m_pop_valid  <= 1'b0;
+      m_pop_xing   <= {XING_W{1'b0}};
+      pop_void_reg <= 1'b0;
     end else begin
       m_pop_valid <= snap_rd;
-      if (snap_rd) m_pop_xing <= snap_xing_reg;
+      if (snap_rd) begin
+        m_pop_xing   <= snap_xing_reg;
+        pop_void_reg <= snap_void;
+      end
     end
   end
 
@@ -304,36 +322,59 @@ module ctc_deskew #(
   );
 
   // -------------------------------------------------------------------------
+  // BCID of each crossing, from its map lookup
+  // -------------------------------------------------------------------------
+  // The map lookup of crossing A is served in every case, and the record of
+  // A leaves less than 17 marks later, so a ring of 32 always holds BCID(A).
+  reg [BCID_W-1:0] bcid_ring[0:RING_DEPTH-1];
+
+  always @(posedge clk) begin
+    if (map_rd_reg) bcid_ring[map_xing_reg[RING_ADDR_W-1:0]] <= i_hist_bcid;
+  end
+
+  // -------------------------------------------------------------------------
   // Crossing record, leaving in (A+4, 1)
   // -------------------------------------------------------------------------
-  reg [       N_CH-1:0] rec_map_reg;
-  reg [`CTC_BCID_W-1:0] rec_bcid_reg;
-  reg                   rec_ovf_reg;
-  reg [     XING_W-1:0] rec_xing_reg;
-  reg [  REC_DELAY-1:0] rec_pipe_reg;
+  // A void record leaves with no hits and the overflow flag, its crossing
+  // and BCID still its own.
+  reg [     N_CH-1:0] rec_map_reg;
+  reg [   BCID_W-1:0] rec_bcid_reg;
+  reg                 rec_ovf_reg;
+  reg [   XING_W-1:0] rec_xing_reg;
+  reg [REC_DELAY-1:0] rec_pipe_reg;
+  reg [REC_DELAY-1:0] rec_void_pipe_reg;
+  reg                 rec_void_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rec_pipe_reg <= {REC_DELAY{1'b0}};
-      rec_ovf_reg  <= 1'b0;
-      rec_xing_reg <= {XING_W{1'b0}};
-      rec_bcid_reg <= {`CTC_BCID_W{1'b0}};
-      rec_map_reg  <= {N_CH{1'b0}};
-      m_rec_valid  <= 1'b0;
-      m_rec_xing   <= {XING_W{1'b0}};
+      rec_pipe_reg      <= {REC_DELAY{1'b0}};
+      rec_void_pipe_reg <= {REC_DELAY{1'b0}};
+      rec_void_reg      <= 1'b0;
+      rec_ovf_reg       <= 1'b0;
+      rec_xing_reg      <= {XING_W{1'b0}};
+      rec_bcid_reg      <= {BCID_W{1'b0}};
+      rec_map_reg       <= {N_CH{1'b0}};
+      m_rec_valid       <= 1'b0;
+      m_rec_xing        <= {XING_W{1'b0}};
     end else begin
-      rec_pipe_reg <= {rec_pipe_reg[REC_DELAY-2:0], m_pop_valid};
+      rec_pipe_reg      <= {rec_pipe_reg[REC_DELAY-2:0], m_pop_valid};
+      rec_void_pipe_reg <= {rec_void_pipe_reg[REC_DELAY-2:0], m_pop_valid && pop_void_reg};
       if (m_pop_valid) begin
-        rec_ovf_reg  <= ovf;
-        rec_xing_reg <= m_pop_xing;
-        rec_bcid_reg <= i_hist_bcid;
-        rec_map_reg  <= snap_hit;
+        rec_ovf_reg <= ovf;
+        rec_map_reg <= snap_hit;
       end
       m_rec_valid <= rec_pipe_reg[REC_DELAY-1];
-      if (rec_pipe_reg[REC_DELAY-1]) m_rec_xing <= rec_xing_reg;
+      if (rec_pipe_reg[REC_DELAY-1]) begin
+        m_rec_xing   <= rec_xing_reg;
+        rec_xing_reg <= rec_xing_reg + 16'd1;
+        rec_bcid_reg <= bcid_ring[rec_xing_reg[RING_ADDR_W-1:0]];
+        rec_void_reg <= rec_void_pipe_reg[REC_DELAY-1];
+      end
     end
   end
 
-  assign m_rec = {rec_ovf_reg, count > `CTC_REC_SLOTS, count, rec_bcid_reg, slots, rec_map_reg};
+  assign m_rec = rec_void_reg ?
+      {1'b1, 1'b0, {`CTC_COUNT_W{1'b0}}, rec_bcid_reg, {(`CTC_REC_SLOTS * SLOT_W) {1'b0}}, {N_CH{1'b0}}} :
+      {rec_ovf_reg, count > `CTC_REC_SLOTS, count, rec_bcid_reg, slots, rec_map_reg};
 
 endmodule
