@@ -120,12 +120,26 @@ module ctc_ram_sp #(
       // -----------------------------------------------------------------------
       // Register array
       // -----------------------------------------------------------------------
-      reg [WIDTH-1:0] memory    [0:DEPTH-1];
-      reg [WIDTH-1:0] rdata_reg;
+      localparam SPAN = 1 << ADDR_W;
+
+      reg  [WIDTH-1:0] memory    [0:DEPTH-1];
+      reg  [WIDTH-1:0] rdata_reg;
+      wire [WIDTH-1:0] word_at   [ 0:SPAN-1];
+
+      // Read view over the whole address range. Addresses at or above DEPTH
+      // read zeros, so a read past the end is defined in every netlist.
+      genvar span_index;
+      for (span_index = 0; span_index < SPAN; span_index = span_index + 1) begin : g_span
+        if (span_index < DEPTH) begin : g_word
+          assign word_at[span_index] = memory[span_index];
+        end else begin : g_beyond
+          assign word_at[span_index] = {WIDTH{1'b0}};
+        end
+      end
 
       always @(posedge clk) begin
         if (i_en && i_we) memory[i_addr] <= i_wdata;
-        if (read) rdata_reg <= memory[i_addr];
+        if (read) rdata_reg <= word_at[i_addr];
       end
 
       assign o_rdata = rdata_reg;

@@ -48,6 +48,7 @@ module tb_ram_sp #(
   int               errors = 0;
   int               reads = 0;
   int               writes = 0;
+  int               beyond_reads = 0;
 
   function automatic logic [WIDTH-1:0] random_word();
     logic [WIDTH-1:0] word;
@@ -125,8 +126,28 @@ module tb_ram_sp #(
     drive(1'b0, 1'b0, 0);
     drive(1'b0, 1'b0, 0);
 
+`ifndef EXPECT_MACRO
+    // Reads past the end of a register array return zeros. The bound range
+    // check is paused, since no user may issue them.
+    if (DEPTH < (1 << ADDR_W)) begin
+      $assertoff(0, dut.u_ctc_ram_sp_sva);
+      for (int a = DEPTH; a < (1 << ADDR_W); a++) begin
+        drive(1'b1, 1'b0, a);
+        drive(1'b0, 1'b0, 0);
+        checks++;
+        beyond_reads++;
+        if (rdata !== '0) begin
+          errors++;
+          $error("read of %0d past the end gives %h", a, rdata);
+        end
+      end
+      $asserton(0, dut.u_ctc_ram_sp_sva);
+    end
+`endif
+
     if (errors == 0 && reads > CYCLES / 4 && writes > CYCLES / 8 && checks > CYCLES / 2) begin
-      $display("TEST PASSED tb_ram_sp checks=%0d reads=%0d writes=%0d", checks, reads, writes);
+      $display("TEST PASSED tb_ram_sp checks=%0d reads=%0d writes=%0d beyond=%0d", checks, reads,
+               writes, beyond_reads);
     end else begin
       $error("TEST FAILED tb_ram_sp errors=%0d checks=%0d reads=%0d writes=%0d", errors, checks,
              reads, writes);
