@@ -156,19 +156,18 @@ module ctc_cfg_commit (
   reg  [15:0] load_err_cnt_reg;
   wire [16:0] load_err_sum;
 
-  assign load_err_sum = {1'b0, load_err_cnt_reg} + {14'd0, skip_events_reg};
+  // A clear keeps the events still in the register, so they count after it
+  assign load_err_sum = {1'b0, load_err_cnt_reg & {16{~i_clear}}} + {14'd0, skip_events_reg};
 
   always @(posedge clk) begin
-    if (!rst_n || i_clear) begin
+    if (!rst_n) begin
       skip_events_reg  <= 3'd0;
       load_err_reg     <= 1'b0;
       load_err_cnt_reg <= 16'd0;
     end else begin
       skip_events_reg <= {2'd0, due_edge && i_edge_err} + {2'd0, due_deskew && i_deskew_err} +
                          {2'd0, due_coinc && i_coinc_err} + {2'd0, due_scan && i_scan_err};
-      if (skip_events_reg != 3'd0) begin
-        load_err_reg <= 1'b1;
-      end
+      load_err_reg <= (load_err_reg && !i_clear) || (skip_events_reg != 3'd0);
       load_err_cnt_reg <= load_err_sum[16] ? 16'hFFFF : load_err_sum[15:0];
     end
   end
