@@ -99,6 +99,18 @@ package ctc_model_pkg;
   localparam int CMD_BIT_RELEASE = 2;
   localparam int CMD_BIT_CLEAR  = 3;
 
+  // Scan-monitor events for the cover points
+  localparam int SCAN_ARMED        = 0;
+  localparam int SCAN_IGNORED      = 1;
+  localparam int SCAN_WAIT_FROZEN  = 2;
+  localparam int SCAN_WAIT_SWEEP   = 3;
+  localparam int SCAN_WAIT_DRAIN   = 4;
+  localparam int SCAN_TAKEN        = 5;
+  localparam int SCAN_RELEASE      = 6;
+  localparam int SCAN_SPLIT_BEFORE = 7;
+  localparam int SCAN_SPLIT_AT     = 8;
+  localparam int SCAN_SPLIT_AFTER  = 9;
+
   // Event word types
   localparam bit [3:0] WT_HDR0    = 4'hA;
   localparam bit [3:0] WT_HDR1    = 4'hB;
@@ -523,6 +535,20 @@ package ctc_model_pkg;
     bit      lost;
     int      swaps;
 
+    // A request armed directly, and where a waiting one was made
+    bit      swap_direct;
+    int      wait_from;
+    bit      sweep_release;
+
+    // Fine-time increments may be lost while the test overloads the
+    // monitor; such a bank and the lost count are then not predicted
+    bit      overload;
+    bit      lossy[2];
+    bit      lost_known;
+
+    // Events for the cover points, taken by the testbench
+    int      cover_log[$];
+
     // Activity while the counting state is unknown is reported when strict
     bit      strict;
     string   warnings[$];
@@ -547,6 +573,7 @@ package ctc_model_pkg;
       for (int i = 0; i < fine[b].size(); i++) fine[b][i] = 0;
       for (int n = 0; n < BCID_BINS; n++) bcid_hist[b][n] = 0;
       for (int g = 0; g < 16; g++) for (int k = 0; k < 4; k++) triple[b][g][k] = 0;
+      lossy[b] = 0;
     endfunction
 
     function void reset(longint cycle);
@@ -564,6 +591,11 @@ package ctc_model_pkg;
       ready        = 0;
       lost_cnt     = 0;
       lost         = 0;
+      swap_direct   = 0;
+      wait_from     = 0;
+      sweep_release = 0;
+      overload      = 0;
+      lost_known    = 1;
       fine_total   = 0;
       l1a_total    = 0;
       foreach (channel_total[c]) begin
@@ -577,10 +609,12 @@ package ctc_model_pkg;
       if (!sweeping) return;
       sweeping = 0;
       ready    = 1;
+      sweep_release = 0;
       if (swap_waiting) begin
         // Counted from the end of the sweep, known to lie in [sweep_lo, cycle]
         swap_waiting = 0;
         swap_armed   = 1;
+        swap_direct  = 0;
         swap_lo      = sweep_lo;
         swap_hi      = cycle;
       end
@@ -589,22 +623,28 @@ package ctc_model_pkg;
     // CMD write completed somewhere in the cycles lo to hi
     function void command(bit [15:0] data, longint lo, longint hi, longint xing);
       if (data[CMD_BIT_RELEASE] && frozen_valid) begin
-        frozen_valid = 0;
+        frozen_valid  = 0;
         clear_bank(1 - active);
-        sweeping = 1;
-        sweep_lo = lo;
+        sweeping      = 1;
+        sweep_lo      = lo;
+        sweep_release = 1;
+        cover_log.push_back(SCAN_RELEASE);
       end
       if (!data[CMD_BIT_SWAP]) return;
-      if (swap_armed || swap_waiting)
-        warnings.push_back($sformatf("swap requested in crossing %0d while a swap is pending", xing));
-      else if (frozen_valid || sweeping)
+      if (swap_armed)
+        cover_log.push_back(SCAN_IGNORED);
+      else if (swap_waiting)
+        warnings.push_back($sformatf("swap requested in crossing %0d while another waits", xing));
+      else if (frozen_valid || sweeping || draining) begin
         swap_waiting = 1;
-      else begin
-        if (draining)
-          warnings.push_back($sformatf("swap requested in crossing %0d before the frozen bank is valid", xing));
-        swap_armed = 1;
-        swap_lo    = lo;
-        swap_hi    = hi;
+        wait_from    = draining ? SCAN_WAIT_DRAIN : sweeping ? SCAN_WAIT_SWEEP : SCAN_WAIT_FROZEN;
+        cover_log.push_back(wait_from);
+      end else begin
+        swap_armed  = 1;
+        swap_direct = 1;
+        swap_lo     = lo;
+        swap_hi     = hi;
+        cover_log.push_back(SCAN_ARMED);
       end
     endfunction
 
@@ -617,12 +657,14 @@ package ctc_model_pkg;
         if (cycle < swap_hi + SWAP_GUARD)
           warnings.push_back($sformatf("swap request near the record close of crossing %0d", x));
         swap_armed   = 0;
+        swap_direct  = 0;
         swapped      = 1;
         swap_xing    = x;
         active       = 1 - active;
         draining     = 1;
         frozen_valid = 0;
         swaps++;
+        cover_log.push_back(SCAN_TAKEN);
         foreach (channel_total[c]) channel_at_swap[c] = channel_total[c];
       end
       if (draining && x == swap_xing + FROZEN_XINGS) begin
@@ -640,6 +682,10 @@ package ctc_model_pkg;
 
     function void count_fine(int c, int f);
       if (!counting(1, "fine-time increment")) return;
+      if (overload) begin
+        lossy[active] = 1;
+        lost_known    = 0;
+      end
       if (fine[active][c * BINS + f] < HIST_MAX) fine[active][c * BINS + f]++;
       fine_total++;
       channel_total[c]++;
@@ -656,6 +702,8 @@ package ctc_model_pkg;
       int b;
       if (!counting(1, "three-bunch update")) return;
       b = (swapped && t < swap_xing) ? 1 - active : active;
+      if (swapped && t >= swap_xing - 1 && t <= swap_xing + 1)
+        cover_log.push_back(SCAN_SPLIT_AT + int'(t - swap_xing));
       if (b != active && !draining)
         warnings.push_back($sformatf("three-bunch update of T=%0d after its bank was frozen", t));
       for (int g = 0; g < n_boards; g++) begin
@@ -673,6 +721,14 @@ package ctc_model_pkg;
       lost     = 0;
     endfunction
 
+    // The testbench found the count read equal to the increments missing
+    // from the frozen bank, on top of the count known before the overload
+    function void lost_seen(int count);
+      if (count != lost_cnt) lost = 1;
+      lost_cnt   = count;
+      lost_known = 1;
+    endfunction
+
     // Frozen-bank reads and status; returns 0 when the value is not known
     function bit read(bit [15:0] address, longint xing, longint cycle, output bit [15:0] value);
       int fb;
@@ -685,11 +741,14 @@ package ctc_model_pkg;
                      (!frozen_valid || cycle >= frozen_cycle + 400);
       case (address)
         A_SCAN_STATUS: begin
-          if (!known_frozen || swap_armed) return 0;
+          // A request armed by itself does not wait, so SWAP_PENDING is 0;
+          // one armed at the end of a sweep is left open
+          if (!known_frozen || (swap_armed && !swap_direct) || !lost_known) return 0;
           value = {11'd0, lost, 1'b0, swap_waiting, frozen_valid, ready};
           return 1;
         end
         A_HIST_LOST_CNT: begin
+          if (!lost_known) return 0;
           value = 16'(lost_cnt);
           return 1;
         end
@@ -719,6 +778,7 @@ package ctc_model_pkg;
         int c, f;
         c = (address - A_FINE_HIST) / 64;
         f = (address - A_FINE_HIST) % 64;
+        if (frozen_valid && lossy[fb]) return 0;
         if (frozen_valid && c < n_ch && f < BINS) value = 16'(fine[fb][c * BINS + f]);
         return 1;
       end

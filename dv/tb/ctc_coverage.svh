@@ -102,3 +102,75 @@ class ctc_coverage;
              cg_event.get_coverage(), cg_primitive.get_coverage());
   endfunction
 endclass
+
+// ===========================================================================
+// Scan monitor
+// ===========================================================================
+class ctc_scan_coverage;
+  typedef enum int {
+    ARMED,
+    ARMED_READ,
+    IGNORED,
+    WAIT_FROZEN,
+    WAIT_SWEEP,
+    WAIT_DRAIN,
+    TAKEN_WRAP,
+    TAKEN_BCR,
+    RELEASE,
+    SWEEP_TRAFFIC,
+    HIST_LOST,
+    SPLIT_BEFORE,
+    SPLIT_AT,
+    SPLIT_AFTER
+  } scan_bin_t;
+
+  scan_bin_t kind;
+  int        reached[int];
+
+  covergroup cg_scan;
+    cp_kind: coverpoint kind {
+      bins armed         = {ARMED};
+      bins armed_read    = {ARMED_READ};
+      bins ignored       = {IGNORED};
+      bins wait_frozen   = {WAIT_FROZEN};
+      bins wait_sweep    = {WAIT_SWEEP};
+      bins wait_drain    = {WAIT_DRAIN};
+      bins taken_wrap    = {TAKEN_WRAP};
+      bins taken_bcr     = {TAKEN_BCR};
+      bins released      = {RELEASE};
+      bins sweep_traffic = {SWEEP_TRAFFIC};
+      bins hist_lost     = {HIST_LOST};
+      bins split_before  = {SPLIT_BEFORE};
+      bins split_at      = {SPLIT_AT};
+      bins split_after   = {SPLIT_AFTER};
+    }
+  endgroup
+
+  function new();
+    cg_scan = new();
+  endfunction
+
+  function void sample(scan_bin_t k);
+    kind = k;
+    if (!reached.exists(int'(k))) reached[int'(k)] = 0;
+    reached[int'(k)]++;
+    cg_scan.sample();
+  endfunction
+
+  function int count(scan_bin_t k);
+    return reached.exists(int'(k)) ? reached[int'(k)] : 0;
+  endfunction
+
+  function void report();
+    string line;
+    scan_bin_t k;
+    line = "";
+    k = k.first();
+    forever begin
+      line = {line, $sformatf(" %s=%0d", k.name(), count(k))};
+      if (k == k.last()) break;
+      k = k.next();
+    end
+    $display("COVERAGE scan=%0.1f%s", cg_scan.get_coverage(), line);
+  endfunction
+endclass

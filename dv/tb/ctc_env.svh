@@ -11,6 +11,8 @@ class ctc_env;
   ctc_clock_count   clock;
   ctc_i2c_master    i2c;
   ctc_coverage      cov;
+  ctc_scan_coverage scan_cov;
+  bit               sweep_with_traffic;
 
   // -------------------------------------------------------------------------
   // Fast-command knobs
@@ -104,6 +106,7 @@ class ctc_env;
     clock  = new();
     i2c    = new(vif, clock, model);
     cov    = new();
+    scan_cov = new();
     l1a_enable      = 0;
     l1a_mean        = 40;
     l1a_min_spacing = 2;
@@ -223,6 +226,7 @@ class ctc_env;
         end
         take_primitives(n);
         while (model.hit_log.size() > 0) cov.sample_hit(model.hit_log.pop_front());
+        take_scan_events();
       end
     end else begin
       vif.fcmd_valid = 1'($urandom_range(0, 1));
@@ -258,6 +262,42 @@ class ctc_env;
       exp_prim_cycle.push_back(n + 10 * (p.xing - model.xing) + TRIG_LATENCY);
       cov.sample_primitive(p, model.cfg.at(p.xing).road_width());
     end
+  endfunction
+
+  // Scan-monitor events of the model; waiting swaps are sampled where
+  // SWAP_PENDING is read
+  function void take_scan_events();
+    while (model.scan.cover_log.size() > 0) begin
+      int e;
+      e = model.scan.cover_log.pop_front();
+      case (e)
+        SCAN_ARMED:        scan_cov.sample(ctc_scan_coverage::ARMED);
+        SCAN_IGNORED:      scan_cov.sample(ctc_scan_coverage::IGNORED);
+        SCAN_RELEASE: begin
+          scan_cov.sample(ctc_scan_coverage::RELEASE);
+          sweep_with_traffic = hits.enable && hits.noise_ppm > 0;
+        end
+        SCAN_TAKEN: begin
+          if (model.bcid(model.scan.swap_xing - 1) == BCID_LAST) scan_cov.sample(ctc_scan_coverage::TAKEN_WRAP);
+          else scan_cov.sample(ctc_scan_coverage::TAKEN_BCR);
+        end
+        SCAN_SPLIT_BEFORE: scan_cov.sample(ctc_scan_coverage::SPLIT_BEFORE);
+        SCAN_SPLIT_AT:     scan_cov.sample(ctc_scan_coverage::SPLIT_AT);
+        SCAN_SPLIT_AFTER:  scan_cov.sample(ctc_scan_coverage::SPLIT_AFTER);
+        default: ;
+      endcase
+    end
+    if (model.scan.sweeping && !(hits.enable && hits.noise_ppm > 0)) sweep_with_traffic = 0;
+  endfunction
+
+  // SCAN_STATUS read and found as the specification gives it
+  function void sample_scan_read(bit [15:0] value);
+    if (value[2] && value[1]) begin
+      scan_cov.sample(ctc_scan_coverage::WAIT_FROZEN);
+      if (model.scan.wait_from == SCAN_WAIT_DRAIN) scan_cov.sample(ctc_scan_coverage::WAIT_DRAIN);
+    end
+    if (value[2] && value[3]) scan_cov.sample(ctc_scan_coverage::WAIT_SWEEP);
+    if (!value[2] && model.scan.swap_armed && model.scan.swap_direct) scan_cov.sample(ctc_scan_coverage::ARMED_READ);
   endfunction
 
   // Holds the trailer of a slot-holding event until the aimed cycle
@@ -620,6 +660,7 @@ class ctc_env;
         reads_checked++;
         if (data[i] !== expected)
           fail($sformatf("register %04h read %04h, expected %04h", pointer + i, data[i], expected));
+        else if (pointer + i == A_SCAN_STATUS) sample_scan_read(data[i]);
       end
     end
   endtask
@@ -702,6 +743,8 @@ class ctc_env;
       end
     end
     $display("SWEEP %s ended within %0d cycles of the request", what, clock.cycle - start);
+    if (model.scan.sweeping && model.scan.sweep_release && sweep_with_traffic)
+      scan_cov.sample(ctc_scan_coverage::SWEEP_TRAFFIC);
     model.scan.sweep_seen_done(clock.cycle);
   endtask
 
@@ -827,6 +870,7 @@ class ctc_env;
              test_name, model.hits_pushed, model.hits_merged, model.hits_dropped, hits.tracks,
              hits.noise_pulses, l1a_sent, frames_sent, sbe_injected, dbe_injected, resets_done);
     cov.report();
+    scan_cov.report();
   endfunction
 
   function void finish();

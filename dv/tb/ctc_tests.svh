@@ -56,6 +56,7 @@ class ctc_tests extends ctc_env;
       "strobe_error":    test_strobe_error();
       "run_lost":        test_run_lost();
       "write_race":      test_write_race();
+      "scan_corners":    test_scan_corners();
       default: fail($sformatf("no test named %s", test_name));
     endcase
     finish();
@@ -1175,6 +1176,212 @@ class ctc_tests extends ctc_env;
     i2c_write(A_PHASE, '{16'd5});
     i2c_check(A_PHASE, 1);
     final_reads();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Scan-monitor corners: armed, ignored and waiting swaps, a hit storm that
+  // loses fine-time increments, the three-bunch split around S
+  // -------------------------------------------------------------------------
+  bit storm_on;
+  int storm_crossings;
+
+  // Every channel hit once in every crossing while the storm is on, far
+  // above the load the monitor is sized for
+  task automatic storm_loop();
+    forever begin
+      wait_crossings(1);
+      if (storm_on) begin
+        longint g;
+        g = clock.cycle / 10 + 3;
+        for (int c = 0; c < n_ch; c++) hits.add_pulse(c, 40 * g + $urandom_range(0, 30), 3);
+        storm_crossings++;
+      end
+    end
+  endtask
+
+  // SCAN_STATUS read against the model, which must know it here
+  task automatic scan_status_check(string what);
+    bit [15:0] data[$];
+    bit [15:0] expected;
+    i2c_read(A_SCAN_STATUS, 1, data);
+    if (!model.read_register(A_SCAN_STATUS, expected)) begin
+      fail($sformatf("%s: SCAN_STATUS read %04h while the model does not know it", what, data[0]));
+      return;
+    end
+    reads_checked++;
+    if (data[0] !== expected) fail($sformatf("%s: SCAN_STATUS read %04h, expected %04h", what, data[0], expected));
+    else sample_scan_read(data[0]);
+  endtask
+
+  task automatic wait_swap_long(int count);
+    longint start;
+    start = clock.cycle;
+    while (model.scan.swaps < count) begin
+      @(posedge vif.clk);
+      if (clock.cycle - start > 60_000) begin
+        fail($sformatf("swap %0d not taken within 6,000 crossings", count));
+        break;
+      end
+    end
+    wait_crossings(4);
+  endtask
+
+  // L1As whose triggered crossings are S-1, S and S+1 of the last swap
+  task automatic schedule_split_l1as();
+    longint s;
+    s = model.scan.swap_xing;
+    for (int k = -1; k <= 1; k++) schedule(s + k + model.cfg.at(model.xing).l1_latency(), FC_L1A);
+  endtask
+
+  // Every fine-time word of a bank that may have lost increments: no bin
+  // above the model, and the bins short of it add up to the lost count
+  task automatic compare_lossy_fine(output longint missing, output int above);
+    int fb;
+    fb = 1 - model.scan.active;
+    missing = 0;
+    above = 0;
+    for (int c = 0; c < n_ch; c++) begin
+      bit [15:0] data[$];
+      i2c_read(A_FINE_HIST + 64 * c, BINS, data);
+      foreach (data[f]) begin
+        int expected;
+        expected = model.scan.fine[fb][c * BINS + f];
+        hist_words_checked++;
+        if (data[f] > expected) begin
+          above++;
+          if (above <= 8)
+            fail($sformatf("fine time channel %0d bin %0d read %0d, above the %0d increments made", c, f,
+                           data[f], expected));
+        end else missing += expected - data[f];
+      end
+    end
+  endtask
+
+  task automatic test_scan_corners();
+    int board;
+    longint s1, s2, storm_bcid, missing;
+    int above;
+    bit [15:0] data[$];
+    bit [15:0] status;
+    ctc_scan_coverage::scan_bin_t needed[$];
+    max_cycles = 9_000_000;
+    i2c.half = 40;
+    model.scan.strict = 1;
+    traffic(0);
+    wait_sweep_done("reset");
+    board = $urandom_range(0, n_boards - 1);
+    hist_channels.delete();
+    for (int i = 0; i < 3; i++) hist_channels.push_back($urandom_range(0, n_ch - 1));
+    hist_setup(board);
+    hits.noise_ppm = 20000;
+    hits.track_ppm = 30000;
+    l1a_mean = 10;
+    ready_mode = READY_ALWAYS;
+    fork
+      storm_loop();
+    join_none
+    traffic(1);
+    i2c_check(A_HIST_LOST_CNT, 1);
+
+    // A plain swap is armed, not waiting, and a second request is ignored;
+    // both take the natural wrap
+    if (crossings_to_boundary() < 2200) bcr_boundary();
+    i2c_command(16'h0002);
+    scan_status_check("swap armed");
+    i2c_command(16'h0002);
+    scan_status_check("second request while armed");
+    wait_swap_long(1);
+    s1 = model.scan.swap_xing;
+    schedule_split_l1as();
+
+    // A request in the drain after S waits over the frozen point and over
+    // a BCR boundary
+    i2c_command(16'h0002);
+    if (model.scan.wait_from != SCAN_WAIT_DRAIN || !model.scan.draining)
+      fail($sformatf("swap request not placed in the drain after S=%0d (crossing %0d)", s1, model.xing));
+    i2c_check(A_SWAP_XING, 1);
+    wait_frozen();
+    scan_status_check("request of the drain, bank frozen");
+    bcr_boundary();
+    wait_crossings(20);
+    i2c_check(A_SWAP_XING, 1);
+    if (model.scan.swaps != 1) fail("the waiting swap took a boundary before the release");
+    compare_triple("first bank three-bunch");
+    compare_fine(hist_channels, "first bank fine time");
+    compare_bcid(0, 24, "first bank BCID");
+    compare_bcid(BCID_BINS - 24, 24, "first bank BCID");
+
+    // Release under a hit storm: the sweep outlasts a status read, which
+    // shows the waiting request, and increments are lost
+    if (crossings_to_boundary() < 2600) bcr_boundary();
+    i2c_check(A_HIST_LOST_CNT, 1);
+    l1a_mean = 40;
+    storm_bcid = model.bcid_next;
+    model.scan.overload = 1;
+    storm_on = 1;
+    wait_crossings(20);
+    i2c_command(16'h0004);
+    i2c_read(A_SCAN_STATUS, 1, data);
+    status = data[0];
+    storm_on = 0;
+    $display("STORM SCAN_STATUS %04h read %0d crossings into the storm", status, storm_crossings);
+    if (!status[3])
+      fail($sformatf("sweep over before the status read under the storm (SCAN_STATUS %04h)", status));
+    else if (status[2:0] !== 3'b101)
+      fail($sformatf("SCAN_STATUS %04h during the sweep with a waiting swap, expected xxx101 in bits 2:0", status));
+    else begin
+      reads_checked++;
+      sample_scan_read(status);
+    end
+    wait_crossings(30);
+    model.scan.overload = 0;
+    l1a_mean = 10;
+    wait_sweep_done("release under the storm");
+
+    // The waiting swap takes a BCR boundary
+    bcr_boundary();
+    wait_swap_long(2);
+    s2 = model.scan.swap_xing;
+    schedule_split_l1as();
+    i2c_check(A_SWAP_XING, 1);
+    wait_frozen();
+
+    // The storm bank: exact three-bunch and BCID counts, and fine-time
+    // increments each counted or lost
+    traffic(0);
+    compare_triple("storm bank three-bunch");
+    compare_bcid(int'(storm_bcid), 48, "storm bank BCID");
+    compare_lossy_fine(missing, above);
+    i2c_read(A_HIST_LOST_CNT, 1, data);
+    $display("LOST %0d increments of %0d storm crossings lost, %0d missing from the bank, %0d bins above",
+             data[0], storm_crossings, missing, above);
+    if (data[0] == 16'hFFFF) fail("HIST_LOST_CNT saturated, conservation not checked");
+    else if (longint'(data[0]) - model.scan.lost_cnt != missing)
+      fail($sformatf("HIST_LOST_CNT %0d, but %0d increments are missing from the bank", data[0], missing));
+    else if (missing == 0) fail("no fine-time increment was lost under the storm");
+    else begin
+      reads_checked++;
+      model.scan.lost_seen(data[0]);
+      scan_cov.sample(ctc_scan_coverage::HIST_LOST);
+    end
+    i2c_check(A_SCAN_STATUS, 2);
+
+    // Release, then a clear of the lost count and flag
+    traffic(1);
+    i2c_command(16'h0004);
+    wait_sweep_done("release");
+    i2c_command(16'h0008);
+    i2c_check(A_SCAN_STATUS, 2);
+    drain();
+    final_reads();
+
+    needed = '{ctc_scan_coverage::ARMED, ctc_scan_coverage::ARMED_READ, ctc_scan_coverage::IGNORED,
+               ctc_scan_coverage::WAIT_FROZEN, ctc_scan_coverage::WAIT_SWEEP, ctc_scan_coverage::WAIT_DRAIN,
+               ctc_scan_coverage::TAKEN_WRAP, ctc_scan_coverage::TAKEN_BCR, ctc_scan_coverage::RELEASE,
+               ctc_scan_coverage::SWEEP_TRAFFIC, ctc_scan_coverage::HIST_LOST,
+               ctc_scan_coverage::SPLIT_BEFORE, ctc_scan_coverage::SPLIT_AT, ctc_scan_coverage::SPLIT_AFTER};
+    foreach (needed[i])
+      if (scan_cov.count(needed[i]) == 0) fail($sformatf("scan cover point %s not reached", needed[i].name()));
   endtask
 
   // -------------------------------------------------------------------------
