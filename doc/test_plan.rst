@@ -49,6 +49,15 @@ S+512 open. The model takes them from what the testbench has seen in
 ``SCAN_STATUS``, and a prediction that depends on an unseen time is reported
 as unknown, never compared.
 
+The specification also leaves open which fine-time increments are lost
+under a load above the one the monitor is sized for, because the timing of
+the read-modify-write engines is not fixed. While a test overloads the
+monitor, the model marks the active bank and ``HIST_LOST_CNT`` as unknown.
+The test then reads every fine-time word of that bank once it is frozen and
+checks that no bin exceeds the model's count and that the counts missing
+add up exactly to the change of ``HIST_LOST_CNT``. From then on the model
+holds the count read.
+
 The model has its own directed self-check (``tb_model``), whose expected
 values were worked out by hand from the specification.
 
@@ -180,6 +189,12 @@ fixed seed of the following table.
                                        through the cable model, a swap waiting for the release,
                                        a reset a few cycles after a release, the frozen banks
                                        read and compared
+   scan_corners                4       A plain swap and a second request while it is armed,
+                                       taken at a natural wrap, a request in the drain after S
+                                       waiting over a BCR boundary, L1As with T = S-1, S and
+                                       S+1, a release under a storm of every channel in every
+                                       crossing, the waiting swap taken at a BCR boundary, every
+                                       fine-time word of the storm bank against the lost count
    smoke_random_start          4       Smoke from a random initial state of ``ctc_top``
    random_main_random_start    4       random_main from a random initial state
    reset_traffic_random_start  4       reset_traffic from a random initial state
@@ -212,10 +227,24 @@ following table.
    Event size                   header only, 4 to 10, 11 to 40, over 40 words
    Primitive candidates         0 to 4, crossed with road width 0 to 2
    Primitive overflow           0 and 1
+   Swap request                 Armed, ignored while another is armed
+   ``SWAP_PENDING`` read        0 while a plain request is armed, 1 while the
+                                frozen bank is valid, 1 during a sweep, 1 after
+                                a request in the drain after S
+   Swap taken                   At a natural wrap, at a BCR boundary
+   Release and sweep            Release taken, sweep under traffic
+   Lost increments              ``HIST_LOST_CNT`` equal to the increments
+                                missing from the frozen bank
+   Three-bunch split            T = S-1 (old bank), T = S and T = S+1 (new bank)
    ===========================  ==================================================
 
-The scan monitor, upsets and status registers have no covergroup yet. The
-tests that reach each of their features are given in the following table.
+The scan-monitor points are sampled from the model's swap, release and
+three-bunch events and from ``SCAN_STATUS`` reads that matched the
+specification. The simulator of ``make test`` keeps no coverage, so
+scan_corners also fails when one of its points was not reached.
+
+Upsets and status registers have no covergroup yet. The tests that reach
+each of their features are given in the following table.
 
 .. table:: Features reached by directed tests
 
@@ -224,7 +253,9 @@ tests that reach each of their features are given in the following table.
    =============================================  ===============================
    Fine-time, BCID and three-bunch banks read     hist_swap, phase_scan, bcr_place
    Swap at a BCR boundary and at a natural one    hist_swap, bcr_place
-   Swap waiting for the release and the sweep     hist_swap
+   Swap waiting for the release and the sweep     hist_swap, scan_corners
+   Swap ignored while another is armed            scan_corners
+   Fine-time increments lost under overload       scan_corners
    Reset a few cycles after a release             hist_swap
    Test pulses through the cable model            hist_swap, cal_align
    Level-1 single and double errors, re-reads     l1_upset
@@ -378,10 +409,15 @@ The following items are not verified at the top level, or only in part:
   cannot be told apart from a one-cycle shift of the I2C latency, which the
   specification does not fix. write_race checks that the outcome changes
   once over the sweep.
-* ``SWAP_PENDING`` between a plain swap request and its boundary, a swap
-  requested while another is armed or during the drain after S, and
-  increments lost by the fine-time histogram (``HIST_LOST``) are not
-  stimulated.
+* Which fine-time increments are lost under overload, and the rule that
+  the engines serve channels holding two increments first, are not checked,
+  as the specification leaves the engine timing open. scan_corners checks
+  that every increment is either counted or counted as lost.
+* ``SWAP_PENDING`` between the end of a sweep and the boundary of a swap
+  that waited for it is not compared, because the specification does not
+  say whether that request still waits.
+* ``SWAP_PENDING`` is read 1 during a sweep only when the same read shows
+  ``SWEEP_BUSY``, because the length of a sweep under traffic is open.
 * Primitives and L1A windows of the crossings next to an irregular strobe
   are not compared, as the specification leaves them open.
 * Which busy L1As of a stall become runs is left open by the specification,
