@@ -23,6 +23,7 @@ package ctc_model_pkg;
   localparam int FROZEN_XINGS = 512;
   localparam int HIST_MAX     = 65535;
   localparam int TRIPLE_MAX   = (1 << 24) - 1;
+  localparam int I2C_DONE_CYCLES = 7;
 
   // Fast-command data bits
   localparam int FC_L1A      = 0;
@@ -235,6 +236,7 @@ package ctc_model_pkg;
     bit          commit_refused;
     int          commit_refused_cnt;
     bit          parity_bad[int];
+    longint      fc_done[int];
     string       warnings[$];
 
     function new(int n_boards);
@@ -275,6 +277,7 @@ package ctc_model_pkg;
       commit_armed  = 0;
       write_lo      = -1000;
       write_hi      = -1000;
+      fc_done.delete();
       scrub_cnt     = 0;
       commit_refused     = 0;
       commit_refused_cnt = 0;
@@ -1240,6 +1243,7 @@ package ctc_model_pkg;
         if (write_count == 8) begin
           write_count = 0;
           apply_write(write_shift[31:16], write_shift[15:0], xing_cycle + 3, xing_cycle + 3);
+          cfg.fc_done[write_shift[31:16]] = xing_cycle + 3;
           if (write_shift[31:16] == A_CMD && write_shift[CMD_BIT_COMMIT])
             cfg.arm_commit(xing_cycle, xing_cycle + PHASES - 1, 1, xing);
         end
@@ -1282,9 +1286,21 @@ package ctc_model_pkg;
       end
     endfunction
 
-    // I2C write whose low-byte acknowledge fell in the cycles lo to hi
+    // I2C write completed in the cycles lo to hi. The model hears of it after
+    // any fast-command write of the same cycle, which must still be applied
+    // after it, so such a register keeps the fast-command value.
     function void i2c_write(bit [15:0] address, bit [15:0] data, longint lo, longint hi);
+      bit        superseded;
+      bit [15:0] kept;
+      superseded = 0;
+      if (cfg.is_static(address) && cfg.fc_done.exists(address) && cfg.fc_done[address] >= lo) begin
+        if (cfg.fc_done[address] < hi)
+          cfg.warnings.push_back($sformatf("I2C and fast-command writes to %04h in an open order", address));
+        superseded = 1;
+        kept = cfg.shadow.value[address];
+      end
       apply_write(address, data, lo, hi);
+      if (superseded) cfg.shadow.value[address] = kept;
       if (address == A_CMD && data[CMD_BIT_COMMIT]) cfg.arm_commit(lo, hi, 0, xing);
     endfunction
 

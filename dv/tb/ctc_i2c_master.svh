@@ -13,6 +13,7 @@ class ctc_i2c_master;
   bit [6:0]         address;
   int               nacks;
   bit               busy;
+  longint           done_cycle;
 
   function new(virtual ctc_tb_if vif, ctc_clock_count clock, ctc_model model);
     this.vif   = vif;
@@ -38,7 +39,16 @@ class ctc_i2c_master;
   // -------------------------------------------------------------------------
   // Bits and conditions
   // -------------------------------------------------------------------------
+  // The target's filters restart low at reset, so the bus must be seen idle
+  // in four cycles out of reset before SDA falls
   task automatic start();
+    int high;
+    high = 0;
+    while (high < 4) begin
+      @(posedge vif.clk);
+      high = (vif.rst_n === 1'b1) ? high + 1 : 0;
+    end
+    @(negedge vif.clk);
     vif.sda_drive_low = 1'b1;
     wait_cycles(half);
     vif.scl = 1'b0;
@@ -101,11 +111,12 @@ class ctc_i2c_master;
     send_bit(!ack);
   endtask
 
-  // Cycles from the call of a one-word write to the rising SCL edge of the
-  // low-byte acknowledge: the start, four bytes with their acknowledges and
-  // eight data bits, then half a bit
-  function int ack_delay();
-    return (1 + 4 * 18 + 16 + 1) * half;
+  // Cycles from a call of a one-word write at a falling clock edge, out of
+  // reset, to the port cycle in which the write completes: the idle wait,
+  // the start, four bytes with their acknowledges and eight data bits to the
+  // SCL fall, then the target's completion delay
+  function int done_delay();
+    return 5 + (1 + 4 * 18 + 16) * half + I2C_DONE_CYCLES;
   endfunction
 
   // -------------------------------------------------------------------------
@@ -130,13 +141,15 @@ class ctc_i2c_master;
         write_byte(data[i][15:8], ack);
         ok &= ack;
         for (int k = 7; k >= 0; k--) send_bit(data[i][k]);
-        lo = clock.cycle;
+        // SCL fell for the port cycle after this clock edge
+        lo = clock.cycle + 1 + I2C_DONE_CYCLES;
+        hi = lo;
+        done_cycle = lo;
         begin
           bit b;
           receive_bit(b);
           ack = !b;
         end
-        hi = clock.cycle + 10;
         ok &= ack;
         if (ack) model.i2c_write(pointer + i, data[i], lo, hi);
       end

@@ -57,6 +57,7 @@ class ctc_tests extends ctc_env;
       "run_lost":        test_run_lost();
       "write_race":      test_write_race();
       "scan_corners":    test_scan_corners();
+      "i2c_reset_states": test_i2c_reset_states();
       default: fail($sformatf("no test named %s", test_name));
     endcase
     finish();
@@ -1109,72 +1110,136 @@ class ctc_tests extends ctc_env;
   endtask
 
   // -------------------------------------------------------------------------
-  // I2C and fast-command writes to one address around the same cycle
+  // I2C and fast-command writes completing in one cycle and either side
   // -------------------------------------------------------------------------
-  // The I2C completion is swept over the fast-command completion (phase 3
-  // of the eighth frame's crossing), first in steps of 20 cycles, then one
-  // cycle at a time over the change. The fast-command value must remain up
-  // to some offset and the I2C value after it, with one change only.
-  task automatic race_point(int offset, output int outcome);
+  // The fast-command write completes in phase 3 of its eighth frame's
+  // crossing, and the I2C write is started so that it completes offset
+  // cycles later. On one register the later write remains and a tie goes to
+  // the fast command. On two registers both are applied.
+  task automatic race_point(int offset, bit two_registers);
     bit [15:0] data[$];
-    bit [15:0] fc_value, i2c_value;
-    longint ack, x;
+    bit [15:0] fc_value, i2c_value, i2c_address, expected;
+    longint x, fc_done, call;
     bit ok;
-    fc_value  = 16'($urandom_range(0, 31));
-    i2c_value = 16'(32 + $urandom_range(0, 7));
-    // Start the I2C write in the cycle that puts its acknowledge edge at the
-    // wanted offset from the fast-command completion
-    x = (clock.cycle + i2c.ack_delay() + 400 - model.cycle0) / 10;
-    ack = model.cycle0 + 10 * x + 3 + offset;
-    while (clock.cycle + i2c.ack_delay() < ack) @(negedge vif.clk);
+    fc_value    = 16'($urandom_range(0, 19));
+    i2c_value   = 16'($urandom_range(20, 39));
+    i2c_address = two_registers ? A_DEAD_TIME : A_PHASE;
+    x = (clock.cycle + i2c.done_delay() + 200 - model.cycle0) / 10;
+    fc_done = model.cycle0 + 10 * x + 3;
+    call = fc_done + offset - i2c.done_delay();
     schedule_write(x, A_PHASE, fc_value);
-    i2c.write(A_PHASE, '{i2c_value}, ok);
+    while (clock.cycle < call) @(negedge vif.clk);
+    i2c.write(i2c_address, '{i2c_value}, ok);
     if (!ok) fail("I2C write not acknowledged");
-    wait_crossings(4);
-    i2c_read(A_PHASE, 1, data);
-    if (data[0] == fc_value) outcome = 0;
-    else if (data[0] == i2c_value) outcome = 1;
-    else begin
-      outcome = 2;
-      fail($sformatf("PHASE read %0d after writes of %0d (I2C) and %0d (fast command)", data[0],
-                     i2c_value, fc_value));
-    end
-  endtask
+    if (i2c.done_cycle != fc_done + offset)
+      fail($sformatf("I2C write completes in cycle %0d, aimed at %0d", i2c.done_cycle, fc_done + offset));
+    wait_crossings(2);
+    i2c_read(A_PHASE, 2, data);
+    void'(compare_reads(A_PHASE, data, "write race"));
 
-  task automatic race_sweep(int first, int last, int step, output int change_at);
-    int outcome, previous, changes;
-    string line;
-    changes = 0;
-    change_at = last + step;
-    line = "";
-    for (int offset = first; offset <= last; offset += step) begin
-      race_point(offset, outcome);
-      line = {line, $sformatf(" %0d:%0d", offset, outcome)};
-      if (offset == first) begin
-        if (outcome != 0) fail($sformatf("I2C value kept at offset %0d, the start of the sweep", offset));
-      end else if (outcome != previous) begin
-        changes++;
-        if (changes == 1) change_at = offset;
-      end
-      previous = outcome;
-    end
-    $display("RACE sweep%s", line);
-    if (changes != 1) fail($sformatf("outcome changed %0d times between offsets %0d and %0d", changes, first, last));
+    // The outcome as the specification gives it, apart from the model
+    expected = (two_registers || offset <= 0) ? fc_value : i2c_value;
+    if (data[0] !== expected)
+      fail($sformatf("PHASE read %0d with the I2C write %0d cycles after the fast command, expected %0d",
+                     data[0], offset, expected));
+    if (two_registers && data[1] !== i2c_value)
+      fail($sformatf("DEAD_TIME read %0d, the I2C write of %0d lost", data[1], i2c_value));
+    $display("RACE offset %0d, %s: PHASE %0d DEAD_TIME %0d (fast command %0d, I2C %0d)", offset,
+             two_registers ? "two registers" : "one register", data[0], data[1], fc_value, i2c_value);
   endtask
 
   task automatic test_write_race();
-    int coarse, fine;
-    max_cycles = 3_000_000;
+    max_cycles = 1_000_000;
     hits.noise_ppm = 0;
     hits.track_ppm = 0;
     i2c.half = 40;
-    race_sweep(-400, 400, 20, coarse);
-    race_sweep(coarse - 24, coarse + 4, 1, fine);
-    $display("RACE the I2C value first remains when its acknowledge edge comes %0d cycles after the fast-command completion",
-             fine);
-    // Both sides agree on the shadow again
+    for (int round = 0; round < 2; round++)
+      for (int offset = -1; offset <= 1; offset++) begin
+        race_point(offset, 0);
+        race_point(offset, 1);
+      end
     i2c_write(A_PHASE, '{16'd5});
-    i2c_check(A_PHASE, 1);
+    i2c_check(A_PHASE, 2);
+    final_reads();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // I2C after a reset released with the bus in each of its four states
+  // -------------------------------------------------------------------------
+  // The filters restart low, so a bus held with SCL high and SDA low is no
+  // START. From that state, and from both lines low with SCL raised first,
+  // an address clocked at once must not be acknowledged. From an idle bus,
+  // and with SDA high and SCL raised at once, the START comes in the fifth
+  // cycle after reset.
+  int reset_ack_cycles;
+
+  task automatic watch_sda(longint first, longint last);
+    while (clock.cycle < last) begin
+      @(posedge vif.clk);
+      if (clock.cycle >= first && vif.sda_oe === 1'b1) reset_ack_cycles++;
+    end
+  endtask
+
+  task automatic identity_read(string what);
+    bit [15:0] data[$];
+    bit ok;
+    i2c.read(A_CHIP_ID, 2, data, ok);
+    if (!ok) begin
+      fail($sformatf("%s: identifier read not acknowledged", what));
+      return;
+    end
+    void'(compare_reads(A_CHIP_ID, data, what));
+  endtask
+
+  task automatic reset_state_case(bit scl, bit sda);
+    longint at, first;
+    string what;
+    bit ack;
+    what = $sformatf("reset released with SCL=%0d SDA=%0d", scl, sda);
+    wait_crossings($urandom_range(30, 60));
+    at = clock.cycle + 20 + $urandom_range(0, 9);
+    reset_start.push_back(at);
+    reset_length.push_back($urandom_range(2, 12));
+    vif.scl = scl;
+    vif.sda_drive_low = !sda;
+    while (clock.cycle + 1 <= at || reset_in(clock.cycle + 1)) @(negedge vif.clk);
+    first = clock.cycle + 1;
+    if (sda) begin
+      vif.scl = 1'b1;
+      identity_read(what);
+      return;
+    end
+
+    // SCL up with SDA held low looks like a START only to a filter that
+    // started high
+    vif.scl = 1'b1;
+    reset_ack_cycles = 0;
+    fork
+      watch_sda(first, first + 24 * i2c.half);
+    join_none
+    i2c.wait_cycles(i2c.half);
+    vif.scl = 1'b0;
+    i2c.write_byte({i2c.address, 1'b0}, ack);
+    i2c.stop();
+    while (clock.cycle < first + 24 * i2c.half) @(posedge vif.clk);
+    if (ack || reset_ack_cycles > 0)
+      fail($sformatf("%s: address acknowledged without a START (%0d cycles of SDA pulled)", what,
+                     reset_ack_cycles));
+    else reads_checked++;
+    identity_read(what);
+  endtask
+
+  task automatic test_i2c_reset_states();
+    int order[4];
+    max_cycles = 400_000;
+    hits.noise_ppm = 20000;
+    hits.track_ppm = 30000;
+    i2c.half = 40;
+    order = '{3, 1, 2, 0};
+    order.shuffle();
+    foreach (order[i]) reset_state_case(order[i][1], order[i][0]);
+    wait_crossings(100);
+    drain();
     final_reads();
   endtask
 
