@@ -36,8 +36,9 @@ computes the following:
 * the pulses of every TP and CAL, the generator's busy window and ignored
   commands, and so every ``m_tp_samples`` word;
 * the shadow and committed configuration with range handling, shadow parity
-  and refused commits, and the register values that software can read in a
-  quiet state;
+  and refused commits, I2C and fast-command writes applied in the order of
+  their completion cycles, and the register values that software can read in
+  a quiet state;
 * the scan monitor: both banks of the fine-time, BCID and three-bunch
   histograms, the swap crossing S, the frozen point after S+512, release,
   sweep and the waiting swap;
@@ -80,8 +81,10 @@ The drivers and monitors are listed in the following table.
                        an orbit, ECR, addressed writes, injected single and
                        double bit errors, random frames outside phase 0
    I2C master          Bit-level and open drain, 50 core cycles per SCL half
-                       period (40 in the histogram tests), writes with
-                       auto-increment, reads with a repeated start
+                       period (40 in the histogram, race and reset tests),
+                       writes with auto-increment, reads with a repeated
+                       start, every START after four idle cycles out of reset
+                       and every write reported with its completion cycle
    Pulse driver        Feeds ``m_tp_samples`` of board b back to the 16
                        channels of board b, each through its own cable and
                        flight time, OR'ed with the other hits
@@ -157,8 +160,13 @@ fixed seed of the following table.
                                        frame errors (two seeds)
    random_main_16              16      The same at full size
    reset_traffic               4       Two resets in mid-traffic, an L1A frame and a hit in the
-                                       first crossing after each, an I2C read starting in the
-                                       first cycle after each (two seeds)
+                                       first crossing after each, an I2C read begun in the first
+                                       cycle after each, its START in the fifth (two seeds)
+   i2c_reset_states            4       Four resets released with the bus held in each SCL and
+                                       SDA state. From SCL high and SDA low, and from both low
+                                       with SCL raised first, an address clocked at once must not
+                                       be acknowledged. From the other two states a START in the
+                                       fifth cycle after reset. An identifier read after each
    config_commit               4       I2C and fast-command writes, refused and clamped values,
                                        shadow and active reads, commits at a natural boundary
                                        and at a BCR boundary, CMD.CLEAR, a foreign address
@@ -183,8 +191,9 @@ fixed seed of the following table.
                                        phase under traffic, status and counter reads
    run_lost                    4       130 L1As with ``m_data_ready`` low, then 24 ECRs each
                                        followed by two L1As, ``RUN_LOST`` and its clear
-   write_race                  4       I2C and fast-command writes to one address with the I2C
-                                       acknowledge swept over the fast-command completion
+   write_race                  4       I2C writes completing one cycle before, in and one cycle
+                                       after the cycle of a fast-command write, to the same
+                                       register and to another one, the shadow read back
    hist_swap                   4       Swaps under noise, tracks, L1As and test pulses fed back
                                        through the cable model, a swap waiting for the release,
                                        a reset a few cycles after a release, the frozen banks
@@ -263,6 +272,7 @@ each of their features are given in the following table.
    Missing and early strobes                      strobe_error
    ``RUN_LOST`` and its clear                     run_lost
    I2C and fast-command write on one address      write_race
+   I2C START after reset in each bus state        i2c_reset_states
    ``READOUT_STATUS``, ``TP_STATUS``, ``BCID``,   every test (final reads)
    ``XING`` and ``HIST_LOST_CNT`` reads
    =============================================  ===============================
@@ -405,10 +415,6 @@ The following items are not verified at the top level, or only in part:
   are read in each bank of hist_swap, and the BCID bins up to 16 past the
   last bin the model has filled. A full read of the fine-time histogram
   takes 2,560 I2C reads at 4 boards and 10,240 at 16.
-* The order of an I2C and a fast-command write completing in one cycle
-  cannot be told apart from a one-cycle shift of the I2C latency, which the
-  specification does not fix. write_race checks that the outcome changes
-  once over the sweep.
 * Which fine-time increments are lost under overload, and the rule that
   the engines serve channels holding two increments first, are not checked,
   as the specification leaves the engine timing open. scan_corners checks

@@ -1196,6 +1196,7 @@ class ctc_tests extends ctc_env;
     string what;
     bit ack;
     what = $sformatf("reset released with SCL=%0d SDA=%0d", scl, sda);
+    $display("RESET %s", what);
     wait_crossings($urandom_range(30, 60));
     at = clock.cycle + 20 + $urandom_range(0, 9);
     reset_start.push_back(at);
