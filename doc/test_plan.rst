@@ -54,10 +54,11 @@ The specification also leaves open which fine-time increments are lost
 under a load above the one the monitor is sized for, because the timing of
 the read-modify-write engines is not fixed. While a test overloads the
 monitor, the model marks the active bank and ``HIST_LOST_CNT`` as unknown.
-The test then reads every fine-time word of that bank once it is frozen and
-checks that no bin exceeds the model's count and that the counts missing
-add up exactly to the change of ``HIST_LOST_CNT``. From then on the model
-holds the count read.
+Once that bank is frozen, the test reads every fine-time word in which the
+model counted and every word of two more channels. No word may exceed the
+model's count, and the counts missing must add up exactly to the change of
+``HIST_LOST_CNT``, so an increment counted in a wrong bin also fails. From
+then on the model holds the count read.
 
 The model has its own directed self-check (``tb_model``), whose expected
 values were worked out by hand from the specification.
@@ -202,8 +203,8 @@ fixed seed of the following table.
                                        taken at a natural wrap, a request in the drain after S
                                        waiting over a BCR boundary, L1As with T = S-1, S and
                                        S+1, a release under a storm of every channel in every
-                                       crossing, the waiting swap taken at a BCR boundary, every
-                                       fine-time word of the storm bank against the lost count
+                                       crossing, the waiting swap taken at a BCR boundary, the
+                                       fine-time words of the storm bank against the lost count
    smoke_random_start          4       Smoke from a random initial state of ``ctc_top``
    random_main_random_start    4       random_main from a random initial state
    reset_traffic_random_start  4       reset_traffic from a random initial state

@@ -13,6 +13,7 @@ class ctc_env;
   ctc_coverage      cov;
   ctc_scan_coverage scan_cov;
   bit               sweep_with_traffic;
+  bit               storm_on;
 
   // -------------------------------------------------------------------------
   // Fast-command knobs
@@ -275,7 +276,7 @@ class ctc_env;
         SCAN_IGNORED:      scan_cov.sample(ctc_scan_coverage::IGNORED);
         SCAN_RELEASE: begin
           scan_cov.sample(ctc_scan_coverage::RELEASE);
-          sweep_with_traffic = hits.enable && hits.noise_ppm > 0;
+          sweep_with_traffic = hits_flowing();
         end
         SCAN_TAKEN: begin
           if (model.bcid(model.scan.swap_xing - 1) == BCID_LAST) scan_cov.sample(ctc_scan_coverage::TAKEN_WRAP);
@@ -287,7 +288,11 @@ class ctc_env;
         default: ;
       endcase
     end
-    if (model.scan.sweeping && !(hits.enable && hits.noise_ppm > 0)) sweep_with_traffic = 0;
+    if (model.scan.sweeping && !hits_flowing()) sweep_with_traffic = 0;
+  endfunction
+
+  function bit hits_flowing();
+    return (hits.enable && hits.noise_ppm > 0) || storm_on;
   endfunction
 
   // SCAN_STATUS read and found as the specification gives it

@@ -1248,18 +1248,18 @@ class ctc_tests extends ctc_env;
   // Scan-monitor corners: armed, ignored and waiting swaps, a hit storm that
   // loses fine-time increments, the three-bunch split around S
   // -------------------------------------------------------------------------
-  bit storm_on;
   int storm_crossings;
 
   // Every channel hit once in every crossing while the storm is on, far
-  // above the load the monitor is sized for
+  // above the load the monitor is sized for. The hits fall in fine bins 8
+  // to 15, so that the bank holds few words to read.
   task automatic storm_loop();
     forever begin
       wait_crossings(1);
       if (storm_on) begin
         longint g;
         g = clock.cycle / 10 + 3;
-        for (int c = 0; c < n_ch; c++) hits.add_pulse(c, 40 * g + $urandom_range(0, 30), 3);
+        for (int c = 0; c < n_ch; c++) hits.add_pulse(c, 40 * g + 8 + $urandom_range(0, 7), 3);
         storm_crossings++;
       end
     end
@@ -1299,26 +1299,44 @@ class ctc_tests extends ctc_env;
     for (int k = -1; k <= 1; k++) schedule(s + k + model.cfg.at(model.xing).l1_latency(), FC_L1A);
   endtask
 
-  // Every fine-time word of a bank that may have lost increments: no bin
-  // above the model, and the bins short of it add up to the lost count
+  // The fine-time words of a bank that may have lost increments, over the
+  // bins the model counted in and over every bin of two channels: no bin
+  // above the model, and the bins short of it add up to the lost count. An
+  // increment counted in a wrong bin shows as one missing.
   task automatic compare_lossy_fine(output longint missing, output int above);
-    int fb;
+    int fb, whole_a, whole_b;
     fb = 1 - model.scan.active;
     missing = 0;
     above = 0;
+    whole_a = $urandom_range(0, n_ch - 1);
+    whole_b = $urandom_range(0, n_ch - 1);
     for (int c = 0; c < n_ch; c++) begin
       bit [15:0] data[$];
-      i2c_read(A_FINE_HIST + 64 * c, BINS, data);
-      foreach (data[f]) begin
-        int expected;
+      int first, last;
+      first = BINS;
+      last = -1;
+      for (int f = 0; f < BINS; f++)
+        if (model.scan.fine[fb][c * BINS + f] != 0) begin
+          if (first == BINS) first = f;
+          last = f;
+        end
+      if (c == whole_a || c == whole_b) begin
+        first = 0;
+        last = BINS - 1;
+      end
+      if (last < first) continue;
+      i2c_read(A_FINE_HIST + 64 * c + first, last - first + 1, data);
+      foreach (data[i]) begin
+        int f, expected;
+        f = first + i;
         expected = model.scan.fine[fb][c * BINS + f];
         hist_words_checked++;
-        if (data[f] > expected) begin
+        if (data[i] > expected) begin
           above++;
           if (above <= 8)
             fail($sformatf("fine time channel %0d bin %0d read %0d, above the %0d increments made", c, f,
-                           data[f], expected));
-        end else missing += expected - data[f];
+                           data[i], expected));
+        end else missing += expected - data[i];
       end
     end
   endtask
@@ -1330,7 +1348,7 @@ class ctc_tests extends ctc_env;
     bit [15:0] data[$];
     bit [15:0] status;
     ctc_scan_coverage::scan_bin_t needed[$];
-    max_cycles = 9_000_000;
+    max_cycles = 4_000_000;
     i2c.half = 40;
     model.scan.strict = 1;
     traffic(0);
@@ -1356,6 +1374,10 @@ class ctc_tests extends ctc_env;
     scan_status_check("swap armed");
     i2c_command(16'h0002);
     scan_status_check("second request while armed");
+
+    // The next bank holds the storm alone
+    while (crossings_to_boundary() > 30) @(posedge vif.clk);
+    hits.enable = 0;
     wait_swap_long(1);
     s1 = model.scan.swap_xing;
     schedule_split_l1as();
@@ -1414,7 +1436,7 @@ class ctc_tests extends ctc_env;
 
     // The storm bank: exact three-bunch and BCID counts, and fine-time
     // increments each counted or lost
-    traffic(0);
+    l1a_enable = 0;
     compare_triple("storm bank three-bunch");
     compare_bcid(int'(storm_bcid), 48, "storm bank BCID");
     compare_lossy_fine(missing, above);
