@@ -39,8 +39,8 @@ class ctc_i2c_master;
   // -------------------------------------------------------------------------
   // Bits and conditions
   // -------------------------------------------------------------------------
-  // The target's filters restart low at reset, so the bus must be seen idle
-  // in four cycles out of reset before SDA falls
+  // Hold the idle bus for four cycles out of reset before SDA falls, because
+  // the target's filters restart low and need four high samples
   task automatic start();
     int high;
     high = 0;
