@@ -36,8 +36,9 @@ computes the following:
 * the pulses of every TP and CAL, the generator's busy window and ignored
   commands, and so every ``m_tp_samples`` word;
 * the shadow and committed configuration with range handling, shadow parity
-  and refused commits, and the register values that software can read in a
-  quiet state;
+  and refused commits, I2C and fast-command writes applied in the order of
+  their completion cycles, and the register values that software can read in
+  a quiet state;
 * the scan monitor: both banks of the fine-time, BCID and three-bunch
   histograms, the swap crossing S, the frozen point after S+512, release,
   sweep and the waiting swap;
@@ -48,6 +49,16 @@ The specification leaves the length of a sweep and of the drain after
 S+512 open. The model takes them from what the testbench has seen in
 ``SCAN_STATUS``, and a prediction that depends on an unseen time is reported
 as unknown, never compared.
+
+The specification also leaves open which fine-time increments are lost
+under a load above the one the monitor is sized for, because the timing of
+the read-modify-write engines is not fixed. While a test overloads the
+monitor, the model marks the active bank and ``HIST_LOST_CNT`` as unknown.
+Once that bank is frozen, the test reads every fine-time word in which the
+model counted and every word of two more channels. No word may exceed the
+model's count, and the counts missing must add up exactly to the change of
+``HIST_LOST_CNT``, so an increment counted in a wrong bin also fails. From
+then on the model holds the count read.
 
 The model has its own directed self-check (``tb_model``), whose expected
 values were worked out by hand from the specification.
@@ -71,8 +82,10 @@ The drivers and monitors are listed in the following table.
                        an orbit, ECR, addressed writes, injected single and
                        double bit errors, random frames outside phase 0
    I2C master          Bit-level and open drain, 50 core cycles per SCL half
-                       period (40 in the histogram tests), writes with
-                       auto-increment, reads with a repeated start
+                       period (40 in the histogram, race and reset tests),
+                       writes with auto-increment, reads with a repeated
+                       start, every START after four idle cycles out of reset
+                       and every write reported with its completion cycle
    Pulse driver        Feeds ``m_tp_samples`` of board b back to the 16
                        channels of board b, each through its own cable and
                        flight time, OR'ed with the other hits
@@ -148,8 +161,13 @@ fixed seed of the following table.
                                        frame errors (two seeds)
    random_main_16              16      The same at full size
    reset_traffic               4       Two resets in mid-traffic, an L1A frame and a hit in the
-                                       first crossing after each, an I2C read starting in the
-                                       first cycle after each (two seeds)
+                                       first crossing after each, an I2C read begun in the first
+                                       cycle after each, its START in the fifth (two seeds)
+   i2c_reset_states            4       Four resets released with the bus held in each SCL and
+                                       SDA state. From SCL high and SDA low, and from both low
+                                       with SCL raised first, an address clocked at once must not
+                                       be acknowledged. From the other two states a START in the
+                                       fifth cycle after reset. An identifier read after each
    config_commit               4       I2C and fast-command writes, refused and clamped values,
                                        shadow and active reads, commits at a natural boundary
                                        and at a BCR boundary, CMD.CLEAR, a foreign address
@@ -174,12 +192,19 @@ fixed seed of the following table.
                                        phase under traffic, status and counter reads
    run_lost                    4       130 L1As with ``m_data_ready`` low, then 24 ECRs each
                                        followed by two L1As, ``RUN_LOST`` and its clear
-   write_race                  4       I2C and fast-command writes to one address with the I2C
-                                       acknowledge swept over the fast-command completion
+   write_race                  4       I2C writes completing one cycle before, in and one cycle
+                                       after the cycle of a fast-command write, to the same
+                                       register and to another one, the shadow read back
    hist_swap                   4       Swaps under noise, tracks, L1As and test pulses fed back
                                        through the cable model, a swap waiting for the release,
                                        a reset a few cycles after a release, the frozen banks
                                        read and compared
+   scan_corners                4       A plain swap and a second request while it is armed,
+                                       taken at a natural wrap, a request in the drain after S
+                                       waiting over a BCR boundary, L1As with T = S-1, S and
+                                       S+1, a release under a storm of every channel in every
+                                       crossing, the waiting swap taken at a BCR boundary, the
+                                       fine-time words of the storm bank against the lost count
    smoke_random_start          4       Smoke from a random initial state of ``ctc_top``
    random_main_random_start    4       random_main from a random initial state
    reset_traffic_random_start  4       reset_traffic from a random initial state
@@ -226,6 +251,15 @@ following table.
    Event size                   header only, 4 to 10, 11 to 40, over 40 words
    Primitive candidates         0 to 4, crossed with road width 0 to 2
    Primitive overflow           0 and 1
+   Swap request                 Armed, ignored while another is armed
+   ``SWAP_PENDING`` read        0 while a plain request is armed, 1 while the
+                                frozen bank is valid, 1 during a sweep, 1 after
+                                a request in the drain after S
+   Swap taken                   At a natural wrap, at a BCR boundary
+   Release and sweep            Release taken, sweep under traffic
+   Lost increments              ``HIST_LOST_CNT`` equal to the increments
+                                missing from the frozen bank
+   Three-bunch split            T = S-1 (old bank), T = S and T = S+1 (new bank)
    ===========================  ==================================================
 
 The covergroups are counted only in the coverage build of ``make coverage``.
@@ -287,8 +321,13 @@ time of each test at two tests at a time.
                     lengths 1 and 2, every carry and coarse offset
    ===============  ===============================================================  =========
 
-The scan monitor, upsets and status registers have no covergroup yet. The
-tests that reach each of their features are given in the following table.
+The scan-monitor points are sampled from the model's swap, release and
+three-bunch events and from ``SCAN_STATUS`` reads that matched the
+specification. The simulator of ``make test`` keeps no coverage, so
+scan_corners also fails when one of its points was not reached.
+
+Upsets and status registers have no covergroup yet. The tests that reach
+each of their features are given in the following table.
 
 .. table:: Features reached by directed tests
 
@@ -297,7 +336,9 @@ tests that reach each of their features are given in the following table.
    =============================================  ===============================
    Fine-time, BCID and three-bunch banks read     hist_swap, phase_scan, bcr_place
    Swap at a BCR boundary and at a natural one    hist_swap, bcr_place
-   Swap waiting for the release and the sweep     hist_swap
+   Swap waiting for the release and the sweep     hist_swap, scan_corners
+   Swap ignored while another is armed            scan_corners
+   Fine-time increments lost under overload       scan_corners
    Reset a few cycles after a release             hist_swap
    Test pulses through the cable model            hist_swap, cal_align
    Level-1 single and double errors, re-reads     l1_upset
@@ -305,6 +346,7 @@ tests that reach each of their features are given in the following table.
    Missing and early strobes                      strobe_error
    ``RUN_LOST`` and its clear                     run_lost
    I2C and fast-command write on one address      write_race
+   I2C START after reset in each bus state        i2c_reset_states
    ``READOUT_STATUS``, ``TP_STATUS``, ``BCID``,   every test (final reads)
    ``XING`` and ``HIST_LOST_CNT`` reads
    =============================================  ===============================
@@ -447,14 +489,15 @@ The following items are not verified at the top level, or only in part:
   are read in each bank of hist_swap, and the BCID bins up to 16 past the
   last bin the model has filled. A full read of the fine-time histogram
   takes 2,560 I2C reads at 4 boards and 10,240 at 16.
-* The order of an I2C and a fast-command write completing in one cycle
-  cannot be told apart from a one-cycle shift of the I2C latency, which the
-  specification does not fix. write_race checks that the outcome changes
-  once over the sweep.
-* ``SWAP_PENDING`` between a plain swap request and its boundary, a swap
-  requested while another is armed or during the drain after S, and
-  increments lost by the fine-time histogram (``HIST_LOST``) are not
-  stimulated.
+* Which fine-time increments are lost under overload, and the rule that
+  the engines serve channels holding two increments first, are not checked,
+  as the specification leaves the engine timing open. scan_corners checks
+  that every increment is either counted or counted as lost.
+* ``SWAP_PENDING`` between the end of a sweep and the boundary of a swap
+  that waited for it is not compared, because the specification does not
+  say whether that request still waits.
+* ``SWAP_PENDING`` is read 1 during a sweep only when the same read shows
+  ``SWEEP_BUSY``, because the length of a sweep under traffic is open.
 * Primitives and L1A windows of the crossings next to an irregular strobe
   are not compared, as the specification leaves them open.
 * Which busy L1As of a stall become runs is left open by the specification,

@@ -59,6 +59,8 @@ class ctc_tests extends ctc_env;
       "coinc_features":  test_coinc_features();
       "trunc_windows":   test_trunc_windows();
       "window_sweep":    test_window_sweep();
+      "scan_corners":    test_scan_corners();
+      "i2c_reset_states": test_i2c_reset_states();
       default: fail($sformatf("no test named %s", test_name));
     endcase
     finish();
@@ -1112,73 +1114,366 @@ class ctc_tests extends ctc_env;
   endtask
 
   // -------------------------------------------------------------------------
-  // I2C and fast-command writes to one address around the same cycle
+  // I2C and fast-command writes completing in one cycle and either side
   // -------------------------------------------------------------------------
-  // The I2C completion is swept over the fast-command completion (phase 3
-  // of the eighth frame's crossing), first in steps of 20 cycles, then one
-  // cycle at a time over the change. The fast-command value must remain up
-  // to some offset and the I2C value after it, with one change only.
-  task automatic race_point(int offset, output int outcome);
+  // The fast-command write completes in phase 3 of its eighth frame's
+  // crossing, and the I2C write is started so that it completes offset
+  // cycles later. On one register the later write remains and a tie goes to
+  // the fast command. On two registers both are applied.
+  task automatic race_point(int offset, bit two_registers);
     bit [15:0] data[$];
-    bit [15:0] fc_value, i2c_value;
-    longint ack, x;
+    bit [15:0] fc_value, i2c_value, i2c_address, expected;
+    longint x, fc_done, call;
     bit ok;
-    fc_value  = 16'($urandom_range(0, 31));
-    i2c_value = 16'(32 + $urandom_range(0, 7));
-    // Start the I2C write in the cycle that puts its acknowledge edge at the
-    // wanted offset from the fast-command completion
-    x = (clock.cycle + i2c.ack_delay() + 400 - model.cycle0) / 10;
-    ack = model.cycle0 + 10 * x + 3 + offset;
-    while (clock.cycle + i2c.ack_delay() < ack) @(negedge vif.clk);
+    fc_value    = 16'($urandom_range(0, 19));
+    i2c_value   = 16'($urandom_range(20, 39));
+    i2c_address = two_registers ? A_DEAD_TIME : A_PHASE;
+    x = (clock.cycle + i2c.done_delay() + 200 - model.cycle0) / 10;
+    fc_done = model.cycle0 + 10 * x + 3;
+    call = fc_done + offset - i2c.done_delay();
     schedule_write(x, A_PHASE, fc_value);
-    i2c.write(A_PHASE, '{i2c_value}, ok);
+    while (clock.cycle < call) @(negedge vif.clk);
+    i2c.write(i2c_address, '{i2c_value}, ok);
     if (!ok) fail("I2C write not acknowledged");
-    wait_crossings(4);
-    i2c_read(A_PHASE, 1, data);
-    if (data[0] == fc_value) outcome = 0;
-    else if (data[0] == i2c_value) outcome = 1;
-    else begin
-      outcome = 2;
-      fail($sformatf("PHASE read %0d after writes of %0d (I2C) and %0d (fast command)", data[0],
-                     i2c_value, fc_value));
-    end
-  endtask
+    if (i2c.done_cycle != fc_done + offset)
+      fail($sformatf("I2C write completes in cycle %0d, aimed at %0d", i2c.done_cycle, fc_done + offset));
+    wait_crossings(2);
+    i2c_read(A_PHASE, 2, data);
+    void'(compare_reads(A_PHASE, data, "write race"));
 
-  task automatic race_sweep(int first, int last, int step, output int change_at);
-    int outcome, previous, changes;
-    string line;
-    changes = 0;
-    change_at = last + step;
-    line = "";
-    for (int offset = first; offset <= last; offset += step) begin
-      race_point(offset, outcome);
-      line = {line, $sformatf(" %0d:%0d", offset, outcome)};
-      if (offset == first) begin
-        if (outcome != 0) fail($sformatf("I2C value kept at offset %0d, the start of the sweep", offset));
-      end else if (outcome != previous) begin
-        changes++;
-        if (changes == 1) change_at = offset;
-      end
-      previous = outcome;
-    end
-    $display("RACE sweep%s", line);
-    if (changes != 1) fail($sformatf("outcome changed %0d times between offsets %0d and %0d", changes, first, last));
+    // The outcome as the specification gives it, apart from the model
+    expected = (two_registers || offset <= 0) ? fc_value : i2c_value;
+    if (data[0] !== expected)
+      fail($sformatf("PHASE read %0d with the I2C write %0d cycles after the fast command, expected %0d",
+                     data[0], offset, expected));
+    if (two_registers && data[1] !== i2c_value)
+      fail($sformatf("DEAD_TIME read %0d, the I2C write of %0d lost", data[1], i2c_value));
+    $display("RACE offset %0d, %s: PHASE %0d DEAD_TIME %0d (fast command %0d, I2C %0d)", offset,
+             two_registers ? "two registers" : "one register", data[0], data[1], fc_value, i2c_value);
   endtask
 
   task automatic test_write_race();
-    int coarse, fine;
-    max_cycles = 3_000_000;
+    max_cycles = 1_000_000;
     hits.noise_ppm = 0;
     hits.track_ppm = 0;
     i2c.half = 40;
-    race_sweep(-400, 400, 20, coarse);
-    race_sweep(coarse - 24, coarse + 4, 1, fine);
-    $display("RACE the I2C value first remains when its acknowledge edge comes %0d cycles after the fast-command completion",
-             fine);
-    // Both sides agree on the shadow again
+    for (int round = 0; round < 2; round++)
+      for (int offset = -1; offset <= 1; offset++) begin
+        race_point(offset, 0);
+        race_point(offset, 1);
+      end
     i2c_write(A_PHASE, '{16'd5});
-    i2c_check(A_PHASE, 1);
+    i2c_check(A_PHASE, 2);
     final_reads();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // I2C after a reset released with the bus in each of its four states
+  // -------------------------------------------------------------------------
+  // The filters restart low, so a bus held with SCL high and SDA low is no
+  // START. From that state, and from both lines low with SCL raised first,
+  // an address clocked at once must not be acknowledged. From an idle bus,
+  // and with SDA high and SCL raised at once, the START comes in the fifth
+  // cycle after reset.
+  int reset_ack_cycles;
+
+  task automatic watch_sda(longint first, longint last);
+    while (clock.cycle < last) begin
+      @(posedge vif.clk);
+      if (clock.cycle >= first && vif.sda_oe === 1'b1) reset_ack_cycles++;
+    end
+  endtask
+
+  task automatic identity_read(string what);
+    bit [15:0] data[$];
+    bit ok;
+    i2c.read(A_CHIP_ID, 2, data, ok);
+    if (!ok) begin
+      fail($sformatf("%s: identifier read not acknowledged", what));
+      return;
+    end
+    void'(compare_reads(A_CHIP_ID, data, what));
+  endtask
+
+  task automatic reset_state_case(bit scl, bit sda);
+    longint at, first;
+    string what;
+    bit ack;
+    what = $sformatf("reset released with SCL=%0d SDA=%0d", scl, sda);
+    $display("RESET %s", what);
+    wait_crossings($urandom_range(30, 60));
+    at = clock.cycle + 20 + $urandom_range(0, 9);
+    reset_start.push_back(at);
+    reset_length.push_back($urandom_range(2, 12));
+    vif.scl = scl;
+    vif.sda_drive_low = !sda;
+    while (clock.cycle + 1 <= at || reset_in(clock.cycle + 1)) @(negedge vif.clk);
+    first = clock.cycle + 1;
+    if (sda) begin
+      vif.scl = 1'b1;
+      identity_read(what);
+      return;
+    end
+
+    // SCL up with SDA held low looks like a START only to a filter that
+    // started high
+    vif.scl = 1'b1;
+    reset_ack_cycles = 0;
+    fork
+      watch_sda(first, first + 24 * i2c.half);
+    join_none
+    i2c.wait_cycles(i2c.half);
+    vif.scl = 1'b0;
+    i2c.write_byte({i2c.address, 1'b0}, ack);
+    i2c.stop();
+    while (clock.cycle < first + 24 * i2c.half) @(posedge vif.clk);
+    if (ack || reset_ack_cycles > 0)
+      fail($sformatf("%s: address acknowledged without a START (%0d cycles of SDA pulled)", what,
+                     reset_ack_cycles));
+    else reads_checked++;
+    identity_read(what);
+  endtask
+
+  task automatic test_i2c_reset_states();
+    int order[4];
+    max_cycles = 400_000;
+    hits.noise_ppm = 20000;
+    hits.track_ppm = 30000;
+    i2c.half = 40;
+    order = '{3, 1, 2, 0};
+    order.shuffle();
+    foreach (order[i]) reset_state_case(order[i][1], order[i][0]);
+    wait_crossings(100);
+    drain();
+    final_reads();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Scan-monitor corners: armed, ignored and waiting swaps, a hit storm that
+  // loses fine-time increments, the three-bunch split around S
+  // -------------------------------------------------------------------------
+  int storm_crossings;
+
+  // Every channel hit once in every crossing while the storm is on, far
+  // above the load the monitor is sized for. The hits fall in fine bins 8
+  // to 15, so that the bank holds few words to read.
+  task automatic storm_loop();
+    forever begin
+      wait_crossings(1);
+      if (storm_on) begin
+        longint g;
+        g = clock.cycle / 10 + 3;
+        for (int c = 0; c < n_ch; c++) hits.add_pulse(c, 40 * g + 8 + $urandom_range(0, 7), 3);
+        storm_crossings++;
+      end
+    end
+  endtask
+
+  // SCAN_STATUS read against the model, which must know it here
+  task automatic scan_status_check(string what);
+    bit [15:0] data[$];
+    bit [15:0] expected;
+    i2c_read(A_SCAN_STATUS, 1, data);
+    if (!model.read_register(A_SCAN_STATUS, expected)) begin
+      fail($sformatf("%s: SCAN_STATUS read %04h while the model does not know it", what, data[0]));
+      return;
+    end
+    reads_checked++;
+    if (data[0] !== expected) fail($sformatf("%s: SCAN_STATUS read %04h, expected %04h", what, data[0], expected));
+    else sample_scan_read(data[0]);
+  endtask
+
+  task automatic wait_swap_long(int count);
+    longint start;
+    start = clock.cycle;
+    while (model.scan.swaps < count) begin
+      @(posedge vif.clk);
+      if (clock.cycle - start > 60_000) begin
+        fail($sformatf("swap %0d not taken within 6,000 crossings", count));
+        break;
+      end
+    end
+    wait_crossings(4);
+  endtask
+
+  // L1As whose triggered crossings are S-1, S and S+1 of the last swap
+  task automatic schedule_split_l1as();
+    longint s;
+    s = model.scan.swap_xing;
+    for (int k = -1; k <= 1; k++) schedule(s + k + model.cfg.at(model.xing).l1_latency(), FC_L1A);
+  endtask
+
+  // The fine-time words of a bank that may have lost increments, over the
+  // bins the model counted in and over every bin of two channels: no bin
+  // above the model, and the bins short of it add up to the lost count. An
+  // increment counted in a wrong bin shows as one missing.
+  task automatic compare_lossy_fine(output longint missing, output int above);
+    int fb, whole_a, whole_b;
+    fb = 1 - model.scan.active;
+    missing = 0;
+    above = 0;
+    whole_a = $urandom_range(0, n_ch - 1);
+    whole_b = $urandom_range(0, n_ch - 1);
+    for (int c = 0; c < n_ch; c++) begin
+      bit [15:0] data[$];
+      int first, last;
+      first = BINS;
+      last = -1;
+      for (int f = 0; f < BINS; f++)
+        if (model.scan.fine[fb][c * BINS + f] != 0) begin
+          if (first == BINS) first = f;
+          last = f;
+        end
+      if (c == whole_a || c == whole_b) begin
+        first = 0;
+        last = BINS - 1;
+      end
+      if (last < first) continue;
+      i2c_read(A_FINE_HIST + 64 * c + first, last - first + 1, data);
+      foreach (data[i]) begin
+        int f, expected;
+        f = first + i;
+        expected = model.scan.fine[fb][c * BINS + f];
+        hist_words_checked++;
+        if (data[i] > expected) begin
+          above++;
+          if (above <= 8)
+            fail($sformatf("fine time channel %0d bin %0d read %0d, above the %0d increments made", c, f,
+                           data[i], expected));
+        end else missing += expected - data[i];
+      end
+    end
+  endtask
+
+  task automatic test_scan_corners();
+    int board;
+    longint s1, s2, storm_bcid, missing;
+    int above;
+    bit [15:0] data[$];
+    bit [15:0] status;
+    ctc_scan_coverage::scan_bin_t needed[$];
+    max_cycles = 4_000_000;
+    i2c.half = 40;
+    model.scan.strict = 1;
+    traffic(0);
+    wait_sweep_done("reset");
+    board = $urandom_range(0, n_boards - 1);
+    hist_channels.delete();
+    for (int i = 0; i < 3; i++) hist_channels.push_back($urandom_range(0, n_ch - 1));
+    hist_setup(board);
+    hits.noise_ppm = 20000;
+    hits.track_ppm = 30000;
+    l1a_mean = 10;
+    ready_mode = READY_ALWAYS;
+    fork
+      storm_loop();
+    join_none
+    traffic(1);
+    i2c_check(A_HIST_LOST_CNT, 1);
+
+    // A plain swap is armed, not waiting, and a second request is ignored;
+    // both take the natural wrap
+    if (crossings_to_boundary() < 2200) bcr_boundary();
+    i2c_command(16'h0002);
+    scan_status_check("swap armed");
+    i2c_command(16'h0002);
+    scan_status_check("second request while armed");
+
+    // The next bank holds the storm alone
+    while (crossings_to_boundary() > 30) @(posedge vif.clk);
+    hits.enable = 0;
+    wait_swap_long(1);
+    s1 = model.scan.swap_xing;
+    schedule_split_l1as();
+
+    // A request in the drain after S waits over the frozen point and over
+    // a BCR boundary
+    i2c_command(16'h0002);
+    if (model.scan.wait_from != SCAN_WAIT_DRAIN || !model.scan.draining)
+      fail($sformatf("swap request not placed in the drain after S=%0d (crossing %0d)", s1, model.xing));
+    i2c_check(A_SWAP_XING, 1);
+    wait_frozen();
+    scan_status_check("request of the drain, bank frozen");
+    bcr_boundary();
+    wait_crossings(20);
+    i2c_check(A_SWAP_XING, 1);
+    if (model.scan.swaps != 1) fail("the waiting swap took a boundary before the release");
+    compare_triple("first bank three-bunch");
+    compare_fine(hist_channels, "first bank fine time");
+    compare_bcid(0, 24, "first bank BCID");
+    compare_bcid(BCID_BINS - 24, 24, "first bank BCID");
+
+    // Release under a hit storm: the sweep outlasts a status read, which
+    // shows the waiting request, and increments are lost
+    if (crossings_to_boundary() < 2600) bcr_boundary();
+    i2c_check(A_HIST_LOST_CNT, 1);
+    l1a_mean = 40;
+    storm_bcid = model.bcid_next;
+    model.scan.overload = 1;
+    storm_on = 1;
+    wait_crossings(20);
+    i2c_command(16'h0004);
+    i2c_read(A_SCAN_STATUS, 1, data);
+    status = data[0];
+    storm_on = 0;
+    $display("STORM SCAN_STATUS %04h read %0d crossings into the storm", status, storm_crossings);
+    if (!status[3])
+      fail($sformatf("sweep over before the status read under the storm (SCAN_STATUS %04h)", status));
+    else if (status[2:0] !== 3'b101)
+      fail($sformatf("SCAN_STATUS %04h during the sweep with a waiting swap, expected xxx101 in bits 2:0", status));
+    else begin
+      reads_checked++;
+      sample_scan_read(status);
+    end
+    wait_crossings(30);
+    model.scan.overload = 0;
+    l1a_mean = 10;
+    wait_sweep_done("release under the storm");
+
+    // The waiting swap takes a BCR boundary
+    bcr_boundary();
+    wait_swap_long(2);
+    s2 = model.scan.swap_xing;
+    schedule_split_l1as();
+    i2c_check(A_SWAP_XING, 1);
+    wait_frozen();
+
+    // The storm bank: exact three-bunch and BCID counts, and fine-time
+    // increments each counted or lost
+    l1a_enable = 0;
+    compare_triple("storm bank three-bunch");
+    compare_bcid(int'(storm_bcid), 48, "storm bank BCID");
+    compare_lossy_fine(missing, above);
+    i2c_read(A_HIST_LOST_CNT, 1, data);
+    $display("LOST %0d increments of %0d storm crossings lost, %0d missing from the bank, %0d bins above",
+             data[0], storm_crossings, missing, above);
+    if (data[0] == 16'hFFFF) fail("HIST_LOST_CNT saturated, conservation not checked");
+    else if (longint'(data[0]) - model.scan.lost_cnt != missing)
+      fail($sformatf("HIST_LOST_CNT %0d, but %0d increments are missing from the bank", data[0], missing));
+    else if (missing == 0) fail("no fine-time increment was lost under the storm");
+    else begin
+      reads_checked++;
+      model.scan.lost_seen(data[0]);
+      scan_cov.sample(ctc_scan_coverage::HIST_LOST);
+    end
+    i2c_check(A_SCAN_STATUS, 2);
+
+    // Release, then a clear of the lost count and flag
+    traffic(1);
+    i2c_command(16'h0004);
+    wait_sweep_done("release");
+    i2c_command(16'h0008);
+    i2c_check(A_SCAN_STATUS, 2);
+    drain();
+    final_reads();
+
+    needed = '{ctc_scan_coverage::ARMED, ctc_scan_coverage::ARMED_READ, ctc_scan_coverage::IGNORED,
+               ctc_scan_coverage::WAIT_FROZEN, ctc_scan_coverage::WAIT_SWEEP, ctc_scan_coverage::WAIT_DRAIN,
+               ctc_scan_coverage::TAKEN_WRAP, ctc_scan_coverage::TAKEN_BCR, ctc_scan_coverage::RELEASE,
+               ctc_scan_coverage::SWEEP_TRAFFIC, ctc_scan_coverage::HIST_LOST,
+               ctc_scan_coverage::SPLIT_BEFORE, ctc_scan_coverage::SPLIT_AT, ctc_scan_coverage::SPLIT_AFTER};
+    foreach (needed[i])
+      if (scan_cov.count(needed[i]) == 0) fail($sformatf("scan cover point %s not reached", needed[i].name()));
   endtask
 
   // -------------------------------------------------------------------------
