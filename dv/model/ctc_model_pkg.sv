@@ -23,6 +23,11 @@ package ctc_model_pkg;
   localparam int FROZEN_XINGS = 512;
   localparam int HIST_MAX     = 65535;
   localparam int TRIPLE_MAX   = (1 << 24) - 1;
+  localparam int L1_DEPTH     = 512;
+  localparam int L1_WRITTEN   = 5;
+  localparam int MATCH_LAG    = 0;
+  localparam int DESC_ENTRIES = 128;
+  localparam int CUT_CYCLES   = 16;
 
   // Fast-command data bits
   localparam int FC_L1A      = 0;
@@ -82,6 +87,7 @@ package ctc_model_pkg;
   localparam bit [15:0] A_DROP_CNT        = 16'h0210;
   localparam bit [15:0] A_L1_SBE_CNT      = 16'h0220;
   localparam bit [15:0] A_L1_DBE_CNT      = 16'h0221;
+  localparam bit [15:0] A_L1_STALE_CNT    = 16'h0222;
   localparam bit [15:0] A_READOUT_STATUS  = 16'h0228;
   localparam bit [15:0] A_BUSY_EVENT_CNT  = 16'h0229;
   localparam bit [15:0] A_TP_IGNORED_CNT  = 16'h0230;
@@ -409,6 +415,7 @@ package ctc_model_pkg;
     longint    te;
     bit        double_flag;
     ctc_entry  entry;
+    bit        open;
   endclass
 
   // Outcome of one leading edge, for cover points
@@ -477,10 +484,15 @@ package ctc_model_pkg;
     int        l1id;
     bit        busy;
     longint    trig;
+    longint    first;
     longint    release_xing;
     bit [31:0] words[$];
     // Header 1 of a busy event that sits in a run after its first L1ID
     bit [31:0] run_header1;
+    // Window positions whose records hold hits a strobe at a wrong phase
+    // leaves open, and the first block word of every position (words 2 on)
+    int        open_pos[$];
+    int        pos_first[6];
 
     function string sprint();
       string s;
@@ -781,6 +793,20 @@ package ctc_model_pkg;
     int           l1_dbe_cnt;
     bit           run_lost;
 
+    // Level-1 reads that found another crossing's entry
+    int           l1_stale_cnt;
+
+    // Strobes at a wrong phase: void records, channels whose hits in a
+    // crossing are open, primitives left open, and the absolute bins whose
+    // leading edges are open, with the dead-time chain of each channel
+    bit           void_xing[longint];
+    bit [MAX_CH-1:0] open_ch[longint];
+    bit           open_prim[longint];
+    longint       open_bin_lo[$];
+    longint       open_bin_hi[$];
+    longint       open_gap[$];
+    longint       open_chain[];
+
     // Time base errors and the scan monitor
     int           strobe_err_cnt;
     bit           strobe_err;
@@ -845,6 +871,15 @@ package ctc_model_pkg;
       busy_event_cnt = 0;
       l1_sbe_cnt     = 0;
       l1_dbe_cnt     = 0;
+      l1_stale_cnt   = 0;
+      void_xing.delete();
+      open_ch.delete();
+      open_prim.delete();
+      open_bin_lo.delete();
+      open_bin_hi.delete();
+      open_gap.delete();
+      open_chain = new[n_ch];
+      foreach (open_chain[c]) open_chain[c] = -1;
       run_lost       = 0;
       strobe_err_cnt = 0;
       strobe_err     = 0;
@@ -929,6 +964,8 @@ package ctc_model_pkg;
             current.te = t;
           end
           if (cur && !ch.last) begin
+            bit open_edge;
+            open_edge = (open_bin_lo.size() > 0) && edge_open(c, t, s.dead_time());
             if (new_hit != null) new_hit.double_flag = 1;
             else if (old_hit != null &&
                      (w == old_hit.start_word || (t > old_hit.t0 && t <= old_hit.t0 + old_hit.dead)))
@@ -940,6 +977,10 @@ package ctc_model_pkg;
               new_hit.dead = s.dead_time();
               new_hit.trailing_seen = 0;
               new_hit.double_flag = 0;
+            end
+            if (open_edge) begin
+              if (new_hit != null) new_hit.open = 1;
+              else if (old_hit != null && old_hit.entry != null) mark_open(c, old_hit.entry.xing);
             end
           end
           ch.last = cur;
@@ -992,6 +1033,7 @@ package ctc_model_pkg;
       sum   = f + s.fine_off(c) + s.phase();
       carry = (sum >= 80) ? 2 : (sum >= 40) ? 1 : 0;
       a     = xing + s.coarse_off(c) + carry;
+      if (h.open) mark_open(c, a);
       if (log_hits) begin
         ctc_hit_info info = new();
         info.carry   = carry;
@@ -1046,7 +1088,7 @@ package ctc_model_pkg;
             if (!ch.queue[i].complete)
               warnings.push_back($sformatf("channel %0d: entry of crossing %0d closed before completion", c, x));
             r.map[c] = 1;
-            scan.count_fine(c, ch.queue[i].fine);
+            if (!void_xing.exists(x)) scan.count_fine(c, ch.queue[i].fine);
             if (r.count < REC_SLOTS) begin
               r.slot_ch[r.count]     = c;
               r.slot_fine[r.count]   = ch.queue[i].fine;
@@ -1062,6 +1104,16 @@ package ctc_model_pkg;
             i--;
           end
         end
+      end
+      // A record closed in a crossing cut short is written void
+      if (void_xing.exists(x)) begin
+        ctc_record empty;
+        empty = new(x);
+        empty.bcid = r.bcid;
+        empty.nodata = 0;
+        empty.count = 0;
+        r = empty;
+        overflow_of[x] = 1;
       end
       begin
         int hb;
@@ -1245,6 +1297,7 @@ package ctc_model_pkg;
       foreach (drop_cnt[b]) drop_cnt[b] = 0;
       l1_sbe_cnt        = 0;
       l1_dbe_cnt        = 0;
+      l1_stale_cnt      = 0;
       run_lost          = 0;
       strobe_err_cnt    = 0;
       strobe_err        = 0;
@@ -1377,10 +1430,53 @@ package ctc_model_pkg;
         bit busy;
         cmd  = released.pop_front();
         busy = (slots_used >= EVENT_SLOTS);
+        // With a free slot, the last two descriptor entries turn the L1A busy
+        if (!busy && event_queue.size() >= DESC_ENTRIES - 2)
+          warnings.push_back($sformatf("L1A of crossing %0d with a free slot and %0d events queued",
+                                       cmd.release_xing, event_queue.size()));
         if (!busy) slots_used++;
         else if (busy_event_cnt < 65535) busy_event_cnt++;
         event_queue.push_back(build_event(cmd, busy));
         events_total++;
+      end
+    endfunction
+
+    // A strobe at a wrong phase and the regular strobe after it. The first
+    // starts crossing x = xing+1 and cuts crossing xing short to cut cycles;
+    // the second starts x+1 and cuts x short. The model steps x with no
+    // samples, so its bins of x are a gap that the block never sees.
+    function void strobe_between(int cut);
+      longint x;
+      x = xing + 1;
+      void_xing[x - 3] = 1;
+      void_xing[x - 2] = 1;
+      for (longint p = x - 2; p <= x; p++) open_prim[p] = 1;
+      open_bin_lo.push_back(BINS * (x - 1) + 4 * (cut - CUT_CYCLES));
+      open_bin_hi.push_back(BINS * (x + 1) + 4 * CUT_CYCLES);
+      open_gap.push_back(BINS * x);
+    endfunction
+
+    // A leading edge at absolute bin t that the cut leaves open. The chain
+    // of dead times is counted in samples, so it spans the gap's 40 bins
+    // when it starts before the gap.
+    function bit edge_open(int c, longint t, int dead);
+      bit open;
+      open = (t <= open_chain[c]);
+      foreach (open_bin_lo[i]) begin
+        if (t >= open_bin_lo[i] && t < open_bin_hi[i]) open = 1;
+        if (open && t < open_gap[i] && t + dead + BINS >= open_gap[i]) dead += BINS;
+      end
+      if (open && t + dead > open_chain[c]) open_chain[c] = t + dead;
+      return open;
+    endfunction
+
+    // The block may place an open hit one crossing later than the model,
+    // because its bins after the first strobe are shifted by up to 36
+    function void mark_open(int c, longint a);
+      for (longint x = a; x <= a + 1; x++) begin
+        if (!open_ch.exists(x)) open_ch[x] = '0;
+        open_ch[x][c] = 1'b1;
+        open_prim[x] = 1;
       end
     endfunction
 
@@ -1397,6 +1493,23 @@ package ctc_model_pkg;
       return record[x];
     endfunction
 
+    // Window read of crossing x for an L1A released in crossing r. The
+    // record of x+512 overwrites the entry between (x+515, 0) and (x+517, 0),
+    // and the read falls within MATCH_LAG crossings of r. A read that may
+    // fall on either side of the overwrite is reported.
+    function ctc_record level1_read(longint x, longint r, bit count);
+      ctc_record stale;
+      if (x < 0 || r + MATCH_LAG < x + L1_DEPTH + CLOSE_XINGS) return window_record(x);
+      if (r < x + L1_DEPTH + L1_WRITTEN)
+        warnings.push_back($sformatf("record %0d read near its overwrite, L1A released in %0d", x, r));
+      stale = new(x);
+      stale.nodata = 1;
+      stale.bcid   = 0;
+      stale.count  = 0;
+      if (count) l1_stale_cnt = sat16(l1_stale_cnt + 1);
+      return stale;
+    endfunction
+
     function ctc_event build_event(ctc_l1a cmd, bit busy);
       ctc_event  e;
       ctc_record rt;
@@ -1407,8 +1520,9 @@ package ctc_model_pkg;
       e.l1id = cmd.l1id;
       e.busy = busy;
       e.trig = cmd.trig;
+      e.first = cmd.first;
       e.release_xing = cmd.release_xing;
-      rt = window_record(cmd.trig);
+      rt = level1_read(cmd.trig, cmd.release_xing, 0);
       bcid_na = rt.nodata || rt.dbe;
       bcid_t  = bcid_na ? 0 : rt.bcid;
       e.words.push_back({WT_HDR0, 4'h0, cmd.l1id[23:0]});
@@ -1419,7 +1533,9 @@ package ctc_model_pkg;
         nodata = 0; dbe = 0; sbe = 0; trunc = 0; ovf = 0;
         for (int p = 0; p < cmd.win_len; p++) begin
           ctc_record r;
-          r = window_record(cmd.first + p);
+          e.pos_first[p] = blocks.size();
+          if (open_ch.exists(cmd.first + p)) e.open_pos.push_back(p);
+          r = level1_read(cmd.first + p, cmd.release_xing, 1);
           nodata |= r.nodata;
           dbe    |= r.dbe;
           if (r.sbe_words > 0 && !r.nodata) begin
@@ -1442,6 +1558,7 @@ package ctc_model_pkg;
           if (r.trunc)
             for (int j = 0; j < n_ch / 32; j++) blocks.push_back(r.map[32 * j +: 32]);
         end
+        e.pos_first[cmd.win_len] = blocks.size();
         e.words.push_back({WT_HDR1, 1'b0, bcid_na, nodata, dbe, sbe, trunc, ovf, 6'd0,
                            3'(cmd.win_len), 12'(bcid_t)});
         foreach (blocks[i]) e.words.push_back(blocks[i]);
@@ -1486,6 +1603,7 @@ package ctc_model_pkg;
         A_EVCNT_HI:       value = {8'd0, evcnt[23:16]};
         A_L1_SBE_CNT:     value = sat16(l1_sbe_cnt);
         A_L1_DBE_CNT:     value = sat16(l1_dbe_cnt);
+        A_L1_STALE_CNT:   value = sat16(l1_stale_cnt);
         A_BUSY_EVENT_CNT: value = sat16(busy_event_cnt);
         A_TP_IGNORED_CNT: value = sat16(tp_ignored_cnt);
         // Quiet state: every slot free, the generator idle

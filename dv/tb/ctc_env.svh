@@ -92,6 +92,9 @@ class ctc_env;
   bit               loose_busy;
   int               loose_checked;
   int               hist_words_checked;
+  int               open_events_checked;
+  int               open_blocks_checked;
+  int               open_prims_seen;
   longint           bank_sum[int];
 
   function new(virtual ctc_tb_if vif, int n_boards, string test_name);
@@ -198,6 +201,7 @@ class ctc_env;
       vif.fcmd_frame = fr;
       // The crossing that an early strobe inserted, with no frame and no hit
       if (rst_n && extra_strobe_seen >= 0) begin
+        model.strobe_between(int'(extra_strobe_seen % 10));
         model.step_crossing(zero_vec, 1'b0, 16'h0, extra_strobe_seen);
         model.cycle0 -= 10;
         model.strobe_err_cnt = model.sat16(model.strobe_err_cnt + 2);
@@ -205,6 +209,7 @@ class ctc_env;
         take_primitives(extra_strobe_seen);
         irregular_xing[model.xing - 1] = 1;
         irregular_xing[model.xing] = 1;
+        irregular_xing[model.xing - 2] = 1;
         extra_strobe_seen = -1;
       end
       if (rst_n && n == strobe_drop_cycle) begin
@@ -439,6 +444,10 @@ class ctc_env;
       check_busy_form(e);
       return;
     end
+    if (e.open_pos.size() > 0) begin
+      check_open_event(e);
+      return;
+    end
     ok = (words.size() == e.words.size());
     run_form = 0;
     if (ok) begin
@@ -483,6 +492,110 @@ class ctc_env;
     prev_event_l1id = words[0][23:0];
   endfunction
 
+  // -------------------------------------------------------------------------
+  // Events whose windows hold hits that a strobe at a wrong phase leaves open
+  // -------------------------------------------------------------------------
+  // In a record of such a crossing the hits of the open channels are free,
+  // and every other hit and field equals the model's. TRUNC of the header
+  // and the word count follow the blocks seen.
+  function void check_open_event(ctc_event e);
+    int i, win_len, size;
+    bit trunc;
+    string why;
+    size    = words.size();
+    why     = "";
+    win_len = int'(e.words[1][14:12]);
+    trunc   = 0;
+    if (words[0] !== e.words[0]) why = "header 0";
+    i = 2;
+    for (int p = 0; p < win_len && why == ""; p++) begin
+      longint x;
+      int lo, hi, len;
+      bit open;
+      x  = e.first + p;
+      lo = 2 + e.pos_first[p];
+      hi = 2 + e.pos_first[p + 1];
+      len = 0;
+      if (i < size - 1 && words[i][31:28] == WT_XING && words[i][27:25] == p) begin
+        len = 1;
+        if (!words[i][23]) len += (words[i][20:12] > REC_SLOTS) ? REC_SLOTS : int'(words[i][20:12]);
+        if (words[i][22]) len += n_ch / 32;
+        if (i + len > size - 1) begin
+          why = $sformatf("block of position %0d runs into the trailer", p);
+          break;
+        end
+        trunc |= words[i][22];
+      end
+      open = 0;
+      foreach (e.open_pos[k]) if (e.open_pos[k] == p) open = 1;
+      if (!open) begin
+        if (len != hi - lo) why = $sformatf("block of crossing %0d: %0d words, expected %0d", x, len, hi - lo);
+        else for (int j = 0; j < len; j++)
+          if (words[i + j] !== e.words[lo + j]) why = $sformatf("block of crossing %0d, word %0d", x, j);
+      end else begin
+        why = open_block_fault(e, i, len, lo, hi, x);
+        open_blocks_checked++;
+      end
+      i += len;
+    end
+    if (why == "" && i != size - 1) why = $sformatf("%0d words after the last block", size - 1 - i);
+    if (why == "" && words[1] !== {e.words[1][31:23], trunc, e.words[1][21:0]})
+      why = $sformatf("header 1, expected %08h", {e.words[1][31:23], trunc, e.words[1][21:0]});
+    if (why == "" && words[size - 1] !== {WT_TRAILER, e.words[0][11:0], 16'(size)})
+      why = "trailer";
+    if (why != "") begin
+      string seen;
+      seen = "";
+      foreach (words[k]) if (k < 48) seen = {seen, $sformatf(" %08h", words[k])};
+      fail($sformatf("event with open hits: %s\n  expected %s\n  seen     %0d words:%s", why,
+                     e.sprint(), size, seen));
+    end
+    events_checked++;
+    open_events_checked++;
+    prev_event_busy = e.busy;
+    prev_event_l1id = e.l1id;
+    cov.sample_event(e, 0);
+  endfunction
+
+  // Seen block at words[i], len words (0 when suppressed), against the
+  // model's block at e.words[lo] to e.words[hi-1], for crossing x
+  function string open_block_fault(ctc_event e, int i, int len, int lo, int hi, longint x);
+    bit [MAX_CH-1:0] open;
+    bit [31:0] seen_hits[$], model_hits[$];
+    bit [31:0] seen_word, model_word;
+    int previous, seen_open, model_open;
+    open = model.open_ch[x];
+    seen_word  = (len > 0) ? words[i] : {WT_XING, 3'(x - e.first), 9'd0, 12'(model.bcid(x))};
+    model_word = (hi > lo) ? e.words[lo] : {WT_XING, 3'(x - e.first), 9'd0, 12'(model.bcid(x))};
+    if ((len > 0 && seen_word[22]) || (hi > lo && model_word[22]))
+      return $sformatf("truncated record of crossing %0d with open hits, which the check does not cover", x);
+    if (seen_word[31:21] !== model_word[31:21] || seen_word[11:0] !== model_word[11:0])
+      return $sformatf("crossing word of crossing %0d: %08h, expected %08h", x, seen_word, model_word);
+    previous = -1;
+    seen_open = 0;
+    for (int j = 1; j < len; j++) begin
+      bit [31:0] w;
+      w = words[i + j];
+      if (w[31:28] != WT_HIT || w[27:25] != 0 || w[15:14] != 0 || w[7:6] != 0 || w[13:8] >= BINS ||
+          int'(w[23:16]) >= n_ch || int'(w[23:16]) <= previous)
+        return $sformatf("crossing %0d, hit word %08h", x, w);
+      previous = int'(w[23:16]);
+      if (open[w[23:16]]) seen_open++;
+      else seen_hits.push_back(w);
+    end
+    model_open = 0;
+    for (int j = lo + 1; j < hi; j++) begin
+      if (open[e.words[j][23:16]]) model_open++;
+      else model_hits.push_back(e.words[j]);
+    end
+    if (seen_hits != model_hits)
+      return $sformatf("crossing %0d: hits of channels outside the open ones differ", x);
+    if (int'(seen_word[20:12]) - seen_open != int'(model_word[20:12]) - model_open)
+      return $sformatf("crossing %0d: COUNT %0d with %0d open hits, expected %0d with %0d", x,
+                       seen_word[20:12], seen_open, model_word[20:12], model_open);
+    return "";
+  endfunction
+
   function void check_primitive(longint n);
     while (exp_prim.size() > 0 && exp_prim_cycle[0] + 10 < n) begin
       fail($sformatf("primitive missing: %s", exp_prim[0].sprint()));
@@ -504,7 +617,9 @@ class ctc_env;
         if (k > k_max) k_max = k;
         if (k != TRIG_LATENCY) fail($sformatf("primitive of crossing %0d after %0d cycles", p.xing, k));
       end
-      if (vif.trig_bcid !== p.bcid || vif.trig_count !== p.count || vif.trig_strip !== p.strip ||
+      // Candidates of a crossing that an irregular strobe leaves open are free
+      if (model.open_prim.exists(p.xing)) open_prims_seen++;
+      else if (vif.trig_bcid !== p.bcid || vif.trig_count !== p.count || vif.trig_strip !== p.strip ||
           vif.trig_layers !== p.layers || vif.trig_overflow !== p.overflow)
         fail($sformatf("primitive mismatch\n  expected %s\n  seen     bcid=%0d count=%0d strip=%06h layers=%04h ovf=%0d",
                        p.sprint(), vif.trig_bcid, vif.trig_count, vif.trig_strip, vif.trig_layers,
@@ -801,6 +916,7 @@ class ctc_env;
     i2c_check(A_EVCNT_LO, 2);
     i2c_check(A_DROP_CNT, n_boards);
     i2c_check(A_L1_SBE_CNT, 2);
+    i2c_check(A_L1_STALE_CNT, 1);
     i2c_check(A_BUSY_EVENT_CNT, 1);
     i2c_check(A_TP_IGNORED_CNT, 2);
     i2c_check(A_READOUT_STATUS, 1);
@@ -826,6 +942,9 @@ class ctc_env;
     $display("SUMMARY %s hits pushed=%0d merged=%0d dropped=%0d tracks=%0d noise=%0d l1a=%0d frames=%0d sbe=%0d dbe=%0d resets=%0d",
              test_name, model.hits_pushed, model.hits_merged, model.hits_dropped, hits.tracks,
              hits.noise_pulses, l1a_sent, frames_sent, sbe_injected, dbe_injected, resets_done);
+    if (model.strobe_err_cnt > 0)
+      $display("SUMMARY %s open events=%0d open blocks=%0d open primitives=%0d void records=%0d",
+               test_name, open_events_checked, open_blocks_checked, open_prims_seen, model.void_xing.size());
     cov.report();
   endfunction
 

@@ -56,6 +56,9 @@ class ctc_tests extends ctc_env;
       "strobe_error":    test_strobe_error();
       "run_lost":        test_run_lost();
       "write_race":      test_write_race();
+      "strobe_l1a":      test_strobe_l1a();
+      "l1a_dense":       test_l1a_dense();
+      "ready_held":      test_ready_held();
       default: fail($sformatf("no test named %s", test_name));
     endcase
     finish();
@@ -1235,6 +1238,183 @@ class ctc_tests extends ctc_env;
     wait_crossings(300);
     drain();
     final_reads();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Irregular strobes under traffic, with windows over the crossings around
+  // -------------------------------------------------------------------------
+  task automatic test_strobe_l1a();
+    bit [15:0] windows[3] = '{16'h0025, 16'h0013, 16'h0045};
+    max_cycles = 1_500_000;
+    hits.noise_ppm = 20000;
+    hits.track_ppm = 30000;
+    ready_mode = READY_ALWAYS;
+    l1a_enable = 1;
+    l1a_mean = 12;
+    for (int round = 0; round < 3; round++) begin
+      fc_write(A_L1_LATENCY, 16'd40);
+      fc_write(A_WINDOW, windows[round]);
+      fc_flush();
+      fc_commit_now();
+      for (int i = 0; i < 14; i++) begin
+        longint at, x;
+        wait_crossings($urandom_range(100, 160));
+        // The strobe cycle is phase 0 of crossing x, or lies inside it
+        at = 10 * (clock.cycle / 10 + 6);
+        x  = model.xing + (at - model.xing_cycle) / 10;
+        if ((i + round) % 2 == 0) strobe_drop_cycle = at;
+        else strobe_extra_cycle = at + $urandom_range(1, 9);
+        // L1As released in the crossings around the strobe, and L1As whose
+        // windows cover every crossing from x-12 to x+24
+        // After a strobe at a wrong phase, the frame meant for x+1 reaches x+2
+        for (longint d = x - 2; d <= x + 3; d++)
+          if (strobe_drop_cycle == at || d <= x || d > x + 2) schedule(d, FC_L1A);
+        for (longint t = x - 12; t <= x + 24; t++) schedule(t + 40, FC_L1A);
+        wait_crossings(80);
+        i2c_check(A_TIMING_STATUS, 6);
+      end
+    end
+    wait_crossings(200);
+    drain();
+    final_reads();
+    if (model.strobe_err_cnt == 0) fail("no strobe error stimulated");
+    if (open_events_checked == 0) fail("no window held hits left open by a strobe");
+  endtask
+
+  // -------------------------------------------------------------------------
+  // L1As in every crossing or every second one, dense and no-data windows
+  // -------------------------------------------------------------------------
+  function int events_queued();
+    return model.event_queue.size() + model.released.size() + model.cmd_queue[CMD_L1A].size();
+  endfunction
+
+  // L1As every spacing crossings until count are sent; a stretch stops
+  // early when 100 events are queued, short of the last two descriptor
+  // entries, whose outcome depends on the packer's progress
+  task automatic dense_stretch(int spacing, int count, string what);
+    int start;
+    longint first;
+    start = l1a_sent;
+    first = clock.cycle;
+    l1a_min_spacing = spacing;
+    l1a_mean = spacing;
+    l1a_enable = 1;
+    while (l1a_sent - start < count && events_queued() < 100) wait_crossings(1);
+    l1a_enable = 0;
+    $display("STRETCH %s: %0d L1As every %0d crossings over %0d crossings, %0d queued", what,
+             l1a_sent - start, spacing, (clock.cycle - first) / 10, events_queued());
+  endtask
+
+  task automatic wait_queued_below(int count);
+    longint start;
+    start = clock.cycle;
+    while (events_queued() >= count) begin
+      wait_crossings(1);
+      if (clock.cycle - start > 400_000) begin
+        fail($sformatf("%0d events still queued after %0d cycles", events_queued(), clock.cycle - start));
+        break;
+      end
+    end
+  endtask
+
+  task automatic reset_now();
+    reset_start.push_back(clock.cycle + 3 + $urandom_range(0, 9));
+    reset_length.push_back($urandom_range(2, 25));
+    while (!reset_in(clock.cycle + 1)) @(posedge vif.clk);
+    while (reset_in(clock.cycle + 1)) @(negedge vif.clk);
+  endtask
+
+  task automatic test_l1a_dense();
+    int pres[3] = '{0, 2, 4};
+    max_cycles = 3_000_000;
+    hits.track_ppm = 100000;
+    ready_mode = READY_ALWAYS;
+    directed_after_reset = 1;
+    for (int round = 0; round < 3; round++) begin
+      if (round > 0) reset_now();
+
+      // No-data windows from the first crossing after reset, while the
+      // window and the longest latency are set
+      hits.noise_ppm = 20000;
+      l1a_min_spacing = 1;
+      l1a_mean = 1;
+      l1a_enable = 1;
+      fc_write(A_L1_LATENCY, 16'd480);
+      fc_write(A_WINDOW, 16'((pres[round] << 4) | 5));
+      fc_flush();
+      fc_commit_now();
+      dense_stretch(1, 420 - int'(model.xing), "no-data windows");
+      wait_queued_below(20);
+
+      // Records of 5% and 40% occupancy, ready always high
+      hits.noise_ppm = 50000;
+      wait_crossings(10);
+      dense_stretch(1, 400, "5% every crossing");
+      wait_queued_below(20);
+      dense_stretch(2, 400, "5% every second crossing");
+      wait_queued_below(20);
+      hits.noise_ppm = 400000;
+      wait_crossings(10);
+      dense_stretch(1, 400, "40% every crossing");
+      wait_queued_below(20);
+      dense_stretch(2, 400, "40% every second crossing");
+      wait_queued_below(20);
+
+      // Ready at random, then held low
+      ready_mode = READY_RANDOM;
+      ready_pct = 50;
+      dense_stretch(1 + round % 2, 400, "40%, ready at random");
+      ready_mode = READY_ALWAYS;
+      wait_queued_below(20);
+      ready_mode = READY_STALL;
+      dense_stretch(2 - round % 2, 90, "40%, ready held low");
+      wait_crossings(100);
+      ready_mode = READY_ALWAYS;
+      wait_queued_below(20);
+    end
+    hits.noise_ppm = 20000;
+    drain();
+    final_reads();
+    if (busy_events_seen == 0) fail("no busy event was produced");
+  endtask
+
+  // -------------------------------------------------------------------------
+  // m_data_ready held low for thousands of crossings at the longest latency
+  // -------------------------------------------------------------------------
+  task automatic test_ready_held();
+    bit [15:0] windows[3] = '{16'h0045, 16'h0005, 16'h0025};
+    int holds[3] = '{6000, 8000, 3000};
+    max_cycles = 1_500_000;
+    hits.noise_ppm = 20000;
+    hits.track_ppm = 30000;
+    l1a_mean = 40;
+    l1a_min_spacing = 2;
+    ready_mode = READY_ALTERNATE;
+    for (int round = 0; round < 3; round++) begin
+      fc_write(A_L1_LATENCY, 16'd480);
+      fc_write(A_WINDOW, windows[round]);
+      fc_flush();
+      fc_commit_now();
+      l1a_enable = 1;
+      wait_crossings(600);
+      ready_mode = READY_STALL;
+      wait_crossings(holds[round]);
+      $display("HOLD %0d crossings: %0d events queued, %0d busy so far", holds[round], events_queued(),
+               model.busy_event_cnt);
+      // L1As wait while the queue drains, short of the last descriptor entries
+      l1a_enable = 0;
+      ready_mode = READY_ALWAYS;
+      wait_queued_below(60);
+      l1a_enable = 1;
+      ready_mode = READY_RANDOM;
+      ready_pct = 30;
+      wait_crossings(1000);
+      ready_mode = READY_ALTERNATE;
+    end
+    drain();
+    final_reads();
+    if (busy_events_seen == 0 || run_events_seen == 0)
+      fail($sformatf("%0d busy events and %0d in runs; both are needed", busy_events_seen, run_events_seen));
   endtask
 
 endclass
