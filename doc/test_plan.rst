@@ -41,8 +41,17 @@ computes the following:
 * the scan monitor: both banks of the fine-time, BCID and three-bunch
   histograms, the swap crossing S, the frozen point after S+512, release,
   sweep and the waiting swap;
-* level-1 words corrected or flagged after a bit flip, strobe errors and the
-  crossing that an early strobe inserts.
+* level-1 words corrected or flagged after a bit flip, window records read
+  after their overwrite and counted in ``L1_STALE_CNT``, strobe errors, and
+  the crossing that a strobe at a wrong phase inserts, with the two records
+  it voids and the hits it leaves open.
+
+Around a strobe at a wrong phase the model marks every leading edge that
+falls in the 16 cycles either side of each cut, or in the dead time of such
+an edge, as open. The channel of an open hit is open in the record of its
+assigned crossing and of the crossing after it, because the block's bins
+after the cut run up to 36 bins ahead of the model's. The testbench compares
+the other channels of such a record exactly.
 
 The specification leaves the length of a sweep and of the drain after
 S+512 open. The model takes them from what the testbench has seen in
@@ -172,6 +181,18 @@ fixed seed of the following table.
                                        the commit after the register is rewritten
    strobe_error                4       Three missing strobes and three strobes at a wrong
                                        phase under traffic, status and counter reads
+   strobe_l1a                  4       21 missing strobes and 21 strobes at a wrong phase
+                                       under traffic, with L1As released next to each strobe
+                                       and windows over every crossing from 12 before to 24
+                                       after it, three window settings
+   l1a_dense                   4       L1As in every crossing and every second crossing, window
+                                       length 5 with WIN_PRE 0, 2 and 4, no-data windows from
+                                       the first crossing after reset, records at 5% and 40%
+                                       occupancy, ready always high, at random and held low,
+                                       two resets
+   ready_held                  4       ``m_data_ready`` held low for 6,000, 8,000 and 3,000
+                                       crossings under 1 MHz L1As at the longest latency, busy
+                                       events and runs, ``L1_STALE_CNT``
    run_lost                    4       130 L1As with ``m_data_ready`` low, then 24 ECRs each
                                        followed by two L1As, ``RUN_LOST`` and its clear
    write_race                  4       I2C and fast-command writes to one address with the I2C
@@ -229,7 +250,11 @@ tests that reach each of their features are given in the following table.
    Test pulses through the cable model            hist_swap, cal_align
    Level-1 single and double errors, re-reads     l1_upset
    Scrub of an active copy, refused commit        cfg_upset
-   Missing and early strobes                      strobe_error
+   Missing and early strobes                      strobe_error, strobe_l1a
+   Windows over a strobe at a wrong phase         strobe_l1a
+   L1As in every crossing, matcher queue          l1a_dense
+   ``L1_STALE_CNT``                               every test (final reads),
+                                                  ready_held
    ``RUN_LOST`` and its clear                     run_lost
    I2C and fast-command write on one address      write_race
    ``READOUT_STATUS``, ``TP_STATUS``, ``BCID``,   every test (final reads)
@@ -382,7 +407,15 @@ The following items are not verified at the top level, or only in part:
   requested while another is armed or during the drain after S, and
   increments lost by the fine-time histogram (``HIST_LOST``) are not
   stimulated.
-* Primitives and L1A windows of the crossings next to an irregular strobe
-  are not compared, as the specification leaves them open.
+* Around a strobe at a wrong phase, the hits that the specification leaves
+  open are checked only in form (channel order and field ranges), and the
+  primitives of the crossings that hold them, and of crossings X-2 to X,
+  are not compared. A truncated record that holds open hits is outside the
+  check and fails the test. strobe_error goes quiet around each strobe, and
+  strobe_l1a covers the windows next to it.
+* The model does not follow the descriptor entries, so a slot decision with
+  a free slot while 126 or more events are queued is reported as an
+  unspecified case. l1a_dense and ready_held pause their L1As before that
+  point.
 * Which busy L1As of a stall become runs is left open by the specification,
   so run_lost checks the form and number of busy events, not their L1IDs.
