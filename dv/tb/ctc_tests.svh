@@ -1399,6 +1399,14 @@ class ctc_tests extends ctc_env;
       wait_crossings(600);
       ready_mode = READY_STALL;
       wait_crossings(holds[round]);
+      // The last hold ends with L1As in 100 consecutive crossings
+      if (round == 2) begin
+        l1a_min_spacing = 1;
+        l1a_mean = 1;
+        wait_crossings(100);
+        l1a_min_spacing = 2;
+        l1a_mean = 40;
+      end
       $display("HOLD %0d crossings: %0d events queued, %0d busy so far", holds[round], events_queued(),
                model.busy_event_cnt);
       // L1As wait while the queue drains, short of the last descriptor entries
