@@ -413,9 +413,9 @@ The following items are not verified at the top level, or only in part:
   are not compared. A truncated record that holds open hits is outside the
   check and fails the test. strobe_error goes quiet around each strobe, and
   strobe_l1a covers the windows next to it.
-* The model does not follow the descriptor entries, so a slot decision with
-  a free slot while 126 or more events are queued is reported as an
-  unspecified case. l1a_dense and ready_held pause their L1As before that
-  point.
+* The model does not follow the descriptor entries, so it gives a slot to
+  an L1A that finds one free even where the last two entries would turn it
+  busy. l1a_dense and ready_held pause their L1As before 100 events are
+  queued, so that case does not arise in them.
 * Which busy L1As of a stall become runs is left open by the specification,
   so run_lost checks the form and number of busy events, not their L1IDs.

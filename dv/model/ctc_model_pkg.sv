@@ -26,7 +26,6 @@ package ctc_model_pkg;
   localparam int L1_DEPTH     = 512;
   localparam int L1_WRITTEN   = 5;
   localparam int MATCH_LAG    = 0;
-  localparam int DESC_ENTRIES = 128;
   localparam int CUT_CYCLES   = 16;
 
   // Fast-command data bits
@@ -1430,10 +1429,6 @@ package ctc_model_pkg;
         bit busy;
         cmd  = released.pop_front();
         busy = (slots_used >= EVENT_SLOTS);
-        // With a free slot, the last two descriptor entries turn the L1A busy
-        if (!busy && event_queue.size() >= DESC_ENTRIES - 2)
-          warnings.push_back($sformatf("L1A of crossing %0d with a free slot and %0d events queued",
-                                       cmd.release_xing, event_queue.size()));
         if (!busy) slots_used++;
         else if (busy_event_cnt < 65535) busy_event_cnt++;
         event_queue.push_back(build_event(cmd, busy));
