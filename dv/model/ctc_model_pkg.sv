@@ -1437,12 +1437,11 @@ package ctc_model_pkg;
     endfunction
 
     // A strobe at a wrong phase and the regular strobe after it. The first
-    // starts crossing x = xing+1 and cuts crossing xing short to cut cycles;
-    // the second starts x+1 and cuts x short. The model steps x with no
-    // samples, so its bins of x are a gap that the block never sees.
-    function void strobe_between(int cut);
-      longint x;
-      x = xing + 1;
+    // starts crossing x and cuts crossing x-1 short to cut cycles; the
+    // second starts x+1 and cuts x short. The model steps x with no samples,
+    // so its bins of x are a gap that the block never sees. Open edges reach
+    // 16 cycles back, so this is called before the model steps x-2.
+    function void strobe_between(longint x, int cut);
       void_xing[x - 3] = 1;
       void_xing[x - 2] = 1;
       for (longint p = x - 2; p <= x; p++) open_prim[p] = 1;

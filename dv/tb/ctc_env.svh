@@ -85,6 +85,7 @@ class ctc_env;
   longint           strobe_extra_cycle;
   longint           strobe_drop_cycle;
   longint           extra_strobe_seen;
+  longint           strobe_noted;
   bit               irregular_xing[longint];
   bit [BINS-1:0]    zero_vec[];
   bit               keep_events;
@@ -200,8 +201,14 @@ class ctc_env;
       vif.fcmd_valid = fv;
       vif.fcmd_frame = fr;
       // The crossing that an early strobe inserted, with no frame and no hit
+      // Edges up to 16 cycles before the strobe are open, so the model
+      // learns of it two crossings ahead
+      if (rst_n && model.running && strobe_extra_cycle > n && strobe_extra_cycle < n + 30 &&
+          strobe_extra_cycle != strobe_noted) begin
+        model.strobe_between(model.xing + 2 + (strobe_extra_cycle - n) / 10, int'(strobe_extra_cycle % 10));
+        strobe_noted = strobe_extra_cycle;
+      end
       if (rst_n && extra_strobe_seen >= 0) begin
-        model.strobe_between(int'(extra_strobe_seen % 10));
         model.step_crossing(zero_vec, 1'b0, 16'h0, extra_strobe_seen);
         model.cycle0 -= 10;
         model.strobe_err_cnt = model.sat16(model.strobe_err_cnt + 2);
@@ -565,8 +572,8 @@ class ctc_env;
     bit [31:0] seen_word, model_word;
     int previous, seen_open, model_open;
     open = model.open_ch[x];
-    seen_word  = (len > 0) ? words[i] : {WT_XING, 3'(x - e.first), 9'd0, 12'(model.bcid(x))};
-    model_word = (hi > lo) ? e.words[lo] : {WT_XING, 3'(x - e.first), 9'd0, 12'(model.bcid(x))};
+    seen_word  = (len > 0) ? words[i] : {WT_XING, 3'(x - e.first), 13'd0, 12'(model.bcid(x))};
+    model_word = (hi > lo) ? e.words[lo] : {WT_XING, 3'(x - e.first), 13'd0, 12'(model.bcid(x))};
     if ((len > 0 && seen_word[22]) || (hi > lo && model_word[22]))
       return $sformatf("truncated record of crossing %0d with open hits, which the check does not cover", x);
     if (seen_word[31:21] !== model_word[31:21] || seen_word[11:0] !== model_word[11:0])
