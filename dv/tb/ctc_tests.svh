@@ -1635,78 +1635,6 @@ class ctc_tests extends ctc_env;
       @(posedge vif.clk);
       if (clock.cycle - start > 100_000) begin
         fail($sformatf("%0d events still expected", model.event_queue.size()));
-  // -------------------------------------------------------------------------
-  // Irregular strobes under traffic, with windows over the crossings around
-  // -------------------------------------------------------------------------
-  task automatic test_strobe_l1a();
-    bit [15:0] windows[3] = '{16'h0025, 16'h0013, 16'h0045};
-    max_cycles = 1_500_000;
-    hits.noise_ppm = 20000;
-    hits.track_ppm = 30000;
-    ready_mode = READY_ALWAYS;
-    l1a_enable = 1;
-    l1a_mean = 12;
-    for (int round = 0; round < 3; round++) begin
-      fc_write(A_L1_LATENCY, 16'd40);
-      fc_write(A_WINDOW, windows[round]);
-      fc_flush();
-      fc_commit_now();
-      for (int i = 0; i < 14; i++) begin
-        longint at, x;
-        wait_crossings($urandom_range(100, 160));
-        // The strobe cycle is phase 0 of crossing x, or lies inside it
-        at = 10 * (clock.cycle / 10 + 6);
-        x  = model.xing + (at - model.xing_cycle) / 10;
-        if ((i + round) % 2 == 0) strobe_drop_cycle = at;
-        else strobe_extra_cycle = at + $urandom_range(1, 9);
-        // L1As released in the crossings around the strobe, and L1As whose
-        // windows cover every crossing from x-12 to x+24
-        // After a strobe at a wrong phase, the frame meant for x+1 reaches x+2
-        for (longint d = x - 2; d <= x + 3; d++)
-          if (strobe_drop_cycle == at || d <= x || d > x + 2) schedule(d, FC_L1A);
-        for (longint t = x - 12; t <= x + 24; t++) schedule(t + 40, FC_L1A);
-        wait_crossings(80);
-        i2c_check(A_TIMING_STATUS, 6);
-      end
-    end
-    wait_crossings(200);
-    drain();
-    final_reads();
-    if (model.strobe_err_cnt == 0) fail("no strobe error stimulated");
-    if (open_events_checked == 0) fail("no window held hits left open by a strobe");
-  endtask
-
-  // -------------------------------------------------------------------------
-  // L1As in every crossing or every second one, dense and no-data windows
-  // -------------------------------------------------------------------------
-  function int events_queued();
-    return model.event_queue.size() + model.released.size() + model.cmd_queue[CMD_L1A].size();
-  endfunction
-
-  // L1As every spacing crossings until count are sent; a stretch stops
-  // early when 100 events are queued, short of the last two descriptor
-  // entries, whose outcome depends on the packer's progress
-  task automatic dense_stretch(int spacing, int count, string what);
-    int start;
-    longint first;
-    start = l1a_sent;
-    first = clock.cycle;
-    l1a_min_spacing = spacing;
-    l1a_mean = spacing;
-    l1a_enable = 1;
-    while (l1a_sent - start < count && events_queued() < 100) wait_crossings(1);
-    l1a_enable = 0;
-    $display("STRETCH %s: %0d L1As every %0d crossings over %0d crossings, %0d queued", what,
-             l1a_sent - start, spacing, (clock.cycle - first) / 10, events_queued());
-  endtask
-
-  task automatic wait_queued_below(int count);
-    longint start;
-    start = clock.cycle;
-    while (events_queued() >= count) begin
-      wait_crossings(1);
-      if (clock.cycle - start > 400_000) begin
-        fail($sformatf("%0d events still queued after %0d cycles", events_queued(), clock.cycle - start));
         break;
       end
     end
@@ -2096,6 +2024,85 @@ class ctc_tests extends ctc_env;
     for (int len = 1; len <= 5; len++) require(cov.n_win_len[len] > 0, $sformatf("an event of window length %0d", len));
     require(cov.flag_count(3, 1) > 0, "an event with NODATA");
     require(cov.flag_count(2, 1) > 0, "an event with BCID_NA");
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Irregular strobes under traffic, with windows over the crossings around
+  // -------------------------------------------------------------------------
+  task automatic test_strobe_l1a();
+    bit [15:0] windows[3] = '{16'h0025, 16'h0013, 16'h0045};
+    max_cycles = 1_500_000;
+    hits.noise_ppm = 20000;
+    hits.track_ppm = 30000;
+    ready_mode = READY_ALWAYS;
+    l1a_enable = 1;
+    l1a_mean = 12;
+    for (int round = 0; round < 3; round++) begin
+      fc_write(A_L1_LATENCY, 16'd40);
+      fc_write(A_WINDOW, windows[round]);
+      fc_flush();
+      fc_commit_now();
+      for (int i = 0; i < 14; i++) begin
+        longint at, x;
+        wait_crossings($urandom_range(100, 160));
+        // The strobe cycle is phase 0 of crossing x, or lies inside it
+        at = 10 * (clock.cycle / 10 + 6);
+        x  = model.xing + (at - model.xing_cycle) / 10;
+        if ((i + round) % 2 == 0) strobe_drop_cycle = at;
+        else strobe_extra_cycle = at + $urandom_range(1, 9);
+        // L1As released in the crossings around the strobe, and L1As whose
+        // windows cover every crossing from x-12 to x+24
+        // After a strobe at a wrong phase, the frame meant for x+1 reaches x+2
+        for (longint d = x - 2; d <= x + 3; d++)
+          if (strobe_drop_cycle == at || d <= x || d > x + 2) schedule(d, FC_L1A);
+        for (longint t = x - 12; t <= x + 24; t++) schedule(t + 40, FC_L1A);
+        wait_crossings(80);
+        i2c_check(A_TIMING_STATUS, 6);
+      end
+    end
+    wait_crossings(200);
+    drain();
+    final_reads();
+    if (model.strobe_err_cnt == 0) fail("no strobe error stimulated");
+    if (open_events_checked == 0) fail("no window held hits left open by a strobe");
+  endtask
+
+  // -------------------------------------------------------------------------
+  // L1As in every crossing or every second one, dense and no-data windows
+  // -------------------------------------------------------------------------
+  function int events_queued();
+    return model.event_queue.size() + model.released.size() + model.cmd_queue[CMD_L1A].size();
+  endfunction
+
+  // L1As every spacing crossings until count are sent; a stretch stops
+  // early when 100 events are queued, short of the last two descriptor
+  // entries, whose outcome depends on the packer's progress
+  task automatic dense_stretch(int spacing, int count, string what);
+    int start;
+    longint first;
+    start = l1a_sent;
+    first = clock.cycle;
+    l1a_min_spacing = spacing;
+    l1a_mean = spacing;
+    l1a_enable = 1;
+    while (l1a_sent - start < count && events_queued() < 100) wait_crossings(1);
+    l1a_enable = 0;
+    $display("STRETCH %s: %0d L1As every %0d crossings over %0d crossings, %0d queued", what,
+             l1a_sent - start, spacing, (clock.cycle - first) / 10, events_queued());
+  endtask
+
+  task automatic wait_queued_below(int count);
+    longint start;
+    start = clock.cycle;
+    while (events_queued() >= count) begin
+      wait_crossings(1);
+      if (clock.cycle - start > 400_000) begin
+        fail($sformatf("%0d events still queued after %0d cycles", events_queued(), clock.cycle - start));
+        break;
+      end
+    end
+  endtask
+
   task automatic reset_now();
     reset_start.push_back(clock.cycle + 3 + $urandom_range(0, 9));
     reset_length.push_back($urandom_range(2, 25));
