@@ -85,3 +85,43 @@ plan.
    SR-6  Two tracks whose roads touch form one run and    High      Runs are cut into segments of 2W+1 roads,   ``coinc_boards4_seed1``,
          give one candidate at a strip neither hit.                 one candidate each.                         ``coinc_boards16_seed1``
    ====  ===============================================  ========  ==========================================  ==============================
+
+4 Release Read
+==============
+
+A read of the RTL, the test lists and the coverage report before release
+1.0 found the cases in the following table. Each was fixed in the
+specification and the RTL, and the covering test failed on the design as it
+stood.
+
+.. table:: Release read
+
+   ====  ===============================================  ========  ==========================================  ==============================
+   ID    Failing case                                     Severity  Fix                                         Covered by
+   ====  ===============================================  ========  ==========================================  ==============================
+   RR-1  L1As in every crossing with no-data windows      High      Record writes take the slot storage port    ``l1a_dense``,
+         and the serializer always ready. Packer reads              first and a packer read waits a cycle, so   ``derand_random``,
+         hold matcher records back, the 16-entry L1A                every record is taken once its L1A is       ``make formal``
+         queue fills and 15 L1As leave no event.                    decided. The queue bound is proved.
+   RR-2  A strobe at a wrong phase. A deskew record is    High      Each level-1 record stores bits 15:9 of     ``strobe_l1a``,
+         skipped and its neighbour written twice, and               its crossing, and a read whose entry        ``l1buf_random``
+         the skipped ring entry returns the record of               holds another crossing is no-data and
+         the crossing 512 earlier.                                  counted. Deskew records are numbered by
+                                                                    count, and the record whose crossing A+2
+                                                                    was cut short is void.
+   RR-3  A window record read after the ring overwrote    Medium    Such a read is no-data and counted in       ``l1buf_random``,
+         it returns newer data.                                     ``L1_STALE_CNT``.                           ``ready_held``
+   RR-4  A shadow register flips in the 36 cycles         Medium    Each commit group is checked again in its   ``cfg_seed1``
+         between the commit's parity check and the                  own load cycle and keeps its old values
+         load of its group, and reaches the active                  when the check fails, counted in
+         copies unchecked.                                          ``LOAD_ERR_CNT``.
+   RR-5  Reset released with SCL high and SDA low. The    Medium    The filter restarts low, and a START needs  ``cfg_seed1``,
+         target takes it for a START and acknowledges               a filtered idle bus before it.              ``i2c_reset_states``
+         the next byte.
+   RR-6  An I2C and a fast-command write complete in one  Low       The completion cycle of an I2C write is     ``write_race``
+         cycle. The order cannot be tested because the              given in port cycles from the SCL pin.
+         I2C completion cycle was not specified.
+   RR-7  A register-array RAM of 40, 160 or 223 words     Low       Addresses at or above the depth read        ``wrap_ram_sp_odd_flops``,
+         read past its end gives x in simulation and                zeros.                                      ``make elab``
+         any value in the netlist.
+   ====  ===============================================  ========  ==========================================  ==============================
