@@ -442,6 +442,39 @@ the window. The default is ``WIN_LEN = 3``, ``WIN_PRE = 1`` (T-1, T, T+1).
 range every window record is written before it is read and is not yet
 overwritten, for L1As in every crossing.
 
+The matcher holds released L1As in a queue of 16 entries and issues at most
+one level-1 read per cycle. An L1A reads its window and, where they fall
+outside it, T-1 and T+1 (section 8.5), so it needs 1 to 6 reads. A window
+read is issued only when it reserves one of the 4 entries in which window
+records wait for the derandomizer. An L1A leaves the queue when its last
+read is issued.
+
+The queue holds at most N = 2 L1As, so an L1A never finds it full. The
+bound rests on the following rules:
+
+* L1As are released at most one per crossing (section 4.4) and reach the
+  matcher at (r, 3).
+* The level-1 buffer refuses reads only in its write cycle, one per
+  crossing, and answers 3 cycles after it accepts a read.
+* The derandomizer takes a record in every cycle from (r+1, 0), the cycle
+  after the slot decision of its L1A (section 9.3).
+
+The L1A of crossing r issues its first read at (r, 5). Up to 4 window reads
+are issued before any of its records can be taken, and the fifth waits for
+the first take at (r+1, 0). The sixth read, T-1 or T+1, needs no entry. With
+one refused cycle per crossing and the last records of the previous L1A
+still reserved, the last read is issued in crossing r+1, so the L1A has
+left the queue before the L1A of crossing r+2 arrives. A window record
+reaches the derandomizer at (r, 9) at the earliest, so it waits at most
+B = 1 cycle to be taken. Both bounds are proved by ``make formal``.
+
+Stream requests, one every 4 crossings with 4 reads each, will share the
+queue. Over any 4 crossings the L1As and one stream request need at most
+28 reads against the 36 cycles in which the buffer accepts reads, so the
+backlog does not grow from one request to the next. A stream request delays
+the L1As queued behind it by its 4 reads and at most one refused cycle, which
+adds at most one L1A and the request itself to the queue: 4 entries of 16.
+
 8.4 No-data records
 -------------------
 
@@ -505,6 +538,28 @@ between busy single events and runs is not specified beyond these rules.
 Every L1ID still appears exactly once and in order, except after
 ``RUN_LOST``. The derandomizer holds up to 32 L1As whose records have not all
 arrived, which covers the matcher's queue of 16 and the L1As it is reading.
+
+9.3 Record intake and slot store
+--------------------------------
+
+The window records of an L1A released in crossing r are taken from the
+matcher in every cycle from (r+1, 0), the cycle after its slot decision, in
+which one is offered. Nothing else holds a record back, neither the packer
+nor the readout stream. Records of a busy L1A are taken and dropped.
+
+The slot store has one port. It is written with every kept record of a
+slotted event in the cycle in which the record is taken, and read by the
+packer one record at a time. A record write takes the port first. A packer
+read that meets a record write in one cycle is held and done in the next
+cycle without a write, and its data follow one cycle later. The packer
+issues its next read only after the data of the previous one have arrived,
+so at most one read is held. The read data hold until the next read. Event
+content and order do not depend on when a read is done.
+
+The wait of a held read is bounded by the longest run of record writes in
+consecutive cycles. With the matcher of section 8.3 a held read waits at
+most 5 cycles, so a slot read returns its data 1 to 6 cycles after it is
+issued.
 
 10 Event Format
 ===============
@@ -845,4 +900,6 @@ resource.
    Close, completion and leading edge in one cycle    Close, completion, edge (6.2)
    L1A in the first crossing after reset              Served with no-data records (8.4)
    L1A with no free slot                              Busy header-only event (9.1)
+   Record write and packer slot read in one cycle     Write first, read held to the next cycle
+                                                      without a write (9.3)
    =================================================  ============================================

@@ -256,8 +256,9 @@ module ctc_derand #(
   // ---------------------------------------------------------------------------
   // Record intake
   // ---------------------------------------------------------------------------
-  // Packer reads take the storage port first. A record waits while its L1A
-  // has no decision yet or while the port is read.
+  // A record is taken in every cycle after its L1A's slot decision. Record
+  // writes take the storage port first, and a packer read that meets one is
+  // held and done in the next cycle the port is free.
   reg  [        2:0] rec_pos_reg;
   reg                acc_nodata_reg;
   reg                acc_dbe_reg;
@@ -267,7 +268,6 @@ module ctc_derand #(
   reg  [WIN_MAX-1:0] acc_keep_reg;
   reg  [WIN_MAX-1:0] acc_xonly_reg;
 
-  wire               drd_read;
   wire               rec_nodata;
   wire               rec_dbe;
   wire               rec_sbe;
@@ -285,8 +285,7 @@ module ctc_derand #(
   wire [WIN_MAX-1:0] fin_xonly;
   wire [        2:0] fin_len;
 
-  assign drd_read = s_drd_valid & rst_n;
-  assign s_rec_ready = rst_n & pend_valid & ~s_drd_valid;
+  assign s_rec_ready = rst_n & pend_valid;
   assign rec_take = s_rec_valid & s_rec_ready;
   assign rec_done = rec_take & s_rec_last;
 
@@ -337,13 +336,24 @@ module ctc_derand #(
   // ---------------------------------------------------------------------------
   // Slot storage
   // ---------------------------------------------------------------------------
+  // The packer waits for each read before it issues the next, so one held
+  // read is enough and a held read never meets a new one.
+  reg                     hold_valid_reg;
+  reg  [STORE_ADDR_W-1:0] hold_addr_reg;
+  reg                     drd_valid_reg;
+
+  wire                    drd_read;
+  wire                    read_wanted;
+  wire                    read_now;
   wire [STORE_ADDR_W-1:0] write_addr;
   wire [STORE_ADDR_W-1:0] read_addr;
   wire [     STORE_W-1:0] store_rdata;
-  reg                     drd_valid_reg;
 
-  assign write_addr = {head_slot, rec_pos_reg};
-  assign read_addr  = {s_drd_slot, s_drd_pos};
+  assign drd_read    = s_drd_valid & rst_n;
+  assign read_wanted = rst_n & (s_drd_valid | hold_valid_reg);
+  assign read_now    = read_wanted & ~rec_write;
+  assign write_addr  = {head_slot, rec_pos_reg};
+  assign read_addr   = hold_valid_reg ? hold_addr_reg : {s_drd_slot, s_drd_pos};
 
   ctc_ram_sp #(
       .WIDTH (STORE_W),
@@ -351,19 +361,25 @@ module ctc_derand #(
       .ADDR_W(STORE_ADDR_W)
   ) u_store (
       .clk    (clk),
-      .i_en   (drd_read | rec_write),
-      .i_we   (~drd_read),
-      .i_addr (drd_read ? read_addr : write_addr),
+      .i_en   (read_wanted | rec_write),
+      .i_we   (rec_write),
+      .i_addr (rec_write ? write_addr : read_addr),
       .i_wdata({s_rec_flags, s_rec}),
       .o_rdata(store_rdata)
   );
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      drd_valid_reg <= 1'b0;
+      hold_valid_reg <= 1'b0;
+      drd_valid_reg  <= 1'b0;
     end else begin
-      drd_valid_reg <= drd_read;
+      hold_valid_reg <= read_wanted & rec_write;
+      drd_valid_reg  <= read_now;
     end
+  end
+
+  always @(posedge clk) begin
+    if (drd_read) hold_addr_reg <= {s_drd_slot, s_drd_pos};
   end
 
   assign m_drd_valid = drd_valid_reg;
