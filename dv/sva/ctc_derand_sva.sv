@@ -26,6 +26,7 @@ module ctc_derand_sva #(
     input wire [   `CTC_WIN_MAX-1:0] m_desc_keep,
     input wire [ `CTC_RUN_CNT_W-1:0] m_desc_count,
     input wire                       s_drd_valid,
+    input wire                       m_drd_valid,
     input wire                       s_free_valid,
     input wire [ `CTC_SLOT_ID_W-1:0] s_free_slot,
     input wire                       o_reg_ack,
@@ -44,7 +45,8 @@ module ctc_derand_sva #(
     input wire                       enq_valid_reg,
     input wire [                2:0] rec_pos_reg,
     input wire                       rec_write,
-    input wire                       drd_read,
+    input wire                       read_now,
+    input wire                       hold_valid_reg,
     input wire [                7:0] desc_count_reg,
     input wire [                7:0] ram_count_reg,
     input wire                       desc_push,
@@ -125,13 +127,31 @@ module ctc_derand_sva #(
   ))
   else $error("ctc_derand: matcher record changed while stalled");
 
+  a_rec_taken_when_decided :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_rec_valid && pend_count_reg != 6'd0 |-> s_rec_ready)
+  else $error("ctc_derand: record held back after the slot decision of its L1A");
+
+  // ---------------------------------------------------------------------------
+  // Slot store port
+  // ---------------------------------------------------------------------------
   a_store_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(drd_read && rec_write))
+  assert property (@(posedge clk) disable iff (!rst_n) !(read_now && rec_write))
   else $error("ctc_derand: slot store read and written in one cycle");
 
-  a_read_blocks_records :
-  assert property (@(posedge clk) disable iff (!rst_n) s_drd_valid |-> !s_rec_ready)
-  else $error("ctc_derand: record accepted during a slot read");
+  a_read_held_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid_reg |-> !s_drd_valid)
+  else $error("ctc_derand: slot read issued while another is held");
+
+  a_held_read_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_drd_valid || hold_valid_reg) && !rec_write |-> read_now)
+  else $error("ctc_derand: slot read held with the port free");
+
+  a_read_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_drd_valid && !rec_write |=> m_drd_valid)
+  else $error("ctc_derand: slot read with the port free not answered in one cycle");
 
   // ---------------------------------------------------------------------------
   // Descriptor queue
@@ -216,6 +236,7 @@ bind ctc_derand ctc_derand_sva #(
     .m_desc_keep   (m_desc_keep),
     .m_desc_count  (m_desc_count),
     .s_drd_valid   (s_drd_valid),
+    .m_drd_valid   (m_drd_valid),
     .s_free_valid  (s_free_valid),
     .s_free_slot   (s_free_slot),
     .o_reg_ack     (o_reg_ack),
@@ -234,7 +255,8 @@ bind ctc_derand ctc_derand_sva #(
     .enq_valid_reg (enq_valid_reg),
     .rec_pos_reg   (rec_pos_reg),
     .rec_write     (rec_write),
-    .drd_read      (drd_read),
+    .read_now      (read_now),
+    .hold_valid_reg(hold_valid_reg),
     .desc_count_reg(desc_count_reg),
     .ram_count_reg (ram_count_reg),
     .desc_push     (desc_push),

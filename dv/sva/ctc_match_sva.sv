@@ -8,7 +8,9 @@ module ctc_match_sva #(
     parameter QUEUE_DEPTH = 16,
     parameter READ_LATENCY = 3,
     parameter OUT_DEPTH   = 4,
-    parameter READ_BOUND  = 150
+    parameter READ_BOUND  = 150,
+    parameter QUEUE_BOUND = 2,
+    parameter REC_WAIT_BOUND = 1
 ) (
     input wire                                   clk,
     input wire                                   rst_n,
@@ -58,6 +60,24 @@ module ctc_match_sva #(
   a_l1a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) queue_count_reg <= QUEUE_DEPTH)
   else $error("ctc_match: L1A queue count beyond its depth");
+
+  // The next two hold with the derandomizer as the record consumer. A
+  // testbench that stalls m_rec_ready at random turns them off.
+  a_l1a_queue_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count_reg <= QUEUE_BOUND)
+  else $error("ctc_match: %0d L1As queued, more than %0d", queue_count_reg, QUEUE_BOUND);
+
+  int unsigned rec_wait;
+
+  always @(posedge clk) begin
+    if (!rst_n || !(m_rec_valid && !m_rec_ready)) rec_wait <= 0;
+    else rec_wait <= rec_wait + 1;
+  end
+
+  a_rec_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rec_valid && !m_rec_ready |-> rec_wait < REC_WAIT_BOUND)
+  else $error("ctc_match: window record waiting more than %0d cycles", REC_WAIT_BOUND);
 
   a_l1a_pop_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_count_reg != 5'd0)

@@ -4,7 +4,8 @@
 `include "ctc_defs.vh"
 
 module ctc_pack_sva #(
-    parameter N_BOARDS = 16
+    parameter N_BOARDS         = 16,
+    parameter READ_LATENCY_MAX = 6
 ) (
     input wire                    clk,
     input wire                    rst_n,
@@ -71,9 +72,16 @@ module ctc_pack_sva #(
   // ---------------------------------------------------------------------------
   // Slot reads and release
   // ---------------------------------------------------------------------------
+  // A read that meets a record write in the slot store is held there
   a_read_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) m_drd_valid |=> s_drd_valid)
-  else $error("ctc_pack: slot read not answered in the next cycle");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_drd_valid |-> ##[1:READ_LATENCY_MAX] s_drd_valid)
+  else $error("ctc_pack: slot read not answered within %0d cycles", READ_LATENCY_MAX);
+
+  a_one_read_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_drd_valid |=> !m_drd_valid until s_drd_valid)
+  else $error("ctc_pack: slot read issued before the previous one was answered");
 
   a_record_present :
   assert property (@(posedge clk) disable iff (!rst_n)

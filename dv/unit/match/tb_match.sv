@@ -16,7 +16,8 @@ module tb_match #(
     parameter READY_PERCENT = 90,
     parameter STALL_PER_K   = 0,
     parameter STALL_MAX     = 60,
-    parameter ERR_PERCENT   = 4
+    parameter ERR_PERCENT   = 4,
+    parameter DERAND        = 0
 );
 
   // ---------------------------------------------------------------------------
@@ -52,7 +53,9 @@ module tb_match #(
   logic [      REC_W-1:0] rsp_rec;
   logic [            2:0] rsp_flags;
   logic                   out_valid;
-  logic                   out_ready;
+  wire                    out_ready;
+  logic                   free_ready;
+  wire                    derand_ready;
   logic [      REC_W-1:0] out_rec;
   logic [            2:0] out_flags;
   logic                   out_last;
@@ -113,6 +116,129 @@ module tb_match #(
       .m_tb_trig    (tb_trig),
       .m_tb_counts  (tb_counts)
   );
+
+  // ---------------------------------------------------------------------------
+  // Derandomizer and packer as the record consumer
+  // ---------------------------------------------------------------------------
+  // The packer reads whenever it can, with the stream always ready. The
+  // derandomizer's phase input reads 2 in the cycle of an L1A.
+  localparam DERAND_PHASE_SHIFT = PHASES - 2;
+
+  wire                      desc_valid;
+  wire                      desc_ready;
+  wire [   `CTC_L1ID_W-1:0] desc_l1id;
+  wire [   `CTC_BCID_W-1:0] desc_bcid;
+  wire [    `CTC_EVF_W-1:0] desc_flags;
+  wire [               2:0] desc_len;
+  wire [`CTC_SLOT_ID_W-1:0] desc_slot;
+  wire [  `CTC_WIN_MAX-1:0] desc_keep;
+  wire [  `CTC_WIN_MAX-1:0] desc_xing_only;
+  wire [`CTC_RUN_CNT_W-1:0] desc_count;
+  wire                      drd_valid;
+  wire [`CTC_SLOT_ID_W-1:0] drd_slot;
+  wire [               2:0] drd_pos;
+  wire                      drsp_valid;
+  wire [         REC_W-1:0] drsp_rec;
+  wire [               2:0] drsp_flags;
+  wire                      free_valid;
+  wire [`CTC_SLOT_ID_W-1:0] free_slot;
+  wire                      derand_busy;
+  wire                      derand_ack;
+  wire [   `CTC_REG_DW-1:0] derand_rdata;
+  wire [   `CTC_WORD_W-1:0] data;
+  wire                      data_valid;
+  wire                      data_last;
+  logic [`CTC_PHASE_W-1:0]  derand_phase;
+  int                       n_words = 0;
+  int                       n_trailers = 0;
+
+  assign out_ready = DERAND ? derand_ready : free_ready;
+
+  always @(*) derand_phase = `CTC_PHASE_W'((phase + DERAND_PHASE_SHIFT) % PHASES);
+
+  generate
+    if (DERAND) begin : g_derand
+      ctc_derand #(
+          .N_BOARDS(N_BOARDS)
+      ) u_derand (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .i_phase         (derand_phase),
+          .s_l1a_valid     (l1a_valid),
+          .s_l1a_l1id      (`CTC_L1ID_W'(n_l1a)),
+          .s_rec_valid     (out_valid),
+          .s_rec_ready     (derand_ready),
+          .s_rec           (out_rec),
+          .s_rec_flags     (out_flags),
+          .s_rec_last      (out_last),
+          .s_rec_bcid      (out_bcid),
+          .s_rec_bcid_na   (out_bcid_na),
+          .i_busy_threshold(`CTC_BUSY_THR_W'(2)),
+          .m_desc_valid    (desc_valid),
+          .m_desc_ready    (desc_ready),
+          .m_desc_l1id     (desc_l1id),
+          .m_desc_bcid     (desc_bcid),
+          .m_desc_flags    (desc_flags),
+          .m_desc_len      (desc_len),
+          .m_desc_slot     (desc_slot),
+          .m_desc_keep     (desc_keep),
+          .m_desc_xing_only(desc_xing_only),
+          .m_desc_count    (desc_count),
+          .s_drd_valid     (drd_valid),
+          .s_drd_slot      (drd_slot),
+          .s_drd_pos       (drd_pos),
+          .m_drd_valid     (drsp_valid),
+          .m_drd_rec       (drsp_rec),
+          .m_drd_flags     (drsp_flags),
+          .s_free_valid    (free_valid),
+          .s_free_slot     (free_slot),
+          .o_busy          (derand_busy),
+          .i_clear         (1'b0),
+          .i_reg_rd        (1'b0),
+          .i_reg_addr      (16'h0000),
+          .o_reg_ack       (derand_ack),
+          .o_reg_rdata     (derand_rdata)
+      );
+
+      ctc_pack #(
+          .N_BOARDS(N_BOARDS)
+      ) u_pack (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .s_desc_valid    (desc_valid),
+          .s_desc_ready    (desc_ready),
+          .s_desc_l1id     (desc_l1id),
+          .s_desc_bcid     (desc_bcid),
+          .s_desc_flags    (desc_flags),
+          .s_desc_len      (desc_len),
+          .s_desc_slot     (desc_slot),
+          .s_desc_keep     (desc_keep),
+          .s_desc_xing_only(desc_xing_only),
+          .s_desc_count    (desc_count),
+          .m_drd_valid     (drd_valid),
+          .m_drd_slot      (drd_slot),
+          .m_drd_pos       (drd_pos),
+          .s_drd_valid     (drsp_valid),
+          .s_drd_rec       (drsp_rec),
+          .s_drd_flags     (drsp_flags),
+          .m_free_valid    (free_valid),
+          .m_free_slot     (free_slot),
+          .m_data          (data),
+          .m_data_valid    (data_valid),
+          .m_data_last     (data_last),
+          .m_data_ready    (1'b1)
+      );
+
+      always @(posedge clk) begin
+        if (rst_n && data_valid) begin
+          n_words++;
+          if (data_last) n_trailers++;
+        end
+      end
+    end else begin : g_free
+      assign derand_ready = 1'b0;
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // Bookkeeping
@@ -348,13 +474,25 @@ module tb_match #(
   always @(posedge clk) begin
     if (stall_left > 0) begin
       stall_left--;
-      out_ready <= 1'b0;
+      free_ready <= 1'b0;
       n_stall_cycles++;
     end else if (STALL_PER_K > 0 && $urandom_range(999) < STALL_PER_K) begin
       stall_left = $urandom_range(1, STALL_MAX);
-      out_ready <= 1'b0;
+      free_ready <= 1'b0;
     end else begin
-      out_ready <= ($urandom_range(99) < READY_PERCENT);
+      free_ready <= ($urandom_range(99) < READY_PERCENT);
+    end
+  end
+
+  // The occupancy and wait bounds of the matcher hold only with the
+  // derandomizer taking the records
+  initial begin
+    // The records here are random words whose counts do not match their
+    // maps, so the packer's hit walk is not checked
+    if (DERAND) $assertoff(0, tb_match.g_derand.u_pack.u_ctc_pack_sva.a_hit_has_channel);
+    if (!DERAND) begin
+      $assertoff(0, tb_match.u_match.u_ctc_match_sva.a_l1a_queue_occupancy);
+      $assertoff(0, tb_match.u_match.u_ctc_match_sva.a_rec_wait);
     end
   end
 
@@ -453,7 +591,7 @@ module tb_match #(
     rst_n = 1'b0;
     l1a_valid = 1'b0;
     rec_valid = 1'b0;
-    out_ready = 1'b0;
+    free_ready = 1'b0;
     l1a_trig = '0;
     l1a_first = '0;
     l1a_len = '0;
@@ -476,9 +614,10 @@ module tb_match #(
     if (errors == 0 && n_events == n_l1a - n_abandoned_events && n_tb == n_l1a - n_abandoned_tb &&
         n_tb > CROSSINGS / 10 &&
         n_first_crossing == 2 && n_nodata > 0 && n_na >= 2 && n_sbe > 0 && n_dbe > 0 &&
-        n_full_count > 0) begin
+        n_full_count > 0 && (!DERAND || n_trailers > CROSSINGS / 2)) begin
       $display("TEST PASSED tb_match checks=%0d l1a=%0d events=%0d records=%0d worst=%0d cycles",
                checks, n_l1a, n_events, n_records, worst_event_cycles);
+      if (DERAND) $display("tb_match: %0d words and %0d trailers from the packer", n_words, n_trailers);
     end else begin
       $error(
           "TEST FAILED tb_match errors=%0d checks=%0d l1a=%0d events=%0d tb=%0d na=%0d sbe=%0d dbe=%0d full=%0d",
