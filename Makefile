@@ -261,7 +261,7 @@ coverage:
 # The proofs of dv/formal run at four boards. Each prints one line, and any
 # failed, undecided or timed-out proof fails the target.
 FORMAL_DIR   = $(BUILD)/formal
-FORMAL_FILES = dv/formal/derand.sby dv/formal/pack.sby dv/formal/relq.sby
+FORMAL_FILES = dv/formal/derand.sby dv/formal/match.sby dv/formal/pack.sby dv/formal/relq.sby
 
 formal:
 	$(call formal_run,$(FORMAL_DIR),$(FORMAL_FILES))

@@ -449,8 +449,8 @@ read is issued only when it reserves one of the 4 entries in which window
 records wait for the derandomizer. An L1A leaves the queue when its last
 read is issued.
 
-The queue holds at most N = 2 L1As, so an L1A never finds it full. The
-bound rests on the following rules:
+The queue holds at most N = 1 L1A, so an L1A never finds it full. The bound
+rests on the following rules:
 
 * L1As are released at most one per crossing (section 4.4) and reach the
   matcher at (r, 3).
@@ -460,20 +460,26 @@ bound rests on the following rules:
   after the slot decision of its L1A (section 9.3).
 
 The L1A of crossing r issues its first read at (r, 5). Up to 4 window reads
-are issued before any of its records can be taken, and the fifth waits for
-the first take at (r+1, 0). The sixth read, T-1 or T+1, needs no entry. With
-one refused cycle per crossing and the last records of the previous L1A
-still reserved, the last read is issued in crossing r+1, so the L1A has
-left the queue before the L1A of crossing r+2 arrives. A window record
-reaches the derandomizer at (r, 9) at the earliest, so it waits at most
-B = 1 cycle to be taken. Both bounds are proved by ``make formal``.
+are issued before any of its records can be taken, and they are all issued
+by (r, 9) even when the last record of the previous L1A still holds an
+entry until (r, 8) and the buffer refuses one read. The first record of the
+L1A is taken at (r+1, 0) or (r+1, 1), which frees an entry for the fifth
+window read one cycle later. The sixth read, T-1 or T+1, needs no entry.
+The last read is therefore issued by (r+1, 3), in the cycle in which the
+L1A of crossing r+1 arrives at the latest, so the queue never holds two.
+A window record reaches the derandomizer at (r, 9) at the earliest, so it
+waits at most B = 1 cycle to be taken. Both bounds are proved by
+``make formal``.
 
 Stream requests, one every 4 crossings with 4 reads each, will share the
 queue. Over any 4 crossings the L1As and one stream request need at most
-28 reads against the 36 cycles in which the buffer accepts reads, so the
+28 reads against the 36 cycles in which the buffer accepts reads, so a
 backlog does not grow from one request to the next. A stream request delays
-the L1As queued behind it by its 4 reads and at most one refused cycle, which
-adds at most one L1A and the request itself to the queue: 4 entries of 16.
+the L1A queued behind it by its 4 reads and at most one refused cycle, so
+that L1A leaves the queue by (r+1, 8) instead of (r+1, 3). The queue then
+holds at most that L1A, the next one and the stream request: 3 entries of
+16. This margin is derived here and not proved, because the matcher does not
+yet serve stream requests.
 
 8.4 No-data records
 -------------------
@@ -558,8 +564,8 @@ content and order do not depend on when a read is done.
 
 The wait of a held read is bounded by the longest run of record writes in
 consecutive cycles. With the matcher of section 8.3 a held read waits at
-most 5 cycles, so a slot read returns its data 1 to 6 cycles after it is
-issued.
+most 4 cycles, so a slot read returns its data 1 to 5 cycles after it is
+issued. The bound is proved by ``make formal``.
 
 10 Event Format
 ===============

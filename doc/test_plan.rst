@@ -333,7 +333,7 @@ following table.
 ``make formal`` runs the SymbiYosys proofs of ``dv/formal`` at four boards,
 with record contents left free. It prints one line per proof and fails on
 any failed, undecided or timed-out proof. Each proof is stopped after 200
-seconds. All six proofs are closed by k-induction, and none is bounded.
+seconds. All nine proofs are closed by k-induction, and none is bounded.
 
 The proofs are listed in the following table.
 
@@ -347,11 +347,18 @@ The proofs are listed in the following table.
    ``derand:slots``    Every slot is in exactly one place, and the      induction k=1
                        packer is never handed a slot it holds
    ``derand:count``    The free count equals the number of free slots   induction k=1
+   ``match:queue``     The matcher's L1A queue holds at most 1 L1A,     induction k=18
+                       and an L1A never finds it full
+   ``match:wait``      A window record waits at most 1 cycle for the    induction k=8
+                       derandomizer
+   ``match:hold``      A packer slot read is held at most 4 cycles by   induction k=18
+                       record writes
    ``pack:events``     Headers L to L+count-1 in order, one trailer     induction k=2
                        per event, each slot freed once after its
                        trailer
-   ``pack:progress``   With ``m_data_ready`` high, a trailer leaves     induction k=1
-                       within 178 cycles of its header 0
+   ``pack:progress``   With ``m_data_ready`` high and every slot read   induction k=1
+                       held at most 4 cycles, a trailer leaves within
+                       198 cycles of its header 0
    ``relq:release``    Each command leaves once, in order, in crossing  induction k=1
                        max(t, r_prev+1), with its payload
    ==================  ===============================================  ==============
@@ -361,9 +368,29 @@ follows one watched slot, which is free and constant, so it holds for every
 slot. The count proof assumes the exclusivity that the slot proof
 establishes. The packer proofs assume a descriptor source that holds each
 descriptor until it is taken and sends a count of one with every slotted
-descriptor. The release-queue proof assumes one step per crossing. The same
-properties are written as concurrent assertions in ``dv/formal`` and run in
-the simulator by the tests of ``dv/formal/tests.list``.
+descriptor. The progress figure is the 178 words of the longest event plus
+4 cycles for each of its 5 slot reads. The release-queue proof assumes one
+step per crossing.
+
+The matcher proofs run the matcher and the derandomizer together. The
+level-1 buffer is replaced by a port that refuses reads at most in one
+fixed phase of each crossing, chosen by the prover, and answers 3 cycles
+after a read with free contents. The phase counter is regular, and L1As
+arrive at most one per crossing in the release phase with legal windows.
+The packer side is free: descriptors are taken and slots released at any
+time, and a slot read is issued at any time while no other is open. The
+wait and hold proofs assume the queue bound that the queue proof
+establishes. The hold proof's figure bounds the slot read latency assumed
+by the progress proof.
+
+The same properties are written as concurrent assertions in ``dv/sva`` and
+``dv/formal`` and run in the simulator, by the tests of
+``dv/formal/tests.list`` and by every test that binds the checkers. The
+queue and wait bounds of the matcher's checker hold only with the
+derandomizer as the consumer of its records, so the matcher unit tests
+that drive ``m_rec_ready`` at random turn them off, and the cases
+``match_every_w5_derand`` and ``match_every_w5_pre4_derand`` run them with
+the derandomizer and packer attached.
 
 6 Limitations
 =============

@@ -99,8 +99,10 @@ module ctc_match #(
   wire                   queue_full;
   wire [    QUEUE_W-1:0] queue_head;
 
-  // An L1A that finds the queue full is dropped whole rather than
-  // overwriting the oldest entry, so the queue state stays consistent.
+  // The queue never holds more than one L1A while the derandomizer takes
+  // records after each slot decision, and the checker asserts that no L1A
+  // meets a full queue. The push is still gated so that a full queue could
+  // never overwrite its oldest entry.
   assign queue_empty = (queue_count_reg == {(QUEUE_PTR_W + 1) {1'b0}});
   assign queue_full  = (queue_count_reg == QUEUE_DEPTH[QUEUE_PTR_W:0]);
   assign queue_push  = s_l1a_valid & ~queue_full;

@@ -4,7 +4,8 @@
 `include "ctc_defs.vh"
 
 module ctc_fv_pack #(
-    parameter N_BOARDS = 4
+    parameter N_BOARDS  = 4,
+    parameter READ_HOLD = 4
 ) (
     input wire clk,
 
@@ -21,6 +22,7 @@ module ctc_fv_pack #(
     input wire [         `CTC_RUN_CNT_W-1:0] desc_count,
     input wire [`CTC_REC_W(16*N_BOARDS)-1:0] store_rec,
     input wire [        `CTC_REC_FLAG_W-1:0] store_flags,
+    input wire                               store_busy,
     input wire                               data_ready
 );
 
@@ -36,9 +38,11 @@ module ctc_fv_pack #(
   localparam WORDS_W = 16;
 
   // Words of the longest event: two headers, five records of one crossing
-  // word, 32 hit words and two map words each, and the trailer
+  // word, 32 hit words and two map words each, and the trailer. Each record
+  // read can be held for READ_HOLD cycles.
   localparam RECORD_WORDS = 35;
   localparam EVENT_WORDS = 2 + 5 * RECORD_WORDS + 1;
+  localparam EVENT_CYCLES = EVENT_WORDS + 5 * READ_HOLD;
 
   // Sequencer states of the packer
   localparam [2:0] S_HDR0 = 3'd0;
@@ -55,22 +59,33 @@ module ctc_fv_pack #(
   // ---------------------------------------------------------------------------
   // Slot store
   // ---------------------------------------------------------------------------
-  // A read returns free data one cycle later, and the data holds until the
-  // next read, as at the output of the store.
+  // A read is done in a cycle without a record write (store_busy low), at the
+  // latest READ_HOLD cycles after it was issued, and returns free data one
+  // cycle later. The data hold until the next read, as at the output of the
+  // store.
   wire                       drd_valid;
   wire [         SLOT_W-1:0] drd_slot;
   wire [                2:0] drd_pos;
+  reg                        read_held_reg;
+  reg  [                3:0] read_age_reg;
   reg                        store_valid_reg;
   reg  [          REC_W-1:0] store_rec_reg;
   reg  [`CTC_REC_FLAG_W-1:0] store_flags_reg;
 
+  wire read_wanted = drd_valid || read_held_reg;
+  wire read_done = read_wanted && (!store_busy || read_age_reg == READ_HOLD);
+
   always @(posedge clk) begin
     if (!rst_n) begin
+      read_held_reg        <= 1'b0;
+      read_age_reg    <= 4'd0;
       store_valid_reg <= 1'b0;
     end else begin
-      store_valid_reg <= drd_valid;
+      read_held_reg        <= read_wanted && !read_done;
+      read_age_reg    <= (read_wanted && !read_done) ? read_age_reg + 4'd1 : 4'd0;
+      store_valid_reg <= read_done;
     end
-    if (drd_valid) begin
+    if (read_done) begin
       store_rec_reg   <= store_rec;
       store_flags_reg <= store_flags;
     end
@@ -235,9 +250,12 @@ module ctc_fv_pack #(
   // ---------------------------------------------------------------------------
   // Progress watch
   // ---------------------------------------------------------------------------
-  // Cycles since the header 0 of the current event entered the output queue
+  // Cycles since the header 0 of the current event entered the output queue,
+  // and cycles of it spent waiting for a held read
   reg                busy_event_reg;
   reg  [WORDS_W-1:0] event_cycles_reg;
+  reg  [WORDS_W-1:0] event_waits_reg;
+  wire               waiting = state == S_XING && !rec_here && !store_valid_reg;
 
   wire               event_start = advance && state == S_HDR0;
   wire               event_end = advance && state == S_TRAILER;
@@ -249,10 +267,12 @@ module ctc_fv_pack #(
     end else if (event_start) begin
       busy_event_reg   <= 1'b1;
       event_cycles_reg <= {{(WORDS_W - 1) {1'b0}}, 1'b1};
+      event_waits_reg  <= {WORDS_W{1'b0}};
     end else if (event_end) begin
       busy_event_reg <= 1'b0;
     end else if (busy_event_reg) begin
       event_cycles_reg <= event_cycles_reg + 1'b1;
+      if (waiting) event_waits_reg <= event_waits_reg + 1'b1;
     end
   end
 
@@ -280,10 +300,10 @@ module ctc_fv_pack #(
 
 `ifdef FV_PROGRESS
       // A descriptor waiting at an idle packer is taken at once, and the
-      // trailer of every event enters the output queue within EVENT_WORDS
+      // trailer of every event enters the output queue within EVENT_CYCLES
       // cycles of its header 0 and leaves it in the next cycle.
       if (state == S_HDR0 && !cont && desc_valid) assert (desc_ready);
-      if (busy_event_reg) assert (event_cycles_reg < EVENT_WORDS);
+      if (busy_event_reg) assert (event_cycles_reg < EVENT_CYCLES);
       assert (fifo_count <= 2'd1);
 `endif
     end
@@ -312,8 +332,18 @@ module ctc_fv_pack #(
         default:   ;
       endcase
 `ifdef FV_PROGRESS
-      if (state == S_XING) assert (rec_here || store_valid_reg);
-      if (busy_event_reg) assert (event_cycles_reg == ev_words);
+      if (state == S_XING) assert (rec_here || store_valid_reg || read_held_reg);
+      if (read_held_reg) assert (state == S_XING && !rec_here && !store_valid_reg && read_age_reg != 4'd0);
+      if (waiting) assert (read_held_reg);
+      assert (read_age_reg <= READ_HOLD);
+      if (!read_held_reg) assert (read_age_reg == 4'd0);
+      if (busy_event_reg) begin
+        assert (event_cycles_reg == ev_words + event_waits_reg);
+        if (read_held_reg)
+          assert (event_waits_reg + READ_HOLD + 16'd1 - {12'd0, read_age_reg} <=
+              READ_HOLD * {13'd0, records_started});
+        else assert (event_waits_reg <= READ_HOLD * {13'd0, records_started});
+      end
 `endif
     end
   end

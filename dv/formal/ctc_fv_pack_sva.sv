@@ -19,11 +19,14 @@ module ctc_fv_pack_sva (
     input wire                      m_data_last,
     input wire                      m_data_ready,
     input wire [               2:0] state_reg,
-    input wire                      advance
+    input wire                      advance,
+    input wire                      s_drd_valid,
+    input wire                      rec_here_reg
 );
 
   localparam EVENT_WORDS = 178;
   localparam [2:0] S_HDR0 = 3'd0;
+  localparam [2:0] S_XING = 3'd2;
   localparam [2:0] S_TRAILER = 3'd5;
 
   typedef struct packed {
@@ -111,12 +114,14 @@ module ctc_fv_pack_sva (
   // Bounded progress
   // ---------------------------------------------------------------------------
   // Cycles since header 0 of the current event entered the output queue,
-  // counted only while m_data_ready has stayed high since then
+  // counted only while m_data_ready has stayed high since then, less the
+  // cycles spent waiting for a slot read held by record writes
   bit          timing;
   int unsigned event_cycles;
 
   wire         event_start = advance && state_reg == S_HDR0;
   wire         event_end = advance && state_reg == S_TRAILER;
+  wire         read_waiting = state_reg == S_XING && !rec_here_reg && !s_drd_valid;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -127,8 +132,8 @@ module ctc_fv_pack_sva (
     end else if (event_end) begin
       timing <= 1'b0;
     end else begin
-      timing       <= timing && m_data_ready;
-      event_cycles <= event_cycles + 1;
+      timing <= timing && m_data_ready;
+      if (!read_waiting) event_cycles <= event_cycles + 1;
     end
   end
 
@@ -159,5 +164,7 @@ bind ctc_pack ctc_fv_pack_sva u_ctc_fv_pack_sva (
     .m_data_last (m_data_last),
     .m_data_ready(m_data_ready),
     .state_reg   (state_reg),
-    .advance     (advance)
+    .advance     (advance),
+    .s_drd_valid (s_drd_valid),
+    .rec_here_reg(rec_here_reg)
 );

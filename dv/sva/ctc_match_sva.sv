@@ -9,7 +9,7 @@ module ctc_match_sva #(
     parameter READ_LATENCY = 3,
     parameter OUT_DEPTH   = 4,
     parameter READ_BOUND  = 150,
-    parameter QUEUE_BOUND = 2,
+    parameter QUEUE_BOUND = 1,
     parameter REC_WAIT_BOUND = 1
 ) (
     input wire                                   clk,

@@ -5,7 +5,7 @@
 
 module ctc_pack_sva #(
     parameter N_BOARDS         = 16,
-    parameter READ_LATENCY_MAX = 6
+    parameter READ_LATENCY_MAX = 5
 ) (
     input wire                    clk,
     input wire                    rst_n,

@@ -1,0 +1,386 @@
+// =============================================================================
+// ctc_fv_match.sv : matcher and derandomizer proof harness
+// =============================================================================
+`include "ctc_defs.vh"
+
+module ctc_fv_match #(
+    parameter       N_BOARDS       = 4,
+    parameter [4:0] QUEUE_BOUND    = 5'd1,
+    parameter [3:0] REC_WAIT_BOUND = 4'd1,
+    parameter [3:0] HOLD_BOUND     = 4'd4
+) (
+    input wire clk,
+
+    // Free inputs of the proof
+    input wire                               rst_n,
+    input wire                               l1a_valid,
+    input wire [            `CTC_L1ID_W-1:0] l1a_l1id,
+    input wire [            `CTC_XING_W-1:0] l1a_trig,
+    input wire [            `CTC_XING_W-1:0] l1a_first,
+    input wire [         `CTC_WIN_LEN_W-1:0] l1a_len,
+    input wire [           `CTC_PHASE_W-1:0] write_phase,
+    input wire                               rd_ready,
+    input wire [`CTC_REC_W(16*N_BOARDS)-1:0] rd_rec,
+    input wire [        `CTC_REC_FLAG_W-1:0] rd_flags,
+    input wire [        `CTC_BUSY_THR_W-1:0] busy_threshold,
+    input wire                               desc_ready,
+    input wire                               drd_valid,
+    input wire [         `CTC_SLOT_ID_W-1:0] drd_slot,
+    input wire [                        2:0] drd_pos,
+    input wire                               free_valid,
+    input wire [         `CTC_SLOT_ID_W-1:0] free_slot,
+    input wire                               clear,
+    input wire                               reg_rd,
+    input wire [            `CTC_REG_AW-1:0] reg_addr
+);
+
+  // ---------------------------------------------------------------------------
+  // Sizes and bounds
+  // ---------------------------------------------------------------------------
+  localparam N_CH = 16 * N_BOARDS;
+  localparam REC_W = `CTC_REC_W(N_CH);
+  localparam XING_W = `CTC_XING_W;
+  localparam PHASE_W = `CTC_PHASE_W;
+  localparam SLOT_W = `CTC_SLOT_ID_W;
+  localparam FLAG_W = `CTC_REC_FLAG_W;
+  localparam BCID_W = `CTC_BCID_W;
+  localparam L1ID_W = `CTC_L1ID_W;
+  localparam COUNT_W = `CTC_RUN_CNT_W;
+  localparam PEND_ADDR_W = 5;
+
+  localparam [PHASE_W-1:0] RELEASE_PHASE = 4'd2;
+  localparam [PHASE_W-1:0] LAST_PHASE = 4'd9;
+  localparam READ_LATENCY = 3;
+
+  // ---------------------------------------------------------------------------
+  // Time base
+  // ---------------------------------------------------------------------------
+  reg               init_reg = 1'b1;
+  reg [PHASE_W-1:0] phase_reg;
+  reg [PHASE_W-1:0] write_phase_reg;
+
+  always @(posedge clk) begin
+    init_reg        <= 1'b0;
+    phase_reg       <= (phase_reg == LAST_PHASE) ? {PHASE_W{1'b0}} : phase_reg + 1'b1;
+    write_phase_reg <= write_phase;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Level-1 buffer
+  // ---------------------------------------------------------------------------
+  // Reads are refused at most in the write phase, and each accepted read is
+  // answered READ_LATENCY cycles later with free contents.
+  wire                    rd_valid;
+  wire [      XING_W-1:0] rd_xing;
+  reg  [READ_LATENCY-1:0] answer_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      answer_reg <= {READ_LATENCY{1'b0}};
+    end else begin
+      answer_reg <= {answer_reg[READ_LATENCY-2:0], rd_valid & rd_ready};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Units under proof
+  // ---------------------------------------------------------------------------
+  wire                   rec_valid;
+  wire                   rec_ready;
+  wire [      REC_W-1:0] rec_data;
+  wire [     FLAG_W-1:0] rec_flags;
+  wire                   rec_last;
+  wire [     BCID_W-1:0] rec_bcid;
+  wire                   rec_bcid_na;
+  wire                   tb_valid;
+  wire [     XING_W-1:0] tb_trig;
+  wire [15*N_BOARDS-1:0] tb_counts;
+
+  ctc_match #(
+      .N_BOARDS(N_BOARDS)
+  ) u_match (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_l1a_valid  (l1a_valid),
+      .s_l1a_trig   (l1a_trig),
+      .s_l1a_first  (l1a_first),
+      .s_l1a_len    (l1a_len),
+      .m_rd_valid   (rd_valid),
+      .m_rd_ready   (rd_ready),
+      .m_rd_xing    (rd_xing),
+      .s_rd_valid   (answer_reg[READ_LATENCY-1]),
+      .s_rd_rec     (rd_rec),
+      .s_rd_flags   (rd_flags),
+      .m_rec_valid  (rec_valid),
+      .m_rec_ready  (rec_ready),
+      .m_rec        (rec_data),
+      .m_rec_flags  (rec_flags),
+      .m_rec_last   (rec_last),
+      .m_rec_bcid   (rec_bcid),
+      .m_rec_bcid_na(rec_bcid_na),
+      .m_tb_valid   (tb_valid),
+      .m_tb_trig    (tb_trig),
+      .m_tb_counts  (tb_counts)
+  );
+
+  wire                   desc_valid;
+  wire [     L1ID_W-1:0] desc_l1id;
+  wire [     BCID_W-1:0] desc_bcid;
+  wire [ `CTC_EVF_W-1:0] desc_flags;
+  wire [            2:0] desc_len;
+  wire [     SLOT_W-1:0] desc_slot;
+  wire [`CTC_WIN_MAX-1:0] desc_keep;
+  wire [`CTC_WIN_MAX-1:0] desc_xing_only;
+  wire [    COUNT_W-1:0] desc_count;
+  wire                   drsp_valid;
+  wire [      REC_W-1:0] drsp_rec;
+  wire [     FLAG_W-1:0] drsp_flags;
+  wire                   busy;
+  wire                   reg_ack;
+  wire [`CTC_REG_DW-1:0] reg_rdata;
+
+  ctc_derand #(
+      .N_BOARDS(N_BOARDS)
+  ) u_derand (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .i_phase         (phase_reg),
+      .s_l1a_valid     (l1a_valid),
+      .s_l1a_l1id      (l1a_l1id),
+      .s_rec_valid     (rec_valid),
+      .s_rec_ready     (rec_ready),
+      .s_rec           (rec_data),
+      .s_rec_flags     (rec_flags),
+      .s_rec_last      (rec_last),
+      .s_rec_bcid      (rec_bcid),
+      .s_rec_bcid_na   (rec_bcid_na),
+      .i_busy_threshold(busy_threshold),
+      .m_desc_valid    (desc_valid),
+      .m_desc_ready    (desc_ready),
+      .m_desc_l1id     (desc_l1id),
+      .m_desc_bcid     (desc_bcid),
+      .m_desc_flags    (desc_flags),
+      .m_desc_len      (desc_len),
+      .m_desc_slot     (desc_slot),
+      .m_desc_keep     (desc_keep),
+      .m_desc_xing_only(desc_xing_only),
+      .m_desc_count    (desc_count),
+      .s_drd_valid     (drd_valid),
+      .s_drd_slot      (drd_slot),
+      .s_drd_pos       (drd_pos),
+      .m_drd_valid     (drsp_valid),
+      .m_drd_rec       (drsp_rec),
+      .m_drd_flags     (drsp_flags),
+      .s_free_valid    (free_valid),
+      .s_free_slot     (free_slot),
+      .o_busy          (busy),
+      .i_clear         (clear),
+      .i_reg_rd        (reg_rd),
+      .i_reg_addr      (reg_addr),
+      .o_reg_ack       (reg_ack),
+      .o_reg_rdata     (reg_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Environment
+  // ---------------------------------------------------------------------------
+  // One L1A per crossing at most, at the release phase, with a legal window.
+  // The packer has one slot read outstanding at most. Descriptors and slot
+  // releases are left free, which allows more slotted events than the
+  // packer could, so every packer is covered.
+  wire [XING_W-1:0] l1a_pre = l1a_trig - l1a_first;
+  reg               read_open_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_open_reg <= 1'b0;
+    end else begin
+      read_open_reg <= drd_valid | (read_open_reg & ~drsp_valid);
+    end
+  end
+
+  always @(*) begin
+    if (init_reg) assume (!rst_n);
+    assume (phase_reg <= LAST_PHASE);
+    assume (write_phase <= LAST_PHASE);
+    if (!init_reg) assume (write_phase == write_phase_reg);
+    if (phase_reg != write_phase) assume (rd_ready);
+    if (l1a_valid) begin
+      assume (rst_n && phase_reg == RELEASE_PHASE);
+      assume (l1a_len >= 3'd1 && l1a_len <= `CTC_WIN_MAX);
+      assume (l1a_pre < {{(XING_W - 3) {1'b0}}, l1a_len});
+    end
+    if (drd_valid) assume (!read_open_reg || drsp_valid);
+  end
+
+  wire checking = !init_reg && rst_n;
+
+  // ---------------------------------------------------------------------------
+  // Internal views
+  // ---------------------------------------------------------------------------
+  wire [             4:0] queue_count = u_match.queue_count_reg;
+  wire                    queue_full = u_match.queue_full;
+  wire [             2:0] reserved = u_match.reserved_reg;
+  wire [             2:0] out_count = u_match.out_count_reg;
+  wire                    l1a_wait = u_derand.l1a_wait_reg;
+  wire [   PEND_ADDR_W:0] pend_count = u_derand.pend_count_reg;
+  wire                    hold_valid = u_derand.hold_valid_reg;
+
+  wire [             3:0] queue_wr = u_match.queue_wr_ptr_reg;
+  wire [             3:0] queue_rd = u_match.queue_rd_ptr_reg;
+  wire                    queue_empty = u_match.queue_empty;
+  wire [             2:0] position = u_match.position_reg;
+  wire [             2:0] head_win_last = u_match.head_win_last;
+  wire [             2:0] head_read_last = u_match.head_read_last;
+  wire                    issue_valid = u_match.issue_valid_reg;
+  wire                    issue_window = u_match.issue_window_reg;
+  wire                    issue_win_last = u_match.issue_win_last_reg;
+  wire [             1:0] out_wr = u_match.out_wr_ptr_reg;
+  wire [             1:0] out_rd = u_match.out_rd_ptr_reg;
+  wire [PEND_ADDR_W-1:0] pend_wr = u_derand.pend_wr_ptr_reg;
+  wire [PEND_ADDR_W-1:0] pend_rd = u_derand.pend_rd_ptr_reg;
+
+  // Tag of a read in flight: crossing, window, last of window, bunch
+  localparam TAG_WINDOW = 4;
+  localparam TAG_WIN_LAST = 3;
+  // Output entry: record, flags, last, BCID, BCID not available
+  localparam OUT_LAST = BCID_W + 1;
+
+  // ---------------------------------------------------------------------------
+  // Waits
+  // ---------------------------------------------------------------------------
+  reg  [             3:0] rec_wait_reg;
+  reg  [             3:0] hold_wait_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rec_wait_reg  <= 4'd0;
+      hold_wait_reg <= 4'd0;
+    end else begin
+      rec_wait_reg  <= (rec_valid && !rec_ready && rec_wait_reg != 4'hF) ? rec_wait_reg + 4'd1 : 4'd0;
+      hold_wait_reg <= (hold_valid && hold_wait_reg != 4'hF) ? hold_wait_reg + 4'd1 : 4'd0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+  always @(*) begin
+    if (checking) begin
+`ifdef FV_QUEUE
+      assert (queue_count <= QUEUE_BOUND);
+      if (l1a_valid) assert (!queue_full);
+`else
+      // Proved by the queue task
+      assume (queue_count <= QUEUE_BOUND);
+`endif
+`ifdef FV_WAIT
+      if (rec_valid && !rec_ready) assert (rec_wait_reg < REC_WAIT_BOUND);
+`endif
+`ifdef FV_HOLD
+      if (hold_valid) assert (hold_wait_reg < HOLD_BOUND);
+      if (hold_valid) assert (!drd_valid);
+`endif
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Invariants that make the properties inductive
+  // ---------------------------------------------------------------------------
+  // Window reads and their records in flight, and the ends of windows among
+  // them. Every L1A released and not yet complete at the derandomizer is
+  // either waiting for its decision or decided, and on the matcher side it is
+  // queued or has its last window record on the way.
+  reg [2:0] flight_window;
+  reg [2:0] flight_last;
+  reg [2:0] out_last;
+  reg       window_timing_ok;
+  reg       window_open;
+  integer   stage;
+  integer   entry;
+
+  // Oldest first: output entries, answers, then the read being issued. The
+  // window items after the last end of window belong to the queue head.
+  always @(*) begin
+    out_last = 3'd0;
+    window_open = 1'b0;
+    for (entry = 0; entry < 4; entry = entry + 1) begin
+      if (entry[2:0] < out_count) begin
+        window_open = !u_match.out_mem[out_rd+entry[1:0]][OUT_LAST];
+        if (u_match.out_mem[out_rd+entry[1:0]][OUT_LAST]) out_last = out_last + 3'd1;
+      end
+    end
+    flight_window = 3'd0;
+    flight_last = 3'd0;
+    window_timing_ok = 1'b1;
+    for (stage = READ_LATENCY - 1; stage >= 0; stage = stage - 1) begin
+      if (answer_reg[stage] && u_match.tag_reg[stage][TAG_WINDOW]) begin
+        flight_window = flight_window + 3'd1;
+        window_open = !u_match.tag_reg[stage][TAG_WIN_LAST];
+        if (phase_reg < 4'd5 + stage[3:0]) window_timing_ok = 1'b0;
+        if (u_match.tag_reg[stage][TAG_WIN_LAST]) flight_last = flight_last + 3'd1;
+      end
+    end
+    if (issue_valid && issue_window) begin
+      flight_window = flight_window + 3'd1;
+      window_open = !issue_win_last;
+      if (phase_reg < 4'd4) window_timing_ok = 1'b0;
+      if (issue_win_last) flight_last = flight_last + 3'd1;
+    end
+  end
+
+  wire       head_done = !queue_empty && position > head_win_last;
+  wire [5:0] matcher_open = {1'b0, queue_count} - {5'd0, head_done} + {3'd0, flight_last} +
+      {3'd0, out_last};
+  wire [5:0] derand_open = pend_count[5:0] + {5'd0, l1a_wait};
+
+  always @(*) begin
+    if (checking) begin
+      assert (queue_count <= 5'd16);
+      assert (queue_wr == queue_rd + queue_count[3:0]);
+      assert (out_count <= 3'd4);
+      assert (out_wr == out_rd + out_count[1:0]);
+      assert (pend_count <= 6'd32);
+      assert (pend_wr == pend_rd + pend_count[PEND_ADDR_W-1:0]);
+      assert ({1'b0, reserved} == {1'b0, out_count} + {1'b0, flight_window} && reserved <= 3'd4);
+      if (queue_empty) assert (position == 3'd0);
+      else assert (position <= head_read_last);
+      assert (!l1a_wait || (phase_reg >= 4'd3 && phase_reg <= 4'd8));
+      assert (matcher_open == derand_open);
+      if (out_count != 3'd0 || flight_window != 3'd0) assert (derand_open != 6'd0);
+      if (window_open)
+        assert (!queue_empty && !head_done && position > u_match.head_win_first);
+
+      // Before the first decision the records of the waiting L1A are early
+      if (pend_count == 6'd0) begin
+        assert (window_timing_ok);
+        if (out_count != 3'd0) assert (phase_reg == 4'd8);
+      end
+      if (rec_wait_reg != 4'd0) assert (phase_reg == 4'd9 && rec_wait_reg == 4'd1);
+
+      // One packer read open at most, held or answered
+      if (read_open_reg) assert (hold_valid != drsp_valid);
+      else assert (!hold_valid && !drsp_valid);
+    end
+  end
+
+  // Every queued L1A has a legal read plan
+  genvar e;
+  generate
+    for (e = 0; e < 16; e = e + 1) begin : g_queue_entry
+      localparam [3:0] OFFSET = e;
+      wire [27:0] plan = u_match.queue_mem[queue_rd+OFFSET];
+      wire [ 2:0] win_first = plan[11:9];
+      wire [ 2:0] win_last = plan[8:6];
+      wire [ 2:0] read_last = plan[2:0];
+      always @(*) begin
+        if (checking && {1'b0, OFFSET} < queue_count) begin
+          assert (win_first <= 3'd1 && win_first <= win_last && win_last - win_first <= 3'd4);
+          assert (read_last == win_last || read_last == win_last + 3'd1);
+          assert (read_last <= 3'd5);
+        end
+      end
+    end
+  endgenerate
+
+endmodule
