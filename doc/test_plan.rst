@@ -149,6 +149,10 @@ Every test applies the checks of the following table.
    Unspecified cases             A stimulus that falls where the specification
                                  leaves the outcome free fails the test
    Cycle watchdog                Every test has a cycle limit
+   Bound checkers                The checkers of ``dv/sva`` run in every test.
+                                 Those of the deskew, matcher, derandomizer and
+                                 scan monitor assume ten cycles per crossing and
+                                 are off in strobe_error and strobe_l1a
    ============================  ================================================
 
 2 Tests

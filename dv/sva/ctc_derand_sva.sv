@@ -208,7 +208,7 @@ module ctc_derand_sva #(
   // Register bus
   // ---------------------------------------------------------------------------
   a_rdata_idle_zero :
-  assert property (@(posedge clk) !o_reg_ack |-> o_reg_rdata == 16'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) !o_reg_ack |-> o_reg_rdata == 16'd0)
   else $error("ctc_derand: o_reg_rdata not zero without ack");
 
 endmodule

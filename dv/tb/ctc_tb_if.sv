@@ -5,7 +5,7 @@
 interface ctc_tb_if (
     input logic clk
 );
-  logic          rst_n;
+  logic          rst_n = 1'b0;
   logic          bc_strobe;
   logic [1023:0] samples;
   logic          fcmd_valid;

@@ -1,4 +1,5 @@
 -f rtl/ctc.f
+-f dv/sva/checkers.f
 +incdir+dv/tb
 dv/model/ctc_model_pkg.sv
 dv/tb/ctc_tb_if.sv

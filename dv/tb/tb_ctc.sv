@@ -68,6 +68,17 @@ module tb_ctc #(
     end
   end
 
+  // The deskew, matcher, derandomizer and scan-monitor checkers assume a
+  // crossing of ten cycles, which an irregular strobe breaks
+  initial begin
+    if ($test$plusargs("IRREGULAR_STROBES")) begin
+      $assertoff(0, dut.u_deskew);
+      $assertoff(0, dut.u_match.u_ctc_match_sva);
+      $assertoff(0, dut.u_derand.u_ctc_derand_sva);
+      $assertoff(0, dut.u_scanmon.u_ctc_scanmon_sva);
+    end
+  end
+
   initial begin
     string    name;
     ctc_tests test;

@@ -1,0 +1,13 @@
+dv/sva/ctc_ram_sp_sva.sv
+dv/sva/ctc_ram_1r1w_sva.sv
+dv/sva/ctc_timing_sva.sv
+dv/sva/ctc_cfg_sva.sv
+dv/sva/ctc_edge_sva.sv
+dv/sva/ctc_deskew_sva.sv
+dv/sva/ctc_coinc_sva.sv
+dv/sva/ctc_l1buf_sva.sv
+dv/sva/ctc_match_sva.sv
+dv/sva/ctc_derand_sva.sv
+dv/sva/ctc_pack_sva.sv
+dv/sva/ctc_tpgen_sva.sv
+dv/sva/ctc_scanmon_sva.sv
