@@ -144,7 +144,7 @@ PNR_SIGNOFF = syn/pnr/signoff.tcl
 PNR_PARAMS_ctc_top := N_BOARDS=4
 PNR_KEEP_ctc_top   := $(TMR_MODULE)
 PNR_KEEP_ctc_cfg   := $(TMR_MODULE)
-PNR_FLOW_ctc_top   := CORE_UTILIZATION=36
+PNR_FLOW_ctc_top   := CORE_UTILIZATION=40
 PNR_FLOW_ctc_derand := CORE_UTILIZATION=30 'MACRO_PLACE_HALO=5 5'
 
 pnr_unit_ports = $(if $(filter ctc_top,$(1)),,1)
