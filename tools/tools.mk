@@ -62,7 +62,7 @@ lint_slang_run = $(SLANG) $(LINT_SLANG_FLAGS) --top $(2) -f $(1) $(6) \
 # The simulator of the tests counts no coverage, so the testbenches are built a
 # second time with Verilator. The model is compiled by a recursive make so that
 # all builds share one job limit. $(5) build folder, $(6) 1 compiles without
-# optimization.
+# optimization, $(7) configuration file of the coverage waivers.
 VERILATOR_COVERAGE  ?= verilator_coverage
 COV_VERILATE_FLAGS  ?= --cc --exe --main --timing --assert --coverage-line --coverage-user \
   -Wno-fatal -Wno-lint -Wno-style --output-split 20000
@@ -70,19 +70,27 @@ COV_COMPILE_FLAGS   ?= OPT_FAST=-O1 OPT_SLOW=-O0
 COV_QUICK_FLAGS     ?= OPT_FAST=-O0 OPT_SLOW=-O0
 COV_RUN_TIMEOUT     ?= 1800
 
-cov_verilate = $(VERILATOR) $(COV_VERILATE_FLAGS) --top-module $(2) -f $(1) \
+cov_verilate = $(VERILATOR) $(COV_VERILATE_FLAGS) --top-module $(2) -f $(1) $(7) \
   $(foreach d,$(3),-D$(d)) $(foreach p,$(4),-G$(p)) --Mdir $(5) -o sim
 
 cov_compile = $(MAKE) --no-print-directory -C $(5) -f V$(2).mk \
   $(if $(6),$(COV_QUICK_FLAGS),$(COV_COMPILE_FLAGS))
 
-cov_build = $(call cov_verilate,$(1),$(2),$(3),$(4),$(5)) && \
+cov_build = $(call cov_verilate,$(1),$(2),$(3),$(4),$(5),,$(7)) && \
   $(call cov_compile,$(1),$(2),$(3),$(4),$(5),$(6))
 
 # One run of a build. $(1) build folder, $(2) seed, $(3) plusargs, $(4)
 # coverage data written.
 cov_run = timeout $(COV_RUN_TIMEOUT) $(1)/sim +verilator+seed+$(2) \
   +verilator+coverage+file+$(4) $(3)
+
+# Merge of the data files named in $(2), one a line, into $(1)
+cov_merge = $(VERILATOR_COVERAGE) --write $(1) $$(cat $(2))
+
+# Totals of each coverage type with the hierarchy below them, and the
+# covergroups alone down to their bins. $(1) data.
+cov_report = $(VERILATOR_COVERAGE) --report summary,hier $(1)
+cov_bins   = $(VERILATOR_COVERAGE) --report hier --filter-type covergroup $(1)
 
 # Sources annotated with the counts of merged data. $(1) data, $(2) folder.
 cov_annotate = $(VERILATOR_COVERAGE) --annotate $(2) --annotate-min 1 $(1)
