@@ -233,27 +233,35 @@ gls-run-%: gls-prepare
 # -----------------------------------------------------------------------------
 # Coverage
 # -----------------------------------------------------------------------------
-# The tests of the list, but for those that the exclusion list skips, are
-# built and run again to count line, branch and cover-point coverage. The
-# summary in $(COV_DIR)/summary.txt decides. The RTL annotated with the counts
-# of every point, before exclusions, is left in $(COV_DIR)/annotated.
+# The tests of the list, but for those that the run plan of
+# scripts/coverage.py leaves out, are built and run again to count line,
+# branch and cover-point coverage. The coverage tool merges the data of the
+# passing runs and prints the totals, and the summary in
+# $(COV_DIR)/summary.txt compares them with the minimum. Code that no test can
+# reach is waived in $(COV_WAIVERS). The merged counts are annotated on the
+# sources in $(COV_DIR)/annotated. COV_ONLY="name ..." runs a subset to try
+# the flow, whose figures are not the measured coverage.
 COV_DIR        ?= $(BUILD)/cov
 COV_JOBS       ?= $(shell nproc)
-COV_EXCLUSIONS ?= dv/coverage_exclusions.txt
+COV_WAIVERS    ?= dv/coverage_waivers.vlt
 COV_MINIMUM    ?= 90
+COV_ONLY       ?=
 # The deskew testbench compiles to one function of some 200,000 lines, which
 # takes half an hour with optimization and half a minute without.
 COV_QUICK      ?= tb_deskew
 
 coverage:
-	$(PYTHON) scripts/coverage.py plan --out $(COV_DIR) --exclusions $(COV_EXCLUSIONS) \
-	  --quick "$(COV_QUICK)"
+	$(PYTHON) scripts/coverage.py plan --out $(COV_DIR) --waivers $(COV_WAIVERS) \
+	  --quick "$(COV_QUICK)" --only "$(COV_ONLY)"
 	$(MAKE) --no-print-directory -f $(COV_DIR)/plan.mk -j $(COV_JOBS) all
+	$(PYTHON) scripts/coverage.py runs --out $(COV_DIR)
+	$(call cov_merge,$(COV_DIR)/merged.dat,$(COV_DIR)/passed.txt)
+	$(call cov_report,$(COV_DIR)/merged.dat) > $(COV_DIR)/report.txt
+	$(call cov_bins,$(COV_DIR)/merged.dat) > $(COV_DIR)/bins.txt
 	@rm -rf $(COV_DIR)/annotated
-	$(PYTHON) scripts/coverage.py report --out $(COV_DIR) --exclusions $(COV_EXCLUSIONS) \
-	  --minimum $(COV_MINIMUM); status=$$?; \
-	  $(call cov_annotate,$(COV_DIR)/rtl.dat,$(COV_DIR)/annotated) \
-	  > $(COV_DIR)/annotate.log 2>&1 || status=1; exit $$status
+	$(call cov_annotate,$(COV_DIR)/merged.dat,$(COV_DIR)/annotated) > $(COV_DIR)/annotate.log
+	$(PYTHON) scripts/coverage.py report --out $(COV_DIR) --waivers $(COV_WAIVERS) \
+	  --minimum $(COV_MINIMUM)
 
 # -----------------------------------------------------------------------------
 # Proofs

@@ -1,22 +1,29 @@
 #!/usr/bin/env python3
 # =============================================================================
-# coverage.py : line, branch and cover-point coverage of the test list
+# coverage.py : run plan and verdict of make coverage
 # =============================================================================
-"""Plan the coverage builds and runs of the test list, then merge their data
-and report line and branch coverage of the RTL against a minimum.
+"""Plan the coverage builds and runs of the test list, and judge the figures
+that the simulator's coverage tool prints against a minimum.
 
-plan   writes a make file with one build per testbench setting and one run
-       per test, using the coverage functions of the tool include.
-report merges the data of the passing runs, applies the exclusion list and
-       writes the summary. It fails when a figure is under the minimum, when
-       a test fails that is not a known issue, or when anything it needs is
-       missing.
+plan     checks the waivers, then writes a make file with one build per
+         testbench setting and one run per test.
+runs     judges every run as the test runner does and lists the data of
+         the passing runs for the merge.
+report   reads the tool's totals and cover-point bins and writes the
+         summary. It fails when a figure is under the minimum, when a test
+         fails that is not a known issue, or when anything it reads is
+         missing or not understood.
+waivers  checks that every line waiver still stands on its text, and with
+         --refresh moves stale line numbers to where the text now is.
+
+--only runs a subset of the list to try the flow. Its figures are not the
+measured coverage and are not judged against the minimum.
 """
 
 import argparse
-import collections
 import hashlib
 import os
+import re
 import shlex
 import sys
 
@@ -28,11 +35,155 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 SIM_KEYS = ("F", "TOP_TB", "SEED", "DEFINES", "PARAMS", "PLUSARGS", "RANDOM_INIT")
 RTL_PREFIX = "rtl/"
 RTL_SUFFIX = ".v"
-DATA_HEADER = "# SystemC::Coverage-3"
+GATED_TYPES = ("line", "branch")
+
+# The coverage build runs the top-level testbench at about 2,300 cycles a
+# second at 4 boards and 1,100 at 16.
+LEFT_OUT = {
+    "model_selfcheck": "checks the reference model alone and holds no RTL",
+    "zero_loss": "runs 8.1 M cycles at 16 boards, about two hours in the coverage build",
+    "hist_swap": "runs 9.6 M cycles, about 70 minutes in the coverage build",
+    "bcr_place": "runs 5.3 M cycles, about 40 minutes in the coverage build",
+    "phase_scan": "runs 2.9 M cycles, about 20 minutes in the coverage build",
+    "smoke_random_start": "starts from a random state, which the coverage build cannot "
+                          "set for one module, and smoke runs the same test from reset",
+    "random_main_random_start": "starts from a random state, which the coverage build "
+                                "cannot set for one module, and random_main runs the same "
+                                "test from reset",
+    "reset_traffic_random_start": "starts from a random state, which the coverage build "
+                                  "cannot set for one module, and reset_traffic runs the "
+                                  "same test from reset",
+}
 
 
 # -----------------------------------------------------------------------------
-# Test list and exclusions
+# Waivers
+# -----------------------------------------------------------------------------
+class Waiver:
+    def __init__(self, number, name, first, last, text, end_text, reason):
+        self.number = number
+        self.name = name
+        self.first = first
+        self.last = last
+        self.text = text
+        self.end_text = end_text
+        self.reason = reason
+
+    def where(self):
+        if self.first is None:
+            return self.name
+        return f"{self.name}:{lines_text(self.first, self.last)}"
+
+
+def lines_text(first, last):
+    return f"{first}" if first == last else f"{first}-{last}"
+
+
+WAIVER_LINE = re.compile(r'coverage_off\s+-file\s+"([^"]+)"(?:\s+-lines\s+(\d+)(?:\s*-\s*(\d+))?)?$')
+
+
+def read_waivers(path):
+    """Waivers of a Verilator configuration file of coverage_off lines.
+
+    Each waiver follows a block of comment lines that gives its reason, and
+    a waiver on lines has one comment 'text: FIRST' or 'text: FIRST ... LAST'
+    with the text of its first and last line.
+    """
+    waivers = []
+    comments = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if not line:
+                comments = []
+                continue
+            if line.startswith("//"):
+                comments.append(line[2:].strip())
+                continue
+            if line == "`verilator_config":
+                continue
+            match = WAIVER_LINE.match(line)
+            if not match:
+                sys.exit(f"{path}:{number}: unparsed line {line[:60]!r}")
+            name, first, last = match.groups()
+            text = [c[len("text:"):].strip() for c in comments if c.startswith("text:")]
+            reason = " ".join(c for c in comments if not c.startswith("text:"))
+            if not reason:
+                sys.exit(f"{path}:{number}: waiver without a reason")
+            if first is None:
+                waivers.append(Waiver(number, name, None, None, "", "", reason))
+                comments = []
+                continue
+            if len(text) != 1:
+                sys.exit(f"{path}:{number}: a waiver on lines needs one 'text:' comment")
+            start_text, _, end_text = text[0].partition(" ... ")
+            first = int(first)
+            last = int(last or first)
+            if last < first:
+                sys.exit(f"{path}:{number}: lines {first}-{last} run backwards")
+            waivers.append(Waiver(number, name, first, last, start_text.strip(),
+                                  end_text.strip(), reason))
+            comments = []
+    return waivers
+
+
+def locate(waiver):
+    """Lines of a waiver's text, as (first, last), or an error text."""
+    path = os.path.join(ROOT, waiver.name)
+    if not os.path.isfile(path):
+        return None, "no such file"
+    lines = open(path, errors="replace").read().splitlines()
+    starts = [index for index, line in enumerate(lines) if waiver.text in line]
+    if len(starts) != 1:
+        return None, f"'{waiver.text}' is on {len(starts)} lines, not one"
+    start = starts[0]
+    end = start + (waiver.last - waiver.first)
+    if waiver.end_text:
+        ends = [index for index in range(start, len(lines)) if waiver.end_text in lines[index]]
+        if not ends:
+            return None, f"no '{waiver.end_text}' after '{waiver.text}'"
+        end = ends[0]
+    return (start + 1, end + 1), ""
+
+
+def check_waivers(path):
+    """Problems of the waiver file, and the stale waivers with their new lines."""
+    problems = []
+    moves = []
+    for waiver in read_waivers(path):
+        if waiver.first is None:
+            continue
+        found, error = locate(waiver)
+        if error:
+            problems.append(f"{path}:{waiver.number}: {waiver.where()}: {error}")
+        elif found != (waiver.first, waiver.last):
+            moves.append((waiver, found))
+            problems.append(f"{path}:{waiver.number}: {waiver.where()} is stale, "
+                            f"the text now stands on {lines_text(*found)}")
+    return problems, moves
+
+
+def waivers(args):
+    problems, moves = check_waivers(args.waivers)
+    if args.refresh and moves:
+        lines = open(args.waivers).read().splitlines(keepends=True)
+        for waiver, (first, last) in moves:
+            span = lines_text(first, last)
+            lines[waiver.number - 1] = re.sub(r"-lines\s+\d+(\s*-\s*\d+)?", f"-lines {span}",
+                                              lines[waiver.number - 1])
+            print(f"coverage: {waiver.where()} moved to {span}")
+        with open(args.waivers, "w") as handle:
+            handle.write("".join(lines))
+        problems, moves = check_waivers(args.waivers)
+    for problem in problems:
+        print(f"coverage: {problem}")
+    if not problems:
+        print(f"coverage: {args.waivers} stands on its text")
+    return 1 if problems else 0
+
+
+# -----------------------------------------------------------------------------
+# Plan
 # -----------------------------------------------------------------------------
 class Run:
     def __init__(self, test, settings):
@@ -45,7 +196,7 @@ class Run:
 
 
 def sim_settings(command):
-    """Return the make variables of a 'make sim' command, or None."""
+    """Make variables of a 'make sim' command, or None."""
     words = shlex.split(command)
     if not words or words[0] != "make" or "sim" not in words[1:]:
         return None
@@ -63,64 +214,6 @@ def sim_settings(command):
     return settings
 
 
-def read_exclusions(path):
-    """Return ({test: reason}, [(file, first text, last text, reason)]).
-
-    A test line is 'test NAME REASON'. A code line is
-    'code FILE | TEXT | REASON' or 'code FILE | TEXT ... END | REASON': the
-    one line of FILE that holds TEXT, or the lines from there to the next
-    one that holds END. Text rather than line numbers keeps an entry on its
-    code while the file around it changes. 'code FILE | TEXT | ARM | REASON'
-    leaves out only the branches of that arm (else, cond_then, ...).
-    """
-    tests = {}
-    code = []
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            line = line.strip()
-            if not line or line.startswith("#"):
-                continue
-            kind = line.split(None, 1)[0]
-            if kind == "test":
-                fields = line.split(None, 2)
-                if len(fields) < 3:
-                    sys.exit(f"{path}:{number}: expected 'test NAME REASON'")
-                tests[fields[1]] = fields[2]
-            elif kind == "code":
-                fields = [field.strip() for field in line[len(kind):].split(" | ")]
-                if len(fields) not in (3, 4) or not all(fields):
-                    sys.exit(f"{path}:{number}: expected 'code FILE | TEXT [| ARM] | REASON'")
-                name, text, reason = fields[0], fields[1], fields[-1]
-                arm = fields[2] if len(fields) == 4 else ""
-                first, _, last = text.partition(" ... ")
-                code.append((name, first.strip(), last.strip(), arm, reason))
-            else:
-                sys.exit(f"{path}:{number}: unknown kind {kind}")
-    return tests, code
-
-
-def find_span(name, first, last):
-    """Line numbers of an exclusion, or an error text."""
-    path = os.path.join(ROOT, name)
-    if not os.path.isfile(path):
-        return None, "no such file"
-    lines = open(path, errors="replace").read().splitlines()
-    starts = [index for index, line in enumerate(lines) if first in line]
-    if len(starts) != 1:
-        return None, f"'{first}' is on {len(starts)} lines, not one"
-    start = starts[0]
-    end = start
-    if last:
-        ends = [index for index in range(start, len(lines)) if last in lines[index]]
-        if not ends:
-            return None, f"no '{last}' after '{first}'"
-        end = ends[0]
-    return range(start + 1, end + 2), ""
-
-
-# -----------------------------------------------------------------------------
-# Plan
-# -----------------------------------------------------------------------------
 def read_durations(path):
     durations = {}
     if os.path.isfile(path):
@@ -149,16 +242,25 @@ def make_words(value):
 
 
 def plan(args):
+    problems, _ = check_waivers(args.waivers)
+    if problems:
+        for problem in problems:
+            print(f"coverage: {problem}")
+        sys.exit("coverage: refresh the waivers with 'scripts/coverage.py waivers --refresh'")
+
     tests = run_tests.read_list(run_tests.list_files(args.list))
-    skipped, _ = read_exclusions(args.exclusions)
-    unknown = sorted(set(skipped) - {t.name for t in tests})
+    names = {test.name for test in tests}
+    unknown = sorted(set(LEFT_OUT) - names)
     if unknown:
-        sys.exit(f"coverage: exclusion list skips unknown tests: {' '.join(unknown)}")
+        sys.exit(f"coverage: the plan leaves out unknown tests: {' '.join(unknown)}")
+    only = set(args.only.split())
+    if only - names:
+        sys.exit(f"coverage: --only names unknown tests: {' '.join(sorted(only - names))}")
 
     runs = []
     unsupported = []
     for test in tests:
-        if test.name in skipped:
+        if test.name in LEFT_OUT or (only and test.name not in only):
             continue
         settings = sim_settings(test.command)
         if settings is None or settings.get("RANDOM_INIT"):
@@ -174,17 +276,18 @@ def plan(args):
 
     lines = ["# Generated by scripts/coverage.py plan; do not edit", "",
              "include tools/tools.mk", "", ".PHONY: all FORCE", "FORCE:", ""]
-    order = sorted(builds)
     stamps = [f"{out}/runs/{run.name}/done" for run in runs]
     stamp_build = {f"{out}/runs/{run.name}/done": run.build for run in runs}
     stamp_name = {f"{out}/runs/{run.name}/done": run.name for run in runs}
+
     # Longest runs of the last report first, then the top-level runs
     durations = read_durations(os.path.join(out, "durations.txt"))
     stamps.sort(key=lambda stamp: (-durations.get(stamp_name[stamp], 0.0),
                                    not stamp_build[stamp].startswith("tb_ctc")))
     lines.append("all: " + " ".join(stamps))
     lines.append("")
-    for name in order:
+
+    for name in sorted(builds):
         settings = builds[name]
         folder = f"{out}/builds/{name}"
         os.makedirs(folder, exist_ok=True)
@@ -192,13 +295,10 @@ def plan(args):
         flist.expand(settings["F"], "rtl", words, set())
         with open(os.path.join(folder, "files.f"), "w") as handle:
             handle.write("\n".join(words) + "\n")
-        with open(os.path.join(folder, "settings"), "w") as handle:
-            for key in ("F", "TOP_TB", "DEFINES", "PARAMS"):
-                handle.write(f"{key}={settings.get(key, '')}\n")
         build_args = ",".join([f"{folder}/files.f", settings["TOP_TB"],
                                make_words(settings.get("DEFINES", "")),
                                make_words(settings.get("PARAMS", "")), f"{folder}/obj",
-                               "1" if settings["TOP_TB"] in quick else ""])
+                               "1" if settings["TOP_TB"] in quick else "", args.waivers])
         # A change of compiler flags invalidates the objects and headers
         flags = "$(COV_QUICK_FLAGS)" if settings["TOP_TB"] in quick else "$(COV_COMPILE_FLAGS)"
         lines += [
@@ -211,6 +311,7 @@ def plan(args):
             "\t@touch $@",
             "",
         ]
+
     for run in runs:
         folder = f"{out}/runs/{run.name}"
         build = f"{out}/builds/{run.build}"
@@ -226,197 +327,48 @@ def plan(args):
             "\t@touch $@",
             "",
         ]
+
     os.makedirs(out, exist_ok=True)
     with open(os.path.join(out, "plan.mk"), "w") as handle:
         handle.write("\n".join(lines))
     with open(os.path.join(out, "plan.txt"), "w") as handle:
+        if only:
+            handle.write(f"subset {len(runs)}\n")
         for run in runs:
             handle.write(f"run {run.name} {run.build}\n")
         for name in unsupported:
             handle.write(f"unsupported {name}\n")
-        for name, reason in skipped.items():
+        for name, reason in LEFT_OUT.items():
             handle.write(f"skip {name} {reason}\n")
         for test in tests:
             if test.known_issue:
                 handle.write(f"known {test.name} {test.known_issue}\n")
-    print(f"coverage: {len(runs)} runs on {len(builds)} builds, {len(skipped)} skipped, "
-          f"{len(unsupported)} not simulations")
+    subset = f", a subset of {len(only)} tests" if only else ""
+    print(f"coverage: {len(runs)} runs on {len(builds)} builds, {len(LEFT_OUT)} left out, "
+          f"{len(unsupported)} not simulations{subset}")
     return 0
 
 
-# -----------------------------------------------------------------------------
-# Coverage data
-# -----------------------------------------------------------------------------
-def read_data(path, merged, points):
-    """Add the counts of one data file to merged {raw key: count} and to
-    points {source key: count}.
-
-    A point is known by its file, line, kind, arm and span, and by its rank
-    among points alike in one instance. The index that the data gives it
-    changes with the parameters of the module, so it is not used.
-    """
-    with open(path, errors="replace") as handle:
-        lines = handle.read().splitlines()
-    if not lines or lines[0].strip() != DATA_HEADER:
-        raise ValueError(f"{path}: not a coverage data file")
-    instances = collections.defaultdict(list)
-    for line in lines[1:]:
-        if not line.strip():
-            continue
-        if not line.startswith("C '"):
-            raise ValueError(f"{path}: unparsed line {line[:60]!r}")
-        end = line.rindex("'")
-        key, count = line[3:end], line[end + 1:].strip()
-        if not count.isdigit():
-            raise ValueError(f"{path}: unparsed count in {line[:60]!r}")
-        merged[key] += int(count)
-        point = fields(key)
-        instances[(point.get("f", ""), point.get("h", ""))].append((point, int(count)))
-    for group in instances.values():
-        ranks = collections.Counter()
-        for point, count in sorted(group, key=lambda item: int(item[0].get("n", 0))):
-            if point.get("t") == "covergroup":
-                source = ("covergroup", point.get("page", ""), point.get("h", ""),
-                          point.get("bin", ""))
-            else:
-                base = (point.get("f", ""), int(point.get("l", 0)), point.get("t", ""),
-                        point.get("o", ""), point.get("S", ""))
-                source = base + (ranks[base],)
-                ranks[base] += 1
-            points[source] += count
-
-
-def fields(key):
-    return dict(part.split("\x02", 1) for part in key.split("\x01") if "\x02" in part)
-
-
-def line_set(spans):
-    lines = set()
-    for span in spans.split(","):
-        if not span:
-            continue
-        first, _, last = span.partition("-")
-        lines.update(range(int(first), int(last or first) + 1))
-    return lines
-
-
-class FileCoverage:
-    """Points of one file: {(line, arm, span, rank): count}.
-
-    Every point covers the lines of its span, and a line counts as hit when
-    one of its points is. A point other than the entry of a block is one
-    outcome of a decision: an if or else arm, a case item or a side of a
-    conditional operator.
-    """
-
-    def __init__(self):
-        self.points = collections.defaultdict(int)
-
-    def lines(self):
-        counts = {}
-        for (_, _, span, _), count in self.points.items():
-            for line in line_set(span):
-                counts[line] = max(counts.get(line, 0), count)
-        return counts
-
-    def branches(self):
-        return {key: count for key, count in self.points.items() if key[1] != "block"}
-
-    def line_figures(self):
-        counts = self.lines()
-        return sum(1 for count in counts.values() if count), len(counts)
-
-    def branch_figures(self):
-        counts = self.branches()
-        return sum(1 for count in counts.values() if count), len(counts)
-
-
-def rtl_coverage(points):
-    """Per RTL file, its points merged over instances and builds."""
-    files = collections.defaultdict(FileCoverage)
-    for source, count in points.items():
-        if source[0] == "covergroup":
-            continue
-        name, line_number, kind, arm, span, rank = source
-        if not (name.startswith(RTL_PREFIX) and name.endswith(RTL_SUFFIX)):
-            continue
-        if kind not in ("line", "branch"):
-            continue
-        files[name].points[(line_number, arm, span, rank)] += count
-    return files
-
-
-def cover_points(points):
-    """{(group, point): {bin: count}} of the covergroups."""
-    groups = collections.defaultdict(lambda: collections.defaultdict(int))
-    for source, count in points.items():
-        if source[0] != "covergroup":
-            continue
-        _, page, hierarchy, name = source
-        group = page.split("/")[-1].replace("__vlAnonCG_", "")
-        path = hierarchy.split(".")
-        point = path[1] if len(path) > 2 else path[-1]
-        groups[(group, point)][name] += count
-    return groups
-
-
-def apply_exclusions(files, code, problems):
-    """Drop excluded lines and branches; return notes on each exclusion."""
-    notes = []
-    for name, first, last, arm, reason in code:
-        span, error = find_span(name, first, last)
-        where = f"{name}:{span[0]}" + (f"-{span[-1]}" if span and len(span) > 1 else "") \
-            if span else name
-        if error:
-            problems.append(f"exclusion {name} '{first}': {error}, the list is stale")
-            continue
-        cover = files.get(name, FileCoverage())
-        lines_before = set(cover.lines())
-        chosen = [key for key in cover.points
-                  if key[0] in span and (not arm or key[1] == arm)]
-        if not chosen:
-            problems.append(f"exclusion {where}: no line or branch there, the list is stale")
-            continue
-        if any(cover.points[key] for key in chosen):
-            problems.append(f"exclusion {where}: a test reaches it, so it is not unreachable")
-            continue
-        branches = [key for key in chosen if key[1] != "block"]
-        for key in chosen:
-            del cover.points[key]
-        lines = lines_before - set(cover.lines())
-        what = f"{arm} arm" if arm else "lines"
-        notes.append(f"{where + ' ' + what:40s} lines {len(lines):2d}, branches "
-                     f"{len(branches):2d}: {reason}")
-    return notes
-
-
-def spans(numbers):
-    numbers = sorted(numbers)
-    out = []
-    start = previous = None
-    for number in numbers:
-        if start is None:
-            start = previous = number
-        elif number == previous + 1:
-            previous = number
+def read_plan(out):
+    path = os.path.join(out, "plan.txt")
+    if not os.path.isfile(path):
+        sys.exit("coverage: no plan, run the plan step first")
+    plan_text = {"run": [], "unsupported": [], "skip": {}, "known": {}, "subset": None}
+    for line in open(path):
+        kind, name, rest = (line.rstrip("\n").split(" ", 2) + [""])[:3]
+        if kind in ("run", "unsupported"):
+            plan_text[kind].append((name, rest))
+        elif kind in ("skip", "known"):
+            plan_text[kind][name] = rest
+        elif kind == "subset":
+            plan_text[kind] = name
         else:
-            out.append(f"{start}" if start == previous else f"{start}-{previous}")
-            start = previous = number
-    if start is not None:
-        out.append(f"{start}" if start == previous else f"{start}-{previous}")
-    return ",".join(out)
-
-
-def percent(hit, total):
-    return 100.0 * hit / total if total else 100.0
-
-
-def shown_percent(hit, total):
-    return f"{percent(hit, total):.1f}" if total else "-"
+            sys.exit(f"coverage: {path}: unparsed line {line.strip()[:60]!r}")
+    return plan_text
 
 
 # -----------------------------------------------------------------------------
-# Report
+# Runs
 # -----------------------------------------------------------------------------
 def run_outcome(folder):
     """Outcome of one run, judged as the test runner judges a test."""
@@ -442,13 +394,6 @@ def run_outcome(folder):
     return "fail", f"exit {rc}" if rc != "0" else "exit 0 but no pass line"
 
 
-def build_sources(folder):
-    path = os.path.join(folder, "files.f")
-    if not os.path.isfile(path):
-        return set()
-    return {line.strip() for line in open(path) if line.strip().startswith(RTL_PREFIX)}
-
-
 def build_error(folder):
     path = os.path.join(folder, "build.log")
     if not os.path.isfile(path):
@@ -458,175 +403,196 @@ def build_error(folder):
     return errors[0][:150] if errors else "see build.log"
 
 
+def judge_runs(args):
+    out = args.out
+    plan_text = read_plan(out)
+    passed = []
+    with open(os.path.join(out, "runs.txt"), "w") as handle:
+        for name, build in plan_text["run"]:
+            folder = os.path.join(out, "runs", name)
+            outcome, detail = run_outcome(folder)
+            if outcome == "nobuild":
+                detail = build_error(os.path.join(out, "builds", build))
+            if outcome == "pass":
+                passed.append(os.path.join(folder, "coverage.dat"))
+            handle.write(f"{outcome} {name} {build} {detail}\n")
+    with open(os.path.join(out, "passed.txt"), "w") as handle:
+        handle.write("".join(f"{path}\n" for path in passed))
+    with open(os.path.join(out, "durations.txt"), "w") as handle:
+        for name, _ in plan_text["run"]:
+            handle.write(f"{name} {run_seconds(os.path.join(out, 'runs', name)):.0f}\n")
+    print(f"coverage: {len(passed)} of {len(plan_text['run'])} runs passed and are merged")
+    if not passed:
+        sys.exit("coverage: no run passed, nothing to merge")
+    return 0
+
+
+# -----------------------------------------------------------------------------
+# Report
+# -----------------------------------------------------------------------------
+SUMMARY_ROW = re.compile(r"^\s+(\w+)\s*:\s*([\d.]+)%\s*\(\s*(\d+)/\s*(\d+)\)$")
+
+
+def read_section(path, title):
+    """Lines of one section of a verilator_coverage report."""
+    if not os.path.isfile(path):
+        sys.exit(f"coverage: no tool report {path}")
+    lines = open(path, errors="replace").read().splitlines()
+    if title not in lines:
+        sys.exit(f"coverage: {path} has no '{title}' section")
+    section = []
+    for line in lines[lines.index(title) + 1:]:
+        if line and not line.startswith(" "):
+            break
+        section.append(line)
+    return section
+
+
+def read_totals(path):
+    """{type: (percent text, hit, total)} of the tool's coverage summary."""
+    totals = {}
+    for line in read_section(path, "Coverage Summary:"):
+        match = SUMMARY_ROW.match(line)
+        if not match:
+            sys.exit(f"coverage: {path}: unparsed line {line!r}")
+        kind, shown, hit, total = match.groups()
+        totals[kind] = (shown, int(hit), int(total))
+    return totals
+
+
+def read_bins(path):
+    """[(name, hit, total)] of the tool's covergroup hierarchy, one per
+    covergroup, cover point and bin."""
+    section = read_section(path, "Hierarchy Coverage Summary:")
+    rows = []
+    index = 0
+    while index < len(section):
+        name = section[index]
+        figure = section[index + 1] if index + 1 < len(section) else ""
+        match = SUMMARY_ROW.match(figure)
+        if not name.startswith("  ") or name.startswith("   ") or not match \
+                or match.group(1) != "covergroup":
+            sys.exit(f"coverage: {path}: unparsed line {name!r}")
+        rows.append((name.strip(), int(match.group(3)), int(match.group(4))))
+        index += 2
+    return rows
+
+
+def cover_point_lines(rows):
+    """Report lines per cover point: bins hit of bins, and the bins missed."""
+    text = []
+    points = [row for row in rows if row[0].count(".") == 1]
+    for name, hit, total in points:
+        missed = [row[0][len(name) + 1:] for row in rows
+                  if row[0].startswith(name + ".") and row[0].count(".") == 2 and not row[1]]
+        label = name.replace("__vlAnonCG_", "")
+        shown = " ".join(missed[:10]) + (" ..." if len(missed) > 10 else "")
+        text.append(f"  {label:32s} {hit:3d} of {total:<3d}" + (f"  missed: {shown}" if missed
+                                                                else ""))
+    return text
+
+
+def build_sources(folder):
+    path = os.path.join(folder, "files.f")
+    if not os.path.isfile(path):
+        return set()
+    return {line.strip() for line in open(path) if line.strip().startswith(RTL_PREFIX)}
+
+
 def report(args):
     out = args.out
+    plan_text = read_plan(out)
+    subset = plan_text["subset"]
     problems = []
-    plan_path = os.path.join(out, "plan.txt")
-    if not os.path.isfile(plan_path):
-        sys.exit("coverage: no plan, run the plan step first")
-    runs, unsupported, skipped, known = [], [], {}, {}
-    for line in open(plan_path):
-        kind, name, rest = (line.rstrip("\n").split(" ", 2) + [""])[:3]
-        if kind == "run":
-            runs.append((name, rest))
-        elif kind == "unsupported":
-            unsupported.append(name)
-        elif kind == "skip":
-            skipped[name] = rest
-        elif kind == "known":
-            known[name] = rest
-    _, code = read_exclusions(args.exclusions)
+    notes = []
 
-    merged = collections.Counter()
-    points = collections.Counter()
     outcomes = []
-    for name, build in runs:
-        folder = os.path.join(out, "runs", name)
-        outcome, detail = run_outcome(folder)
-        if outcome == "nobuild":
-            detail = build_error(os.path.join(out, "builds", build))
-        if outcome == "pass":
-            try:
-                read_data(os.path.join(folder, "coverage.dat"), merged, points)
-            except ValueError as error:
-                outcome, detail = "fail", str(error)
-        outcomes.append((name, build, outcome, detail))
-        if outcome != "pass" and name not in known:
+    runs_path = os.path.join(out, "runs.txt")
+    if not os.path.isfile(runs_path):
+        sys.exit("coverage: no run outcomes, run the runs step first")
+    for line in open(runs_path):
+        outcome, name, build, detail = (line.rstrip("\n").split(" ", 3) + [""])[:4]
+        outcomes.append((outcome, name, build, detail))
+        if outcome != "pass" and name not in plan_text["known"]:
             problems.append(f"test {name}: {outcome}: {detail}")
-    for name in unsupported:
+    if len(outcomes) != len(plan_text["run"]):
+        problems.append("the run outcomes do not match the plan")
+    for name, _ in plan_text["unsupported"]:
         problems.append(f"test {name}: not a simulation the coverage build can take")
 
-    with open(os.path.join(out, "durations.txt"), "w") as handle:
-        for name, _ in runs:
-            handle.write(f"{name} {run_seconds(os.path.join(out, 'runs', name)):.0f}\n")
-
-    with open(os.path.join(out, "merged.dat"), "w") as handle:
-        handle.write(DATA_HEADER + "\n")
-        for key in sorted(merged):
-            handle.write(f"C '{key}' {merged[key]}\n")
-    with open(os.path.join(out, "rtl.dat"), "w") as handle:
-        handle.write(DATA_HEADER + "\n")
-        for key in sorted(merged):
-            name = fields(key).get("f", "")
-            if name.startswith(RTL_PREFIX) and name.endswith(RTL_SUFFIX):
-                handle.write(f"C '{key}' {merged[key]}\n")
-
-    files = rtl_coverage(points)
     measured = set()
-    for name, build, outcome, _ in outcomes:
+    for outcome, _, build, _ in outcomes:
         if outcome == "pass":
-            measured.update(build_sources(os.path.join(out, "builds", build)))
+            measured |= build_sources(os.path.join(out, "builds", build))
     rtl_files = sorted(RTL_PREFIX + name for name in os.listdir(os.path.join(ROOT, "rtl"))
                        if name.endswith(RTL_SUFFIX))
-    for name in rtl_files:
-        if name not in measured:
-            problems.append(f"{name}: no passing run builds it")
-        elif name not in files:
-            files[name] = FileCoverage()
-    exclusion_notes = apply_exclusions(files, code, problems)
+    unmeasured = [name for name in rtl_files if name not in measured]
+    if unmeasured:
+        (notes if subset else problems).append(
+            "no passing run builds " + " ".join(unmeasured))
 
-    line_hit = sum(f.line_figures()[0] for f in files.values())
-    line_total = sum(f.line_figures()[1] for f in files.values())
-    branch_hit = sum(f.branch_figures()[0] for f in files.values())
-    branch_total = sum(f.branch_figures()[1] for f in files.values())
-    line_pct = percent(line_hit, line_total)
-    branch_pct = percent(branch_hit, branch_total)
-    if not line_total or not branch_total:
-        problems.append("no RTL lines or branches measured")
-    if line_pct < args.minimum:
-        problems.append(f"line coverage {line_pct:.1f}% is under {args.minimum:.0f}%")
-    if branch_pct < args.minimum:
-        problems.append(f"branch coverage {branch_pct:.1f}% is under {args.minimum:.0f}%")
+    totals = read_totals(os.path.join(out, "report.txt"))
+    for kind in GATED_TYPES + ("covergroup",):
+        missing = kind not in totals or not totals[kind][2]
+        if missing and (kind in GATED_TYPES or not subset):
+            problems.append(f"the tool counts no {kind} point")
+    for kind in GATED_TYPES:
+        if kind in totals and float(totals[kind][0]) < args.minimum:
+            under = f"{kind} coverage {totals[kind][0]}% is under {args.minimum:g}%"
+            (notes if subset else problems).append(under)
+    has_bins = "covergroup" in totals and totals["covergroup"][2]
+    rows = read_bins(os.path.join(out, "bins.txt")) if has_bins else []
 
-    text = []
-    text.append("Coverage of the RTL by the test list")
-    text.append("")
-    text.append(f"Lines     {line_hit:6d} of {line_total:6d}  {line_pct:5.1f}%")
-    text.append(f"Branches  {branch_hit:6d} of {branch_total:6d}  {branch_pct:5.1f}%")
-    text.append(f"Minimum   {args.minimum:.0f}% of each")
-    text.append(f"Result    {'FAIL' if problems else 'PASS'}")
-    text.append("")
-    text.append("Lines are the statements of always and initial blocks, functions and")
-    text.append("tasks. Branches are the if and else arms, case items and both sides")
-    text.append("of every conditional operator. Continuous assignments without a")
-    text.append("conditional operator hold no point. Counts are merged over every")
-    text.append("instance and every parameter setting of a module. Files without a")
-    text.append("point show a dash.")
     if problems:
-        text.append("")
-        text.append("Problems")
-        text += [f"  {problem}" for problem in problems]
-
+        result = "FAIL"
+    elif subset:
+        result = f"not judged, a subset of {subset} runs and not the measured figure"
+    else:
+        result = "PASS"
+    text = ["Coverage of the RTL by the test list", ""]
+    for kind, label in (("line", "Lines"), ("branch", "Branches")):
+        shown, hit, total = totals.get(kind, ("-", 0, 0))
+        text.append(f"{label:9s} {hit:6d} of {total:6d}  {shown:>5s}%")
+    text.append(f"Minimum   {args.minimum:g}% of each")
+    text.append(f"Result    {result}")
     text.append("")
-    text.append("Per file")
-    text.append(f"  {'file':32s} {'lines':>13s} {'%':>6s} {'branches':>13s} {'%':>6s}")
-    ranked = []
-    for name in sorted(files):
-        lh, lt = files[name].line_figures()
-        bh, bt = files[name].branch_figures()
-        ranked.append((percent(lh, lt) + percent(bh, bt), name))
-        text.append(f"  {name:32s} {lh:6d}/{lt:<6d} {shown_percent(lh, lt):>6s} "
-                    f"{bh:6d}/{bt:<6d} {shown_percent(bh, bt):>6s}")
+    text.append("The figures are those of the coverage tool's summary of the merged data")
+    text.append("(report.txt). A line point is a block of statements or an else-if arm,")
+    text.append("a branch point an if or else arm, a case item or a side of a")
+    text.append("conditional operator. Points are counted once per module setting and")
+    text.append("place in the hierarchy of each testbench, so a module seen by two")
+    text.append("testbenches is counted twice. The testbenches and the waived RTL of")
+    text.append("dv/coverage_waivers.vlt hold no point.")
+    for title, items in (("Problems", problems), ("Notes", notes)):
+        if items:
+            text += ["", title] + [f"  {item}" for item in items]
 
-    text.append("")
-    text.append("Runs")
-    passed = sum(1 for o in outcomes if o[2] == "pass")
+    text += ["", "Runs"]
+    passed = sum(1 for outcome in outcomes if outcome[0] == "pass")
     text.append(f"  {passed} of {len(outcomes)} runs passed and were merged")
-    for name, build, outcome, detail in outcomes:
+    for outcome, name, _, detail in outcomes:
         if outcome != "pass":
-            note = " (known issue)" if name in known else ""
-            text.append(f"  {outcome.upper():8s}{name:28s} {detail}{note}")
-    for name, reason in skipped.items():
-        text.append(f"  SKIPPED {name:28s} {reason}")
-    timed = sorted(((run_seconds(os.path.join(out, "runs", name)), name) for name, _ in runs),
-                   reverse=True)
+            known = " (known issue)" if name in plan_text["known"] else ""
+            text.append(f"  {outcome.upper():8s}{name:28s} {detail}{known}")
+    for name, reason in plan_text["skip"].items():
+        text.append(f"  LEFT OUT {name:27s} {reason}")
+    timed = sorted(((run_seconds(os.path.join(out, "runs", name)), name)
+                    for _, name, _, _ in outcomes), reverse=True)
     text.append("  longest: " + ", ".join(f"{name} {seconds:.0f} s"
                                            for seconds, name in timed[:5]))
-    for name in unsupported:
-        text.append(f"  NOT RUN {name:28s} not a simulation the coverage build can take")
 
-    text.append("")
-    text.append("Exclusions")
-    text += [f"  {note}" for note in exclusion_notes] or ["  none"]
+    text += ["", "Waivers"]
+    for waiver in read_waivers(args.waivers):
+        text.append(f"  {waiver.where():36s} {waiver.reason}")
 
-    groups = cover_points(points)
-    text.append("")
-    text.append("Cover points of the covergroups (bins hit of bins defined)")
-    if not groups:
-        text.append("  no covergroup data")
-    bins_hit = bins_total = 0
-    for (group, name) in sorted(groups):
-        bins = groups[(group, name)]
-        hit = [b for b, count in bins.items() if count]
-        bins_hit += len(hit)
-        bins_total += len(bins)
-        missing = sorted(b for b, count in bins.items() if not count)
-        shown = " ".join(missing[:12]) + (" ..." if len(missing) > 12 else "")
-        text.append(f"  {group + '.' + name:32s} {len(hit):3d}/{len(bins):<3d}"
-                    + (f"  unhit: {shown}" if missing else ""))
-    if groups:
-        text.append(f"  total {bins_hit} of {bins_total} bins "
-                    f"({percent(bins_hit, bins_total):.1f}%), reported only")
-
-    text.append("")
-    text.append("Uncovered lines and branches, least covered files first")
-    for _, name in sorted(ranked):
-        cover = files[name]
-        lines = [line for line, count in cover.lines().items() if not count]
-        branches = sorted(b for b, count in cover.branches().items() if not count)
-        if not lines and not branches:
-            continue
-        text.append(f"  {name}")
-        if lines:
-            text.append(f"    lines     {spans(lines)}")
-        if branches:
-            text.append("    branches  " + " ".join(f"{b[0]}:{b[1]}" for b in branches))
+    shown, hit, total = totals.get("covergroup", ("-", 0, 0))
+    text += ["", f"Cover points of the test plan, {hit} of {total} bins hit, reported only"]
+    text += cover_point_lines(rows)
 
     summary = "\n".join(text) + "\n"
     with open(os.path.join(out, "summary.txt"), "w") as handle:
         handle.write(summary)
-    head = summary.split("\nPer file")[0]
-    print(head)
+    print(summary.split("\nRuns\n")[0])
     print(f"coverage: summary in {os.path.join(out, 'summary.txt')}")
     return 1 if problems else 0
 
@@ -634,17 +600,18 @@ def report(args):
 def main():
     parser = argparse.ArgumentParser(description=__doc__,
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
-    parser.add_argument("step", choices=("plan", "report"))
+    parser.add_argument("step", choices=("plan", "runs", "report", "waivers"))
     parser.add_argument("--list", default=os.path.join("dv", "tests.list"))
-    parser.add_argument("--exclusions", default=os.path.join("dv", "coverage_exclusions.txt"))
+    parser.add_argument("--waivers", default=os.path.join("dv", "coverage_waivers.vlt"))
     parser.add_argument("--out", default=os.path.join("build", "cov"))
     parser.add_argument("--minimum", type=float, default=90.0, help="percent of each")
     parser.add_argument("--quick", default="", help="testbenches compiled without optimization")
+    parser.add_argument("--only", default="", help="tests run, a subset for trying the flow")
+    parser.add_argument("--refresh", action="store_true", help="move stale line waivers")
     args = parser.parse_args()
     os.chdir(ROOT)
-    if args.step == "plan":
-        return plan(args)
-    return report(args)
+    step = {"plan": plan, "runs": judge_runs, "report": report, "waivers": waivers}
+    return step[args.step](args)
 
 
 if __name__ == "__main__":
