@@ -192,11 +192,78 @@ fixed seed of the following table.
    bcr_place                   4       BCR placement by the BCID histogram (section 4)
    ==========================  ======  ========================================================
 
-3 Cover Points
-==============
+3 Coverage
+==========
+
+3.1 Line and branch coverage
+----------------------------
+
+``make coverage`` builds every testbench of the test lists a second time with
+the coverage of the open simulator and runs the tests again. The simulator's
+coverage tool merges the data of the passing runs and prints the totals of
+each coverage type. Line coverage counts blocks of statements and else-if
+arms, and branch coverage counts if and else arms, case items and both sides
+of every conditional operator. A module is counted once for each parameter
+setting and each place in the hierarchy of a testbench, so a module that a
+unit testbench and the top level both hold is counted twice. Line and branch
+coverage of the RTL must each reach 90%.
+
+The testbenches, checkers and macro models are left out of the count, and so
+is the RTL that no test can reach, by the coverage waivers of
+``dv/coverage_waivers.vlt``. The waived code is given in the following table.
+
+.. table:: Waived RTL
+
+   =========================  ===================================  ====================================
+   Module                     Code                                 Reason
+   =========================  ===================================  ====================================
+   ``ctc_scanmon``,           Function ``clog2``                   Runs only during elaboration
+   ``ctc_scanmon_engine``
+   ``ctc_pack``               Default items of the state case and  The state register holds only its
+                              the word case                        six named states after reset
+   ``ctc_scanmon``            Default item of the read state case  Only three named states after reset
+   ``ctc_deskew_compact``     Both arms of ``item < GROUP``        The record has 32 slots, as many as
+                                                                   a group has channels, so the else
+                                                                   arm is never taken
+   ``ctc_cfg_commit``         Both sides of the four load          The commit delays are constants,
+                              selections                           so one side of each is never taken
+   =========================  ===================================  ====================================
+
+A waiver holds the line numbers of its code and the text of its first line.
+When the RTL above a waiver changes, the plan step of ``make coverage`` stops
+and names the line where the text now stands, and
+``python3 scripts/coverage.py waivers --refresh`` moves the waiver there. A
+waived arm is not built, so a test that starts to reach it is not seen.
+
+The run plan of ``scripts/coverage.py`` leaves out the tests of the following
+table. The coverage build of the top-level testbench runs about 2,300 cycles
+a second at 4 boards and 1,100 at 16.
+
+.. table:: Tests left out of coverage
+
+   ==========================  ===========================================================
+   Test                        Reason
+   ==========================  ===========================================================
+   model_selfcheck             Checks the reference model alone and holds no RTL
+   zero_loss                   8.1 M cycles at 16 boards, about two hours
+   hist_swap                   9.6 M cycles, about 70 minutes
+   bcr_place                   5.3 M cycles, about 40 minutes
+   phase_scan                  2.9 M cycles, about 20 minutes
+   smoke_random_start          The coverage build cannot start one module from a random
+                               state, and smoke runs the same test from reset
+   random_main_random_start    As above, random_main runs from reset
+   reset_traffic_random_start  As above, reset_traffic runs from reset
+   ==========================  ===========================================================
+
+``COV_ONLY="name ..."`` runs a subset of the list to try the flow. Its figures
+are not the measured coverage and are not compared with the minimum.
+
+3.2 Cover points
+----------------
 
 The covergroups of ``dv/tb/ctc_coverage.svh`` hold the cover points of the
-following table.
+following table. ``make coverage`` reports the bins hit of every cover point
+from the coverage tool's data, and the cover points do not gate the target.
 
 .. table:: Cover points
 
