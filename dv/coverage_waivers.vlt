@@ -12,9 +12,11 @@
 
 `verilator_config
 
-// Testbenches, checkers and macro models
-// The covergroups of the testbench are still counted, as user coverage.
+// Testbenches, checkers and macro models, whose covergroups still count
 coverage_off -file "dv/*"
+
+// The simulator's own std package (process, semaphore) of the testbench
+coverage_off -file "*/verilated_std.sv"
 
 // The constant function runs only while the design is elaborated.
 // text: function integer clog2; ... endfunction

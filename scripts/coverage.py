@@ -460,6 +460,22 @@ def read_totals(path):
     return totals
 
 
+def outside_units(path, modules):
+    """Design units of the tool's report that hold line or branch points but
+    are no RTL module."""
+    outside = []
+    name = None
+    for line in read_section(path, "Design Unit Coverage Summary:"):
+        match = SUMMARY_ROW.match(line)
+        if not line.startswith("    "):
+            name = line.strip()
+        elif not match or name is None:
+            sys.exit(f"coverage: {path}: unparsed line {line!r}")
+        elif match.group(1) in GATED_TYPES and name.split("__")[0] not in modules:
+            outside.append(name)
+    return sorted(set(outside))
+
+
 def read_bins(path):
     """[(name, hit, total)] of the tool's covergroup hierarchy, one per
     covergroup, cover point and bin."""
@@ -487,8 +503,8 @@ def cover_point_lines(rows):
                   if row[0].startswith(name + ".") and row[0].count(".") == 2 and not row[1]]
         label = name.replace("__vlAnonCG_", "")
         shown = " ".join(missed[:10]) + (" ..." if len(missed) > 10 else "")
-        text.append(f"  {label:32s} {hit:3d} of {total:<3d}" + (f"  missed: {shown}" if missed
-                                                                else ""))
+        row = f"  {label:32s} {hit:3d} of {total:3d}"
+        text.append(row + (f"  missed: {shown}" if missed else ""))
     return text
 
 
@@ -532,6 +548,10 @@ def report(args):
             "no passing run builds " + " ".join(unmeasured))
 
     totals = read_totals(os.path.join(out, "report.txt"))
+    modules = {name[len(RTL_PREFIX):-len(RTL_SUFFIX)] for name in rtl_files}
+    outside = outside_units(os.path.join(out, "report.txt"), modules)
+    if outside:
+        problems.append("the totals count code outside the RTL: " + " ".join(outside))
     for kind in GATED_TYPES + ("covergroup",):
         missing = kind not in totals or not totals[kind][2]
         if missing and (kind in GATED_TYPES or not subset):
