@@ -208,9 +208,11 @@ setting and each place in the hierarchy of a testbench, so a module that a
 unit testbench and the top level both hold is counted twice. Line and branch
 coverage of the RTL must each reach 90%.
 
-The testbenches, checkers and macro models are left out of the count, and so
-is the RTL that no test can reach, by the coverage waivers of
-``dv/coverage_waivers.vlt``. The waived code is given in the following table.
+The testbenches, checkers, macro models and the simulator's own ``std``
+package are left out of the count, and so is the RTL that no test can reach,
+by the coverage waivers of ``dv/coverage_waivers.vlt``. The target fails when
+the totals hold a design unit that is no RTL module. The waived RTL is given
+in the following table.
 
 .. table:: Waived RTL
 
