@@ -48,4 +48,4 @@ coverage_off -file "rtl/ctc_deskew_compact.v" -lines 221
 // selection keeps one side (the counted side, but the immediate side for the
 // edge group). Both sides stand on one line and are waived together.
 // text: assign o_load_edge = ... assign o_load_scan =
-coverage_off -file "rtl/ctc_cfg_commit.v" -lines 95-98
+coverage_off -file "rtl/ctc_cfg_commit.v" -lines 114-117
