@@ -184,19 +184,32 @@ class ctc_coverage;
   function void report_bins();
     string names[$];
     string list;
-    $display("BINS carry%s", counts(n_carry));
-    $display("BINS coarse%s", counts(n_coarse));
-    $display("BINS outcome pushed/merged/dropped%s", counts(n_outcome));
+    int    values[$];
+    values.delete();
+    foreach (n_carry[i]) values.push_back(n_carry[i]);
+    $display("BINS carry%s", counts(values));
+    values.delete();
+    foreach (n_coarse[i]) values.push_back(n_coarse[i]);
+    $display("BINS coarse%s", counts(values));
+    values.delete();
+    foreach (n_outcome[i]) values.push_back(n_outcome[i]);
+    $display("BINS outcome pushed/merged/dropped%s", counts(values));
     $display("BINS flags 0/1 busy %0d %0d run %0d %0d bcid_na %0d %0d nodata %0d %0d sbe %0d %0d trunc %0d %0d overflow %0d %0d",
              n_flag[0][0], n_flag[0][1], n_flag[1][0], n_flag[1][1], n_flag[2][0], n_flag[2][1],
              n_flag[3][0], n_flag[3][1], n_flag[4][0], n_flag[4][1], n_flag[5][0], n_flag[5][1],
              n_flag[6][0], n_flag[6][1]);
-    $display("BINS win_len 0-5%s", counts(n_win_len));
-    $display("BINS words header_only/few/several/many%s", counts(n_words));
-    for (int w = 0; w < 3; w++)
-      $display("BINS candidates 0-4 at width %0d:%s, overflow %0d", w,
-               counts('{n_count_width[0][w], n_count_width[1][w], n_count_width[2][w],
-                        n_count_width[3][w], n_count_width[4][w]}), n_overflow_width[w]);
+    values.delete();
+    foreach (n_win_len[i]) values.push_back(n_win_len[i]);
+    $display("BINS win_len 0-5%s", counts(values));
+    values.delete();
+    foreach (n_words[i]) values.push_back(n_words[i]);
+    $display("BINS words header_only/few/several/many%s", counts(values));
+    for (int w = 0; w < 3; w++) begin
+      values.delete();
+      for (int c = 0; c < 5; c++) values.push_back(n_count_width[c][w]);
+      $display("BINS candidates 0-4 at width %0d:%s, overflow %0d", w, counts(values),
+               n_overflow_width[w]);
+    end
     missed_bins(names);
     list = "";
     foreach (names[i]) list = {list, " ", names[i]};

@@ -147,10 +147,10 @@ module tb_cfg;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  task automatic fail(input string message);
+  function automatic void fail(input string message);
     errors++;
     if (errors <= 20) $error("t=%0t cycle %0d: %s", $time, cycle, message);
-  endtask
+  endfunction
 
   task automatic check16(input string what, input logic [15:0] got, input logic [15:0] want);
     checks++;
@@ -342,7 +342,7 @@ module tb_cfg;
 
   // Register and word bit of a position in the shadow vector, in the field
   // order of the configuration vector
-  task automatic shadow_field(input int position, output int addr, output int word_bit);
+  function automatic void shadow_field(input int position, output int addr, output int word_bit);
     int base;
     int index;
     int offsets[17] = '{0, 6, 12, 16, 20, 24, 28, 37, 40, 43, 59, 67, 69, 74, 80, 88, 96};
@@ -392,7 +392,7 @@ module tb_cfg;
     base += 6 * N_CH;
     addr     = 'h100 + (position - base) / 4;
     word_bit = 8 + (position - base) % 4;
-  endtask
+  endfunction
 
   task automatic model_reset();
     foreach (static_addrs[index]) begin
