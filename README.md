@@ -4,6 +4,14 @@ Clarksdale-TTC is the digital core of a 256-channel front-end ASIC for a muon
 trigger chamber. It runs on one 400.8 MHz clock, ten core cycles per 24.95 ns
 bunch crossing, and is written in Verilog-2005 for ASAP7.
 
+This is release 1.0. It contains every unit of the block below, wired at
+the top level and tested there against one reference model: fast-command
+decoding and timing, edge extraction, deskew and crossing assignment,
+coincidence, the level-1 buffer with SECDED and crossing tags, trigger
+matching, the derandomizer and packer, the test-pulse generator, the
+timing-scan monitor and the triplicated configuration. Its version register
+reads 0x0100.
+
 ```
  i_samples (256 x 4 bits/cycle)                         s_fcmd_frame (16 bits/crossing)
         |                                                     |
@@ -36,8 +44,10 @@ bunch crossing, and is written in Verilog-2005 for ASAP7.
   phase of 0 to 39 bins, with crossing assignment that wraps 3563 to 0.
 - 3-of-4 layer trigger primitives (road width 0 to 2 strips, up to 4
   candidates with overflow) at one constant latency.
-- 512-crossing level-1 buffer in SRAM with SECDED, trigger matching over 1 to
-  5 crossings, a 16-event derandomizer that never skips an L1ID, and a 32-bit
+- 512-crossing level-1 buffer in SRAM with SECDED and a crossing tag in every
+  record, so a stale or overwritten entry reads as no data and is counted.
+- Trigger matching over 1 to 5 crossings, whose L1A queue cannot overflow
+  (proved), a 16-event derandomizer that never skips an L1ID, and a 32-bit
   valid/ready readout stream.
 - Fast-command frames with an extended Hamming code, stamped in-order release
   queues for the L1A delay and two command skews, and addressed writes.
@@ -46,7 +56,8 @@ bunch crossing, and is written in Verilog-2005 for ASAP7.
 - Fine-time, hits-versus-BCID and three-bunch histograms, double-buffered with
   a swap at the orbit boundary.
 - I2C and fast-command configuration into shadow registers committed at the
-  orbit boundary, with triplicated and scrubbed active registers.
+  orbit boundary, with a parity check of every group at its own load, and
+  triplicated and scrubbed active registers.
 
 The specification is `doc/interface.rst`, the review findings are in
 `doc/design_review.rst`, the test plan is `doc/test_plan.rst` and the mutant
@@ -72,9 +83,9 @@ The test command, which CI runs, is:
 make ci
 ```
 
-It runs `make lint`, `make test`, `make elab` and `make mutants`. One test
-runs with `make test T=name`. The other targets are `make coverage`,
-`make formal`, `make synth` and `make pnr`. The tools behind each step and
+It runs `make lint`, `make test`, `make elab`, `make mutants`,
+`make formal` and `make coverage`. One test runs with `make test T=name`.
+`make synth` and `make pnr` run outside CI. The tools behind each step and
 their versions are listed in `tools/README.rst`.
 
 `make synth` takes the full 256-channel design through synthesis at the slow
@@ -93,44 +104,54 @@ requirements' own.
 | Channels within ±2.5 ns after one calibration pass, 16 boards | 99% | 256 of 256 (100%), no misses | `make test T=cal_align` |
 | Trigger-primitive latency from the start of the assigned crossing | one constant, at most 30 cycles | 24 cycles for every primitive | `make test T=trig_latency` |
 | Lost or busy events at 1 MHz Poisson L1As, 2-crossing spacing, serializer at one word per two cycles, 16 boards | 0 | 20,000 events, 0 lost, 0 busy | `make test T=zero_loss` |
-| Phase scan with the three-bunch counters | within 2 bins | 4 bins injected, 4.5 found | `make test T=phase_scan` |
-| BCR placement from the hits-versus-BCID histogram | found | 2546 injected, 2546 found | `make test T=bcr_place` |
-| Line coverage of the RTL by the test list | 90% | 99.6% (2,171 of 2,180) | `make coverage` |
-| Branch coverage of the RTL by the test list | 90% | 98.3% (968 of 985) | `make coverage` |
-| Proofs of ordering, completeness, slot ownership and bounded progress | decided | 6 of 6 proved by k-induction | `make formal` |
+| Phase scan with the three-bunch counters | within 2 bins | -14 bins injected, -13.4 found | `make test T=phase_scan` |
+| BCR placement from the hits-versus-BCID histogram | found | 2321 injected, 2321 found | `make test T=bcr_place` |
+| Tests of the lists | | 126 of 126 pass, none listed as a known issue | `make test` |
+| Line coverage of the RTL by the test list | 90% | 96.3% (1,580 of 1,641 points), see the note below | `make coverage` |
+| Branch coverage of the RTL by the test list | 90% | 92.7% (2,717 of 2,930 points), see the note below | `make coverage` |
+| Cover-point bins of the test plan | reported | 61 of 71 in the coverage build, see the note below; every bin reached by a top-level test (`BINS` lines) | `make coverage`, `make test` |
+| Proofs of ordering, completeness, slot ownership, queue bounds and bounded progress | decided | 9 of 9 proved by k-induction | `make formal` |
 | Mutants killed | 30 drawn, at most 2 waived | 30 of 30 | `make mutants` |
-| Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +191.5 ps | `make synth` |
-| Cells, flops and area of the full design | | 458,105 cells, 92,436 flops, 122,550 µm² | `make synth` |
+| Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +105.2 ps | `make synth` |
+| Cells, flops and area of the full design | | 460,015 cells, 92,568 flops, 122,644 µm² | `make synth` |
 | Flops in each configuration copy | three equal copies | 3,076, 3,076, 3,076 | `make synth` |
+
+The coverage figures were measured by `make coverage` with the new coverage
+flow before the feature, scan-monitor, strobe and readout tests and the RTL
+fixes of this release were merged. A full run on the release commit was
+started and had not finished when the release was made, so the figures are
+not those of the release commit. Its partial runs passed.
 
 The full design of `make synth` is broken down by unit in the following
 table. Slacks are in ps with ideal clocks, before any repair.
 
 | Unit | Cells | Flops | Macros | Area µm² | Worst slack |
 |---|---|---|---|---|---|
-| u_timing | 7,127 | 1,694 | 0 | 986.8 | 249.6 |
-| u_cfg | 89,677 | 13,879 | 0 | 11,845.0 | 301.3 |
-| u_edge | 68,587 | 9,235 | 0 | 8,343.7 | 368.9 |
-| u_deskew | 169,484 | 42,309 | 0 | 26,176.6 | 579.7 |
-| u_coinc | 18,374 | 3,791 | 0 | 2,665.5 | 852.9 |
-| u_l1buf | 15,607 | 3,921 | 8 | 24,376.3 | 697.6 |
-| u_match | 13,111 | 3,645 | 0 | 1,948.8 | 654.0 |
-| u_derand | 7,223 | 2,005 | 5 | 9,847.4 | 313.2 |
-| u_pack | 1,942 | 258 | 0 | 251.3 | 283.5 |
-| u_tpgen | 3,127 | 419 | 0 | 377.5 | 658.6 |
-| u_scanmon | 63,786 | 11,280 | 10 | 35,719.2 | 191.5 |
+| u_timing | 7,160 | 1,694 | 0 | 991.2 | 298.0 |
+| u_cfg | 89,400 | 13,607 | 0 | 11,709.4 | 145.3 |
+| u_edge | 68,410 | 9,235 | 0 | 8,307.6 | 708.9 |
+| u_deskew | 171,391 | 42,671 | 0 | 26,403.8 | 527.0 |
+| u_coinc | 18,515 | 3,791 | 0 | 2,687.2 | 922.1 |
+| u_l1buf | 15,750 | 3,955 | 8 | 24,396.1 | 653.7 |
+| u_match | 13,594 | 3,645 | 0 | 1,983.6 | 457.6 |
+| u_derand | 7,221 | 2,013 | 5 | 9,852.9 | 213.7 |
+| u_pack | 1,908 | 258 | 0 | 249.8 | 338.1 |
+| u_tpgen | 3,113 | 419 | 0 | 376.8 | 663.2 |
+| u_scanmon | 63,493 | 11,280 | 10 | 35,674.8 | 105.2 |
 
 The layout results of `make pnr` at the slow (WC) and fast (BC) corners are
-given in the following table. Slacks are in ps after routing.
+given in the following table. Slacks are in ps after routing. The four-board
+top did not close (see the known issues), so its timing and equivalence were
+not run.
 
 | Block | Routed cells | DRC | WC setup | WC hold | BC setup | BC hold | Equivalence |
 |---|---|---|---|---|---|---|---|
-| ctc_top, 4 boards | 196,008 | 0 | 131.8 | 30.0 | 281.2 | 5.4 | proved |
+| ctc_top, 4 boards | 164,882 synthesized | 124 | not run | not run | not run | not run | not run |
 | ctc_timing | 8,422 | 0 | 881.5 | 61.4 | 1196.4 | 6.1 | proved |
 | ctc_coinc | 21,458 | 0 | 1637.7 | 59.5 | 1791.6 | 6.7 | proved |
-| ctc_l1buf | 23,206 | 0 | 902.8 | 42.2 | 1270.5 | 6.4 | proved |
+| ctc_l1buf | 23,193 | 0 | 872.5 | 31.6 | 1246.3 | 5.4 | proved |
 | ctc_match | 18,908 | 0 | 1291.9 | 55.8 | 1383.1 | 5.2 | proved |
-| ctc_derand | 11,920 | 0 | 1118.8 | 52.9 | 1295.1 | 6.9 | proved |
+| ctc_derand | 12,026 | 0 | 1188.1 | 43.8 | 1354.3 | 6.3 | proved |
 | ctc_pack | 2,992 | 0 | 1144.8 | 60.9 | 1308.8 | 7.2 | proved |
 | ctc_tpgen | 3,305 | 0 | 1192.0 | 61.9 | 1597.8 | 7.4 | proved |
 
@@ -139,14 +160,22 @@ four-board netlist are given in the following table.
 
 | Run | Result | Make target |
 |---|---|---|
-| Reset from X: every reset flip-flop known after reset, control outputs known for 600 cycles | pass, 10,196 flip-flops | `make gls` |
+| Reset from X: every reset flip-flop known after reset, control outputs known for 600 cycles | pass, 10,123 flip-flops | `make gls` |
 | Top-level smoke test against the reference model | pass | `make gls` |
 | Single-bit upsets in each configuration copy, repaired by the scrub with no effect at the outputs | pass, 9 flips | `make gls` |
 
 ## Known issues
 
-No test of the lists fails. The following limits and weaknesses are known.
+No test of the lists fails. The following misses, limits and weaknesses are
+known.
 
+- The four-board top does not close in `make pnr`. The router leaves 124
+  violations (metal and cut spacing on M4 and V3 in one spot) at 40% core
+  utilization and 441 at 36%, so the final report stops for want of
+  parasitics, and its signoff timing and equivalence were not run. The
+  previous layout of the top closed at 40% with 196,008 routed cells. Every
+  unit laid out alone closes with no violation, positive slack and proved
+  equivalence, and the gate-level runs pass on the top's synthesized netlist.
 - The units above 40,000 cells (configuration, edge, deskew and scan
   monitor) are laid out only inside the four-board top level. The full-size
   design is synthesized and timed by `make synth` with ideal clocks and
@@ -156,24 +185,34 @@ No test of the lists fails. The following limits and weaknesses are known.
   RTL start in any state.
 - The fast corner ignores the fast library's extra XOR and XNOR timing arcs,
   which the timer reports as STA-1122.
+- `make elab` reports three SV-217 warnings on the macro simulation models of
+  `dv/models`, which compare their controls with x on purpose and are not
+  synthesized. The elaboration check has no waiver, so they stay listed here.
 - `make coverage` leaves out the four longest tests (zero_loss, hist_swap,
-  bcr_place and phase_scan) and the random-start runs, each with its reason in
-  `dv/coverage_exclusions.txt`. Their cover points are not counted. Of the
-  test plan's cover-point bins 61 of 71 are hit, and cover points do not gate
-  the target. The scan monitor has no covergroup.
-- CI takes about half an hour on 8 cores and over an hour on 2, mostly in
-  `make coverage`.
-- The matcher drops an L1A that finds its 16-entry queue full, with only an
-  assertion. This cannot happen while the derandomizer takes records within
-  the asserted bound of 150 cycles, and no status counter shows it.
-- If the derandomizer held records beyond that bound, the oldest window
-  records could be overwritten in the level-1 ring. This is asserted, not
-  prevented.
-- The commit's parity check covers the shadow as it stood at the boundary.
-  An upset in the shadow during the switch window of about 36 cycles is not
-  caught by that commit.
-- The I2C target takes a reset released with SCL high and SDA low for a
-  START condition.
+  bcr_place and phase_scan), the random-start runs and the model self-check,
+  each with its reason in the Top-Level Test Plan, section 3.1. Their cover
+  points are not counted.
+- The coverage figures are the coverage tool's totals of points, which count
+  a module once for each parameter setting and each testbench that holds it.
+  A point that only another testbench reaches is therefore a miss, most of
+  them in the scan monitor and configuration registers of the top level.
+- The coverage waivers of unreachable RTL name line numbers. After the RTL
+  above them changes, `make coverage` stops until
+  `python3 scripts/coverage.py waivers --refresh` moves them. A waived arm is
+  not built, so a test that starts to reach it is not seen.
+- CI took about an hour on this 8-core machine while other runs shared it,
+  more than half of it in `make coverage`.
+- A commit whose shadow takes an upset inside its load window is no longer
+  taken whole. The group checked on the upset register keeps its old values
+  while the others load, and `LOAD_ERR` and `LOAD_ERR_CNT` say so.
+- The matcher and derandomizer bounds (one L1A queued, one cycle of record
+  wait, four cycles of held slot read) are proved and asserted for a regular
+  strobe. The top-level checkers of the deskew, matcher, derandomizer and
+  scan monitor assume ten cycles per crossing and are off in strobe_error
+  and strobe_l1a.
+- Wrong-phase strobes closer than two full crossings in ten can let a window
+  record be read before it is written. It then reads as no data and is not
+  counted in `L1_STALE_CNT`.
 - During the switch window the configuration unit holds one write per
   source. A second one cannot arrive there from either source at the
   specified rates, which is asserted.
@@ -181,13 +220,13 @@ No test of the lists fails. The following limits and weaknesses are known.
   that stall's busy events are then wrong.
 - The fine-time histogram holds two waiting increments per channel. A third
   hit on one channel before the first is counted is lost and counted in
-  `HIST_LOST_CNT`. At the specified load none was lost in the tests.
-- The records of crossings next to an irregular strobe are not specified.
-  One test saw a stale record read there.
-- The gate-level reset check cannot see 148 register bits that synthesis
-  turned into constants.
-- write_race cannot tell the order of an I2C and a fast-command write in one
-  cycle from a one-cycle shift of the I2C latency, which the specification
-  does not fix.
+  `HIST_LOST_CNT`. scan_corners checks that every increment is counted or
+  counted as lost, but not which ones are lost, which the specification
+  leaves open.
+- The reference model does not follow the descriptor entries, so it would
+  give a slot to an L1A that the last-two-entries rule turns busy.
+  l1a_dense and ready_held pause their L1As before 100 events are queued.
+- The gate-level reset check cannot see register bits that synthesis turned
+  into constants.
 - The proofs hold under the assumptions stated in the test plan, at four
   boards, with record contents left free, and without `RUN_LOST`.
