@@ -107,20 +107,14 @@ requirements' own.
 | Phase scan with the three-bunch counters | within 2 bins | -14 bins injected, -13.4 found | `make test T=phase_scan` |
 | BCR placement from the hits-versus-BCID histogram | found | 2321 injected, 2321 found | `make test T=bcr_place` |
 | Tests of the lists | | 126 of 126 pass, none listed as a known issue | `make test` |
-| Line coverage of the RTL by the test list | 90% | 96.3% (1,580 of 1,641 points), see the note below | `make coverage` |
-| Branch coverage of the RTL by the test list | 90% | 92.7% (2,717 of 2,930 points), see the note below | `make coverage` |
-| Cover-point bins of the test plan | reported | 61 of 71 in the coverage build, see the note below; every bin reached by a top-level test (`BINS` lines) | `make coverage`, `make test` |
+| Line coverage of the RTL by the test list | 90% | 97.2% (1,653 of 1,700 points) | `make coverage` |
+| Branch coverage of the RTL by the test list | 90% | 93.7% (2,930 of 3,128 points) | `make coverage` |
+| Cover-point bins of the test plan | reported | 85 of 85 | `make coverage` |
 | Proofs of ordering, completeness, slot ownership, queue bounds and bounded progress | decided | 9 of 9 proved by k-induction | `make formal` |
 | Mutants killed | 30 drawn, at most 2 waived | 30 of 30 | `make mutants` |
 | Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +105.2 ps | `make synth` |
 | Cells, flops and area of the full design | | 460,015 cells, 92,568 flops, 122,644 µm² | `make synth` |
 | Flops in each configuration copy | three equal copies | 3,076, 3,076, 3,076 | `make synth` |
-
-The coverage figures were measured by `make coverage` with the new coverage
-flow before the feature, scan-monitor, strobe and readout tests and the RTL
-fixes of this release were merged. A full run on the release commit was
-started and had not finished when the release was made, so the figures are
-not those of the release commit. Its partial runs passed.
 
 The full design of `make synth` is broken down by unit in the following
 table. Slacks are in ps with ideal clocks, before any repair.
