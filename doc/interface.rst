@@ -11,7 +11,8 @@ trigger chamber. It takes four samples per channel per core cycle from the
 sampler macros and one 16-bit fast-command frame per bunch crossing. It
 delivers per-channel deskew in 0.624 ns bins, bunch-crossing assignment,
 3-of-4 trigger primitives at a constant latency, level-1 events on a 32-bit
-stream, test-pulse sample words and timing-scan histograms. The block runs on
+stream, an optional triggerless stream of every crossing, test-pulse sample words
+and timing-scan histograms. The block runs on
 one 400.8 MHz clock with one synchronous active-low reset.
 
 This document is the contract for the RTL, the reference model and the
@@ -156,7 +157,7 @@ table. Widths use the parameters of section 1.
    m_trig_overflow    out    1               More than 4 candidates existed
    m_data             out    32              Readout word
    m_data_valid       out    1               Readout word present
-   m_data_last        out    1               Last word of an event (trailer)
+   m_data_last        out    1               Last word of an event or frame (trailer)
    m_data_ready       in     1               Serializer accepts the word
    m_busy             out    1               Free event slots at or below BUSY_THRESHOLD
    m_tp_samples       out    4*N_BOARDS      Test-pulse strobe samples, board b at [4b+3:4b]
@@ -285,6 +286,38 @@ without an error. ``BC_LOCKED`` reads the lock.
 An ECR released in crossing r loads the event counter with ``ECR_RESET``, as
 in force in crossing r. An L1A released in the same crossing takes that value.
 The event counter is 0 after reset.
+
+4.7 Stream requests
+-------------------
+
+While streaming is enabled the block reads out every crossing without a
+trigger, in frames of up to 4 crossings that tile the orbit. A frame opens at
+every crossing X with ``BCID(X)`` a multiple of 4 while ``STREAM_EN``, as in
+force in crossing X, is 1. An open frame closes at the next crossing whose
+BCID is a multiple of 4, whether the counter got there by counting, by the
+wrap from 3563 or by a BCR. A frame therefore covers crossings F to L, where
+``BCID(F)`` is a multiple of 4 and the length ``L - F + 1`` is 4, or 1 to 3
+when a BCR at a wrong count ends it early. The frames realign at the next
+BCID 0. A commit that sets ``STREAM_EN`` starts streaming with the frame of
+its boundary B, and a commit that clears it ends streaming with the frame
+that ends at B-1.
+
+Each frame yields one stream request, released in crossing ``r = L + 13``
+(``CTC_STREAM_LAG``). Every record of the frame is then written before it is
+read, by the argument given for the shortest level-1 latency in section 2.1.
+The request carries F, the length, ``BCID(F)`` as counted by the bunch counter
+and a 24-bit frame number. The frame counter is 0 after reset, gives its value
+to every stream request at release and then increments modulo 2^24, so a lost
+frame leaves a gap in the numbers. ECRs and L1As leave the frame counter and
+the frames alone. ``FRAME_NUM_LO`` and ``FRAME_NUM_HI`` read the number of the
+next stream request.
+
+A stream request released in crossing r reaches the matcher at (r, 1), ahead
+of an L1A released in the same crossing. Events and frames leave in release
+order, so a frame released in r leaves before the event of an L1A released in
+r. A wrong-phase strobe changes neither the tiling nor the numbering, because
+crossing index and BCID still advance once per crossing. The records it voids
+(section 2.1) are read into frames as into events.
 
 5 Edge Extraction
 =================
@@ -503,15 +536,16 @@ A window record reaches the derandomizer at (r, 9) at the earliest, so it
 waits at most B = 1 cycle to be taken. Both bounds are proved by
 ``make formal``.
 
-Stream requests, one every 4 crossings with 4 reads each, will share the
-queue. Over any 4 crossings the L1As and one stream request need at most
-28 reads against the 36 cycles in which the buffer accepts reads, so a
-backlog does not grow from one request to the next. A stream request delays
-the L1A queued behind it by its 4 reads and at most one refused cycle, so
-that L1A leaves the queue by (r+1, 8) instead of (r+1, 3). The queue then
-holds at most that L1A, the next one and the stream request: 3 entries of
-16. This margin is derived here and not proved, because the matcher does not
-yet serve stream requests.
+Stream requests (section 4.7) enter the same queue in release order. A
+stream request reads the records of its frame, F to L, as window records,
+with no T-1 or T+1 read and no three-bunch update. Over any 4 crossings the
+L1As and one stream request need at most 28 reads against the 36 cycles in
+which the buffer accepts reads, so a backlog does not grow from one request
+to the next. A stream request released in r takes its slot decision at
+(r, 2), before its first record can arrive, and delays the L1A of crossing r
+by its reads. The queue then holds at most N = 3 requests, and a window
+record still waits at most B = 1 cycle. Both bounds are proved by
+``make formal`` with stream requests and L1As in every crossing.
 
 8.4 No-data records
 -------------------
@@ -565,14 +599,17 @@ monitor as one update (section 12.1). No-data and double-error records count
 9.1 Event slots
 ---------------
 
-The derandomizer holds 16 event slots. An L1A released in crossing r takes a
-slot at (r, 9) if one is free. A slot is free again once its event's trailer
-has transferred, for decisions made two cycles or more after the transfer.
-An L1A that finds no free slot yields a busy event, which is header only.
-``BUSY_EVENT_CNT`` counts busy events.
+The derandomizer holds 16 slots, each holding the records of one event or
+frame. An L1A released in crossing r takes a slot at (r, 9) if one is free.
+A slot is free again once the trailer of its event or frame has transferred,
+for decisions made two cycles or more after the transfer. An L1A that finds
+no free slot yields a busy event, which is header only. ``BUSY_EVENT_CNT``
+counts busy events. Decisions follow release order. In a crossing cut short
+by a wrong-phase strobe a decision that could not be taken waits, and every
+decision behind it waits with it.
 
 ``m_busy`` is high when the number of free slots is at most
-``BUSY_THRESHOLD`` (default 2). It changes 1 cycle after a slot decision and
+``BUSY_THRESHOLD`` (default 2), whether events or frames hold the others. It changes 1 cycle after a slot decision and
 2 cycles after a trailer transfer. ``CMD.CLEAR`` in the cycle of a new busy
 event clears ``BUSY_EVENT_CNT`` and then counts that event.
 
@@ -596,30 +633,56 @@ event per L1ID, the BCID marked unavailable after the first.
 Which busy L1As become runs depends on the packer's progress, so the split
 between busy single events and runs is not specified beyond these rules.
 Every L1ID still appears exactly once and in order, except after
-``RUN_LOST``. The derandomizer holds up to 32 L1As whose records have not all
-arrived, which covers the matcher's queue of 16 and the L1As it is reading.
+``RUN_LOST``. The derandomizer holds up to 32 requests whose records have not
+all arrived, which covers the matcher's queue of 16 and the requests it is
+reading.
 
 9.3 Record intake and slot store
 --------------------------------
 
-The window records of an L1A released in crossing r are taken from the
-matcher in every cycle from (r+1, 0), the cycle after its slot decision, in
-which one is offered. Nothing else holds a record back, neither the packer
-nor the readout stream. Records of a busy L1A are taken and dropped.
+The window records of a request are taken from the matcher in every cycle
+from the cycle after its slot decision, in which one is offered. Nothing else
+holds a record back, neither the packer nor the readout stream. Records of a
+busy L1A or of a lost frame are taken and dropped.
 
-The slot store has one port. It is written with every kept record of a
-slotted event in the cycle in which the record is taken, and read by the
-packer one record at a time. A record write takes the port first. A packer
-read that meets a record write in one cycle is held and done in the next
-cycle without a write, and its data follow one cycle later. The packer
-issues its next read only after the data of the previous one have arrived,
-so at most one read is held. The read data hold until the next read. Event
-content and order do not depend on when a read is done.
+The slot store has one write port and one read port. It is written with
+every kept record of a slotted event or frame in the cycle in which the
+record is taken, and read by the packer one record at a time. A read returns
+its data in the next cycle and the data hold until the next read. A slot is
+never read while it is written, because a descriptor enters the queue only
+after its last record.
 
-The wait of a held read is bounded by the longest run of record writes in
-consecutive cycles. With the matcher of section 8.3 a held read waits at
-most 4 cycles, so a slot read returns its data 1 to 5 cycles after it is
-issued. The bound is proved by ``make formal``.
+9.4 Frames and lost frames
+--------------------------
+
+A stream request released in crossing r is decided at (r, 2). It takes a
+slot only when all of the following hold, and is otherwise a lost frame.
+
+.. table:: Slot conditions of a stream request
+
+   ===========================================  =================================================
+   Condition                                    Counted at the decision
+   ===========================================  =================================================
+   Fewer than ``STREAM_SLOTS`` slots hold       Frames with a slot whose trailer transferred less
+   frames                                       than two cycles before, or not at all
+   A slot is free                               As for an L1A (9.1)
+   Fewer than 112 requests wait                 L1As (busy or not) and frames with a slot,
+                                                decided earlier, whose header 0 transferred less
+                                                than two cycles before, or not at all
+   ===========================================  =================================================
+
+A waiting request takes at most one descriptor entry, so a frame always takes
+one of the 112 entries that serve single events. It never joins or opens a
+busy run, never takes one of the 16 entries reserved for runs and is never
+demoted. Because frames hold at most ``STREAM_SLOTS`` slots, an L1A can
+always take the others, and an L1A event waits behind at most that many
+frames. ``STREAM_SLOTS`` is 0 to 16 (default 8), and 0 loses every frame.
+
+A lost frame increments ``STREAM_LOST_CNT`` and sets the sticky
+``STREAM_LOST`` flag. The next stream request that takes a slot carries the
+lost flag in its header, whatever number of frames were lost before it, and
+the flag then clears. Its records are taken and dropped, and it sends no
+word.
 
 10 Event Format
 ===============
@@ -637,6 +700,13 @@ A record with a double error is sent as its crossing word alone, with DBE
 set, its position, and every other field 0. A single error is corrected and
 sets the header's SBE flag. A busy event's header 1 carries BUSY, BCID_NA and
 the BCID only, with every other flag 0.
+
+A frame has the structure of an event, with its own header markers, the
+frame number in place of the L1ID and one block per crossing of the frame
+that is not suppressed, at positions 0 to 3. The same suppression, crossing,
+hit and map words and truncation apply. Its header 1 carries the frame
+length in place of WIN_LEN and ``BCID(F)``, which is always known, so BCID_NA
+and BUSY are never set. Bit 27 is the lost flag of section 9.4.
 
 10.2 Words
 ----------
@@ -661,9 +731,36 @@ The event words are given in the following table.
              included
    ========  ==========================================================================
 
+The words of a frame that differ from an event's are given in the following
+table.
+
+.. table:: Frame words
+
+   ==============  ====================================================================
+   Word            Bits
+   ==============  ====================================================================
+   Frame header 0  [31:28] 0x9, [27:24] 0, [23:0] frame number
+   Frame header 1  [31:28] 0xD, [27] LOST, [26] 0, [25] NODATA, [24] DBE, [23] SBE,
+                   [22] TRUNC, [21] OVERFLOW, [20:15] 0, [14:12] frame length (1 to 4),
+                   [11:0] BCID(F)
+   Frame trailer   [31:28] 0xE, [27:16] frame number[11:0], [15:0] words in the frame,
+                   trailer included
+   ==============  ====================================================================
+
 The header flags NODATA, DBE, TRUNC and OVERFLOW are the OR over the window's
 records. BCID_NA is set when record T is a no-data or double-error record,
 and on every event of a busy run but the first. ``m_data_last`` is high on the trailer only.
+
+10.3 Word rate
+--------------
+
+The packer sends one word in every cycle in which ``m_data_ready`` is high
+and a word is queued, across records, events and frames, so ``m_data_valid``
+never drops while a descriptor waits. Streaming at 2% occupancy needs about
+6.9 words per crossing, and L1A events at 1 MHz about 0.5 more, against 10
+cycles per crossing. A serializer taking one word every two cycles cannot
+keep up with the stream, and frames are then lost (section 9.4) while L1A
+events are not.
 
 11 Test Pulses
 ==============
@@ -842,6 +939,8 @@ takes its shadow value, as follows.
    ROAD_WIDTH                        Primitives of crossings B and later
    HIST_BOARD                        Records of crossings B and later
    BUSY_THRESHOLD                    From (B, 0) + 2
+   STREAM_EN                         Frames whose first crossing is B or later
+   STREAM_SLOTS                      Stream decisions from (B, 0) + 2
    ================================  ==================================================
 
 A shadow write completed at or before (B, 0) is part of that commit. A
@@ -894,7 +993,7 @@ table. Bits and registers of boards at or above N_BOARDS are reserved, so
 or above N_BOARDS selects no board, so the BCID histogram adds 0. Kind S is static, C command, R status. Counters are 16-bit saturating
 and are cleared with every sticky flag by ``CMD.CLEAR``. An event in the
 cycle of the clear is still counted. The clear leaves the lock flags, the
-event counter, BCID, XING and the histograms alone.
+event counter, the frame counter, BCID, XING and the histograms alone.
 
 .. table:: Register map
 
@@ -902,7 +1001,7 @@ event counter, BCID, XING and the histograms alone.
    Address         Name                    Kind  Reset    Fields, range and out-of-range write
    ==============  ======================  ====  =======  ===============================================
    0x0000          CHIP_ID                 R     0xC7C1   Identifier
-   0x0001          VERSION                 R     0x0100   Version
+   0x0001          VERSION                 R     0x0110   Version
    0x0002          CMD                     C     0        [0] COMMIT, [1] SWAP, [2] RELEASE, [3] CLEAR
    0x0003          CFG_STATUS              R     0        [0] COMMIT_PENDING, [1] COMMIT_REFUSED
                                                           (until a commit is taken), [2] RANGE_ERR
@@ -930,6 +1029,8 @@ event counter, BCID, XING and the histograms alone.
    0x001E          CAL_COUNT               S     1        [7:0] 1 to 255, clamped
    0x001F          CAL_SPACING             S     16       [7:0] 1 to 255, clamped
    0x0020          HIST_BOARD              S     0        [3:0] board of the BCID histogram
+   0x0021          STREAM_EN               S     0        [0] 1 enables streaming (4.7)
+   0x0022          STREAM_SLOTS            S     8        [4:0] slots frames may hold, 0 to 16, clamped
    0x0030+b        TP_DELAY[b]             S     0        [5:0] fine 0 to 39, [10:8] coarse 0 to 7;
                                                           refused when fine is above 39
    0x0100+c        CH_CFG[c]               S     0        [5:0] FINE_OFF 0 to 39, [11:8] COARSE_OFF,
@@ -945,13 +1046,17 @@ event counter, BCID, XING and the histograms alone.
    0x0207          EVCNT_LO                R     0        Event counter [15:0]
    0x0208          EVCNT_HI                R     0        Event counter [23:16]
    0x0209          XING                    R     0        Current crossing index
+   0x020A          FRAME_NUM_LO            R     0        Next frame number [15:0]
+   0x020B          FRAME_NUM_HI            R     0        Next frame number [23:16]
    0x0210+b        DROP_CNT[b]             R     0        Hits dropped on full queues, board b
    0x0220          L1_SBE_CNT              R     0        Corrected level-1 words
    0x0221          L1_DBE_CNT              R     0        Uncorrectable level-1 words
    0x0222          L1_STALE_CNT            R     0        Level-1 reads whose entry held another
                                                           crossing (8.4)
-   0x0228          READOUT_STATUS          R     0x1000   [0] RUN_LOST, [1] m_busy, [12:8] free slots
+   0x0228          READOUT_STATUS          R     0x1000   [0] RUN_LOST, [1] m_busy, [2] STREAM_LOST
+                                                          (sticky), [12:8] free slots
    0x0229          BUSY_EVENT_CNT          R     0        Busy events
+   0x022A          STREAM_LOST_CNT         R     0        Lost frames (9.4)
    0x0230          TP_IGNORED_CNT          R     0        TPs and CALs ignored while busy
    0x0231          TP_STATUS               R     0        [0] generator busy, [1] TP_IGNORED
    0x0238          SCAN_STATUS             R     0        [0] HIST_READY, [1] FROZEN_VALID,
@@ -975,7 +1080,9 @@ port accepts a transfer: samples and frames are ignored, I2C is not
 acknowledged, and from the first clock edge with ``rst_n`` low
 ``m_data_valid``, ``m_trig_valid``, ``m_tp_samples`` and ``m_busy`` are 0. After reset the block waits for the first strobe
 (section 2.1). The first event after reset starts with a fresh header, and
-its L1ID is 0 unless an ECR preceded it. The RAM contents are not reset and
+its L1ID is 0 unless an ECR preceded it. Frames in flight are abandoned like
+events, streaming is off until a commit sets ``STREAM_EN``, and the first
+frame after reset is number 0. The RAM contents are not reset and
 no control state depends on RAM contents written before reset. Every RAM
 enable is low while ``rst_n`` is low. An L1A in the
 first crossing after reset is served, its window records being no-data
@@ -1010,6 +1117,11 @@ resource.
    L1A in the first crossing after reset              Served with no-data records (8.4)
    Uncorrectable word in another crossing's entry     Double-error record, not counted stale (8.4)
    L1A with no free slot                              Busy header-only event (9.1)
-   Record write and packer slot read in one cycle     Write first, read held to the next cycle
-                                                      without a write (9.3)
+   Record write and packer slot read in one cycle     Both done, separate ports (9.3)
+   Stream request and L1A released in one crossing    Stream request first (4.7)
+   BCR at a wrong count inside a frame                Frame ends early, next frame at BCID 0 (4.7)
+   Commit of ``STREAM_EN`` and a frame                Frames from the boundary on follow it (4.7)
+   Stream request with the frame slots taken          Lost frame, counted, next frame flagged (9.4)
+   Stream request with 112 requests waiting           Lost frame, counted, next frame flagged (9.4)
+   ECR while streaming                                Frames and frame numbers unchanged (4.7)
    =================================================  ============================================

@@ -27,7 +27,9 @@ localparam F_TP_WIDTH = 74;
 localparam F_CAL_COUNT = 80;
 localparam F_CAL_SPACING = 88;
 localparam F_HIST_BOARD = 96;
-localparam F_TP_MASK = 100;
+localparam F_STREAM_EN = 100;
+localparam F_STREAM_SLOTS = 101;
+localparam F_TP_MASK = 106;
 localparam F_TP_FINE = F_TP_MASK + N_BOARDS;
 localparam F_TP_COARSE = F_TP_FINE + 6 * N_BOARDS;
 localparam F_CH_MASK = F_TP_COARSE + 3 * N_BOARDS;
@@ -56,7 +58,9 @@ localparam R_TP_WIDTH = 13;
 localparam R_CAL_COUNT = 14;
 localparam R_CAL_SPACING = 15;
 localparam R_HIST_BOARD = 16;
-localparam R_GLOBALS = 17;
+localparam R_STREAM_EN = 17;
+localparam R_STREAM_SLOTS = 18;
+localparam R_GLOBALS = 19;
 localparam R_TP_DELAY = R_GLOBALS;
 localparam R_CH_CFG = R_TP_DELAY + N_BOARDS;
 localparam N_REGS = R_CH_CFG + N_CH;
@@ -75,6 +79,7 @@ localparam [CFG_W-1:0] CFG_RESET =
     ({{(CFG_W - 6) {1'b0}}, `CTC_RST_TP_WIDTH} << F_TP_WIDTH) |
     ({{(CFG_W - 8) {1'b0}}, `CTC_RST_CAL_COUNT} << F_CAL_COUNT) |
     ({{(CFG_W - 8) {1'b0}}, `CTC_RST_CAL_SPACING} << F_CAL_SPACING) |
+    ({{(CFG_W - 5) {1'b0}}, `CTC_RST_STREAM_SLOTS} << F_STREAM_SLOTS) |
     ({{(CFG_W - N_BOARDS) {1'b0}}, {N_BOARDS{1'b1}}} << F_TP_MASK);
 `pragma diagnostic pop
 /* verilator lint_on UNUSEDPARAM */

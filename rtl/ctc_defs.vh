@@ -101,9 +101,11 @@
 `define CTC_DESC_SINGLE       112
 `define CTC_RUN_CNT_W         32
 `define CTC_BUSY_THR_W        5
+`define CTC_REQ_LIMIT         112
 
 // Event flags, in header-1 order from bit 27 down
 `define CTC_EVF_BUSY          6
+`define CTC_EVF_LOST          6
 `define CTC_EVF_BCID_NA       5
 `define CTC_EVF_NODATA        4
 `define CTC_EVF_DBE           3
@@ -121,6 +123,17 @@
 `define CTC_WT_XING           4'hC
 `define CTC_WT_HIT            4'h8
 `define CTC_WT_TRAILER        4'hE
+`define CTC_WT_FRAME_HDR0     4'h9
+`define CTC_WT_FRAME_HDR1     4'hD
+
+// ---------------------------------------------------------------------------
+// Streaming
+// ---------------------------------------------------------------------------
+`define CTC_FRAME_XINGS       4
+`define CTC_FRAME_LEN_W       3
+`define CTC_FRAME_NUM_W       24
+`define CTC_STREAM_LAG        13
+`define CTC_STREAM_SLOTS_W    5
 
 // ---------------------------------------------------------------------------
 // Trigger primitives
@@ -166,7 +179,7 @@
 `define CTC_REG_DW            16
 `define CTC_REG_TIMEOUT       64
 `define CTC_CHIP_ID           16'hC7C1
-`define CTC_VERSION           16'h0100
+`define CTC_VERSION           16'h0110
 
 // ---------------------------------------------------------------------------
 // Register map
@@ -197,6 +210,8 @@
 `define CTC_A_CAL_COUNT       16'h001E
 `define CTC_A_CAL_SPACING     16'h001F
 `define CTC_A_HIST_BOARD      16'h0020
+`define CTC_A_STREAM_EN       16'h0021
+`define CTC_A_STREAM_SLOTS    16'h0022
 `define CTC_A_TP_DELAY        16'h0030
 `define CTC_A_CH_CFG          16'h0100
 
@@ -210,12 +225,15 @@
 `define CTC_A_EVCNT_LO        16'h0207
 `define CTC_A_EVCNT_HI        16'h0208
 `define CTC_A_XING            16'h0209
+`define CTC_A_FRAME_NUM_LO    16'h020A
+`define CTC_A_FRAME_NUM_HI    16'h020B
 `define CTC_A_DROP_CNT        16'h0210
 `define CTC_A_L1_SBE_CNT      16'h0220
 `define CTC_A_L1_DBE_CNT      16'h0221
 `define CTC_A_L1_STALE_CNT    16'h0222
 `define CTC_A_READOUT_STATUS  16'h0228
 `define CTC_A_BUSY_EVENT_CNT  16'h0229
+`define CTC_A_STREAM_LOST_CNT 16'h022A
 `define CTC_A_TP_IGNORED_CNT  16'h0230
 `define CTC_A_TP_STATUS       16'h0231
 `define CTC_A_SCAN_STATUS     16'h0238
@@ -243,5 +261,6 @@
 `define CTC_RST_TP_WIDTH      6'd8
 `define CTC_RST_CAL_COUNT     8'd1
 `define CTC_RST_CAL_SPACING   8'd16
+`define CTC_RST_STREAM_SLOTS  5'd8
 
 `endif

@@ -80,6 +80,8 @@ module ctc_top #(
   wire [                7:0] cfg_cal_count;
   wire [                7:0] cfg_cal_spacing;
   wire [                3:0] cfg_hist_board;
+  wire                       cfg_stream_en;
+  wire [`CTC_STREAM_SLOTS_W-1:0] cfg_stream_slots;
   wire                       cmd_swap;
   wire                       cmd_release;
   wire                       cmd_clear;
@@ -115,6 +117,11 @@ module ctc_top #(
   wire [    `CTC_XING_W-1:0] l1a_trig;
   wire [    `CTC_XING_W-1:0] l1a_first;
   wire [                2:0] l1a_len;
+  wire                       str_valid;
+  wire [    `CTC_XING_W-1:0] str_first;
+  wire [`CTC_FRAME_LEN_W-1:0] str_len;
+  wire [    `CTC_BCID_W-1:0] str_bcid;
+  wire [`CTC_FRAME_NUM_W-1:0] str_num;
   wire                       tp_fire;
   wire                       cal_fire;
 
@@ -173,6 +180,8 @@ module ctc_top #(
   wire [   `CTC_WIN_MAX-1:0] desc_keep;
   wire [   `CTC_WIN_MAX-1:0] desc_xing_only;
   wire [ `CTC_RUN_CNT_W-1:0] desc_count;
+  wire                       desc_frame;
+  wire                       start_valid;
   wire                       drd_valid;
   wire [ `CTC_SLOT_ID_W-1:0] drd_slot;
   wire [                2:0] drd_pos;
@@ -199,6 +208,7 @@ module ctc_top #(
       .i_win_len   (cfg_win_len),
       .i_win_pre   (cfg_win_pre),
       .i_ecr_reset (cfg_ecr_reset),
+      .i_stream_en (cfg_stream_en),
       .o_run       (tb_run),
       .o_phase     (tb_phase),
       .o_xing      (tb_xing),
@@ -211,6 +221,11 @@ module ctc_top #(
       .m_l1a_trig  (l1a_trig),
       .m_l1a_first (l1a_first),
       .m_l1a_len   (l1a_len),
+      .m_str_valid (str_valid),
+      .m_str_first (str_first),
+      .m_str_len   (str_len),
+      .m_str_bcid  (str_bcid),
+      .m_str_num   (str_num),
       .o_tp        (tp_fire),
       .o_cal       (cal_fire),
       .m_wr_valid  (wr_valid),
@@ -262,6 +277,8 @@ module ctc_top #(
       .o_cal_count     (cfg_cal_count),
       .o_cal_spacing   (cfg_cal_spacing),
       .o_hist_board    (cfg_hist_board),
+      .o_stream_en     (cfg_stream_en),
+      .o_stream_slots  (cfg_stream_slots),
       .o_swap          (cmd_swap),
       .o_release       (cmd_release),
       .o_clear         (cmd_clear),
@@ -395,6 +412,10 @@ module ctc_top #(
       .s_l1a_trig   (l1a_trig),
       .s_l1a_first  (l1a_first),
       .s_l1a_len    (l1a_len),
+      .s_str_valid  (str_valid),
+      .s_str_first  (str_first),
+      .s_str_len    (str_len),
+      .s_str_bcid   (str_bcid),
       .m_rd_valid   (l1rd_valid),
       .m_rd_ready   (l1rd_ready),
       .m_rd_xing    (l1rd_xing),
@@ -424,6 +445,8 @@ module ctc_top #(
       .i_phase         (tb_phase),
       .s_l1a_valid     (l1a_valid),
       .s_l1a_l1id      (l1a_l1id),
+      .s_str_valid     (str_valid),
+      .s_str_num       (str_num),
       .s_rec_valid     (mrec_valid),
       .s_rec_ready     (mrec_ready),
       .s_rec           (mrec_data),
@@ -432,6 +455,7 @@ module ctc_top #(
       .s_rec_bcid      (mrec_bcid),
       .s_rec_bcid_na   (mrec_bcid_na),
       .i_busy_threshold(cfg_busy_threshold),
+      .i_stream_slots  (cfg_stream_slots),
       .m_desc_valid    (desc_valid),
       .m_desc_ready    (desc_ready),
       .m_desc_l1id     (desc_l1id),
@@ -442,6 +466,7 @@ module ctc_top #(
       .m_desc_keep     (desc_keep),
       .m_desc_xing_only(desc_xing_only),
       .m_desc_count    (desc_count),
+      .m_desc_frame    (desc_frame),
       .s_drd_valid     (drd_valid),
       .s_drd_slot      (drd_slot),
       .s_drd_pos       (drd_pos),
@@ -450,6 +475,7 @@ module ctc_top #(
       .m_drd_flags     (drsp_flags),
       .s_free_valid    (free_valid),
       .s_free_slot     (free_slot),
+      .s_start_valid   (start_valid),
       .o_busy          (m_busy),
       .i_clear         (cmd_clear),
       .i_reg_rd        (reg_rd),
@@ -476,6 +502,7 @@ module ctc_top #(
       .s_desc_keep     (desc_keep),
       .s_desc_xing_only(desc_xing_only),
       .s_desc_count    (desc_count),
+      .s_desc_frame    (desc_frame),
       .m_drd_valid     (drd_valid),
       .m_drd_slot      (drd_slot),
       .m_drd_pos       (drd_pos),
@@ -484,6 +511,7 @@ module ctc_top #(
       .s_drd_flags     (drsp_flags),
       .m_free_valid    (free_valid),
       .m_free_slot     (free_slot),
+      .m_start_valid   (start_valid),
       .m_data          (m_data),
       .m_data_valid    (m_data_valid),
       .m_data_last     (m_data_last),

@@ -18,7 +18,7 @@
 #define CTC_LOAD_ERR_CNT            0x0008u
 
 #define CTC_CHIP_ID_VALUE           0xC7C1u
-#define CTC_VERSION_VALUE           0x0100u
+#define CTC_VERSION_VALUE           0x0110u
 
 #define CTC_CMD_COMMIT              (1u << 0)
 #define CTC_CMD_SWAP                (1u << 1)
@@ -50,6 +50,8 @@
 #define CTC_CAL_COUNT               0x001Eu
 #define CTC_CAL_SPACING             0x001Fu
 #define CTC_HIST_BOARD              0x0020u
+#define CTC_STREAM_EN               0x0021u
+#define CTC_STREAM_SLOTS            0x0022u
 #define CTC_TP_DELAY(b)             (0x0030u + (unsigned)(b))
 #define CTC_CH_CFG(c)               (0x0100u + (unsigned)(c))
 #define CTC_ACTIVE(a)               (0x8000u | (unsigned)(a))
@@ -94,12 +96,15 @@
 #define CTC_EVCNT_LO                0x0207u
 #define CTC_EVCNT_HI                0x0208u
 #define CTC_XING                    0x0209u
+#define CTC_FRAME_NUM_LO            0x020Au
+#define CTC_FRAME_NUM_HI            0x020Bu
 #define CTC_DROP_CNT(b)             (0x0210u + (unsigned)(b))
 #define CTC_L1_SBE_CNT              0x0220u
 #define CTC_L1_DBE_CNT              0x0221u
 #define CTC_L1_STALE_CNT            0x0222u
 #define CTC_READOUT_STATUS          0x0228u
 #define CTC_BUSY_EVENT_CNT          0x0229u
+#define CTC_STREAM_LOST_CNT         0x022Au
 #define CTC_TP_IGNORED_CNT          0x0230u
 #define CTC_TP_STATUS               0x0231u
 #define CTC_SCAN_STATUS             0x0238u
@@ -115,6 +120,7 @@
 
 #define CTC_READOUT_STATUS_RUN_LOST   (1u << 0)
 #define CTC_READOUT_STATUS_BUSY       (1u << 1)
+#define CTC_READOUT_STATUS_STREAM_LOST (1u << 2)
 #define CTC_READOUT_STATUS_FREE_SHIFT 8
 #define CTC_READOUT_STATUS_FREE_MASK  0x1F00u
 
@@ -154,6 +160,8 @@
 #define CTC_WT_XING                 0xCu
 #define CTC_WT_HIT                  0x8u
 #define CTC_WT_TRAILER              0xEu
+#define CTC_WT_FRAME_HDR0           0x9u
+#define CTC_WT_FRAME_HDR1           0xDu
 
 #define CTC_HDR1_BUSY               (1u << 27)
 #define CTC_HDR1_BCID_NA            (1u << 26)
@@ -162,5 +170,8 @@
 #define CTC_HDR1_SBE                (1u << 23)
 #define CTC_HDR1_TRUNC              (1u << 22)
 #define CTC_HDR1_OVERFLOW           (1u << 21)
+#define CTC_FRAME_HDR1_LOST         (1u << 27)
+#define CTC_HDR1_LEN_SHIFT          12
+#define CTC_HDR1_LEN_MASK           0x7000u
 
 #endif
