@@ -28,6 +28,10 @@ package ctc_model_pkg;
   localparam int L1_WRITTEN   = 5;
   localparam int MATCH_LAG    = 0;
   localparam int CUT_CYCLES   = 16;
+  localparam int STREAM_LAG   = 13;
+  localparam int FRAME_XINGS  = 4;
+  localparam int WAIT_LIMIT   = 112;
+  localparam int VERSION      = 16'h0110;
 
   // Fast-command data bits
   localparam int FC_L1A      = 0;
@@ -72,6 +76,8 @@ package ctc_model_pkg;
   localparam bit [15:0] A_CAL_COUNT       = 16'h001E;
   localparam bit [15:0] A_CAL_SPACING     = 16'h001F;
   localparam bit [15:0] A_HIST_BOARD      = 16'h0020;
+  localparam bit [15:0] A_STREAM_EN       = 16'h0021;
+  localparam bit [15:0] A_STREAM_SLOTS    = 16'h0022;
   localparam bit [15:0] A_TP_DELAY        = 16'h0030;
   localparam bit [15:0] A_CH_CFG          = 16'h0100;
   localparam bit [15:0] A_TIMING_STATUS   = 16'h0200;
@@ -84,12 +90,15 @@ package ctc_model_pkg;
   localparam bit [15:0] A_EVCNT_LO        = 16'h0207;
   localparam bit [15:0] A_EVCNT_HI        = 16'h0208;
   localparam bit [15:0] A_XING            = 16'h0209;
+  localparam bit [15:0] A_FRAME_NUM_LO    = 16'h020A;
+  localparam bit [15:0] A_FRAME_NUM_HI    = 16'h020B;
   localparam bit [15:0] A_DROP_CNT        = 16'h0210;
   localparam bit [15:0] A_L1_SBE_CNT      = 16'h0220;
   localparam bit [15:0] A_L1_DBE_CNT      = 16'h0221;
   localparam bit [15:0] A_L1_STALE_CNT    = 16'h0222;
   localparam bit [15:0] A_READOUT_STATUS  = 16'h0228;
   localparam bit [15:0] A_BUSY_EVENT_CNT  = 16'h0229;
+  localparam bit [15:0] A_STREAM_LOST_CNT = 16'h022A;
   localparam bit [15:0] A_TP_IGNORED_CNT  = 16'h0230;
   localparam bit [15:0] A_TP_STATUS       = 16'h0231;
   localparam bit [15:0] A_SCAN_STATUS     = 16'h0238;
@@ -117,12 +126,22 @@ package ctc_model_pkg;
   localparam int SCAN_SPLIT_AT     = 8;
   localparam int SCAN_SPLIT_AFTER  = 9;
 
+  // Stream decisions for the cover points
+  localparam int STREAM_LOST_CAP   = 0;
+  localparam int STREAM_LOST_FULL  = 1;
+  localparam int STREAM_LOST_LIMIT = 2;
+  localparam int STREAM_SAME_XING  = 3;
+  localparam int STREAM_SLOTS_NONE = 4;
+  localparam int STREAM_SLOTS_ALL  = 5;
+
   // Event word types
   localparam bit [3:0] WT_HDR0    = 4'hA;
   localparam bit [3:0] WT_HDR1    = 4'hB;
   localparam bit [3:0] WT_XING    = 4'hC;
   localparam bit [3:0] WT_HIT     = 4'h8;
   localparam bit [3:0] WT_TRAILER = 4'hE;
+  localparam bit [3:0] WT_FRAME0  = 4'h9;
+  localparam bit [3:0] WT_FRAME1  = 4'hD;
 
   // =========================================================================
   // Fast-command frame code
@@ -208,6 +227,8 @@ package ctc_model_pkg;
     function int coarse_off(int c);return (get(A_CH_CFG + c) >> 8) & 16'hF;  endfunction
     function bit ch_mask(int c);   return get(A_CH_CFG + c) >> 15;           endfunction
     function int hist_board();     return get(A_HIST_BOARD) & 16'hF;         endfunction
+    function bit stream_en();      return get(A_STREAM_EN) & 16'h1;          endfunction
+    function int stream_slots();   return get(A_STREAM_SLOTS) & 16'h1F;      endfunction
 
     // Command type to its delay, for a decode with these settings
     function int cmd_delay(int kind);
@@ -270,6 +291,8 @@ package ctc_model_pkg;
       shadow.value[A_CAL_COUNT]      = 1;
       shadow.value[A_CAL_SPACING]    = 16;
       shadow.value[A_HIST_BOARD]     = 0;
+      shadow.value[A_STREAM_EN]      = 0;
+      shadow.value[A_STREAM_SLOTS]   = 8;
       for (int b = 0; b < n_boards; b++) shadow.value[A_TP_DELAY + b] = 0;
       for (int c = 0; c < n_ch; c++) shadow.value[A_CH_CFG + c] = 0;
       version.delete();
@@ -344,6 +367,11 @@ package ctc_model_pkg;
         v = data & 16'hFF;
         if (v < 1) begin v = 1; count_range_error(); end
       end else if (address == A_HIST_BOARD) v = data & 16'hF;
+      else if (address == A_STREAM_EN) v = data & 16'h1;
+      else if (address == A_STREAM_SLOTS) begin
+        v = data & 16'h1F;
+        if (v > EVENT_SLOTS) begin v = EVENT_SLOTS; count_range_error(); end
+      end
       else if (address >= A_TP_DELAY && address < A_TP_DELAY + 16) begin
         v = data & 16'h073F;
         if ((v & 16'h3F) > 39) begin count_range_error(); return; end
@@ -494,9 +522,22 @@ package ctc_model_pkg;
     int     l1id;
   endclass
 
+  // Stream request of one frame, crossings first to first+length-1
+  class ctc_stream_req;
+    longint first;
+    int     length;
+    int     bcid;
+    int     number;
+    longint release_xing;
+  endclass
+
   class ctc_event;
     int        l1id;
     bit        busy;
+    // A frame carries its number in l1id and its first crossing in first
+    bit        frame;
+    int        length;
+    bit        lost_flag;
     longint    trig;
     longint    first;
     longint    release_xing;
@@ -510,7 +551,9 @@ package ctc_model_pkg;
 
     function string sprint();
       string s;
-      s = $sformatf("l1id=%06h busy=%0d T=%0d words=%0d:", l1id, busy, trig, words.size());
+      if (frame) s = $sformatf("frame=%06h F=%0d length=%0d lost=%0d released=%0d words=%0d:", l1id,
+                               first, length, lost_flag, release_xing, words.size());
+      else s = $sformatf("l1id=%06h busy=%0d T=%0d words=%0d:", l1id, busy, trig, words.size());
       foreach (words[i]) s = {s, $sformatf(" %08h", words[i])};
       return s;
     endfunction
@@ -882,9 +925,39 @@ package ctc_model_pkg;
     bit           tp_ignored;
     int           tp_fired;
 
-    // Event slots
+    // Event slots, the slots held by frames and the requests waiting for
+    // their header 0, each counted from transfers two cycles old
     int           slots_used;
     longint       slot_free_cycle[$];
+    int           frames_held;
+    longint       frame_free_cycle[$];
+    longint       requests_decided;
+    longint       headers_counted;
+    longint       header_count_cycle[$];
+
+    // Streaming: the open frame, frames closed but not released, and
+    // released requests waiting for their decision
+    longint        frame_first;
+    ctc_stream_req stream_closed[$];
+    ctc_stream_req stream_released[$];
+    int            frame_counter;
+    int            stream_lost_cnt;
+    bit            stream_lost;
+    bit            lost_pending;
+    longint        last_stream_xing;
+    int            frames_total;
+    int            frames_lost;
+    int            lost_at_cap;
+    int            lost_at_full;
+    int            lost_at_limit;
+    int            max_frames_held;
+    int            stream_cover[$];
+
+    // Values of moving counters with the cycle each was set
+    longint        lost_history_cycle[$];
+    int            lost_history_value[$];
+    longint        number_history_cycle[$];
+    int            number_history_value[$];
 
     // Problems the stimulus caused in an unspecified window
     string        warnings[$];
@@ -948,6 +1021,25 @@ package ctc_model_pkg;
       scan.reset(xing_cycle);
       slots_used     = 0;
       slot_free_cycle.delete();
+      frames_held    = 0;
+      frame_free_cycle.delete();
+      requests_decided = 0;
+      headers_counted  = 0;
+      header_count_cycle.delete();
+      frame_first      = -1;
+      stream_closed.delete();
+      stream_released.delete();
+      frame_counter    = 0;
+      stream_lost_cnt  = 0;
+      stream_lost      = 0;
+      lost_pending     = 0;
+      last_stream_xing = -1;
+      lost_history_cycle.delete();
+      lost_history_value.delete();
+      number_history_cycle.delete();
+      number_history_value.delete();
+      note_history(lost_history_cycle, lost_history_value, xing_cycle, 0);
+      note_history(number_history_cycle, number_history_value, xing_cycle, 0);
       for (int b = 0; b < 16; b++) begin
         tp_start[b].delete();
         tp_end[b].delete();
@@ -995,6 +1087,7 @@ package ctc_model_pkg;
       // Frame decode, then releases
       decode_frame(frame_valid, frame, s);
       release_commands(s);
+      stream_step(s);
       if (bcid_next == -1) bcid_next = 0;
       else bcid_next = (bcid_of[xing] == BCID_LAST) ? 0 : bcid_of[xing] + 1;
     endfunction
@@ -1380,6 +1473,11 @@ package ctc_model_pkg;
       busy_event_cnt    = 0;
       tp_ignored_cnt    = 0;
       tp_ignored        = 0;
+      if (lost_pending)
+        warnings.push_back($sformatf("CMD.CLEAR in crossing %0d while a frame waits to carry LOST", xing));
+      stream_lost_cnt   = 0;
+      stream_lost       = 0;
+      note_history(lost_history_cycle, lost_history_value, xing_cycle, 0);
     endfunction
 
     function void release_commands(ctc_settings s);
@@ -1478,9 +1576,15 @@ package ctc_model_pkg;
     // -----------------------------------------------------------------------
     // Event slots and events
     // -----------------------------------------------------------------------
-    // Trailer of a slot-holding event transferred in this cycle
-    function void trailer_transferred(longint cycle);
+    // Trailer of a slot-holding event or frame transferred in this cycle
+    function void trailer_transferred(longint cycle, bit frame = 0);
       slot_free_cycle.push_back(cycle + 2);
+      if (frame) frame_free_cycle.push_back(cycle + 2);
+    endfunction
+
+    // Header 0 of an event or frame transferred in this cycle
+    function void header_transferred(longint cycle);
+      header_count_cycle.push_back(cycle + 2);
     endfunction
 
     function int free_slots(longint cycle);
@@ -1494,22 +1598,179 @@ package ctc_model_pkg;
       return free_slots(cycle) <= cfg.at(xing).busy_threshold();
     endfunction
 
-    // Slot decisions at phase 9 of crossing r, in the given cycle
-    function void decide_slots(longint r, longint cycle);
+    function longint requests_waiting();
+      return requests_decided - headers_counted;
+    endfunction
+
+    function void count_transfers(longint cycle);
       while (slot_free_cycle.size() > 0 && slot_free_cycle[0] <= cycle) begin
         void'(slot_free_cycle.pop_front());
         slots_used--;
       end
-      while (released.size() > 0 && released[0].release_xing <= r) begin
-        ctc_l1a cmd;
-        bit busy;
-        cmd  = released.pop_front();
-        busy = (slots_used >= EVENT_SLOTS);
-        if (!busy) slots_used++;
-        else if (busy_event_cnt < 65535) busy_event_cnt++;
-        event_queue.push_back(build_event(cmd, busy));
-        events_total++;
+      while (frame_free_cycle.size() > 0 && frame_free_cycle[0] <= cycle) begin
+        void'(frame_free_cycle.pop_front());
+        frames_held--;
       end
+      while (header_count_cycle.size() > 0 && header_count_cycle[0] <= cycle) begin
+        void'(header_count_cycle.pop_front());
+        headers_counted++;
+      end
+    endfunction
+
+    // Slot decisions of L1As at phase 9 of crossing r, in the given cycle
+    function void decide_slots(longint r, longint cycle);
+      decide(r, cycle, 1);
+    endfunction
+
+    // Slot decisions of stream requests at phase 2 of crossing r
+    function void decide_streams(longint r, longint cycle);
+      decide(r, cycle, 0);
+    endfunction
+
+    // Decisions in release order. A stream request goes ahead of the L1A
+    // of its own crossing, and a decision that a short crossing held back
+    // is taken at the next decision cycle.
+    function void decide(longint r, longint cycle, bit l1a_step);
+      count_transfers(cycle);
+      forever begin
+        bit take_l1a, take_stream;
+        take_stream = stream_released.size() > 0 && stream_released[0].release_xing <= r;
+        take_l1a    = released.size() > 0 &&
+                      (released[0].release_xing < r || (l1a_step && released[0].release_xing == r));
+        if (take_l1a && take_stream && stream_released[0].release_xing <= released[0].release_xing)
+          take_l1a = 0;
+        if (take_l1a) decide_l1a(released.pop_front());
+        else if (take_stream) decide_stream(stream_released.pop_front(), r, cycle);
+        else break;
+      end
+    endfunction
+
+    function void decide_l1a(ctc_l1a cmd);
+      bit busy;
+      busy = (slots_used >= EVENT_SLOTS);
+      if (!busy) slots_used++;
+      else if (busy_event_cnt < 65535) busy_event_cnt++;
+      requests_decided++;
+      if (cmd.release_xing == last_stream_xing) stream_cover.push_back(STREAM_SAME_XING);
+      event_queue.push_back(build_event(cmd, busy));
+      events_total++;
+    endfunction
+
+    // Slot rule of a stream request; a lost frame's records are still read
+    function void decide_stream(ctc_stream_req q, longint r, longint cycle);
+      int limit;
+      bit cap, free, room;
+      limit = cfg.at(r).stream_slots();
+      if (limit == 0) stream_cover.push_back(STREAM_SLOTS_NONE);
+      if (limit == EVENT_SLOTS) stream_cover.push_back(STREAM_SLOTS_ALL);
+      cap  = frames_held < limit;
+      free = slots_used < EVENT_SLOTS;
+      room = requests_waiting() < WAIT_LIMIT;
+      if (cap && free && room) begin
+        slots_used++;
+        frames_held++;
+        requests_decided++;
+        if (frames_held > max_frames_held) max_frames_held = frames_held;
+        event_queue.push_back(build_frame(q, lost_pending));
+        lost_pending     = 0;
+        last_stream_xing = q.release_xing;
+        frames_total++;
+        return;
+      end
+      void'(build_frame(q, 1'b0));
+      stream_lost_cnt = sat16(stream_lost_cnt + 1);
+      stream_lost     = 1;
+      lost_pending    = 1;
+      frames_lost++;
+      if (!cap) begin
+        lost_at_cap++;
+        stream_cover.push_back(STREAM_LOST_CAP);
+      end else if (!free) begin
+        lost_at_full++;
+        stream_cover.push_back(STREAM_LOST_FULL);
+      end else begin
+        lost_at_limit++;
+        stream_cover.push_back(STREAM_LOST_LIMIT);
+      end
+      note_history(lost_history_cycle, lost_history_value, cycle, stream_lost_cnt);
+    endfunction
+
+    // -----------------------------------------------------------------------
+    // Frames
+    // -----------------------------------------------------------------------
+    function void note_history(ref longint cycles[$], ref int values[$], input longint cycle,
+                               input int value);
+      cycles.push_back(cycle);
+      values.push_back(value);
+      while (cycles.size() > 64) begin
+        void'(cycles.pop_front());
+        void'(values.pop_front());
+      end
+    endfunction
+
+    // Whether a counter held the value at some cycle from lo to hi
+    function bit held_between(ref longint cycles[$], ref int values[$], input int value,
+                              input longint lo, input longint hi);
+      foreach (values[i]) begin
+        longint ends;
+        ends = (i + 1 < cycles.size()) ? cycles[i + 1] : hi + 1;
+        if (values[i] == value && cycles[i] <= hi && ends > lo) return 1;
+      end
+      return 0;
+    endfunction
+
+    function bit stream_pending();
+      return frame_first >= 0 || stream_closed.size() > 0 || stream_released.size() > 0;
+    endfunction
+
+    // Tiling by the BCID of this crossing, then releases at L + 13
+    function void stream_step(ctc_settings s);
+      if (bcid_of[xing] % FRAME_XINGS == 0) begin
+        if (frame_first >= 0) close_frame(xing - 1);
+        if (s.stream_en()) frame_first = xing;
+      end else if (frame_first >= 0 && xing - frame_first >= FRAME_XINGS) begin
+        warnings.push_back($sformatf("frame from crossing %0d runs past four crossings", frame_first));
+      end
+      while (stream_closed.size() > 0 && stream_closed[0].release_xing <= xing) begin
+        ctc_stream_req q;
+        q = stream_closed.pop_front();
+        q.number = frame_counter;
+        frame_counter = (frame_counter + 1) % L1ID_MOD;
+        stream_released.push_back(q);
+        note_history(number_history_cycle, number_history_value, xing_cycle, frame_counter);
+      end
+    endfunction
+
+    function void close_frame(longint last);
+      ctc_stream_req q;
+      q = new();
+      q.first        = frame_first;
+      q.length       = int'(last - frame_first + 1);
+      q.bcid         = bcid(frame_first);
+      q.release_xing = last + STREAM_LAG;
+      stream_closed.push_back(q);
+      frame_first = -1;
+    endfunction
+
+    function ctc_event build_frame(ctc_stream_req q, bit lost);
+      ctc_event  e;
+      bit nodata, dbe, sbe, trunc, ovf;
+      bit [31:0] blocks[$];
+      e = new();
+      e.frame        = 1;
+      e.l1id         = q.number;
+      e.length       = q.length;
+      e.lost_flag    = lost;
+      e.trig         = q.first;
+      e.first        = q.first;
+      e.release_xing = q.release_xing;
+      read_blocks(e, q.first, q.length, q.release_xing, blocks, nodata, dbe, sbe, trunc, ovf);
+      e.words.push_back({WT_FRAME0, 4'h0, 24'(q.number)});
+      e.words.push_back({WT_FRAME1, lost, 1'b0, nodata, dbe, sbe, trunc, ovf, 6'd0, 3'(q.length),
+                         12'(q.bcid)});
+      foreach (blocks[i]) e.words.push_back(blocks[i]);
+      e.words.push_back({WT_TRAILER, 12'(q.number), 16'(e.words.size() + 1)});
+      return e;
     endfunction
 
     // A strobe at a wrong phase and the regular strobe after it. The first
@@ -1580,6 +1841,43 @@ package ctc_model_pkg;
       return stale;
     endfunction
 
+    // Blocks of the records first to first+length-1, read for a request
+    // released in crossing r, with the OR of their flags
+    function void read_blocks(ctc_event e, longint first, int length, longint r,
+                              ref bit [31:0] blocks[$], output bit nodata, output bit dbe,
+                              output bit sbe, output bit trunc, output bit ovf);
+      nodata = 0; dbe = 0; sbe = 0; trunc = 0; ovf = 0;
+      for (int p = 0; p < length; p++) begin
+        ctc_record rec;
+        e.pos_first[p] = blocks.size();
+        if (open_ch.exists(first + p)) e.open_pos.push_back(p);
+        rec = level1_read(first + p, r, 1);
+        nodata |= rec.nodata;
+        dbe    |= rec.dbe;
+        if (rec.sbe_words > 0 && !rec.nodata) begin
+          sbe = 1;
+          l1_sbe_cnt = sat16(l1_sbe_cnt + rec.sbe_words);
+        end
+        // A double error leaves the crossing word alone, every field 0
+        if (rec.dbe && !rec.nodata) begin
+          l1_dbe_cnt = sat16(l1_dbe_cnt + rec.dbe_words);
+          blocks.push_back({WT_XING, 3'(p), 1'b0, 1'b1, 1'b0, 1'b0, 9'd0, 12'd0});
+          continue;
+        end
+        trunc  |= rec.trunc;
+        ovf    |= rec.overflow;
+        if (rec.count == 0 && !rec.nodata && !rec.overflow) continue;
+        blocks.push_back({WT_XING, 3'(p), rec.nodata, 1'b0, rec.trunc, rec.overflow, 9'(rec.count),
+                          12'(rec.bcid)});
+        for (int j = 0; j < rec.count && j < REC_SLOTS; j++)
+          blocks.push_back({WT_HIT, 3'd0, rec.slot_double[j], 8'(rec.slot_ch[j]), 2'd0,
+                            6'(rec.slot_fine[j]), 2'd0, 6'(rec.slot_tot[j])});
+        if (rec.trunc)
+          for (int j = 0; j < n_ch / 32; j++) blocks.push_back(rec.map[32 * j +: 32]);
+      end
+      e.pos_first[length] = blocks.size();
+    endfunction
+
     function ctc_event build_event(ctc_l1a cmd, bit busy);
       ctc_event  e;
       ctc_record rt;
@@ -1600,35 +1898,7 @@ package ctc_model_pkg;
         e.words.push_back({WT_HDR1, 1'b1, bcid_na, 13'd0, 1'b0, 12'(bcid_t)});
         e.run_header1 = {WT_HDR1, 1'b1, 1'b1, 13'd0, 1'b0, 12'd0};
       end else begin
-        nodata = 0; dbe = 0; sbe = 0; trunc = 0; ovf = 0;
-        for (int p = 0; p < cmd.win_len; p++) begin
-          ctc_record r;
-          e.pos_first[p] = blocks.size();
-          if (open_ch.exists(cmd.first + p)) e.open_pos.push_back(p);
-          r = level1_read(cmd.first + p, cmd.release_xing, 1);
-          nodata |= r.nodata;
-          dbe    |= r.dbe;
-          if (r.sbe_words > 0 && !r.nodata) begin
-            sbe = 1;
-            l1_sbe_cnt = sat16(l1_sbe_cnt + r.sbe_words);
-          end
-          // A double error leaves the crossing word alone, every field 0
-          if (r.dbe && !r.nodata) begin
-            l1_dbe_cnt = sat16(l1_dbe_cnt + r.dbe_words);
-            blocks.push_back({WT_XING, 3'(p), 1'b0, 1'b1, 1'b0, 1'b0, 9'd0, 12'd0});
-            continue;
-          end
-          trunc  |= r.trunc;
-          ovf    |= r.overflow;
-          if (r.count == 0 && !r.nodata && !r.overflow) continue;
-          blocks.push_back({WT_XING, 3'(p), r.nodata, 1'b0, r.trunc, r.overflow, 9'(r.count), 12'(r.bcid)});
-          for (int j = 0; j < r.count && j < REC_SLOTS; j++)
-            blocks.push_back({WT_HIT, 3'd0, r.slot_double[j], 8'(r.slot_ch[j]), 2'd0,
-                              6'(r.slot_fine[j]), 2'd0, 6'(r.slot_tot[j])});
-          if (r.trunc)
-            for (int j = 0; j < n_ch / 32; j++) blocks.push_back(r.map[32 * j +: 32]);
-        end
-        e.pos_first[cmd.win_len] = blocks.size();
+        read_blocks(e, cmd.first, cmd.win_len, cmd.release_xing, blocks, nodata, dbe, sbe, trunc, ovf);
         e.words.push_back({WT_HDR1, 1'b0, bcid_na, nodata, dbe, sbe, trunc, ovf, 6'd0,
                            3'(cmd.win_len), 12'(bcid_t)});
         foreach (blocks[i]) e.words.push_back(blocks[i]);
@@ -1656,7 +1926,7 @@ package ctc_model_pkg;
       end
       case (address)
         A_CHIP_ID:        value = 16'hC7C1;
-        A_VERSION:        value = 16'h0100;
+        A_VERSION:        value = VERSION;
         A_CMD:            value = 0;
         A_CFG_STATUS:     value = {13'd0, cfg.range_err, cfg.commit_refused, cfg.commit_armed};
         A_SCRUB_CNT:      value = sat16(cfg.scrub_cnt);
@@ -1678,8 +1948,21 @@ package ctc_model_pkg;
         A_TP_IGNORED_CNT: value = sat16(tp_ignored_cnt);
         // Quiet state: every slot free, the generator idle
         A_READOUT_STATUS: begin
-          if (event_queue.size() > 0 || released.size() > 0) return 0;
-          value = {3'd0, 5'(free_slots(xing_cycle)), 6'd0, busy_at(xing_cycle), run_lost};
+          if (event_queue.size() > 0 || released.size() > 0 || stream_pending()) return 0;
+          value = {3'd0, 5'(free_slots(xing_cycle)), 5'd0, stream_lost, busy_at(xing_cycle), run_lost};
+        end
+        // Quiet state: no frame open or waiting
+        A_STREAM_LOST_CNT: begin
+          if (stream_pending()) return 0;
+          value = sat16(stream_lost_cnt);
+        end
+        A_FRAME_NUM_LO: begin
+          if (stream_pending()) return 0;
+          value = frame_counter[15:0];
+        end
+        A_FRAME_NUM_HI: begin
+          if (stream_pending()) return 0;
+          value = {8'd0, frame_counter[23:16]};
         end
         A_TP_STATUS: begin
           if (xing <= tp_busy_until + 1) return 0;

@@ -46,6 +46,30 @@ module tb_model;
     repeat (n) crossing();
   endtask
 
+  // One crossing with the stream decision at phase 2 and the L1A one at 9
+  task automatic decided_crossing(bit valid = 0, bit [15:0] f = 16'h0);
+    longint start;
+    start = cycle;
+    crossing(valid, f);
+    model.decide_streams(model.xing, start + 2);
+    model.decide_slots(model.xing, start + 9);
+  endtask
+
+  task automatic decided_idle(int n);
+    repeat (n) decided_crossing();
+  endtask
+
+  // The serializer takes the oldest events, headers and trailers a cycle
+  // before the current one
+  task automatic send_events(int count);
+    repeat (count) begin
+      ctc_event sent;
+      sent = model.event_queue.pop_front();
+      model.header_transferred(cycle - 2);
+      if (!sent.busy) model.trailer_transferred(cycle - 1, sent.frame);
+    end
+  endtask
+
   // Eight write frames of one addressed write, one per crossing
   task automatic fc_write(bit [15:0] address, bit [15:0] data);
     bit [31:0] word;
@@ -287,6 +311,125 @@ module tb_model;
     check("busy events", model.busy_event_cnt, 4);
     check("busy flag", model.event_queue[$].busy, 1);
     check("busy size", model.event_queue[$].words.size(), 3);
+
+    // -----------------------------------------------------------------------
+    // Streaming from reset, enabled at a BCR boundary B
+    // -----------------------------------------------------------------------
+    model.reset();
+    model.event_queue.delete();
+    cycle += 1000;
+    idle(2);
+    void'(model.read_register(A_VERSION, value));
+    check("version", value, 16'h0110);
+    void'(model.read_register(A_STREAM_SLOTS, value));
+    check("stream slots at reset", value, 8);
+    void'(model.read_register(A_FRAME_NUM_LO, value));
+    check("frame number at reset", value, 0);
+    fc_write(A_STREAM_SLOTS, 16'd20);    // clamped to 16
+    check("stream slots clamp", model.cfg.range_err_cnt, 1);
+    void'(model.read_register(A_STREAM_SLOTS, value));
+    check("stream slots clamped", value, 16);
+    fc_write(A_STREAM_SLOTS, 16'd1);
+    fc_write(A_STREAM_EN, 16'h0003);     // bit 0 only
+    fc_write(A_L1_LATENCY, 16'd16);
+    fc_write(A_CMD, 16'h0001);
+    void'(model.read_register(A_STREAM_EN, value));
+    check("stream enable shadow", value, 1);
+    decided_crossing(1, cmd_frame(0, 1, 0));
+    begin
+      longint b;
+      b = model.xing + 1;
+
+      // Frame 0, crossings B to B+3, a hit in B+2, released in B+16
+      decided_idle(2);
+      vec[3][13:12] = 2'b11;
+      decided_crossing();
+      check("frame opened at the boundary", model.frame_first, b);
+      while (model.xing < b + 15) decided_crossing();
+      check("frame 0 not before B+16", model.event_queue.size(), 0);
+      decided_crossing();
+      check("frame 0 released", model.event_queue.size(), 1);
+      check("next frame number", model.frame_counter, 1);
+      e = model.event_queue[0];
+      check("frame 0 size", e.words.size(), 5);
+      check("frame 0 header 0", e.words[0], 32'h9000_0000);
+      check("frame 0 header 1", e.words[1], 32'hD000_4000);
+      check("frame 0 crossing word", e.words[2], 32'hC400_1002);
+      check("frame 0 hit word", e.words[3], 32'h8003_0C02);
+      check("frame 0 trailer", e.words[4], 32'hE000_0005);
+
+      // Frame 1 (B+20) finds the one frame slot held and is lost
+      while (model.xing < b + 20) decided_crossing();
+      check("frame 1 lost", model.stream_lost_cnt, 1);
+      check("frame 1 lost at the cap", model.lost_at_cap, 1);
+      check("frame 1 sends nothing", model.event_queue.size(), 1);
+      send_events(1);
+
+      // Frame 2 (B+24) takes the slot freed by frame 0 and carries LOST
+      while (model.xing < b + 24) decided_crossing();
+      check("frame 2 kept", model.event_queue.size(), 1);
+      e = model.event_queue[0];
+      check("frame 2 header 0", e.words[0], 32'h9000_0002);
+      check("frame 2 header 1", e.words[1], 32'hD800_4008);
+      check("frame 2 trailer", e.words[2], 32'hE002_0003);
+
+      // A BCR at BCID 25 ends the frame of B+24 after two crossings. Frames
+      // 3 to 5 are lost behind frame 2, which leaves before frame 6
+      decided_crossing(1, cmd_frame(0, 1, 0));
+      check("bcid before the early BCR", model.bcid(model.xing), 25);
+      while (model.xing < b + 37) decided_crossing();
+      check("lost behind frame 2", model.stream_lost_cnt, 4);
+      send_events(1);
+      decided_crossing();
+      e = model.event_queue[$];
+      check("short frame header 0", e.words[0], 32'h9000_0006);
+      check("short frame header 1", e.words[1], 32'hD800_2018);
+      check("orbit errors", model.orbit_err_cnt, 1);
+
+      // L1As in 120 crossings: frames are lost at the cap while the short
+      // frame holds the slot, and the L1As fill the other 15 slots
+      repeat (120) decided_crossing(1, cmd_frame(1, 0, 0));
+      check("requests waiting", model.requests_waiting(), 121);
+      check("busy L1As", model.busy_event_cnt, 105);
+
+      // The first three events leave: one slot is free, but 118 requests wait
+      send_events(3);
+      decided_idle(4);
+      check("lost at the limit", model.lost_at_limit, 1);
+      send_events(7);
+      decided_idle(4);
+      e = model.event_queue[$];
+      check("frame after the limit", e.frame, 1);
+      check("frame after the limit carries LOST", e.words[1][27], 1);
+      void'(model.read_register(A_STREAM_LOST_CNT, value));
+      check("lost count unknown while streaming", model.stream_pending(), 1);
+
+      // Stream request and L1A released in one crossing: the frame first
+      while (model.stream_closed.size() == 0 || model.stream_closed[0].release_xing != model.xing + 1)
+        decided_crossing();
+      send_events(model.event_queue.size());
+      decided_crossing(1, cmd_frame(1, 0, 0));
+      check("frame and event of one crossing", model.event_queue.size(), 2);
+      check("frame first", model.event_queue[0].frame, 1);
+      check("event second", model.event_queue[1].frame, 0);
+      check("frame and event crossing", model.event_queue[1].release_xing, model.event_queue[0].release_xing);
+      send_events(2);
+    end
+
+    // Streaming off at the next boundary; the counters then read quietly
+    fc_write(A_STREAM_EN, 16'h0000);
+    fc_write(A_CMD, 16'h0001);
+    decided_crossing(1, cmd_frame(0, 1, 0));
+    while (model.stream_pending()) begin
+      decided_crossing();
+      send_events(model.event_queue.size());
+    end
+    void'(model.read_register(A_FRAME_NUM_LO, value));
+    check("frames released", value, model.frames_total + model.frames_lost);
+    void'(model.read_register(A_STREAM_LOST_CNT, value));
+    check("lost count", value, model.frames_lost);
+    void'(model.read_register(A_READOUT_STATUS, value));
+    check("sticky STREAM_LOST", value[2], 1);
 
     foreach (model.warnings[i]) $error("model warning: %s", model.warnings[i]);
     foreach (model.cfg.warnings[i]) $error("model warning: %s", model.cfg.warnings[i]);
