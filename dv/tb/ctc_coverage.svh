@@ -288,3 +288,98 @@ class ctc_scan_coverage;
     $display("COVERAGE scan=%0.1f%s", cg_scan.get_coverage(), line);
   endfunction
 endclass
+
+// ===========================================================================
+// Streaming
+// ===========================================================================
+class ctc_stream_coverage;
+  typedef enum int {
+    LOST_CAP,
+    LOST_LIMIT,
+    LOST_FLAG,
+    SHORT_1,
+    SHORT_2,
+    SHORT_3,
+    FRAME_TRUNC,
+    FRAME_DBE,
+    SAME_XING,
+    SLOTS_0,
+    SLOTS_16
+  } stream_bin_t;
+
+  stream_bin_t kind;
+  int          reached[int];
+
+  covergroup cg_stream;
+    cp_kind: coverpoint kind {
+      bins lost_cap    = {LOST_CAP};
+      bins lost_limit  = {LOST_LIMIT};
+      bins lost_flag   = {LOST_FLAG};
+      bins short_1     = {SHORT_1};
+      bins short_2     = {SHORT_2};
+      bins short_3     = {SHORT_3};
+      bins frame_trunc = {FRAME_TRUNC};
+      bins frame_dbe   = {FRAME_DBE};
+      bins same_xing   = {SAME_XING};
+      bins slots_0     = {SLOTS_0};
+      bins slots_16    = {SLOTS_16};
+    }
+  endgroup
+
+  function new();
+    cg_stream = new();
+  endfunction
+
+  function void sample(stream_bin_t k);
+    kind = k;
+    if (!reached.exists(int'(k))) reached[int'(k)] = 0;
+    reached[int'(k)]++;
+    cg_stream.sample();
+  endfunction
+
+  function int count(stream_bin_t k);
+    return reached.exists(int'(k)) ? reached[int'(k)] : 0;
+  endfunction
+
+  // Decisions of the model, each compared later through the frames and
+  // counters they produce
+  function void sample_decision(int kind_of_model);
+    case (kind_of_model)
+      STREAM_LOST_CAP:   sample(LOST_CAP);
+      STREAM_LOST_LIMIT: sample(LOST_LIMIT);
+      STREAM_SAME_XING:  sample(SAME_XING);
+      STREAM_SLOTS_NONE: sample(SLOTS_0);
+      STREAM_SLOTS_ALL:  sample(SLOTS_16);
+      default: ;
+    endcase
+  endfunction
+
+  // A frame that the scoreboard has compared
+  function void sample_frame(ctc_event e);
+    if (e.lost_flag) sample(LOST_FLAG);
+    if (e.length == 1) sample(SHORT_1);
+    if (e.length == 2) sample(SHORT_2);
+    if (e.length == 3) sample(SHORT_3);
+    if (e.words[1][22]) sample(FRAME_TRUNC);
+    if (e.words[1][24]) sample(FRAME_DBE);
+  endfunction
+
+  function void report();
+    string line, missed;
+    int    hits;
+    stream_bin_t k;
+    line   = "";
+    missed = "";
+    hits   = 0;
+    k = k.first();
+    forever begin
+      line = {line, $sformatf(" %s=%0d", k.name(), count(k))};
+      if (count(k) == 0) missed = {missed, " ", k.name()};
+      else hits++;
+      if (k == k.last()) break;
+      k = k.next();
+    end
+    $display("COVERAGE stream=%0.1f%s", cg_stream.get_coverage(), line);
+    $display("BINS stream missed %0d of %0d:%s", k.num() - hits, k.num(), missed);
+  endfunction
+endclass

@@ -12,6 +12,7 @@ class ctc_env;
   ctc_i2c_master    i2c;
   ctc_coverage      cov;
   ctc_scan_coverage scan_cov;
+  ctc_stream_coverage stream_cov;
   bit               sweep_with_traffic;
   bit               storm_on;
 
@@ -101,6 +102,19 @@ class ctc_env;
   int               open_prims_seen;
   longint           bank_sum[int];
 
+  // -------------------------------------------------------------------------
+  // Streaming: frames compared and the word-rate check
+  // -------------------------------------------------------------------------
+  int               frames_checked;
+  int               lost_flags_seen;
+  int               frame_blocks_trunc[4];
+  int               frame_blocks_dbe[4];
+  localparam int    DUE_CYCLES = 35;
+  bit               word_rate_check;
+  longint           last_trailer_cycle;
+  int               word_rate_drops;
+  int               word_rate_cycles;
+
   function new(virtual ctc_tb_if vif, int n_boards, string test_name);
     this.vif       = vif;
     this.n_boards  = n_boards;
@@ -112,6 +126,8 @@ class ctc_env;
     i2c    = new(vif, clock, model);
     cov    = new();
     scan_cov = new();
+    stream_cov = new();
+    last_trailer_cycle = -1000;
     l1a_enable      = 0;
     l1a_mean        = 40;
     l1a_min_spacing = 2;
@@ -182,6 +198,7 @@ class ctc_env;
       words.delete();
       busy_hist.delete();
       prev_event_busy = 0;
+      last_trailer_cycle = -1000;
       released_from_reset = 0;
       resets_done++;
     end
@@ -427,6 +444,7 @@ class ctc_env;
         fail("m_data changed while waiting for ready");
     end
     if (vif.data_valid && vif.data_ready) take_word(n, vif.data, vif.data_last);
+    if (word_rate_check) check_word_rate(n);
     prev_valid = vif.data_valid;
     prev_ready = vif.data_ready;
     prev_data  = vif.data;
@@ -437,9 +455,13 @@ class ctc_env;
     check_tp(n);
     if (tp_feedback) feed_back_tp(n);
 
-    // Slot decisions in phase 9, then the busy output
+    // Stream decisions in phase 2, L1A decisions in phase 9, then the busy
+    // output
+    if (model.running && (n - model.cycle0) % 10 == 2)
+      model.decide_streams((n - model.cycle0) / 10, n);
     if (model.running && (n - model.cycle0) % 10 == 9)
       model.decide_slots((n - model.cycle0) / 10, n);
+    while (model.stream_cover.size() > 0) stream_cov.sample_decision(model.stream_cover.pop_front());
     check_busy(n);
     prev_rst_n = 1;
   endfunction
@@ -467,6 +489,7 @@ class ctc_env;
   endfunction
 
   function void take_word(longint n, bit [31:0] word, bit last);
+    if (words.size() == 0) model.header_transferred(n);
     words.push_back(word);
     words_checked++;
     if (!last) begin
@@ -478,6 +501,35 @@ class ctc_env;
     end
     check_event(n);
     words.delete();
+    last_trailer_cycle = n;
+  endfunction
+
+  // With m_data_ready high, m_data_valid must not drop while the oldest
+  // expected event or frame is due: from its release crossing r, once its
+  // last record is surely written at (r+3, 5), and not before the cycle
+  // after the previous trailer. Once its header has left it stays due.
+  function longint due_cycle(ctc_event e);
+    longint due;
+    due = model.cycle0 + PHASES * e.release_xing + DUE_CYCLES;
+    if (due < last_trailer_cycle + 1) due = last_trailer_cycle + 1;
+    return due;
+  endfunction
+
+  function void check_word_rate(longint n);
+    ctc_event e;
+    longint due;
+    if (!vif.data_ready || model.event_queue.size() == 0) return;
+    e = model.event_queue[0];
+    due = (words.size() > 0) ? -1 : due_cycle(e);
+    if (n < due) return;
+    word_rate_cycles++;
+    if (vif.data_valid) return;
+    word_rate_drops++;
+    if (word_rate_drops <= 200)
+      $display("DROP cycle %0d: m_data_valid low, %s %06h due since cycle %0d, %0d of %0d words sent",
+               n, e.frame ? "frame" : "event", e.l1id, (due < 0) ? last_trailer_cycle + 1 : due,
+               words.size(), e.words.size());
+    fail($sformatf("m_data_valid dropped while %s %06h was due", e.frame ? "frame" : "event", e.l1id));
   endfunction
 
   function void check_event(longint n);
@@ -490,7 +542,7 @@ class ctc_env;
       return;
     end
     e = model.event_queue.pop_front();
-    if (!e.busy) model.trailer_transferred(n);
+    if (!e.busy) model.trailer_transferred(n, e.frame);
     if (keep_events) seen_events.push_back(words);
     if (loose_busy && e.busy) begin
       check_busy_form(e);
@@ -521,12 +573,31 @@ class ctc_env;
       fail($sformatf("event mismatch\n  expected %s\n  seen     %0d words:%s", e.sprint(),
                      words.size(), seen));
     end
+    if (e.frame) begin
+      frame_checked(e);
+      return;
+    end
     events_checked++;
     if (e.busy) busy_events_seen++;
     if (run_form) run_events_seen++;
     prev_event_busy = e.busy;
     prev_event_l1id = e.l1id;
     cov.sample_event(e, run_form);
+  endfunction
+
+  // A frame ends any busy run, so the busy event after it carries its BCID
+  function void frame_checked(ctc_event e);
+    frames_checked++;
+    if (e.lost_flag) lost_flags_seen++;
+    for (int p = 0; p < e.length; p++) begin
+      bit [31:0] w;
+      if (e.pos_first[p + 1] == e.pos_first[p]) continue;
+      w = e.words[2 + e.pos_first[p]];
+      if (w[22]) frame_blocks_trunc[p]++;
+      if (w[23]) frame_blocks_dbe[p]++;
+    end
+    prev_event_busy = 0;
+    stream_cov.sample_frame(e);
   endfunction
 
   // Form of a busy event whose L1ID the stall rules leave open
@@ -602,8 +673,12 @@ class ctc_env;
       fail($sformatf("event with open hits: %s\n  expected %s\n  seen     %0d words:%s", why,
                      e.sprint(), size, seen));
     end
-    events_checked++;
     open_events_checked++;
+    if (e.frame) begin
+      frame_checked(e);
+      return;
+    end
+    events_checked++;
     prev_event_busy = e.busy;
     prev_event_l1id = e.l1id;
     cov.sample_event(e, 0);
@@ -953,9 +1028,11 @@ class ctc_env;
     hits.enable = 0;
     sbe_ppm = 0;
     dbe_ppm = 0;
+    if (model.cfg.shadow.get(A_STREAM_EN) != 0 || model.cfg.at(model.xing).stream_en()) stream_stop();
     wait_crossings(520);
     start = clock.cycle;
-    while (model.event_queue.size() > 0 || model.released.size() > 0 || model.cmd_queue[CMD_L1A].size() > 0) begin
+    while (model.event_queue.size() > 0 || model.released.size() > 0 || model.cmd_queue[CMD_L1A].size() > 0 ||
+           model.stream_pending()) begin
       @(posedge vif.clk);
       if (clock.cycle - start > 400_000) begin
         fail($sformatf("drain watchdog: %0d events still expected", model.event_queue.size()));
@@ -976,7 +1053,61 @@ class ctc_env;
     i2c_check(A_TP_IGNORED_CNT, 2);
     i2c_check(A_READOUT_STATUS, 1);
     i2c_check(A_HIST_LOST_CNT, 1);
+    i2c_check(A_FRAME_NUM_LO, 2);
+    i2c_check(A_STREAM_LOST_CNT, 1);
     check_time_registers();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Streaming control and moving stream counters
+  // -------------------------------------------------------------------------
+  // Both settings committed at a BCR boundary
+  task automatic stream_start(int slots);
+    fc_write(A_STREAM_SLOTS, 16'(slots));
+    fc_write(A_STREAM_EN, 16'h0001);
+    fc_flush();
+    fc_commit_now();
+  endtask
+
+  task automatic stream_stop();
+    fc_write(A_STREAM_EN, 16'h0000);
+    fc_flush();
+    fc_commit_now();
+  endtask
+
+  // STREAM_LOST_CNT and FRAME_NUM move while streaming: each value read
+  // must be one the model held while the read ran, allowing the block ten
+  // cycles to show a change
+  task automatic check_stream_counters();
+    bit [15:0] data[$];
+    longint lo, hi;
+    lo = clock.cycle;
+    i2c_read(A_STREAM_LOST_CNT, 1, data);
+    hi = clock.cycle;
+    if (data.size() == 1) begin
+      if (!model.held_between(model.lost_history_cycle, model.lost_history_value, data[0], lo - 10, hi))
+        fail($sformatf("STREAM_LOST_CNT read %0d, not held in cycles %0d to %0d (now %0d)", data[0], lo, hi,
+                       model.stream_lost_cnt));
+      else reads_checked++;
+    end
+    lo = clock.cycle;
+    i2c_read(A_FRAME_NUM_LO, 2, data);
+    hi = clock.cycle;
+    if (data.size() == 2) begin
+      bit found;
+      found = 0;
+      foreach (model.number_history_value[i]) begin
+        int v;
+        v = model.number_history_value[i];
+        if (model.held_between(model.number_history_cycle, model.number_history_value, v, lo - 10, hi) &&
+            v[15:0] == data[0] && v[23:16] == data[1][7:0])
+          found = 1;
+      end
+      if (!found || data[1][15:8] != 0)
+        fail($sformatf("FRAME_NUM read %02h%04h, not held in cycles %0d to %0d (now %06h)", data[1], data[0],
+                       lo, hi, model.frame_counter));
+      else reads_checked += 2;
+    end
   endtask
 
   function void report();
@@ -1000,8 +1131,16 @@ class ctc_env;
     if (model.strobe_err_cnt > 0)
       $display("SUMMARY %s open events=%0d open blocks=%0d open primitives=%0d void records=%0d",
                test_name, open_events_checked, open_blocks_checked, open_prims_seen, model.void_xing.size());
+    if (model.frames_total + model.frames_lost > 0)
+      $display("SUMMARY %s frames=%0d lost=%0d lost at cap=%0d no slot=%0d at limit=%0d lost flags=%0d max frames held=%0d",
+               test_name, frames_checked, model.frames_lost, model.lost_at_cap, model.lost_at_full,
+               model.lost_at_limit, lost_flags_seen, model.max_frames_held);
+    if (word_rate_check)
+      $display("SUMMARY %s word rate: %0d cycles with a word due, %0d drops", test_name, word_rate_cycles,
+               word_rate_drops);
     cov.report();
     scan_cov.report();
+    stream_cov.report();
   endfunction
 
   function void finish();

@@ -64,6 +64,21 @@ class ctc_tests extends ctc_env;
       "strobe_l1a":      test_strobe_l1a();
       "l1a_dense":       test_l1a_dense();
       "ready_held":      test_ready_held();
+      "stream_basic":    test_stream_basic();
+      "stream_l1a":      test_stream_l1a();
+      "stream_backpressure": test_stream_backpressure();
+      "stream_reset":    test_stream_reset();
+      "stream_enable":   test_stream_enable();
+      "stream_bcr":      test_stream_bcr();
+      "stream_ecr":      test_stream_ecr();
+      "stream_strobe":   test_stream_strobe();
+      "stream_trunc":    test_stream_trunc();
+      "stream_dbe":      test_stream_dbe();
+      "stream_lost_slots": test_stream_lost_slots();
+      "stream_lost_limit": test_stream_lost_limit();
+      "stream_word_rate": test_stream_word_rate();
+      "stream_target_full": test_stream_target(0);
+      "stream_target_half": test_stream_target(1);
       default: fail($sformatf("no test named %s", test_name));
     endcase
     finish();
@@ -144,7 +159,7 @@ class ctc_tests extends ctc_env;
       while (reset_in(clock.cycle + 1)) @(negedge vif.clk);
       // First cycle after reset: an I2C read begins
       i2c.read(A_CHIP_ID, 2, data, ok);
-      if (!ok || data[0] !== 16'hC7C1 || data[1] !== 16'h0100)
+      if (!ok || data[0] !== 16'hC7C1 || data[1] !== VERSION)
         fail($sformatf("identifier read after reset: ok=%0d %p", ok, data));
       else reads_checked += 2;
     end
@@ -2209,6 +2224,469 @@ class ctc_tests extends ctc_env;
     final_reads();
     if (busy_events_seen == 0 || run_events_seen == 0)
       fail($sformatf("%0d busy events and %0d in runs; both are needed", busy_events_seen, run_events_seen));
+  endtask
+
+  // =========================================================================
+  // Streaming
+  // =========================================================================
+  // BCID of a coming crossing x, with no BCR released before it
+  function int predicted_bcid(longint x);
+    int b;
+    b = (model.bcid_next < 0) ? 0 : model.bcid_next;
+    return int'((b + x - model.xing - 1) % 3564);
+  endfunction
+
+  // Next crossing after the given one at the given position in its frame
+  function longint crossing_at(longint after, int position);
+    longint x;
+    x = after + 1;
+    while (predicted_bcid(x) % FRAME_XINGS != position) x++;
+    return x;
+  endfunction
+
+  task automatic stream_traffic(int crossings, int checks);
+    for (int i = 0; i < checks; i++) begin
+      wait_crossings(crossings / checks);
+      check_stream_counters();
+    end
+  endtask
+
+  function void require_frames(int count);
+    if (frames_checked < count) fail($sformatf("only %0d frames compared, %0d needed", frames_checked, count));
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Streaming alone, random knobs, occupancy and frame slots
+  // -------------------------------------------------------------------------
+  task automatic test_stream_basic();
+    int slots;
+    if (!this.randomize()) fail("knob randomization failed");
+    max_cycles = 600_000;
+    slots = $urandom_range(1, 16);
+    hits.noise_ppm = $urandom_range(5000, 40000);
+    ready_mode = ($urandom_range(0, 1) == 0) ? READY_ALTERNATE : READY_ALWAYS;
+    apply_knobs();
+    stream_start(slots);
+    $display("STREAM slots=%0d noise=%0d ppm ready=%s", slots, hits.noise_ppm, ready_mode.name());
+    stream_traffic(4000, 4);
+    drain();
+    final_reads();
+    require_frames(900);
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Streaming with Poisson L1As
+  // -------------------------------------------------------------------------
+  task automatic test_stream_l1a();
+    int slots;
+    if (!this.randomize()) fail("knob randomization failed");
+    max_cycles = 800_000;
+    slots = $urandom_range(1, 16);
+    hits.noise_ppm = 20000;
+    ready_mode = READY_ALTERNATE;
+    apply_knobs();
+    stream_start(slots);
+    l1a_enable = 1;
+    l1a_mean = 40;
+    stream_traffic(5000, 5);
+    drain();
+    final_reads();
+    require_frames(1100);
+    if (events_checked < 60) fail($sformatf("only %0d events compared", events_checked));
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Streaming and L1As with m_data_ready at random
+  // -------------------------------------------------------------------------
+  task automatic test_stream_backpressure();
+    max_cycles = 1_000_000;
+    hits.noise_ppm = 30000;
+    ready_mode = READY_RANDOM;
+    stream_start($urandom_range(1, 16));
+    l1a_enable = 1;
+    l1a_mean = 20;
+    for (int i = 0; i < 12; i++) begin
+      ready_pct = $urandom_range(25, 90);
+      wait_crossings(500);
+      if (i % 3 == 2) check_stream_counters();
+    end
+    drain();
+    final_reads();
+    require_frames(1000);
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Reset under streaming and L1As, registers read from the first cycle after
+  // -------------------------------------------------------------------------
+  task automatic test_stream_reset();
+    max_cycles = 600_000;
+    l1a_enable = 1;
+    l1a_mean = 10;
+    ready_mode = READY_RANDOM;
+    ready_pct = 60;
+    directed_after_reset = 1;
+    for (int i = 0; i < 2; i++) begin
+      bit [15:0] data[$];
+      bit ok;
+      stream_start($urandom_range(1, 16));
+      wait_crossings(600 + $urandom_range(0, 200));
+      reset_now();
+      // First cycle after reset: an I2C read begins
+      i2c.read(A_CHIP_ID, 2, data, ok);
+      if (!ok || data[0] !== 16'hC7C1 || data[1] !== VERSION)
+        fail($sformatf("identifier read after reset: ok=%0d %p", ok, data));
+      else reads_checked += 2;
+      i2c_check(A_STREAM_EN, 2);
+      i2c_check(A_FRAME_NUM_LO, 2);
+      i2c_check(A_STREAM_LOST_CNT, 1);
+      i2c_check(A_READOUT_STATUS, 1);
+    end
+    stream_start(8);
+    wait_crossings(600);
+    drain();
+    final_reads();
+    if (resets_done < 3) fail("fewer resets than planned");
+    require_frames(300);
+  endtask
+
+  // -------------------------------------------------------------------------
+  // STREAM_EN on and off at BCR and natural boundaries under L1As
+  // -------------------------------------------------------------------------
+  task automatic test_stream_enable();
+    max_cycles = 1_500_000;
+    hits.noise_ppm = 20000;
+    l1a_enable = 1;
+    l1a_mean = 10;
+    ready_mode = READY_ALTERNATE;
+    for (int round = 0; round < 8; round++) begin
+      bit enable;
+      int slots;
+      enable = (round % 2 == 0);
+      slots  = $urandom_range(1, 16);
+      if (round % 4 >= 2) begin
+        int commits;
+        i2c_write(A_STREAM_EN, '{16'(enable), 16'(slots)});
+        commits = model.cfg.commit_cnt;
+        i2c_write(A_CMD, '{16'h0001});
+        while (model.cfg.commit_cnt == commits) @(posedge vif.clk);
+        wait_crossings(20);
+      end else begin
+        fc_write(A_STREAM_SLOTS, 16'(slots));
+        fc_write(A_STREAM_EN, 16'(enable));
+        fc_flush();
+        fc_commit_now();
+      end
+      if (model.cfg.at(model.xing).stream_en() != enable) fail("STREAM_EN not taken by the commit");
+      wait_crossings($urandom_range(200, 500));
+      if (enable) check_stream_counters();
+      else begin
+        i2c_check(A_FRAME_NUM_LO, 2);
+        i2c_check(A_STREAM_LOST_CNT, 1);
+        i2c_check(A_ACTIVE | A_STREAM_EN, 2);
+      end
+    end
+    drain();
+    final_reads();
+    require_frames(300);
+  endtask
+
+  // -------------------------------------------------------------------------
+  // BCRs at a wrong count while streaming: frames of 1 to 3 crossings
+  // -------------------------------------------------------------------------
+  task automatic test_stream_bcr();
+    max_cycles = 600_000;
+    hits.noise_ppm = 20000;
+    l1a_enable = 1;
+    l1a_mean = 20;
+    ready_mode = READY_ALTERNATE;
+    stream_start(8);
+    for (int i = 0; i < 24; i++) begin
+      longint x;
+      // The BCR released in x ends x's frame after BCID(x) mod 4 + 1 crossings
+      x = crossing_at(model.xing + $urandom_range(20, 120), i % FRAME_XINGS);
+      schedule(x, FC_BCR);
+      while (model.xing <= x + 30) wait_crossings(1);
+      if (i % 8 == 7) check_stream_counters();
+    end
+    drain();
+    final_reads();
+    require(stream_cov.count(ctc_stream_coverage::SHORT_1) > 0, "a frame of one crossing");
+    require(stream_cov.count(ctc_stream_coverage::SHORT_2) > 0, "a frame of two crossings");
+    require(stream_cov.count(ctc_stream_coverage::SHORT_3) > 0, "a frame of three crossings");
+    if (model.orbit_err_cnt == 0) fail("no BCR at a wrong count");
+  endtask
+
+  // -------------------------------------------------------------------------
+  // ECRs while streaming: frame numbers and frames unchanged
+  // -------------------------------------------------------------------------
+  task automatic test_stream_ecr();
+    max_cycles = 600_000;
+    hits.noise_ppm = 20000;
+    fc_write(A_ECR_RESET_LO, 16'($urandom));
+    fc_write(A_ECR_RESET_HI, 16'($urandom_range(0, 255)));
+    stream_start($urandom_range(2, 16));
+    l1a_enable = 1;
+    l1a_mean = 10;
+    ready_mode = READY_ALTERNATE;
+    for (int i = 0; i < 30; i++) begin
+      wait_crossings($urandom_range(20, 120));
+      extra_bits[FC_ECR] = 1;
+      if (i % 3 == 0) extra_bits[FC_L1A] = 1;
+      if (i % 10 == 9) check_stream_counters();
+    end
+    drain();
+    final_reads();
+    require_frames(500);
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Missing and wrong-phase strobes while streaming
+  // -------------------------------------------------------------------------
+  task automatic test_stream_strobe();
+    max_cycles = 600_000;
+    hits.noise_ppm = 20000;
+    hits.track_ppm = 30000;
+    l1a_enable = 1;
+    l1a_mean = 12;
+    ready_mode = READY_ALWAYS;
+    fc_write(A_L1_LATENCY, 16'd40);
+    stream_start(8);
+    for (int i = 0; i < 8; i++) begin
+      longint at;
+      wait_crossings(300);
+      // Half of the strobes fall in quiet crossings; around the others the
+      // frames hold hits that the strobe leaves open
+      if (i % 4 < 2) traffic(0);
+      else l1a_enable = 0;
+      wait_crossings(80);
+      at = 10 * (clock.cycle / 10 + 5);
+      if (i % 2 == 0) strobe_drop_cycle = at;
+      else strobe_extra_cycle = at + $urandom_range(1, 9);
+      wait_crossings(30);
+      hits.enable = 1;
+      // No L1A window may reach the irregular crossings
+      wait_crossings(50);
+      l1a_enable = 1;
+      i2c_check(A_TIMING_STATUS, 6);
+    end
+    wait_crossings(300);
+    drain();
+    final_reads();
+    if (model.strobe_err_cnt == 0) fail("no strobe error stimulated");
+    require_frames(700);
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Frames holding truncated crossings at each position
+  // -------------------------------------------------------------------------
+  task automatic test_stream_trunc();
+    int sizes[2] = '{33, 64};
+    max_cycles = 400_000;
+    k0 = 8;
+    latency = 24;
+    ready_mode = READY_ALWAYS;
+    aligned_setup(1, 16'h0013, latency);
+    stream_start(8);
+    hits.enable = 1;
+    quiet(0);
+    foreach (sizes[k])
+      for (int position = 0; position < FRAME_XINGS; position++) begin
+        longint d;
+        int channels[$];
+        quiet(1);
+        d = crossing_at(next_reachable() - 1, position);
+        pick_channels(sizes[k], channels);
+        foreach (channels[i]) hits.add_aligned(channels[i], bunch_for(d), 6);
+        while (model.xing <= d + 6) wait_crossings(1);
+        quiet(0);
+        // An L1A with its triggered crossing on the dense one now and then
+        if (position == k) schedule(d + latency, FC_L1A);
+        wait_crossings(40);
+      end
+    drain();
+    final_reads();
+    for (int p = 0; p < FRAME_XINGS; p++)
+      require(frame_blocks_trunc[p] >= 2, $sformatf("two truncated blocks at frame position %0d", p));
+    $display("FEATURE stream trunc: truncated blocks at positions 0-3: %0d %0d %0d %0d", frame_blocks_trunc[0],
+             frame_blocks_trunc[1], frame_blocks_trunc[2], frame_blocks_trunc[3]);
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Frames holding double-error and corrected records
+  // -------------------------------------------------------------------------
+  task automatic test_stream_dbe();
+    int singles, doubles, words;
+    max_cycles = 600_000;
+    words = (n_ch + 439 + 63) / 64;
+    hits.noise_ppm = 20000;
+    hits.track_ppm = 50000;
+    ready_mode = READY_ALWAYS;
+    stream_start(8);
+    wait_crossings(100);
+    for (int i = 0; i < 60; i++) begin
+      longint x;
+      int word;
+      // Record x is written and its frame is decided at x+13 or later
+      x = model.xing - 8;
+      word = $urandom_range(0, words - 1);
+      if (model.record[x].dbe || model.record[x].sbe_words > 0) begin
+        wait_crossings(3);
+        continue;
+      end
+      if (i % 3 != 2) begin
+        int a, b;
+        a = $urandom_range(0, 71);
+        b = (a + $urandom_range(1, 71)) % 72;
+        flip(x % 512, 72 * word + a);
+        flip(x % 512, 72 * word + b);
+        model.record[x].dbe = 1;
+        model.record[x].dbe_words++;
+        doubles++;
+        if ($urandom_range(0, 1) == 0) begin
+          int other;
+          other = (word + $urandom_range(1, words - 1)) % words;
+          flip(x % 512, 72 * other + $urandom_range(0, 71));
+          model.record[x].sbe_words++;
+          singles++;
+        end
+      end else begin
+        flip(x % 512, 72 * word + $urandom_range(0, 71));
+        model.record[x].sbe_words++;
+        singles++;
+      end
+      wait_crossings($urandom_range(5, 12));
+    end
+    drain();
+    final_reads();
+    $display("UPSETS single=%0d double=%0d sbe_cnt=%0d dbe_cnt=%0d, double-error blocks at positions 0-3: %0d %0d %0d %0d",
+             singles, doubles, model.l1_sbe_cnt, model.l1_dbe_cnt, frame_blocks_dbe[0], frame_blocks_dbe[1],
+             frame_blocks_dbe[2], frame_blocks_dbe[3]);
+    require(stream_cov.count(ctc_stream_coverage::FRAME_DBE) > 0, "a frame with a double-error record");
+    for (int p = 0; p < FRAME_XINGS; p++)
+      require(frame_blocks_dbe[p] > 0, $sformatf("a double-error block at frame position %0d", p));
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Lost frames at full frame slots: few slots and a slow serializer
+  // -------------------------------------------------------------------------
+  task automatic test_stream_lost_slots();
+    int settings[3] = '{2, 0, 16};
+    max_cycles = 1_000_000;
+    hits.noise_ppm = 50000;
+    l1a_enable = 1;
+    l1a_mean = 40;
+    ready_mode = READY_RANDOM;
+    ready_pct = 20;
+    foreach (settings[k]) begin
+      int lost;
+      lost = model.frames_lost;
+      stream_start(settings[k]);
+      stream_traffic(1500, 2);
+      $display("STREAM slots=%0d: %0d frames lost so far, %0d at the cap, %0d flagged", settings[k],
+               model.frames_lost, model.lost_at_cap, lost_flags_seen);
+      if (model.frames_lost == lost) fail($sformatf("no frame lost with %0d frame slots", settings[k]));
+    end
+    drain();
+    final_reads();
+    require(stream_cov.count(ctc_stream_coverage::LOST_CAP) > 0, "a frame lost at the frame-slot cap");
+    require(lost_flags_seen > 0, "a frame with LOST");
+    require(stream_cov.count(ctc_stream_coverage::SLOTS_0) > 0, "a decision with STREAM_SLOTS 0");
+    require(stream_cov.count(ctc_stream_coverage::SLOTS_16) > 0, "a decision with STREAM_SLOTS 16");
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Lost frames at the limit of 112 waiting requests with a slot free
+  // -------------------------------------------------------------------------
+  // The serializer stalls until busy runs build, then takes a few events and
+  // stalls again. L1As stop before that, so no L1A meets a free slot near
+  // the last descriptor entries.
+  task automatic test_stream_lost_limit();
+    int taken;
+    max_cycles = 1_500_000;
+    hits.noise_ppm = 20000;
+    fc_write(A_L1_LATENCY, 16'd30);
+    stream_start(16);
+    ready_mode = READY_ALWAYS;
+    l1a_enable = 1;
+    l1a_mean = 2;
+    wait_crossings(200);
+    ready_mode = READY_STALL;
+    while (model.requests_waiting() < 200) wait_crossings(1);
+    l1a_enable = 0;
+    wait_crossings(20);
+    check_stream_counters();
+    for (int round = 0; round < 3; round++) begin
+      taken = events_checked + frames_checked;
+      ready_mode = READY_ALWAYS;
+      while (events_checked + frames_checked < taken + 4) @(posedge vif.clk);
+      ready_mode = READY_STALL;
+      wait_crossings(60);
+      $display("STALL round %0d: %0d requests waiting, %0d free slots, %0d frames lost at the limit", round,
+               model.requests_waiting(), model.free_slots(clock.cycle), model.lost_at_limit);
+    end
+    check_stream_counters();
+    ready_mode = READY_ALWAYS;
+    drain();
+    final_reads();
+    $display("FEATURE stream limit: %0d frames lost at the limit, %0d at the cap, %0d with no slot, %0d busy events, %0d in runs",
+             model.lost_at_limit, model.lost_at_cap, model.lost_at_full, busy_events_seen, run_events_seen);
+    require(stream_cov.count(ctc_stream_coverage::LOST_LIMIT) > 0, "a frame lost at the waiting-request limit");
+    require(run_events_seen > 0, "a busy run");
+    require(lost_flags_seen > 0, "a frame with LOST");
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Word rate: m_data_valid held while an event or frame is due
+  // -------------------------------------------------------------------------
+  task automatic test_stream_word_rate();
+    max_cycles = 1_000_000;
+    hits.noise_ppm = 20000;
+    ready_mode = READY_ALWAYS;
+    word_rate_check = 1;
+    stream_start(8);
+    l1a_enable = 1;
+    l1a_mean = 40;
+    stream_traffic(6000, 3);
+    drain();
+    final_reads();
+    require_frames(1400);
+    require(word_rate_cycles > 0, "a cycle with a word due");
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Streaming targets at 16 boards: serializer at one word per cycle (full)
+  // and per two cycles (half)
+  // -------------------------------------------------------------------------
+  task automatic test_stream_target(bit half);
+    longint crossings;
+    string  name;
+    name = half ? "stream_target_half" : "stream_target_full";
+    max_cycles = 2_000_000;
+    hits.noise_ppm = 20000;
+    hits.track_ppm = 20000;
+    l1a_min_spacing = 2;
+    l1a_mean = 40;
+    ready_mode = half ? READY_ALTERNATE : READY_ALWAYS;
+    word_rate_check = !half;
+    stream_start(8);
+    l1a_enable = 1;
+    while (model.stream_first_xing < 0 || model.xing - model.stream_first_xing < 20_000) begin
+      wait_crossings(100);
+      if (model.xing % 5000 < 100) check_stream_counters();
+    end
+    drain();
+    final_reads();
+    crossings = model.stream_last_xing - model.stream_first_xing + 1;
+    $display("TARGET %s crossings=%0d frames=%0d events=%0d lost_frames=%0d busy_events=%0d max_frames_held=%0d",
+             name, crossings, frames_checked, events_checked, model.frames_lost, busy_events_seen,
+             model.max_frames_held);
+    if (crossings < 20_000) fail($sformatf("only %0d crossings streamed", crossings));
+    if (frames_checked + model.frames_lost != model.frames_closed)
+      fail($sformatf("%0d frames compared and %0d lost of %0d", frames_checked, model.frames_lost,
+                     model.frames_closed));
+    if (busy_events_seen != 0) fail("busy events under the streaming load");
+    if (!half && model.frames_lost != 0) fail("frames lost with the serializer at one word per cycle");
+    if (half) require(model.frames_lost > 0 && lost_flags_seen > 0, "lost and flagged frames at one word per two cycles");
   endtask
 
 endclass
