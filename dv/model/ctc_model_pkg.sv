@@ -952,6 +952,9 @@ package ctc_model_pkg;
     int            lost_at_limit;
     int            max_frames_held;
     int            stream_cover[$];
+    longint        frames_closed;
+    longint        stream_first_xing;
+    longint        stream_last_xing;
 
     // Values of moving counters with the cycle each was set
     longint        lost_history_cycle[$];
@@ -1027,6 +1030,9 @@ package ctc_model_pkg;
       headers_counted  = 0;
       header_count_cycle.delete();
       frame_first      = -1;
+      frames_closed    = 0;
+      stream_first_xing = -1;
+      stream_last_xing  = -1;
       stream_closed.delete();
       stream_released.delete();
       frame_counter    = 0;
@@ -1702,7 +1708,7 @@ package ctc_model_pkg;
                                input int value);
       cycles.push_back(cycle);
       values.push_back(value);
-      while (cycles.size() > 64) begin
+      while (cycles.size() > 1024) begin
         void'(cycles.pop_front());
         void'(values.pop_front());
       end
@@ -1749,6 +1755,9 @@ package ctc_model_pkg;
       q.bcid         = bcid(frame_first);
       q.release_xing = last + STREAM_LAG;
       stream_closed.push_back(q);
+      if (frames_closed == 0) stream_first_xing = frame_first;
+      stream_last_xing = last;
+      frames_closed++;
       frame_first = -1;
     endfunction
 

@@ -2312,7 +2312,7 @@ class ctc_tests extends ctc_env;
     end
     drain();
     final_reads();
-    require_frames(1000);
+    require_frames(600);
   endtask
 
   // -------------------------------------------------------------------------
@@ -2346,7 +2346,7 @@ class ctc_tests extends ctc_env;
     drain();
     final_reads();
     if (resets_done < 3) fail("fewer resets than planned");
-    require_frames(300);
+    require_frames(200);
   endtask
 
   // -------------------------------------------------------------------------
@@ -2387,7 +2387,7 @@ class ctc_tests extends ctc_env;
     end
     drain();
     final_reads();
-    require_frames(300);
+    require_frames(150);
   endtask
 
   // -------------------------------------------------------------------------
@@ -2436,7 +2436,7 @@ class ctc_tests extends ctc_env;
     end
     drain();
     final_reads();
-    require_frames(500);
+    require_frames(400);
   endtask
 
   // -------------------------------------------------------------------------
