@@ -33,6 +33,9 @@ computes the following:
 * the window of every L1A, the no-data records, zero suppression and every
   event word, with the slot decision at (r, 9) made from the trailer
   transfers that the monitor has seen;
+* the frames of the streaming readout, their stream requests and numbers,
+  the stream decisions at (r, 2), lost frames and every frame word
+  (section 5);
 * the pulses of every TP and CAL, the generator's busy window and ignored
   commands, and so every ``m_tp_samples`` word;
 * the shadow and committed configuration with range handling, shadow parity
@@ -145,7 +148,16 @@ Every test applies the checks of the following table.
    Busy events of a lost run     Header-only form and one event per L1A
                                  (``run_lost`` only, where the L1IDs of runs
                                  are left open by the stall rules)
-   Drain                         No event or primitive left expected at the end
+   Frame stream                  Every frame equals the model's word for word,
+                                 in order with the events, including the LOST
+                                 flag and the frame number
+   Stream counters               ``STREAM_LOST_CNT`` and ``FRAME_NUM`` read a
+                                 value the model held while the read ran
+   Word rate                     ``m_data_valid`` stays high while an event or
+                                 frame is due (stream_word_rate and
+                                 stream_target_full, section 5.2)
+   Drain                         No event, frame or primitive left expected at
+                                 the end
    Unspecified cases             A stimulus that falls where the specification
                                  leaves the outcome free fails the test
    Cycle watchdog                Every test has a cycle limit
@@ -255,6 +267,8 @@ fixed seed of the following table.
                                        L1As at 1 in 8 crossings and in pairs one or two
                                        crossings apart, every coarse offset and PHASE 39
    ==========================  ======  ========================================================
+
+The streaming tests are given in section 5.3.
 
 3 Coverage
 ==========
@@ -540,7 +554,142 @@ following table.
                       banks, each counted exactly once
    =================  ==============================================  ===========
 
-5 Proofs
+5 Streaming
+===========
+
+5.1 Model
+---------
+
+The model tiles the crossings it steps into frames by the BCID of each
+crossing and the ``STREAM_EN`` in force in it, so a BCR at a wrong count or
+a commit ends a frame where the block must. A frame closed at crossing L is
+released in L+13 with the next frame number. The testbench calls the stream
+decisions at (r, 2) and the L1A decisions at (r, 9), in release order, so a
+stream request goes ahead of the L1A of its crossing.
+
+A stream decision applies the three slot conditions with counts taken from
+the readout monitor. A slot, and a frame's hold on one, is released for
+decisions two cycles or more after its trailer transfer. A request stops
+waiting two cycles after its header 0 transfer, and a busy L1A counts until
+the header 0 of its own busy event, whether it left alone or in a run. A
+lost frame still reads its records, so a corrected or double-error record
+of a lost frame is counted. The next frame that takes a slot carries LOST.
+The model keeps the values of ``STREAM_LOST_CNT`` and of the frame counter
+with the cycle each was set, and a read taken while streaming runs must
+return a value held in the cycles of the read or the ten before it.
+
+The model self-check (``tb_model``) holds hand-worked streaming cases: the
+frame words of the first frame after a commit, a frame lost at the frame
+slot cap and the LOST flag on the next one, a frame of two crossings ended
+by a BCR, a frame lost at 112 waiting requests with a slot free, a frame and
+an L1A released in one crossing, and the clamp of ``STREAM_SLOTS``.
+
+5.2 Word rate
+-------------
+
+With ``m_data_ready`` high, ``m_data_valid`` must not drop while an event or
+frame is due. The oldest expected event or frame is due from the later of
+two cycles: (r+3, 5), where r is its release crossing, and the cycle after
+the previous trailer. Once its header 0 has left it is due until its
+trailer. The first cycle bounds the time by which the last record of a
+request is written. The matcher's queue holds at most 3 requests (section
+8.3 of the specification), so at most 16 reads (12 ahead of it and 6 of its
+own) are issued from (r, 1), with one refused read per crossing, 3 cycles of
+buffer latency and 1 cycle of wait, which ends by (r+3, 4). Every drop is
+printed as a ``DROP`` line with its cycle and the event or frame that was
+due.
+
+5.3 Tests
+---------
+
+The streaming tests are given in the following table. Each one compares
+every frame and event with the model, and ends with streaming off and the
+counters read in a quiet state.
+
+.. table:: Streaming tests
+
+   ===================  ======  ===========================================================
+   Test                 Boards  Content
+   ===================  ======  ===========================================================
+   stream_basic         4       Streaming alone for 4,000 crossings with random latency,
+                                window, road width, phase, dead time, frame slots and
+                                occupancy, ready every other cycle or always
+   stream_l1a           4       Streaming with Poisson L1As at 1 MHz for 5,000 crossings,
+                                random knobs and frame slots
+   stream_backpressure  4       Streaming and L1As at 2 MHz, 3% occupancy, ready at
+                                random at 25% to 90% in 500-crossing steps
+   stream_reset         4       Two resets under streaming and L1As, an I2C read begun in
+                                the first cycle after each, the stream registers and the
+                                frame number read back at their reset values
+   stream_enable        4       ``STREAM_EN`` set and cleared eight times under L1As at
+                                BCR and natural boundaries, by fast command and I2C, with
+                                random ``STREAM_SLOTS``
+   stream_bcr           4       24 BCRs at a wrong count placed at each position of a
+                                frame, so frames of 1 to 4 crossings
+   stream_ecr           4       30 ECRs under streaming and L1As, some in the frame of an
+                                L1A, with a random ``ECR_RESET``
+   stream_strobe        4       Four missing and four wrong-phase strobes while
+                                streaming, half of them with hits left open in frames
+   stream_trunc         4       Crossings of 33 and 64 hits at each frame position, one
+                                of each size also read by an L1A
+   stream_dbe           4       Double flips in the level-1 storage, some with a single
+                                flip in another word, and single flips, in records that
+                                only frames read
+   stream_lost_slots    4       5% occupancy, ready 20% of cycles, ``STREAM_SLOTS`` 2, 0
+                                and 16 in turn, lost frames at the cap
+   stream_lost_limit    4       ``STREAM_SLOTS`` 16, L1As every second crossing with
+                                ready held low until 200 requests wait and busy runs
+                                form, then three times four events taken, so frames are
+                                lost at the 112-request limit with slots free
+   stream_word_rate     16      Word-rate check over 6,000 crossings of streaming and
+                                1 MHz L1As, ready always high
+   stream_target_full   16      Target, serializer at one word per cycle (section 5.5)
+   stream_target_half   16      Target, serializer at one word per two cycles (section 5.5)
+   ===================  ======  ===========================================================
+
+5.4 Cover points
+----------------
+
+The streaming cover points are sampled from the model's stream decisions,
+whose frames and counters are then compared, and from frames that the
+scoreboard has compared. Each test prints a ``COVERAGE stream`` line with
+the count of every bin and a ``BINS stream missed`` line. The bins and the
+tests that fail when they miss them are given in the following table.
+
+.. table:: Streaming bins
+
+   ===============================  ==================  ==============================
+   Bin                              Test                Check in the test
+   ===============================  ==================  ==============================
+   Frame lost at the frame-slot     stream_lost_slots   Bin sampled
+   cap
+   Frame lost at 112 waiting        stream_lost_limit   Bin sampled
+   requests
+   Frame with LOST                  stream_lost_slots,  Flag seen in a compared frame
+                                    stream_lost_limit
+   Frame of 1, 2 and 3 crossings    stream_bcr          Each length sampled
+   Frame with a truncated record    stream_trunc        Two blocks at each position
+   Frame with a double-error        stream_dbe          One block at each position
+   record
+   Stream request and L1A released  stream_l1a          Bin sampled
+   in one crossing
+   ``STREAM_SLOTS`` 0 and 16        stream_lost_slots   Both sampled
+   ===============================  ==================  ==============================
+
+5.5 Targets
+-----------
+
+The streaming targets run 16 boards at 2% occupancy with Poisson L1As at
+1 MHz and a 2-crossing minimum spacing, default ``STREAM_SLOTS``, for at least
+20,000 crossings of streaming, and every frame and event is compared with
+the model. With the serializer taking one word per cycle no frame may be
+lost and no event may be busy, and the word-rate check runs. With one word
+every two cycles frames are lost, each counted and flagged as the model
+predicts, and no event may be busy. Each test prints one ``TARGET`` line
+with the crossings streamed, the frames and events compared, the lost
+frames, the busy events and the most slots that frames held.
+
+6 Proofs
 ========
 
 ``make formal`` runs the SymbiYosys proofs of ``dv/formal`` at four boards,
@@ -605,7 +754,7 @@ that drive ``m_rec_ready`` at random turn them off, and the cases
 ``match_every_w5_derand`` and ``match_every_w5_pre4_derand`` run them with
 the derandomizer and packer attached.
 
-6 Limitations
+7 Limitations
 =============
 
 The following items are not verified at the top level, or only in part:
@@ -647,3 +796,17 @@ The following items are not verified at the top level, or only in part:
   fine time this needs is 40 or more for every channel, so its carry-2 side
   of the boundary is reached only by random hits (window_sweep,
   random_main).
+* The word-rate check takes (r+3, 5) as the time by which a request's last
+  record is written, a bound derived from the matcher's queue bound rather
+  than a time the specification gives. A gap before that cycle between two
+  events is not reported.
+* The specification does not say whether ``CMD.CLEAR`` drops a LOST flag
+  that waits for the next frame. The model reports such a clear as an
+  unspecified case, and no test sends one while frames are lost.
+* The model counts the corrected and double-error words of a lost frame's
+  records in ``L1_SBE_CNT`` and ``L1_DBE_CNT``, since its records are read
+  and dropped. No test places an upset in a record that only a lost frame
+  reads.
+* stream_lost_limit stops its L1As before the serializer frees any slot,
+  because the model does not follow the descriptor entries (see above), and
+  an L1A that finds a free slot near the last entries would be open.

@@ -2293,6 +2293,7 @@ class ctc_tests extends ctc_env;
     final_reads();
     require_frames(1100);
     if (events_checked < 60) fail($sformatf("only %0d events compared", events_checked));
+    require(stream_cov.count(ctc_stream_coverage::SAME_XING) > 0, "a frame and an L1A released in one crossing");
   endtask
 
   // -------------------------------------------------------------------------
