@@ -106,6 +106,7 @@ class ctc_env;
   // Streaming: frames compared and the word-rate check
   // -------------------------------------------------------------------------
   int               frames_checked;
+  int               open_frames_checked;
   int               lost_flags_seen;
   int               frame_blocks_trunc[4];
   int               frame_blocks_dbe[4];
@@ -675,6 +676,7 @@ class ctc_env;
     end
     open_events_checked++;
     if (e.frame) begin
+      open_frames_checked++;
       frame_checked(e);
       return;
     end

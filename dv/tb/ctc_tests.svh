@@ -2474,6 +2474,7 @@ class ctc_tests extends ctc_env;
     drain();
     final_reads();
     if (model.strobe_err_cnt == 0) fail("no strobe error stimulated");
+    require(open_frames_checked > 0, "a frame holding hits left open by a strobe");
     require_frames(700);
   endtask
 
