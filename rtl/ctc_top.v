@@ -48,148 +48,148 @@ module ctc_top #(
   // -------------------------------------------------------------------------
   // Time base
   // -------------------------------------------------------------------------
-  wire                       tb_run;
-  wire [   `CTC_PHASE_W-1:0] tb_phase;
-  wire [    `CTC_XING_W-1:0] tb_xing;
-  wire                       tb_orbit;
-  wire [    `CTC_XING_W-1:0] hist_xing;
-  wire [    `CTC_BCID_W-1:0] hist_bcid;
+  wire                           tb_run;
+  wire [       `CTC_PHASE_W-1:0] tb_phase;
+  wire [        `CTC_XING_W-1:0] tb_xing;
+  wire                           tb_orbit;
+  wire [        `CTC_XING_W-1:0] hist_xing;
+  wire [        `CTC_BCID_W-1:0] hist_bcid;
 
   // -------------------------------------------------------------------------
   // Active configuration
   // -------------------------------------------------------------------------
-  wire [           N_CH-1:0] cfg_ch_mask;
-  wire [         6*N_CH-1:0] cfg_ch_fine;
-  wire [         4*N_CH-1:0] cfg_ch_coarse;
-  wire [                5:0] cfg_phase;
-  wire [                5:0] cfg_dead_time;
-  wire [                3:0] cfg_l1a_delay;
-  wire [                3:0] cfg_skew_a;
-  wire [                3:0] cfg_skew_b;
-  wire [                3:0] cfg_skew_sel;
-  wire [     `CTC_LAT_W-1:0] cfg_l1_latency;
-  wire [                2:0] cfg_win_len;
-  wire [                2:0] cfg_win_pre;
-  wire [    `CTC_L1ID_W-1:0] cfg_ecr_reset;
-  wire [                1:0] cfg_road_width;
-  wire [                4:0] cfg_busy_threshold;
-  wire [       N_BOARDS-1:0] cfg_tp_board_mask;
-  wire [     6*N_BOARDS-1:0] cfg_tp_fine;
-  wire [     3*N_BOARDS-1:0] cfg_tp_coarse;
-  wire [                5:0] cfg_tp_width;
-  wire [                7:0] cfg_cal_count;
-  wire [                7:0] cfg_cal_spacing;
-  wire [                3:0] cfg_hist_board;
-  wire                       cfg_stream_en;
+  wire [               N_CH-1:0] cfg_ch_mask;
+  wire [             6*N_CH-1:0] cfg_ch_fine;
+  wire [             4*N_CH-1:0] cfg_ch_coarse;
+  wire [                    5:0] cfg_phase;
+  wire [                    5:0] cfg_dead_time;
+  wire [                    3:0] cfg_l1a_delay;
+  wire [                    3:0] cfg_skew_a;
+  wire [                    3:0] cfg_skew_b;
+  wire [                    3:0] cfg_skew_sel;
+  wire [         `CTC_LAT_W-1:0] cfg_l1_latency;
+  wire [                    2:0] cfg_win_len;
+  wire [                    2:0] cfg_win_pre;
+  wire [        `CTC_L1ID_W-1:0] cfg_ecr_reset;
+  wire [                    1:0] cfg_road_width;
+  wire [                    4:0] cfg_busy_threshold;
+  wire [           N_BOARDS-1:0] cfg_tp_board_mask;
+  wire [         6*N_BOARDS-1:0] cfg_tp_fine;
+  wire [         3*N_BOARDS-1:0] cfg_tp_coarse;
+  wire [                    5:0] cfg_tp_width;
+  wire [                    7:0] cfg_cal_count;
+  wire [                    7:0] cfg_cal_spacing;
+  wire [                    3:0] cfg_hist_board;
+  wire                           cfg_stream_en;
   wire [`CTC_STREAM_SLOTS_W-1:0] cfg_stream_slots;
-  wire                       cmd_swap;
-  wire                       cmd_release;
-  wire                       cmd_clear;
+  wire                           cmd_swap;
+  wire                           cmd_release;
+  wire                           cmd_clear;
 
   // -------------------------------------------------------------------------
   // Register read bus
   // -------------------------------------------------------------------------
-  wire                       reg_rd;
-  wire [               15:0] reg_addr;
-  wire                       timing_reg_ack;
-  wire [               15:0] timing_reg_rdata;
-  wire                       deskew_reg_ack;
-  wire [               15:0] deskew_reg_rdata;
-  wire                       l1buf_reg_ack;
-  wire [               15:0] l1buf_reg_rdata;
-  wire                       derand_reg_ack;
-  wire [               15:0] derand_reg_rdata;
-  wire                       tpgen_reg_ack;
-  wire [               15:0] tpgen_reg_rdata;
-  wire                       scan_reg_ack;
-  wire [               15:0] scan_reg_rdata;
-  wire                       reg_ack;
-  wire [               15:0] reg_rdata;
+  wire                           reg_rd;
+  wire [                   15:0] reg_addr;
+  wire                           timing_reg_ack;
+  wire [                   15:0] timing_reg_rdata;
+  wire                           deskew_reg_ack;
+  wire [                   15:0] deskew_reg_rdata;
+  wire                           l1buf_reg_ack;
+  wire [                   15:0] l1buf_reg_rdata;
+  wire                           derand_reg_ack;
+  wire [                   15:0] derand_reg_rdata;
+  wire                           tpgen_reg_ack;
+  wire [                   15:0] tpgen_reg_rdata;
+  wire                           scan_reg_ack;
+  wire [                   15:0] scan_reg_rdata;
+  wire                           reg_ack;
+  wire [                   15:0] reg_rdata;
 
   // -------------------------------------------------------------------------
   // Commands
   // -------------------------------------------------------------------------
-  wire                       wr_valid;
-  wire [               15:0] wr_addr;
-  wire [               15:0] wr_data;
-  wire                       l1a_valid;
-  wire [    `CTC_L1ID_W-1:0] l1a_l1id;
-  wire [    `CTC_XING_W-1:0] l1a_trig;
-  wire [    `CTC_XING_W-1:0] l1a_first;
-  wire [                2:0] l1a_len;
-  wire                       str_valid;
-  wire [    `CTC_XING_W-1:0] str_first;
-  wire [`CTC_FRAME_LEN_W-1:0] str_len;
-  wire [    `CTC_BCID_W-1:0] str_bcid;
-  wire [`CTC_FRAME_NUM_W-1:0] str_num;
-  wire                       tp_fire;
-  wire                       cal_fire;
+  wire                           wr_valid;
+  wire [                   15:0] wr_addr;
+  wire [                   15:0] wr_data;
+  wire                           l1a_valid;
+  wire [        `CTC_L1ID_W-1:0] l1a_l1id;
+  wire [        `CTC_XING_W-1:0] l1a_trig;
+  wire [        `CTC_XING_W-1:0] l1a_first;
+  wire [                    2:0] l1a_len;
+  wire                           str_valid;
+  wire [        `CTC_XING_W-1:0] str_first;
+  wire [   `CTC_FRAME_LEN_W-1:0] str_len;
+  wire [        `CTC_BCID_W-1:0] str_bcid;
+  wire [   `CTC_FRAME_NUM_W-1:0] str_num;
+  wire                           tp_fire;
+  wire                           cal_fire;
 
   // -------------------------------------------------------------------------
   // Hit path
   // -------------------------------------------------------------------------
-  wire [           N_CH-1:0] edge_hit;
-  wire [         6*N_CH-1:0] edge_hit_fine;
-  wire [    `CTC_XING_W-1:0] edge_xing;
-  wire [           N_CH-1:0] edge_done;
-  wire [         6*N_CH-1:0] edge_done_tot;
-  wire [           N_CH-1:0] edge_done_double;
+  wire [               N_CH-1:0] edge_hit;
+  wire [             6*N_CH-1:0] edge_hit_fine;
+  wire [        `CTC_XING_W-1:0] edge_xing;
+  wire [               N_CH-1:0] edge_done;
+  wire [             6*N_CH-1:0] edge_done_tot;
+  wire [               N_CH-1:0] edge_done_double;
 
-  wire                       map_valid;
-  wire [    `CTC_BCID_W-1:0] map_bcid;
-  wire [           N_CH-1:0] map_bits;
+  wire                           map_valid;
+  wire [        `CTC_BCID_W-1:0] map_bcid;
+  wire [               N_CH-1:0] map_bits;
 
-  wire                       rec_valid;
-  wire [    `CTC_XING_W-1:0] rec_xing;
-  wire [          REC_W-1:0] rec_data;
+  wire                           rec_valid;
+  wire [        `CTC_XING_W-1:0] rec_xing;
+  wire [              REC_W-1:0] rec_data;
 
-  wire                       pop_valid;
-  wire [    `CTC_XING_W-1:0] pop_xing;
-  wire [           N_CH-1:0] pop_hit;
-  wire [         6*N_CH-1:0] pop_fine;
+  wire                           pop_valid;
+  wire [        `CTC_XING_W-1:0] pop_xing;
+  wire [               N_CH-1:0] pop_hit;
+  wire [             6*N_CH-1:0] pop_fine;
 
   // -------------------------------------------------------------------------
   // Level-1 path
   // -------------------------------------------------------------------------
-  wire                       l1rd_valid;
-  wire                       l1rd_ready;
-  wire [    `CTC_XING_W-1:0] l1rd_xing;
-  wire                       l1rsp_valid;
-  wire [          REC_W-1:0] l1rsp_rec;
-  wire [`CTC_REC_FLAG_W-1:0] l1rsp_flags;
+  wire                           l1rd_valid;
+  wire                           l1rd_ready;
+  wire [        `CTC_XING_W-1:0] l1rd_xing;
+  wire                           l1rsp_valid;
+  wire [              REC_W-1:0] l1rsp_rec;
+  wire [    `CTC_REC_FLAG_W-1:0] l1rsp_flags;
 
-  wire                       mrec_valid;
-  wire                       mrec_ready;
-  wire [          REC_W-1:0] mrec_data;
-  wire [`CTC_REC_FLAG_W-1:0] mrec_flags;
-  wire                       mrec_last;
-  wire [    `CTC_BCID_W-1:0] mrec_bcid;
-  wire                       mrec_bcid_na;
+  wire                           mrec_valid;
+  wire                           mrec_ready;
+  wire [              REC_W-1:0] mrec_data;
+  wire [    `CTC_REC_FLAG_W-1:0] mrec_flags;
+  wire                           mrec_last;
+  wire [        `CTC_BCID_W-1:0] mrec_bcid;
+  wire                           mrec_bcid_na;
 
-  wire                       tbc_valid;
-  wire [    `CTC_XING_W-1:0] tbc_trig;
-  wire [    15*N_BOARDS-1:0] tbc_counts;
+  wire                           tbc_valid;
+  wire [        `CTC_XING_W-1:0] tbc_trig;
+  wire [        15*N_BOARDS-1:0] tbc_counts;
 
-  wire                       desc_valid;
-  wire                       desc_ready;
-  wire [    `CTC_L1ID_W-1:0] desc_l1id;
-  wire [    `CTC_BCID_W-1:0] desc_bcid;
-  wire [     `CTC_EVF_W-1:0] desc_flags;
-  wire [                2:0] desc_len;
-  wire [ `CTC_SLOT_ID_W-1:0] desc_slot;
-  wire [   `CTC_WIN_MAX-1:0] desc_keep;
-  wire [   `CTC_WIN_MAX-1:0] desc_xing_only;
-  wire [ `CTC_RUN_CNT_W-1:0] desc_count;
-  wire                       desc_frame;
-  wire                       start_valid;
-  wire                       drd_valid;
-  wire [ `CTC_SLOT_ID_W-1:0] drd_slot;
-  wire [                2:0] drd_pos;
-  wire                       drsp_valid;
-  wire [          REC_W-1:0] drsp_rec;
-  wire [`CTC_REC_FLAG_W-1:0] drsp_flags;
-  wire                       free_valid;
-  wire [ `CTC_SLOT_ID_W-1:0] free_slot;
+  wire                           desc_valid;
+  wire                           desc_ready;
+  wire [        `CTC_L1ID_W-1:0] desc_l1id;
+  wire [        `CTC_BCID_W-1:0] desc_bcid;
+  wire [         `CTC_EVF_W-1:0] desc_flags;
+  wire [                    2:0] desc_len;
+  wire [     `CTC_SLOT_ID_W-1:0] desc_slot;
+  wire [       `CTC_WIN_MAX-1:0] desc_keep;
+  wire [       `CTC_WIN_MAX-1:0] desc_xing_only;
+  wire [     `CTC_RUN_CNT_W-1:0] desc_count;
+  wire                           desc_frame;
+  wire                           start_valid;
+  wire                           drd_valid;
+  wire [     `CTC_SLOT_ID_W-1:0] drd_slot;
+  wire [                    2:0] drd_pos;
+  wire                           drsp_valid;
+  wire [              REC_W-1:0] drsp_rec;
+  wire [    `CTC_REC_FLAG_W-1:0] drsp_flags;
+  wire                           free_valid;
+  wire [     `CTC_SLOT_ID_W-1:0] free_slot;
 
   // -------------------------------------------------------------------------
   // Fast commands and timing
