@@ -8,6 +8,7 @@ rtl/ctc_ram_1r1w.v
 // Timing
 rtl/ctc_timing_fcdec.v
 rtl/ctc_timing_relq.v
+rtl/ctc_timing_stream.v
 rtl/ctc_timing.v
 // Configuration
 rtl/ctc_cfg_view.v

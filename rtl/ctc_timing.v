@@ -21,6 +21,7 @@ module ctc_timing (
     input wire [            2:0] i_win_len,
     input wire [            2:0] i_win_pre,
     input wire [`CTC_L1ID_W-1:0] i_ecr_reset,
+    input wire                   i_stream_en,
 
     // Time base
     output wire                    o_run,
@@ -44,6 +45,13 @@ module ctc_timing (
     output reg [            2:0] m_l1a_len,
     output reg                   o_tp,
     output reg                   o_cal,
+
+    // Stream requests
+    output wire                        m_str_valid,
+    output wire [     `CTC_XING_W-1:0] m_str_first,
+    output wire [`CTC_FRAME_LEN_W-1:0] m_str_len,
+    output wire [     `CTC_BCID_W-1:0] m_str_bcid,
+    output wire [`CTC_FRAME_NUM_W-1:0] m_str_num,
 
     // Addressed writes
     output wire                   m_wr_valid,
@@ -70,6 +78,7 @@ module ctc_timing (
   localparam CNT_W = `CTC_REG_DW;
   localparam HIST_DEPTH = `CTC_BCID_HIST_DEPTH;
   localparam HIST_ADDR_W = 5;
+  localparam NUM_W = `CTC_FRAME_NUM_W;
 
   localparam [PHASE_W-1:0] PHASE_LAST = `CTC_PHASES - 1;
   localparam [`CTC_REG_AW-1:0] REG_BASE = `CTC_A_TIMING_STATUS;
@@ -101,6 +110,8 @@ module ctc_timing (
   localparam [3:0] REG_EVCNT_LO = 4'h7;
   localparam [3:0] REG_EVCNT_HI = 4'h8;
   localparam [3:0] REG_XING = 4'h9;
+  localparam [3:0] REG_FRAME_NUM_LO = 4'hA;
+  localparam [3:0] REG_FRAME_NUM_HI = 4'hB;
 
   // Saturating counter step, applied after a clear in the same cycle
   function [CNT_W-1:0] count_next;
@@ -322,6 +333,31 @@ module ctc_timing (
   end
 
   // ---------------------------------------------------------------------------
+  // Stream requests
+  // ---------------------------------------------------------------------------
+  // STREAM_EN is taken in the step, like L1A_DELAY, so a frame of the commit
+  // boundary already sees the new value.
+  wire [NUM_W-1:0] frame_num;
+
+  ctc_timing_stream u_stream (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .i_run      (run_reg),
+      .i_slot     (slot),
+      .i_xing     (xing_reg),
+      .i_bcid     (bcid_reg),
+      .i_step     (step),
+      .i_step_xing(step_xing),
+      .i_stream_en(i_stream_en),
+      .m_str_valid(m_str_valid),
+      .m_str_first(m_str_first),
+      .m_str_len  (m_str_len),
+      .m_str_bcid (m_str_bcid),
+      .m_str_num  (m_str_num),
+      .o_frame_num(frame_num)
+  );
+
+  // ---------------------------------------------------------------------------
   // Error counters and sticky flags
   // ---------------------------------------------------------------------------
   reg [CNT_W-1:0] sbe_cnt_reg;
@@ -365,7 +401,7 @@ module ctc_timing (
   reg  [CNT_W-1:0] reg_value;
 
   assign reg_hit = (i_reg_addr[`CTC_REG_AW-1:4] == REG_BASE[`CTC_REG_AW-1:4]) &&
-                   (i_reg_addr[3:0] <= REG_XING);
+                   (i_reg_addr[3:0] <= REG_FRAME_NUM_HI);
 
   always @(*) begin
     case (i_reg_addr[3:0])
@@ -389,6 +425,8 @@ module ctc_timing (
       REG_EVCNT_LO:       reg_value = evcnt_reg[CNT_W-1:0];
       REG_EVCNT_HI:       reg_value = {{(2 * CNT_W - L1ID_W) {1'b0}}, evcnt_reg[L1ID_W-1:CNT_W]};
       REG_XING:           reg_value = xing_reg;
+      REG_FRAME_NUM_LO:   reg_value = frame_num[CNT_W-1:0];
+      REG_FRAME_NUM_HI:   reg_value = {{(2 * CNT_W - NUM_W) {1'b0}}, frame_num[NUM_W-1:CNT_W]};
       default:            reg_value = {CNT_W{1'b0}};
     endcase
   end

@@ -1,4 +1,5 @@
 +incdir+rtl
 rtl/ctc_timing_fcdec.v
 rtl/ctc_timing_relq.v
+rtl/ctc_timing_stream.v
 rtl/ctc_timing.v
