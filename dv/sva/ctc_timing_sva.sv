@@ -29,6 +29,15 @@ module ctc_timing_sva #(
     input wire                   m_wr_valid,
     input wire                   strobe_err_flag,
 
+    // Stream requests
+    input wire                        i_stream_en,
+    input wire [     `CTC_BCID_W-1:0] step_bcid,
+    input wire                        m_str_valid,
+    input wire [     `CTC_XING_W-1:0] m_str_first,
+    input wire [`CTC_FRAME_LEN_W-1:0] m_str_len,
+    input wire [     `CTC_BCID_W-1:0] m_str_bcid,
+    input wire [`CTC_FRAME_NUM_W-1:0] m_str_num,
+
     // Release queues
     input wire [TYPES*COUNT_W-1:0] queue_count,
     input wire [        TYPES-1:0] queue_store,
@@ -70,7 +79,19 @@ module ctc_timing_sva #(
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {o_run, o_phase, o_xing, o_bcid, o_orbit, m_l1a_valid, o_tp, o_cal, m_wr_valid, o_reg_ack}
+      {
+        o_run,
+        o_phase,
+        o_xing,
+        o_bcid,
+        o_orbit,
+        m_l1a_valid,
+        o_tp,
+        o_cal,
+        m_wr_valid,
+        m_str_valid,
+        o_reg_ack
+      }
   ))
   else $error("ctc_timing: unknown control output");
 
@@ -178,9 +199,109 @@ module ctc_timing_sva #(
   else $error("ctc_timing: L1ID %0h where %0h follows", m_l1a_l1id, l1id_expect_reg);
 
   // ---------------------------------------------------------------------------
+  // Stream requests
+  // ---------------------------------------------------------------------------
+  // The checker keeps its own record of the frames opened in the steps. A
+  // frame follows its predecessor without a gap when the previous boundary
+  // step also had STREAM_EN set. Flags are indexed by the low bits of F,
+  // which leaves within LAG + 3 crossings of it.
+  localparam XING_W = `CTC_XING_W;
+  localparam LAG = `CTC_STREAM_LAG;
+  localparam OPEN_W = 5;
+  localparam OPEN_DEPTH = 1 << OPEN_W;
+  localparam [`CTC_FRAME_LEN_W-1:0] LEN_MAX = `CTC_FRAME_XINGS;
+  localparam [`CTC_FRAME_NUM_W-1:0] NUM_ONE = 1;
+
+  wire                        boundary_step = step && (step_bcid[1:0] == 2'b00);
+  wire [          OPEN_W-1:0] str_index = m_str_first[OPEN_W-1:0];
+
+  reg                         boundary_en_reg;
+  reg  [      OPEN_DEPTH-1:0] opened_reg;
+  reg  [      OPEN_DEPTH-1:0] joined_reg;
+  reg                         str_seen_reg;
+  reg  [          XING_W-1:0] str_xing_reg;
+  reg  [          XING_W-1:0] str_end_reg;
+  reg  [`CTC_FRAME_NUM_W-1:0] str_num_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      boundary_en_reg <= 1'b0;
+      opened_reg      <= {OPEN_DEPTH{1'b0}};
+      joined_reg      <= {OPEN_DEPTH{1'b0}};
+      str_seen_reg    <= 1'b0;
+      str_xing_reg    <= {XING_W{1'b0}};
+      str_end_reg     <= {XING_W{1'b0}};
+      str_num_reg     <= {`CTC_FRAME_NUM_W{1'b0}};
+    end else begin
+      if (m_str_valid) begin
+        opened_reg[str_index] <= 1'b0;
+        str_seen_reg          <= 1'b1;
+        str_xing_reg          <= o_xing;
+        str_end_reg           <= m_str_first + m_str_len;
+        str_num_reg           <= m_str_num + NUM_ONE;
+      end
+      if (boundary_step) begin
+        boundary_en_reg                   <= i_stream_en;
+        opened_reg[step_xing[OPEN_W-1:0]] <= i_stream_en;
+        joined_reg[step_xing[OPEN_W-1:0]] <= boundary_en_reg;
+      end
+    end
+  end
+
+  // The pulse of crossing r is seen while the time base reports (r, 0)
+  a_str_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) m_str_valid |-> o_phase == 0)
+  else $error("ctc_timing: stream request at time-base phase %0d", o_phase);
+
+  a_str_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_str_valid && str_seen_reg |-> o_xing != str_xing_reg)
+  else $error("ctc_timing: second stream request in crossing %0d", o_xing);
+
+  a_str_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_str_valid |-> m_str_len != 0 && m_str_len <= LEN_MAX)
+  else $error("ctc_timing: stream request of %0d crossings", m_str_len);
+
+  a_str_bcid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_str_valid |-> m_str_bcid[1:0] == 2'b00 && m_str_bcid <= `CTC_BCID_LAST)
+  else $error("ctc_timing: stream request from BCID %0d", m_str_bcid);
+
+  a_str_lag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_str_valid |-> o_xing == m_str_first + m_str_len - 1'b1 + LAG[XING_W-1:0])
+  else
+    $error("ctc_timing: stream request of %0d+%0d in crossing %0d", m_str_first, m_str_len, o_xing);
+
+  a_str_opened :
+  assert property (@(posedge clk) disable iff (!rst_n) m_str_valid |-> opened_reg[str_index])
+  else $error("ctc_timing: stream request from %0d, where no frame opened", m_str_first);
+
+  a_str_num_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_str_valid && !str_seen_reg |-> m_str_num == 0)
+  else $error("ctc_timing: first frame number after reset is %0d", m_str_num);
+
+  a_str_num_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_str_valid && str_seen_reg |-> m_str_num == str_num_reg)
+  else $error("ctc_timing: frame number %0d where %0d follows", m_str_num, str_num_reg);
+
+  a_str_tile :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_str_valid && str_seen_reg && joined_reg[str_index] |-> m_str_first == str_end_reg)
+  else
+    $error(
+        "ctc_timing: frame from %0d does not follow the one ending before %0d",
+        m_str_first,
+        str_end_reg
+    );
+
+  // ---------------------------------------------------------------------------
   // Register bus
   // ---------------------------------------------------------------------------
-  wire owned = (i_reg_addr >= `CTC_A_TIMING_STATUS) && (i_reg_addr <= `CTC_A_XING);
+  wire owned = (i_reg_addr >= `CTC_A_TIMING_STATUS) && (i_reg_addr <= `CTC_A_FRAME_NUM_HI);
 
   a_rdata_zero :
   assert property (@(posedge clk) disable iff (!rst_n) !o_reg_ack |-> o_reg_rdata == 0)
@@ -221,6 +342,13 @@ bind ctc_timing ctc_timing_sva #(
     .o_cal(o_cal),
     .m_wr_valid(m_wr_valid),
     .strobe_err_flag(strobe_err_flag_reg),
+    .i_stream_en(i_stream_en),
+    .step_bcid(u_stream.step_bcid_reg),
+    .m_str_valid(m_str_valid),
+    .m_str_first(m_str_first),
+    .m_str_len(m_str_len),
+    .m_str_bcid(m_str_bcid),
+    .m_str_num(m_str_num),
     .queue_count({
       u_relq.g_type[4].count_reg,
       u_relq.g_type[3].count_reg,

@@ -18,6 +18,9 @@ module tb_timing;
   localparam int T_CAL = 4;
   localparam int REG_TIMEOUT = `CTC_REG_TIMEOUT;
   localparam int CNT_MAX = 16'hFFFF;
+  localparam int STREAM_LAG = `CTC_STREAM_LAG;
+  localparam int FRAME_XINGS = `CTC_FRAME_XINGS;
+  localparam int REG_LAST = 16'h020B;
 
   // Frame classes of the reference decoder
   localparam byte CLASS_CLEAN = 0;
@@ -33,6 +36,7 @@ module tb_timing;
     logic [2:0]  win_len;
     logic [2:0]  win_pre;
     logic [23:0] ecr_reset;
+    logic        stream_en;
   } cfg_t;
 
   localparam cfg_t CFG_RESET = '{
@@ -43,7 +47,8 @@ module tb_timing;
       latency: 9'd400,
       win_len: 3'd3,
       win_pre: 3'd1,
-      ecr_reset: 24'd0
+      ecr_reset: 24'd0,
+      stream_en: 1'b0
   };
 
   // ---------------------------------------------------------------------------
@@ -73,6 +78,11 @@ module tb_timing;
   wire  [ 2:0] l1a_len;
   wire         tp;
   wire         cal;
+  wire         str_valid;
+  wire  [15:0] str_first;
+  wire  [ 2:0] str_len;
+  wire  [11:0] str_bcid;
+  wire  [23:0] str_num;
   wire         wr_valid;
   wire  [15:0] wr_addr;
   wire  [15:0] wr_data;
@@ -95,6 +105,7 @@ module tb_timing;
       .i_win_len   (cfg.win_len),
       .i_win_pre   (cfg.win_pre),
       .i_ecr_reset (cfg.ecr_reset),
+      .i_stream_en (cfg.stream_en),
       .o_run       (run),
       .o_phase     (phase),
       .o_xing      (xing),
@@ -109,6 +120,11 @@ module tb_timing;
       .m_l1a_len   (l1a_len),
       .o_tp        (tp),
       .o_cal       (cal),
+      .m_str_valid (str_valid),
+      .m_str_first (str_first),
+      .m_str_len   (str_len),
+      .m_str_bcid  (str_bcid),
+      .m_str_num   (str_num),
       .m_wr_valid  (wr_valid),
       .m_wr_addr   (wr_addr),
       .m_wr_data   (wr_data),
@@ -140,6 +156,12 @@ module tb_timing;
   int     n_write_err = 0;
   int     n_strobe_err = 0;
   int     max_queue = 0;
+  int     n_str = 0;
+  int     n_str_len           [    5];
+  int     n_str_high = 0;
+  int     n_str_zero = 0;
+  int     n_str_starts = 0;
+  int     n_str_stops = 0;
   bit     check_cmds = 1'b1;
   bit     dut_ready = 1'b0;
   bit     verbose = 1'b0;
@@ -255,6 +277,27 @@ module tb_timing;
   bit            hist_req_valid;
   int            hist_req_xing;
 
+  // Stream frames. A crossing is stepped two cycles after its phase 0, the
+  // first cycle in which a commit of its boundary is in force.
+  typedef struct {
+    int          first;
+    int          len;
+    logic [11:0] bcid;
+    int          release_xing;
+  } frame_t;
+
+  int            s_step_xing   [$];
+  int            s_step_bcid   [$];
+  longint        s_step_cycle  [$];
+  bit            s_open;
+  int            s_first;
+  int            s_first_bcid;
+  frame_t        s_frames      [$];
+  logic   [23:0] m_frame_num;
+  bit            exp_str;
+  frame_t        exp_str_frame;
+  logic   [23:0] exp_str_num;
+
   // Frame data bit of each release type
   function automatic int type_bit(input int kind);
     case (kind)
@@ -300,6 +343,13 @@ module tb_timing;
     exp_wr_pending   = 1'b0;
     exp_read_pending = 1'b0;
     hist_req_valid   = 1'b0;
+    s_step_xing.delete();
+    s_step_bcid.delete();
+    s_step_cycle.delete();
+    s_open = 1'b0;
+    s_frames.delete();
+    m_frame_num = '0;
+    exp_str     = 1'b0;
   endfunction
 
   function automatic logic [15:0] model_register(input logic [15:0] addr);
@@ -315,12 +365,14 @@ module tb_timing;
       16'h0207: return m_evcnt[15:0];
       16'h0208: return {8'd0, m_evcnt[23:16]};
       16'h0209: return m_xing[15:0];
+      16'h020A: return m_frame_num[15:0];
+      16'h020B: return {8'd0, m_frame_num[23:16]};
       default: return 16'h0;
     endcase
   endfunction
 
   function automatic bit owned(input logic [15:0] addr);
-    return addr >= 16'h0200 && addr <= 16'h0209;
+    return addr >= 16'h0200 && addr <= 16'(REG_LAST);
   endfunction
 
   // Frame of one crossing, section 4.1 to 4.3
@@ -456,6 +508,41 @@ module tb_timing;
     end
   endfunction
 
+  // Step of one crossing, section 4.7. Frames open and close only where the
+  // BCID is a multiple of the frame length.
+  function automatic void stream_step(input int xing_index, input int bcid_value);
+    if (bcid_value % FRAME_XINGS != 0) return;
+    if (s_open) begin
+      frame_t frame;
+      frame.first        = s_first;
+      frame.len          = xing_index - s_first;
+      frame.bcid         = 12'(s_first_bcid);
+      frame.release_xing = xing_index - 1 + STREAM_LAG;
+      if (frame.len < 1 || frame.len > FRAME_XINGS)
+        fail($sformatf("model: frame from %0d has %0d crossings", s_first, frame.len));
+      s_frames.push_back(frame);
+      if (!cfg.stream_en) n_str_stops++;
+    end else if (cfg.stream_en) begin
+      n_str_starts++;
+    end
+    s_open       = cfg.stream_en;
+    s_first      = xing_index;
+    s_first_bcid = bcid_value;
+  endfunction
+
+  // Stream request due in the crossing that just began
+  function automatic void stream_release();
+    exp_str = 1'b0;
+    if (s_frames.size() == 0) return;
+    if (s_frames[0].release_xing < m_xing) fail("model: stream request missed its crossing");
+    if (s_frames[0].release_xing == m_xing) begin
+      exp_str_frame = s_frames.pop_front();
+      exp_str       = 1'b1;
+      exp_str_num   = m_frame_num;
+      m_frame_num   = m_frame_num + 1'b1;
+    end
+  endfunction
+
   // Time base of one port cycle, section 2
   function automatic void model_cycle();
     bit new_crossing = 1'b0;
@@ -498,11 +585,19 @@ module tb_timing;
         );
       m_orbit = (m_bcid == 0);
       m_hist[m_xing] = m_bcid;
+      s_step_xing.push_back(m_xing);
+      s_step_bcid.push_back(m_bcid);
+      s_step_cycle.push_back(cycle + 2);
+      stream_release();
       if (exp_wr_pending && check_cmds) fail("write not applied in its decode crossing");
       exp_wr_pending = 1'b0;
       model_frame(fcmd_valid, fcmd_frame);
     end
     if (m_run && m_phase == 2) model_release();
+    while (s_step_cycle.size() != 0 && s_step_cycle[0] == cycle) begin
+      void'(s_step_cycle.pop_front());
+      stream_step(s_step_xing.pop_front(), s_step_bcid.pop_front());
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -615,6 +710,32 @@ module tb_timing;
     end
     for (int t = 0; t < TYPES; t++) exp_pulse[t] = 1'b0;
 
+    // Stream requests, one pulse at (r, 1) in every regime of the strobe
+    checks++;
+    if (str_valid !== exp_str) begin
+      fail($sformatf("stream pulse %b expected %b", str_valid, exp_str));
+    end else if (exp_str) begin
+      checks++;
+      if (str_first !== 16'(exp_str_frame.first) || str_len !== 3'(exp_str_frame.len) ||
+          str_bcid !== exp_str_frame.bcid || str_num !== exp_str_num)
+        fail($sformatf(
+             "stream F %0d len %0d BCID %0d num %0d expected F %0d len %0d BCID %0d num %0d",
+             str_first,
+             str_len,
+             str_bcid,
+             str_num,
+             16'(exp_str_frame.first),
+             exp_str_frame.len,
+             exp_str_frame.bcid,
+             exp_str_num
+             ));
+      n_str++;
+      if (exp_str_frame.len <= FRAME_XINGS) n_str_len[exp_str_frame.len]++;
+      if (exp_str_num >= 24'h10000) n_str_high++;
+      if (exp_str_num == 0) n_str_zero++;
+    end
+    exp_str = 1'b0;
+
     // Addressed writes, one pulse inside the decode crossing of frame 8
     if (wr_valid === 1'b1 && check_cmds) begin
       checks++;
@@ -687,7 +808,7 @@ module tb_timing;
       in_reset = 1'b0;
       if (read_after_reset) begin
         reg_rd   <= 1'b1;
-        reg_addr <= 16'h0200 + 16'($urandom_range(9));
+        reg_addr <= 16'h0200 + 16'($urandom_range(REG_LAST - 16'h0200));
         read_free_at = cycle + 2;
       end
       return;
@@ -729,7 +850,7 @@ module tb_timing;
   endtask
 
   task automatic read_all_status();
-    for (int a = 0; a <= 9; a++) read_queue.push_back(16'h0200 + 16'(a));
+    for (int a = 16'h0200; a <= REG_LAST; a++) read_queue.push_back(16'(a));
   endtask
 
   // Crossings until every queued read has gone out and been answered
@@ -763,6 +884,7 @@ module tb_timing;
     value.win_len   = 3'($urandom_range(5, 1));
     value.win_pre   = 3'($urandom_range(value.win_len - 1));
     value.ecr_reset = 24'($urandom);
+    value.stream_en = 1'($urandom);
     return value;
   endfunction
 
@@ -1097,7 +1219,7 @@ module tb_timing;
     idle(2);
     read_all_status();
     read_all_status();
-    read_queue.push_back(16'h020A);
+    read_queue.push_back(16'h020C);
     read_queue.push_back(16'h020F);
     read_queue.push_back(16'h01FF);
     read_queue.push_back(16'h0210);
@@ -1162,6 +1284,197 @@ module tb_timing;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Streaming scenarios
+  // ---------------------------------------------------------------------------
+  localparam logic [10:0] CMD_BCR = 11'h002;
+
+  task automatic wait_cfg();
+    while (cfg_request) idle(1);
+  endtask
+
+  // STREAM_EN switches at the boundary that a BCR makes, as at a commit
+  task automatic stream_at_bcr(input bit enable);
+    cfg_t value = cfg;
+    value.stream_en = enable;
+    set_cfg(value, 1'b1);
+    send(CMD_BCR);
+    wait_cfg();
+  endtask
+
+  task automatic read_frame_num();
+    read_queue.push_back(16'h020A);
+    read_queue.push_back(16'h020B);
+  endtask
+
+  // Frames of four crossings over a natural wrap, with traffic, clears and
+  // delay changes that must leave them alone
+  task automatic test_stream_basic();
+    cfg_t value;
+    start_run();
+    idle(2);
+    stream_at_bcr(1'b1);
+    for (int n = 0; n < 4000; n++) begin
+      if (n % 37 == 0) read_frame_num();
+      if (n % 500 == 0) clear_request = 1'b1;
+      if (n % 700 == 0) begin
+        value = random_cfg();
+        value.stream_en = 1'b1;
+        set_cfg(value);
+      end
+      send(random_cmds(40) & ~CMD_BCR);
+    end
+    idle(STREAM_LAG + 4);
+    read_all_status();
+    drain_reads();
+  endtask
+
+  // BCRs at wrong counts end frames after 1 to 3 crossings, and a BCR in
+  // every crossing gives one-crossing frames until the number passes 2^16
+  task automatic test_stream_bcr();
+    cfg_t value;
+    start_run();
+    idle(2);
+    stream_at_bcr(1'b1);
+    for (int i = 0; i < 300; i++) begin
+      if (i % 30 == 0) begin
+        value = random_cfg();
+        value.stream_en = 1'b1;
+        set_cfg(value);
+      end
+      idle($urandom_range(9));
+      send(random_cmds(30) | CMD_BCR);
+      if (i % 20 == 0) read_frame_num();
+    end
+    value = CFG_RESET;
+    value.stream_en = 1'b1;
+    set_cfg(value);
+    idle(20);
+    // BCR released exactly at 3563 keeps frames of four
+    while (bcid != 12'(BCID_LAST - 1)) crossing(1'b0, 16'h0);
+    send(CMD_BCR);
+    idle(20);
+    for (int n = 0; n < 66000; n++) begin
+      send(CMD_BCR | (random_cmds(20) & 11'h01D));
+      if (n % 4000 == 0) read_frame_num();
+    end
+    idle(STREAM_LAG + 4);
+    read_all_status();
+    drain_reads();
+  endtask
+
+  // STREAM_EN on and off at boundaries made by BCRs and by the wrap, then
+  // changed in arbitrary crossings
+  task automatic test_stream_enable();
+    cfg_t value;
+    start_run();
+    idle(5);
+    for (int i = 0; i < 16; i++) begin
+      stream_at_bcr(i % 2 == 0 || $urandom_range(3) == 0);
+      for (int n = $urandom_range(60, 3); n > 0; n--) send(random_cmds(30) & ~CMD_BCR);
+      read_frame_num();
+    end
+    for (int i = 0; i < 2; i++) begin
+      value = cfg;
+      value.stream_en = !cfg.stream_en;
+      set_cfg(value, 1'b1);
+      while (cfg_request) send(random_cmds(20) & ~CMD_BCR);
+      idle(30);
+      read_all_status();
+      drain_reads();
+    end
+    for (int i = 0; i < 200; i++) begin
+      value = cfg;
+      value.stream_en = 1'($urandom);
+      set_cfg(value);
+      for (int n = $urandom_range(8); n >= 0; n--) send(random_cmds(30));
+    end
+    idle(STREAM_LAG + 4);
+    read_all_status();
+    drain_reads();
+  endtask
+
+  // One crossing of `length` cycles, frame in phase 0
+  task automatic short_crossing(input int length, input logic [10:0] data = 11'h000);
+    for (int c = 0; c < length; c++) begin
+      drive_phase = c;
+      drive_cycle(c == 0, c == 0, (c == 0) ? encode(data) : 16'($urandom));
+    end
+  endtask
+
+  // Wrong-phase, missing and extra strobes around frame boundaries and a
+  // commit boundary
+  task automatic test_stream_strobe();
+    start_run();
+    idle(2);
+    stream_at_bcr(1'b1);
+    for (int k = 1; k < PHASES; k++) begin
+      for (int offset = 0; offset < FRAME_XINGS; offset++) begin
+        // A command is stamped in phase 2, so only crossings that reach it
+        // carry one
+        short_crossing(k, (k > 2) ? 11'h001 : 11'h000);
+        idle(offset + 1);
+      end
+      read_frame_num();
+    end
+    for (int m = 0; m < 4; m++) begin
+      for (int c = 0; c < PHASES * (m + 1); c++) drive_cycle(1'b0, 1'b0, 16'h0);
+      idle(m + 2);
+    end
+    // Extra strobe between two regular ones
+    for (int k = 1; k < PHASES; k++) begin
+      short_crossing(k);
+      idle(3);
+    end
+    // Crossings of one cycle
+    for (int c = 0; c < 300; c++) drive_cycle(1'b1, 1'b0, 16'h0);
+    idle(STREAM_LAG + 2);
+    // The crossing before a commit boundary cut short after its BCR
+    for (int k = 3; k < PHASES; k++) begin
+      cfg_t value = cfg;
+      value.stream_en = !cfg.stream_en;
+      set_cfg(value, 1'b1);
+      short_crossing(k, CMD_BCR);
+      idle(2);
+      if (cfg_request) fail("testbench: STREAM_EN did not switch at the boundary");
+      idle($urandom_range(20, 5));
+    end
+    // Random strobes under traffic, streaming on
+    stream_at_bcr(1'b1);
+    check_cmds = 1'b0;
+    for (int c = 0; c < 20000; c++) begin
+      logic [10:0] data = random_cmds(40) & ~CMD_BCR;
+      drive_cycle($urandom_range(4) == 0, 1'b1, encode(data));
+      if (c % 1000 == 0) read_frame_num();
+    end
+    idle(STREAM_LAG + 4);
+    check_cmds = 1'b1;
+    read_all_status();
+    drain_reads();
+  endtask
+
+  // Reset with frames open and requests waiting, sometimes with streaming
+  // already on in the first crossing
+  task automatic test_stream_reset();
+    start_run();
+    for (int r = 0; r < 24; r++) begin
+      int lead_cycles = $urandom_range(9);
+      if (!cfg.stream_en) stream_at_bcr(1'b1);
+      for (int n = $urandom_range(40, 8); n > 0; n--) send(random_cmds(30) & ~CMD_BCR);
+      read_frame_num();
+      for (int c = 0; c < lead_cycles; c++) drive_cycle(c == 0, 1'b1, encode(11'h001));
+      apply_reset($urandom_range(3, 1));
+      while (reset_hold > 0) drive_cycle(1'b0, 1'b0, 16'h0);
+      if (r % 2 == 1) cfg.stream_en <= 1'b1;
+      idle($urandom_range(30, 14));
+      read_frame_num();
+      drain_reads();
+    end
+    idle(STREAM_LAG + 4);
+    read_all_status();
+    drain_reads();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -1174,17 +1487,22 @@ module tb_timing;
     for (int t = 0; t < TYPES; t++) n_releases[t] = 0;
 
     case (test_name)
-      "frame_code": test_frame_code();
-      "writes":     test_writes();
-      "bunch":      test_bunch();
-      "evcnt":      test_evcnt();
-      "delays":     test_delays();
-      "strobe":     test_strobe();
-      "reset":      test_reset();
-      "regs":       test_regs();
-      "saturate":   test_saturate();
-      "random":     test_random();
-      default:      $fatal(1, "tb_timing: unknown test %s", test_name);
+      "frame_code":    test_frame_code();
+      "writes":        test_writes();
+      "bunch":         test_bunch();
+      "evcnt":         test_evcnt();
+      "delays":        test_delays();
+      "strobe":        test_strobe();
+      "reset":         test_reset();
+      "regs":          test_regs();
+      "saturate":      test_saturate();
+      "random":        test_random();
+      "stream_basic":  test_stream_basic();
+      "stream_bcr":    test_stream_bcr();
+      "stream_enable": test_stream_enable();
+      "stream_strobe": test_stream_strobe();
+      "stream_reset":  test_stream_reset();
+      default:         $fatal(1, "tb_timing: unknown test %s", test_name);
     endcase
 
     // Every queued command must have left
@@ -1192,6 +1510,11 @@ module tb_timing;
     if (m_queue[t].size() != 0)
       fail($sformatf("type %0d left %0d commands queued", t, m_queue[t].size()));
     if (exp_wr_pending) fail("a write never came out");
+    // Streaming stops, and every frame closed by then must leave
+    cfg.stream_en <= 1'b0;
+    idle(FRAME_XINGS + STREAM_LAG + 2);
+    if (s_open || s_frames.size() != 0)
+      fail($sformatf("%0d stream requests never came out", s_frames.size()));
 
     $display("tb_timing %s: checks=%0d releases bcr=%0d ecr=%0d l1a=%0d tp=%0d cal=%0d", test_name,
              checks, n_releases[T_BCR], n_releases[T_ECR], n_releases[T_L1A], n_releases[T_TP],
@@ -1201,6 +1524,10 @@ module tb_timing;
     $display("tb_timing %s: write_err=%0d orbit_err=%0d bcr_at_3563=%0d strobe_err=%0d", test_name,
              n_write_err, n_orbit_err, n_bcr_in_step, n_strobe_err);
     $display("tb_timing %s: resets=%0d max_queue=%0d", test_name, n_resets, max_queue);
+    $display("tb_timing %s: stream requests=%0d len1..4=%0d %0d %0d %0d high=%0d zero=%0d",
+             test_name, n_str, n_str_len[1], n_str_len[2], n_str_len[3], n_str_len[4], n_str_high,
+             n_str_zero);
+    $display("tb_timing %s: stream starts=%0d stops=%0d", test_name, n_str_starts, n_str_stops);
     if (errors == 0 && checks > 1000 && n_reads > 0 && enough()) begin
       $display("TEST PASSED tb_timing %s", test_name);
     end else begin
@@ -1222,6 +1549,13 @@ module tb_timing;
       "regs": return n_reads_foreign >= 6 && n_reads >= 30;
       "saturate":
       return n_sbe >= 65535 && n_dbe >= 65535 && n_write_err >= 65535 && n_orbit_err >= 65535;
+      "stream_basic": return n_str >= 990 && n_str_len[4] >= 990 && n_reads >= 200;
+      "stream_bcr":
+      return n_str_len[1] >= 65000 && n_str_len[2] >= 20 && n_str_len[3] >= 20 &&
+          n_str_high >= 400 && n_orbit_err >= 200;
+      "stream_enable": return n_str_starts >= 8 && n_str_stops >= 8 && n_str >= 200;
+      "stream_strobe": return n_strobe_err >= 4000 && n_str >= 1200;
+      "stream_reset": return n_resets >= 24 && n_str_zero >= 12 && n_str >= 120;
       default: return n_releases[T_L1A] >= 1000 && n_writes >= 100 && n_resets >= 2;
     endcase
   endfunction
