@@ -44,7 +44,7 @@ module ctc_timing_stream (
   localparam LAG = `CTC_STREAM_LAG;
   localparam RING_W = 4;
   localparam RING_DEPTH = 1 << RING_W;
-  localparam ALIGN_W = 2;
+  localparam ALIGN_W = $clog2(`CTC_FRAME_XINGS);
 
   localparam [RING_W-1:0] STEP_AHEAD = LAG - 1;
   localparam [XING_W-1:0] FIRST_BACK = LAG - 1;

@@ -1393,7 +1393,7 @@ module tb_timing;
     drain_reads();
   endtask
 
-  // One crossing of `length` cycles, frame in phase 0
+  // One crossing of the given length in cycles, frame in phase 0
   task automatic short_crossing(input int length, input logic [10:0] data = 11'h000);
     for (int c = 0; c < length; c++) begin
       drive_phase = c;
