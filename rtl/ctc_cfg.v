@@ -26,28 +26,30 @@ module ctc_cfg #(
     input wire i_orbit,
 
     // Active configuration
-    output wire [  16*N_BOARDS-1:0] o_ch_mask,
-    output wire [6*16*N_BOARDS-1:0] o_ch_fine,
-    output wire [4*16*N_BOARDS-1:0] o_ch_coarse,
-    output wire [              5:0] o_phase,
-    output wire [              5:0] o_dead_time,
-    output wire [              3:0] o_l1a_delay,
-    output wire [              3:0] o_skew_a,
-    output wire [              3:0] o_skew_b,
-    output wire [              3:0] o_skew_sel,
-    output wire [   `CTC_LAT_W-1:0] o_l1_latency,
-    output wire [              2:0] o_win_len,
-    output wire [              2:0] o_win_pre,
-    output wire [  `CTC_L1ID_W-1:0] o_ecr_reset,
-    output wire [              1:0] o_road_width,
-    output wire [              4:0] o_busy_threshold,
-    output wire [     N_BOARDS-1:0] o_tp_board_mask,
-    output wire [   6*N_BOARDS-1:0] o_tp_fine,
-    output wire [   3*N_BOARDS-1:0] o_tp_coarse,
-    output wire [              5:0] o_tp_width,
-    output wire [              7:0] o_cal_count,
-    output wire [              7:0] o_cal_spacing,
-    output wire [              3:0] o_hist_board,
+    output wire [        16*N_BOARDS-1:0] o_ch_mask,
+    output wire [      6*16*N_BOARDS-1:0] o_ch_fine,
+    output wire [      4*16*N_BOARDS-1:0] o_ch_coarse,
+    output wire [                    5:0] o_phase,
+    output wire [                    5:0] o_dead_time,
+    output wire [                    3:0] o_l1a_delay,
+    output wire [                    3:0] o_skew_a,
+    output wire [                    3:0] o_skew_b,
+    output wire [                    3:0] o_skew_sel,
+    output wire [         `CTC_LAT_W-1:0] o_l1_latency,
+    output wire [                    2:0] o_win_len,
+    output wire [                    2:0] o_win_pre,
+    output wire [        `CTC_L1ID_W-1:0] o_ecr_reset,
+    output wire [                    1:0] o_road_width,
+    output wire [                    4:0] o_busy_threshold,
+    output wire [           N_BOARDS-1:0] o_tp_board_mask,
+    output wire [         6*N_BOARDS-1:0] o_tp_fine,
+    output wire [         3*N_BOARDS-1:0] o_tp_coarse,
+    output wire [                    5:0] o_tp_width,
+    output wire [                    7:0] o_cal_count,
+    output wire [                    7:0] o_cal_spacing,
+    output wire [                    3:0] o_hist_board,
+    output wire                           o_stream_en,
+    output wire [`CTC_STREAM_SLOTS_W-1:0] o_stream_slots,
 
     // Commands
     output wire o_swap,
@@ -199,6 +201,8 @@ module ctc_cfg #(
   assign load[F_CAL_COUNT+:8]          = {8{load_now}};
   assign load[F_CAL_SPACING+:8]        = {8{load_now}};
   assign load[F_HIST_BOARD+:4]         = {4{load_scan}};
+  assign load[F_STREAM_EN]             = load_now;
+  assign load[F_STREAM_SLOTS+:5]       = {5{load_now}};
   assign load[F_TP_MASK+:N_BOARDS]     = {N_BOARDS{load_now}};
   assign load[F_TP_FINE+:6*N_BOARDS]   = {6 * N_BOARDS{load_now}};
   assign load[F_TP_COARSE+:3*N_BOARDS] = {3 * N_BOARDS{load_now}};
@@ -351,5 +355,7 @@ module ctc_cfg #(
   assign o_cal_count      = active[F_CAL_COUNT+:8];
   assign o_cal_spacing    = active[F_CAL_SPACING+:8];
   assign o_hist_board     = active[F_HIST_BOARD+:4];
+  assign o_stream_en      = active[F_STREAM_EN];
+  assign o_stream_slots   = active[F_STREAM_SLOTS+:`CTC_STREAM_SLOTS_W];
 
 endmodule

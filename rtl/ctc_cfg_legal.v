@@ -28,6 +28,7 @@ module ctc_cfg_legal #(
   localparam [15:0] A_TP_DELAY = `CTC_A_TP_DELAY;
   localparam [15:0] A_CH_CFG = `CTC_A_CH_CFG;
   localparam [16:0] TP_MASK_ALL = (17'd1 << N_BOARDS) - 17'd1;
+  localparam [4:0] SLOTS_MAX = `CTC_SLOTS;
 
   wire               mapped;
   wire               is_global;
@@ -36,7 +37,7 @@ module ctc_cfg_legal #(
   wire        [ 4:0] global_index;
   wire signed [31:0] global_number;
 
-  assign is_global = (i_addr >= `CTC_A_PHASE) && (i_addr <= `CTC_A_HIST_BOARD);
+  assign is_global = (i_addr >= `CTC_A_PHASE) && (i_addr <= `CTC_A_STREAM_SLOTS);
   assign is_tp_delay = (i_addr[15:4] == A_TP_DELAY[15:4]) && ({1'b0, i_addr[3:0]} < BOARD_COUNT);
   assign is_ch_cfg = (i_addr[15:8] == A_CH_CFG[15:8]) && ({1'b0, i_addr[7:0]} < CHANNEL_COUNT);
   assign global_index = i_addr[4:0] - 5'h10;
@@ -118,6 +119,11 @@ module ctc_cfg_legal #(
         R_CAL_COUNT, R_CAL_SPACING: begin
           value = {8'd0, (i_data[7:0] == 8'd0) ? 8'd1 : i_data[7:0]};
           clamp = i_data[7:0] == 8'd0;
+        end
+        R_STREAM_EN: value = {15'd0, i_data[0]};
+        R_STREAM_SLOTS: begin
+          value = {11'd0, (i_data[4:0] > SLOTS_MAX) ? SLOTS_MAX : i_data[4:0]};
+          clamp = i_data[4:0] > SLOTS_MAX;
         end
         default: value = 16'd0;
       endcase

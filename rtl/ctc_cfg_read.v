@@ -82,7 +82,7 @@ module ctc_cfg_read #(
   assign active = addr_reg[15];
   assign offset = addr_reg[14:0];
   assign is_status = !active && (offset[14:4] == 11'd0);
-  assign is_global = ({1'b0, offset} >= `CTC_A_PHASE) && ({1'b0, offset} <= `CTC_A_HIST_BOARD);
+  assign is_global = ({1'b0, offset} >= `CTC_A_PHASE) && ({1'b0, offset} <= `CTC_A_STREAM_SLOTS);
   assign is_tp_delay = (offset[14:4] == A_TP_DELAY[14:4]) && ({1'b0, offset[3:0]} < BOARD_COUNT);
   assign is_ch_cfg = (offset[14:8] == A_CH_CFG[14:8]) && ({1'b0, offset[7:0]} < CHANNEL_COUNT);
   assign index       = is_ch_cfg   ? CH_CFG_BASE + {1'b0, offset[7:0]} :

@@ -51,7 +51,7 @@ module ctc_cfg_regs #(
   function automatic is_static;
     input [15:0] addr;
     begin
-      is_static = ((addr >= `CTC_A_PHASE) && (addr <= `CTC_A_HIST_BOARD)) ||
+      is_static = ((addr >= `CTC_A_PHASE) && (addr <= `CTC_A_STREAM_SLOTS)) ||
                   ((addr[15:4] == A_TP_DELAY[15:4]) && ({1'b0, addr[3:0]} < BOARD_COUNT)) ||
                   ((addr[15:8] == A_CH_CFG[15:8]) && ({1'b0, addr[7:0]} < CHANNEL_COUNT));
     end
@@ -274,6 +274,12 @@ module ctc_cfg_regs #(
     end
     if (write_enable[R_HIST_BOARD]) begin
       shadow_next[F_HIST_BOARD+:4] = write_words[16*R_HIST_BOARD+:4];
+    end
+    if (write_enable[R_STREAM_EN]) begin
+      shadow_next[F_STREAM_EN] = write_words[16*R_STREAM_EN];
+    end
+    if (write_enable[R_STREAM_SLOTS]) begin
+      shadow_next[F_STREAM_SLOTS+:5] = write_words[16*R_STREAM_SLOTS+:5];
     end
 
     for (board = 0; board < N_BOARDS; board = board + 1) begin
