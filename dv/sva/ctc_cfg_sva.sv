@@ -14,31 +14,33 @@ module ctc_cfg_sva #(
     input wire o_sda_oe,
 
     // Active outputs
-    input wire [  16*N_BOARDS-1:0] o_ch_mask,
-    input wire [6*16*N_BOARDS-1:0] o_ch_fine,
-    input wire [4*16*N_BOARDS-1:0] o_ch_coarse,
-    input wire [              5:0] o_phase,
-    input wire [              5:0] o_dead_time,
-    input wire [              3:0] o_l1a_delay,
-    input wire [              3:0] o_skew_a,
-    input wire [              3:0] o_skew_b,
-    input wire [              3:0] o_skew_sel,
-    input wire [   `CTC_LAT_W-1:0] o_l1_latency,
-    input wire [              2:0] o_win_len,
-    input wire [              2:0] o_win_pre,
-    input wire [  `CTC_L1ID_W-1:0] o_ecr_reset,
-    input wire [              1:0] o_road_width,
-    input wire [              4:0] o_busy_threshold,
-    input wire [     N_BOARDS-1:0] o_tp_board_mask,
-    input wire [   6*N_BOARDS-1:0] o_tp_fine,
-    input wire [   3*N_BOARDS-1:0] o_tp_coarse,
-    input wire [              5:0] o_tp_width,
-    input wire [              7:0] o_cal_count,
-    input wire [              7:0] o_cal_spacing,
-    input wire [              3:0] o_hist_board,
-    input wire                     o_swap,
-    input wire                     o_release,
-    input wire                     o_clear,
+    input wire [        16*N_BOARDS-1:0] o_ch_mask,
+    input wire [      6*16*N_BOARDS-1:0] o_ch_fine,
+    input wire [      4*16*N_BOARDS-1:0] o_ch_coarse,
+    input wire [                    5:0] o_phase,
+    input wire [                    5:0] o_dead_time,
+    input wire [                    3:0] o_l1a_delay,
+    input wire [                    3:0] o_skew_a,
+    input wire [                    3:0] o_skew_b,
+    input wire [                    3:0] o_skew_sel,
+    input wire [         `CTC_LAT_W-1:0] o_l1_latency,
+    input wire [                    2:0] o_win_len,
+    input wire [                    2:0] o_win_pre,
+    input wire [        `CTC_L1ID_W-1:0] o_ecr_reset,
+    input wire [                    1:0] o_road_width,
+    input wire [                    4:0] o_busy_threshold,
+    input wire [           N_BOARDS-1:0] o_tp_board_mask,
+    input wire [         6*N_BOARDS-1:0] o_tp_fine,
+    input wire [         3*N_BOARDS-1:0] o_tp_coarse,
+    input wire [                    5:0] o_tp_width,
+    input wire [                    7:0] o_cal_count,
+    input wire [                    7:0] o_cal_spacing,
+    input wire [                    3:0] o_hist_board,
+    input wire                           o_stream_en,
+    input wire [`CTC_STREAM_SLOTS_W-1:0] o_stream_slots,
+    input wire                           o_swap,
+    input wire                           o_release,
+    input wire                           o_clear,
 
     // Read bus
     input wire        m_reg_rd,
@@ -149,7 +151,9 @@ module ctc_cfg_sva #(
         o_tp_coarse,
         o_tp_width,
         o_cal_count,
-        o_cal_spacing
+        o_cal_spacing,
+        o_stream_en,
+        o_stream_slots
       }
   ) |-> orbit_history[0] || $past(
       !rst_n
@@ -195,7 +199,8 @@ module ctc_cfg_sva #(
       o_phase <= `CTC_FINE_LAST && o_l1_latency >= `CTC_LAT_MIN &&
       o_l1_latency <= `CTC_LAT_MAX && o_win_len >= 3'd1 && o_win_len <= `CTC_WIN_MAX &&
       o_win_pre < o_win_len && o_road_width <= 2'd2 && o_busy_threshold <= 5'd16 &&
-      o_tp_width != 6'd0 && o_cal_count != 8'd0 && o_cal_spacing != 8'd0)
+      o_tp_width != 6'd0 && o_cal_count != 8'd0 && o_cal_spacing != 8'd0 &&
+      o_stream_slots <= `CTC_SLOTS)
   else $error("ctc_cfg: illegal active value");
 
   a_legal_fine :
@@ -309,6 +314,8 @@ bind ctc_cfg ctc_cfg_sva #(
     .o_cal_count(o_cal_count),
     .o_cal_spacing(o_cal_spacing),
     .o_hist_board(o_hist_board),
+    .o_stream_en(o_stream_en),
+    .o_stream_slots(o_stream_slots),
     .o_swap(o_swap),
     .o_release(o_release),
     .o_clear(o_clear),

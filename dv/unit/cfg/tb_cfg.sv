@@ -79,6 +79,8 @@ module tb_cfg;
   wire  [            7:0] cal_count;
   wire  [            7:0] cal_spacing;
   wire  [            3:0] hist_board;
+  wire                    stream_en;
+  wire  [            4:0] stream_slots;
   wire                    swap;
   wire                    release_cmd;
   wire                    clear;
@@ -129,6 +131,8 @@ module tb_cfg;
       .o_cal_count     (cal_count),
       .o_cal_spacing   (cal_spacing),
       .o_hist_board    (hist_board),
+      .o_stream_en     (stream_en),
+      .o_stream_slots  (stream_slots),
       .o_swap          (swap),
       .o_release       (release_cmd),
       .o_clear         (clear),
@@ -209,7 +213,7 @@ module tb_cfg;
   int     i2c_sent_cycle[$];
 
   function automatic bit is_static(input int addr);
-    return (addr >= 'h10 && addr <= 'h20) || (addr >= 'h30 && addr < 'h30 + N_BOARDS) ||
+    return (addr >= 'h10 && addr <= 'h22) || (addr >= 'h30 && addr < 'h30 + N_BOARDS) ||
         (addr >= 'h100 && addr < 'h100 + N_CH);
   endfunction
 
@@ -225,6 +229,7 @@ module tb_cfg;
       'h1D: return 16'd8;
       'h1E: return 16'd1;
       'h1F: return 16'd16;
+      'h22: return 16'd8;
       default: return 16'd0;
     endcase
   endfunction
@@ -306,6 +311,14 @@ module tb_cfg;
             range_err = 1;
           end
         end
+        'h21: value = {15'd0, data[0]};
+        'h22: begin
+          value = {11'd0, data[4:0]};
+          if (data[4:0] > 16) begin
+            value = 16;
+            range_err = 1;
+          end
+        end
         default: accept = 0;
       endcase
     end
@@ -345,19 +358,19 @@ module tb_cfg;
   function automatic void shadow_field(input int position, output int addr, output int word_bit);
     int base;
     int index;
-    int offsets[17] = '{0, 6, 12, 16, 20, 24, 28, 37, 40, 43, 59, 67, 69, 74, 80, 88, 96};
-    int widths[17] = '{6, 6, 4, 4, 4, 4, 9, 3, 3, 16, 8, 2, 5, 6, 8, 8, 4};
-    int addrs[17] = '{'h10, 'h11, 'h12, 'h13, 'h14, 'h15, 'h16, 'h17, 'h17, 'h18, 'h19, 'h1A,
-                      'h1B, 'h1D, 'h1E, 'h1F, 'h20};
-    int shifts[17] = '{0, 0, 0, 0, 0, 0, 0, 0, 4, 0, 0, 0, 0, 0, 0, 0, 0};
-    for (int field = 0; field < 17; field++) begin
+    int offsets[19] = '{0, 6, 12, 16, 20, 24, 28, 37, 40, 43, 59, 67, 69, 74, 80, 88, 96, 100, 101};
+    int widths[19] = '{6, 6, 4, 4, 4, 4, 9, 3, 3, 16, 8, 2, 5, 6, 8, 8, 4, 1, 5};
+    int addrs[19] = '{'h10, 'h11, 'h12, 'h13, 'h14, 'h15, 'h16, 'h17, 'h17, 'h18, 'h19, 'h1A,
+                      'h1B, 'h1D, 'h1E, 'h1F, 'h20, 'h21, 'h22};
+    int shifts[19] = '{0, 0, 0, 0, 0, 0, 0, 0, 4, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+    for (int field = 0; field < 19; field++) begin
       if (position >= offsets[field] && position < offsets[field] + widths[field]) begin
         addr     = addrs[field];
         word_bit = shifts[field] + position - offsets[field];
         return;
       end
     end
-    base = 100;
+    base = 106;
     if (position < base + N_BOARDS) begin
       addr     = 'h1C;
       word_bit = position - base;
@@ -544,6 +557,8 @@ module tb_cfg;
     check16("CAL_COUNT", {8'd0, cal_count}, m_active['h1E]);
     check16("CAL_SPACING", {8'd0, cal_spacing}, m_active['h1F]);
     check16("HIST_BOARD", {12'd0, hist_board}, m_active['h20]);
+    check16("STREAM_EN", {15'd0, stream_en}, m_active['h21]);
+    check16("STREAM_SLOTS", {11'd0, stream_slots}, m_active['h22]);
   endtask
 
   always @(negedge clk) begin
@@ -1033,12 +1048,13 @@ module tb_cfg;
   int copy_width;
 
   task automatic upset_copy();
-    int which;
-    int position;
+    upset_copy_bit($urandom_range(0, 2), $urandom_range(0, copy_width - 1));
+  endtask
+
+  // One bit of one copy (0 to 2) inverted, then the copies compared a cycle later
+  task automatic upset_copy_bit(input int which, input int position);
     @(posedge clk);
     #2;
-    which    = $urandom_range(0, 2);
-    position = $urandom_range(0, copy_width - 1);
     case (which)
       0: dut.u_copy_a.copy_reg[position] = !dut.u_copy_a.copy_reg[position];
       1: dut.u_copy_b.copy_reg[position] = !dut.u_copy_b.copy_reg[position];
@@ -1205,11 +1221,11 @@ module tb_cfg;
   // An upset in the shadow after the commit was accepted and before, at or
   // after the load of the group that holds the bit
   task automatic scenario_window_upset();
-    int cases_addr   [7] = '{'h100, 'h100, 'h1A, 'h20, 'h16, 'h10, 'h100};
-    int cases_bit    [7] = '{2, 9, 0, 1, 3, 0, 15};
-    int cases_delay  [7] = '{DELAY_DESKEW, DELAY_DESKEW + 1, DELAY_COINC, DELAY_SCAN, 1, 0, 1};
-    int cases_skips  [7] = '{1, 0, 1, 1, 0, 0, 1};
-    bit cases_refused[7] = '{0, 0, 0, 0, 0, 1, 0};
+    int cases_addr   [9] = '{'h100, 'h100, 'h1A, 'h20, 'h16, 'h10, 'h100, 'h22, 'h21};
+    int cases_bit    [9] = '{2, 9, 0, 1, 3, 0, 15, 2, 0};
+    int cases_delay  [9] = '{DELAY_DESKEW, DELAY_DESKEW + 1, DELAY_COINC, DELAY_SCAN, 1, 0, 1, 1, 0};
+    int cases_skips  [9] = '{1, 0, 1, 1, 0, 0, 1, 0, 0};
+    bit cases_refused[9] = '{0, 0, 0, 0, 0, 1, 0, 0, 1};
     $display("tb_cfg: cycle %0d: shadow upsets inside the commit window", cycle);
     foreach (cases_addr[round]) begin
       int          position;
@@ -1226,6 +1242,8 @@ module tb_cfg;
       fc_write('h16, 16'($urandom_range(16, 480)));
       fc_write('h1A, 16'((m_active['h1A] + 1) % 3));
       fc_write('h20, 16'((m_active['h20] + 1) % 16));
+      fc_write('h21, 16'(!m_active['h21][0]));
+      fc_write('h22, 16'((m_active['h22] + 5) % 17));
       fc_write(16'('h100 + channel), 16'(m_active['h100+channel] ^ 16'h8301) & 16'h8F1F);
       fc_write(`CTC_A_CMD, 16'h0001);
       idle(5);
@@ -1284,7 +1302,7 @@ module tb_cfg;
     logic [15:0] words[$];
     $display("tb_cfg: cycle %0d: I2C writes, reads, auto-increment, repeated start", cycle);
     words.delete();
-    for (int index = 0; index < 17; index++) words.push_back(random_value('h10 + index));
+    for (int index = 0; index < 19; index++) words.push_back(random_value('h10 + index));
     i2c_write(i2c_addr, 'h10, words);
     words = '{16'h8123, 16'h0F27, 16'hFFFF};
     i2c_write(i2c_addr, 'h100 + N_CH - 2, words);
@@ -1293,7 +1311,7 @@ module tb_cfg;
     read_check('h100 + N_CH - 3, 6);
     // Read without a pointer phase continues from the pointer
     read_check(-1, 3);
-    read_check('h8010, 17);
+    read_check('h8010, 19);
     read_check('hFFFE, 3);
   endtask
 
@@ -1351,7 +1369,7 @@ module tb_cfg;
     end
     words = '{16'h0027, 16'h0000, 16'h0003, 16'h0001};
     i2c_write(i2c_addr, 'h10, words);
-    read_check('h10, 17);
+    read_check('h10, 19);
     check_status();
   endtask
 
@@ -1364,7 +1382,7 @@ module tb_cfg;
       boundary();
       idle(DELAY_MAX + 20);
     end
-    read_check('h8010, 17);
+    read_check('h8010, 19);
     read_check('h8100 + $urandom_range(0, N_CH - 8), 8);
     check_status();
   endtask
@@ -1543,6 +1561,150 @@ module tb_cfg;
     check_status();
   endtask
 
+  // Boundary with the streaming outputs checked in (B, 0) and (B, 0) + 1
+  task automatic stream_boundary(input logic [15:0] en_before, input logic [15:0] slots_before,
+                                 input logic [15:0] en_after, input logic [15:0] slots_after);
+    @(posedge clk);
+    #1;
+    orbit = 1'b1;
+    #1;
+    check16("STREAM_EN output in (B, 0)", {15'd0, stream_en}, en_before);
+    check16("STREAM_SLOTS output in (B, 0)", {11'd0, stream_slots}, slots_before);
+    @(posedge clk);
+    #1;
+    orbit = 1'b0;
+    check16("STREAM_EN output in (B, 0) + 1", {15'd0, stream_en}, en_after);
+    check16("STREAM_SLOTS output in (B, 0) + 1", {11'd0, stream_slots}, slots_after);
+    idle(DELAY_MAX + 5);
+  endtask
+
+  // Shadow and active words of both streaming registers
+  task automatic stream_read_check(input string what, input logic [15:0] en_shadow,
+                                   input logic [15:0] slots_shadow, input logic [15:0] en_active,
+                                   input logic [15:0] slots_active);
+    logic [15:0] words[$];
+    i2c_read(`CTC_A_STREAM_EN, 2, words);
+    check16({"STREAM_EN ", what}, words[0], en_shadow);
+    check16({"STREAM_SLOTS ", what}, words[1], slots_shadow);
+    i2c_read('h8000 | `CTC_A_STREAM_EN, 2, words);
+    check16({"ACTIVE STREAM_EN ", what}, words[0], en_active);
+    check16({"ACTIVE STREAM_SLOTS ", what}, words[1], slots_active);
+  endtask
+
+  task automatic scenario_stream();
+    logic [15:0] words         [$];
+    logic [15:0] en_data       [6] = '{16'hFFFE, 16'h0001, 16'hFFFF, 16'h8002, 16'h0001, 16'h0000};
+    logic [15:0] slots_data    [6] = '{16'd16, 16'd17, 16'h001F, 16'hFFE0, 16'h8005, 16'd0};
+    logic [15:0] en_shadow;
+    logic [15:0] slots_shadow;
+    logic [15:0] en_active;
+    logic [15:0] slots_active;
+    logic [15:0] count_before;
+    int          range_errors;
+    int          position;
+    bit          accept;
+    bit          range_err;
+    $display("tb_cfg: cycle %0d: streaming registers", cycle);
+
+    // Reset values
+    apply_reset(3);
+    idle(10);
+    en_active    = reset_value('h21);
+    slots_active = reset_value('h22);
+    check16("STREAM_EN output after reset", {15'd0, stream_en}, en_active);
+    check16("STREAM_SLOTS output after reset", {11'd0, stream_slots}, slots_active);
+    stream_read_check("after reset", en_active, slots_active, en_active, slots_active);
+    read_check('h20, 4);
+    read_check('h8020, 4);
+
+    // Reserved bits and values above the range
+    i2c_read(`CTC_A_RANGE_ERR_CNT, 1, words);
+    count_before = words[0];
+    range_errors = 0;
+    foreach (en_data[index]) begin
+      legalize('h21, en_data[index], accept, range_err, en_shadow);
+      range_errors += range_err;
+      legalize('h22, slots_data[index], accept, range_err, slots_shadow);
+      range_errors += range_err;
+      fc_write(`CTC_A_STREAM_EN, en_data[index]);
+      fc_write(`CTC_A_STREAM_SLOTS, slots_data[index]);
+      stream_read_check($sformatf("after writing 0x%04h and 0x%04h", en_data[index],
+                                  slots_data[index]), en_shadow, slots_shadow, en_active,
+                        slots_active);
+    end
+    i2c_read(`CTC_A_RANGE_ERR_CNT, 1, words);
+    check16("RANGE_ERR_CNT after the streaming writes", words[0], 16'(count_before + range_errors));
+
+    // Commit taken at the boundary
+    legalize('h21, 16'h0001, accept, range_err, en_shadow);
+    legalize('h22, 16'd3, accept, range_err, slots_shadow);
+    fc_write(`CTC_A_STREAM_EN, 16'h0001);
+    fc_write(`CTC_A_STREAM_SLOTS, 16'd3);
+    fc_write(`CTC_A_CMD, 16'h0001);
+    idle(3);
+    stream_boundary(en_active, slots_active, en_shadow, slots_shadow);
+    en_active    = en_shadow;
+    slots_active = slots_shadow;
+    stream_read_check("after a commit", en_shadow, slots_shadow, en_active, slots_active);
+
+    // A write in the cycle after the boundary is held for the next commit
+    fc_write(`CTC_A_CMD, 16'h0001);
+    idle(3);
+    fc_around_boundary(1, `CTC_A_STREAM_SLOTS, 16'd12);
+    idle(DELAY_MAX + 5);
+    legalize('h22, 16'd12, accept, range_err, slots_shadow);
+    stream_read_check("after a held write", en_shadow, slots_shadow, en_active, slots_active);
+    fc_write(`CTC_A_STREAM_EN, 16'h0000);
+    legalize('h21, 16'h0000, accept, range_err, en_shadow);
+    fc_write(`CTC_A_CMD, 16'h0001);
+    idle(3);
+    stream_boundary(en_active, slots_active, en_shadow, slots_shadow);
+    en_active    = en_shadow;
+    slots_active = slots_shadow;
+    stream_read_check("after the held write's commit", en_shadow, slots_shadow, en_active,
+                      slots_active);
+
+    // No commit armed, so the boundary takes nothing
+    fc_write(`CTC_A_STREAM_EN, 16'h0001);
+    fc_write(`CTC_A_STREAM_SLOTS, 16'd5);
+    legalize('h21, 16'h0001, accept, range_err, en_shadow);
+    legalize('h22, 16'd5, accept, range_err, slots_shadow);
+    idle(3);
+    stream_boundary(en_active, slots_active, en_active, slots_active);
+
+    // A shadow upset in STREAM_SLOTS refuses the commit whole
+    i2c_read(`CTC_A_COMMIT_REF_CNT, 1, words);
+    count_before = words[0];
+    position = shadow_position('h22, 1);
+    flip_shadow(position);
+    fc_write(`CTC_A_CMD, 16'h0001);
+    idle(3);
+    stream_boundary(en_active, slots_active, en_active, slots_active);
+    i2c_read(`CTC_A_COMMIT_REF_CNT, 1, words);
+    check16("COMMIT_REFUSED_CNT after a STREAM_SLOTS upset", words[0], 16'(count_before + 1));
+    fc_write(`CTC_A_STREAM_SLOTS, 16'd5);
+    fc_write(`CTC_A_CMD, 16'h0001);
+    idle(3);
+    stream_boundary(en_active, slots_active, en_shadow, slots_shadow);
+    en_active    = en_shadow;
+    slots_active = slots_shadow;
+
+    // Upsets of the active copies, each repaired in one cycle
+    i2c_read(`CTC_A_SCRUB_CNT, 1, words);
+    count_before = words[0];
+    upset_copy_bit(1, shadow_position('h21, 0));
+    idle(3);
+    upset_copy_bit(2, shadow_position('h22, 4));
+    idle(3);
+    upset_copy_bit(0, shadow_position('h22, 0));
+    idle(10);
+    check16("STREAM_EN output after the upsets", {15'd0, stream_en}, en_active);
+    check16("STREAM_SLOTS output after the upsets", {11'd0, stream_slots}, slots_active);
+    i2c_read(`CTC_A_SCRUB_CNT, 1, words);
+    check16("SCRUB_CNT after three upsets", words[0], 16'(count_before + 3));
+    stream_read_check("after the upsets", en_shadow, slots_shadow, en_active, slots_active);
+  endtask
+
   task automatic scenario_reset_mid_transfer();
     logic [15:0] words[$];
     $display("tb_cfg: cycle %0d: reset in the middle of transfers", cycle);
@@ -1612,7 +1774,7 @@ module tb_cfg;
   initial begin
     int seed;
     $display("TEST STARTED tb_cfg");
-    for (int addr = 'h10; addr <= 'h20; addr++) static_addrs.push_back(addr);
+    for (int addr = 'h10; addr <= 'h22; addr++) static_addrs.push_back(addr);
     for (int board = 0; board < N_BOARDS; board++) static_addrs.push_back('h30 + board);
     for (int channel = 0; channel < N_CH; channel++) static_addrs.push_back('h100 + channel);
     foreach (group_delay[group]) group_delay[group] = 0;
@@ -1645,6 +1807,7 @@ module tb_cfg;
     scenario_window_upset();
     scenario_upsets();
     scenario_commands();
+    scenario_stream();
     if (!SHORT) scenario_reset_mid_transfer();
     scenario_reset_bus();
     scenario_traffic();
