@@ -1223,7 +1223,9 @@ module tb_cfg;
   task automatic scenario_window_upset();
     int cases_addr   [9] = '{'h100, 'h100, 'h1A, 'h20, 'h16, 'h10, 'h100, 'h22, 'h21};
     int cases_bit    [9] = '{2, 9, 0, 1, 3, 0, 15, 2, 0};
-    int cases_delay  [9] = '{DELAY_DESKEW, DELAY_DESKEW + 1, DELAY_COINC, DELAY_SCAN, 1, 0, 1, 1, 0};
+    int cases_delay  [9] = '{
+        DELAY_DESKEW, DELAY_DESKEW + 1, DELAY_COINC, DELAY_SCAN, 1, 0, 1, 1, 0
+    };
     int cases_skips  [9] = '{1, 0, 1, 1, 0, 0, 1, 0, 0};
     bit cases_refused[9] = '{0, 0, 0, 0, 0, 1, 0, 0, 1};
     $display("tb_cfg: cycle %0d: shadow upsets inside the commit window", cycle);
