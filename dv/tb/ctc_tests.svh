@@ -1493,7 +1493,7 @@ class ctc_tests extends ctc_env;
     int width;
     max_cycles = 900_000;
     // Configuration vector: 100 bits of globals, then 186 bits per board
-    width = 100 + 186 * n_boards;
+    width = 106 + 186 * n_boards;
     if (!this.randomize()) fail("knob randomization failed");
     hits.enable = 0;
     calibrate(k0);
