@@ -1492,7 +1492,7 @@ class ctc_tests extends ctc_env;
   task automatic test_cfg_upset();
     int width;
     max_cycles = 900_000;
-    // Configuration vector: 100 bits of globals, then 186 bits per board
+    // Configuration vector: 106 bits of globals, then 186 bits per board
     width = 106 + 186 * n_boards;
     if (!this.randomize()) fail("knob randomization failed");
     hits.enable = 0;
