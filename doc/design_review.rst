@@ -125,3 +125,56 @@ stood.
          read past its end gives x in simulation and                zeros.                                      ``make elab``
          any value in the netlist.
    ====  ===============================================  ========  ==========================================  ==============================
+
+5 Streaming Review
+==================
+
+The specification of the triggerless streaming readout was reviewed the same
+way, against the requirements and the plan, together with finding DR-9 of the
+plan's own review. IDs DR-10 to DR-13 belong to the plan's review of drift
+tracking and are left to it. The tests named in the last column are not yet
+in the test lists, so no row of this table has been run.
+
+.. table:: Streaming review
+
+   =====  ===============================================  ========  ==========================================  ==============================
+   ID     Failing case                                     Severity  Fix                                         Covered by
+   =====  ===============================================  ========  ==========================================  ==============================
+   DR-9   Streaming with the serializer taking one word    High      Frames hold at most ``STREAM_SLOTS`` slots  ``stream_target_half``
+          every two cycles, 5 words per crossing against             (default 8), and an L1A may take any free
+          the 6.9 of the frames. Frames back up until the            slot. A frame that finds no slot it may
+          free slots sit at ``BUSY_THRESHOLD``, so                   take is lost, counted and flagged.
+          ``m_busy`` is high most of the time from frames
+          alone and L1As become busy. With
+          ``BUSY_THRESHOLD`` 0 frames take all 16 slots.
+   DR-14  ``STREAM_SLOTS`` written as 16, its clamped      Medium    Clamp ``STREAM_SLOTS`` to 0 to 8. State     ``stream_slots_commit``,
+          maximum, with the half-rate serializer. Frames             that frames decided before a commit that    ``stream_target_half``
+          fill every slot and every L1A is busy, the case            lowers it keep their slots until their
+          of DR-9. Any value above 8 leaves L1A events               trailers transfer.
+          fewer slots than their wait behind the frames
+          needs. A commit from 8 to 2 leaves 8 frames
+          holding slots, against "frames hold at most
+          ``STREAM_SLOTS``".
+   DR-15  Frame n is lost, ``CMD.CLEAR`` is written and    Low       A lost-pending bit is set by a lost frame   ``stream_lost_clear``
+          frame n+1 takes a slot. The lost flag "clears"             and cleared by reset and by the next frame
+          once a header carries it, yet ``STREAM_LOST``              that takes a slot, which carries it.
+          is a sticky bit cleared by ``CMD.CLEAR``. Bit              ``CMD.CLEAR`` leaves it alone, and only
+          27 of frame n+1 and ``READOUT_STATUS`` bit 2               ``CMD.CLEAR`` clears ``STREAM_LOST``.
+          after it each have two readings.
+   DR-16  A full frame ends at L and BCRs are released in  Low       State the premise as tiling: stream         ``stream_bcr_short``,
+          L+1, L+2 and L+3. Stream requests of 4, 1, 1               requests released in any n consecutive      ``make formal``
+          and 1 records leave in four consecutive                    crossings read at most n+3 records.
+          crossings, so with L1As of 6 reads the four                Constrain the proof's stream requests the
+          crossings need 31 reads, not the stated 28. The            same way.
+          proof is stated with stream requests in every
+          crossing, where requests of 4 records need 10
+          reads per crossing against 9 and overflow the
+          queue of 16.
+   DR-17  A wrong-phase strobe cuts crossing r to 2        Low       A decision that could not be taken is       ``stream_strobe_cut``
+          cycles, a stream request and an L1A are                    taken in the next crossing X, one per
+          released in r and a trailer transfers in                   cycle from (X, 0) in release order and
+          (r, 1). The decisions of (r, 2) and (r, 9)                 with the counts of its own cycle, ahead of
+          cannot be taken and only "wait", so whether the            the decisions of X.
+          frame and the L1A find the freed slot depends
+          on an unspecified cycle.
+   =====  ===============================================  ========  ==========================================  ==============================
