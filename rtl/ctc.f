@@ -39,6 +39,8 @@ rtl/ctc_coinc.v
 rtl/ctc_l1buf.v
 rtl/ctc_match.v
 // Derandomizer and packer
+rtl/ctc_derand_slots.v
+rtl/ctc_derand_queue.v
 rtl/ctc_derand.v
 rtl/ctc_pack.v
 // Test pulses

@@ -16,6 +16,10 @@ module ctc_derand #(
     input wire                   s_l1a_valid,
     input wire [`CTC_L1ID_W-1:0] s_l1a_l1id,
 
+    // Released stream requests
+    input wire                        s_str_valid,
+    input wire [`CTC_FRAME_NUM_W-1:0] s_str_num,
+
     // Window records from the matcher
     input  wire                               s_rec_valid,
     output wire                               s_rec_ready,
@@ -26,7 +30,8 @@ module ctc_derand #(
     input  wire                               s_rec_bcid_na,
 
     // Configuration
-    input wire [`CTC_BUSY_THR_W-1:0] i_busy_threshold,
+    input wire [    `CTC_BUSY_THR_W-1:0] i_busy_threshold,
+    input wire [`CTC_STREAM_SLOTS_W-1:0] i_stream_slots,
 
     // Descriptors to the packer
     output wire                      m_desc_valid,
@@ -39,6 +44,7 @@ module ctc_derand #(
     output wire [  `CTC_WIN_MAX-1:0] m_desc_keep,
     output wire [  `CTC_WIN_MAX-1:0] m_desc_xing_only,
     output wire [`CTC_RUN_CNT_W-1:0] m_desc_count,
+    output wire                      m_desc_frame,
 
     // Slot reads from the packer
     input  wire                               s_drd_valid,
@@ -48,9 +54,10 @@ module ctc_derand #(
     output wire [`CTC_REC_W(16*N_BOARDS)-1:0] m_drd_rec,
     output wire [        `CTC_REC_FLAG_W-1:0] m_drd_flags,
 
-    // Slot release from the packer
+    // Slot release and header-0 transfers from the packer
     input wire                      s_free_valid,
     input wire [`CTC_SLOT_ID_W-1:0] s_free_slot,
+    input wire                      s_start_valid,
 
     // Busy
     output wire o_busy,
@@ -68,14 +75,11 @@ module ctc_derand #(
   // ---------------------------------------------------------------------------
   localparam N_CH = 16 * N_BOARDS;
   localparam REC_W = `CTC_REC_W(N_CH);
-  localparam SLOTS = `CTC_SLOTS;
   localparam SLOT_W = `CTC_SLOT_ID_W;
   localparam WIN_MAX = `CTC_WIN_MAX;
   localparam L1ID_W = `CTC_L1ID_W;
-  localparam BCID_W = `CTC_BCID_W;
-  localparam EVF_W = `CTC_EVF_W;
-  localparam COUNT_W = `CTC_RUN_CNT_W;
   localparam FREE_W = SLOT_W + 1;
+  localparam REG_DW = `CTC_REG_DW;
 
   // Slot storage, one record per word. A slot spans 8 words, so the address
   // is the slot and position side by side and needs no adder before the RAM.
@@ -83,182 +87,145 @@ module ctc_derand #(
   localparam STORE_ADDR_W = SLOT_W + 3;
   localparam STORE_DEPTH = 1 << STORE_ADDR_W;
 
-  // Descriptor queue
-  localparam DESC_DEPTH = `CTC_DESC_DEPTH;
-  localparam DESC_SINGLE = `CTC_DESC_SINGLE;
-  localparam DESC_ADDR_W = 7;
-  localparam DESC_COUNT_W = DESC_ADDR_W + 1;
-
-  // L1As between the slot decision and their last record. The matcher holds
-  // up to 16 L1As in its own queue plus those it is reading, so 32 leaves room.
+  // Requests from release to their last record. The matcher holds up to 16
+  // in its own queue plus those it is reading, so 32 leaves room.
   localparam PEND_DEPTH = 32;
   localparam PEND_ADDR_W = 5;
-  localparam PEND_W = 1 + SLOT_W + L1ID_W;
-
-  // The decision for an L1A released in crossing r is taken at (r,9)
-  localparam [`CTC_PHASE_W-1:0] DECIDE_PHASE = 4'd8;
-
-  // ---------------------------------------------------------------------------
-  // Descriptor entry layout
-  // ---------------------------------------------------------------------------
-  // A run entry holds its L1A count in the payload; a slotted entry holds
-  // its window length, kept-record masks and slot there instead.
-  // Bit 0 marks a run entry.
-  localparam D_L1ID_LSB = 1;
-  localparam D_BCID_LSB = D_L1ID_LSB + L1ID_W;
-  localparam D_FLAGS_LSB = D_BCID_LSB + BCID_W;
-  localparam D_PAYLOAD_LSB = D_FLAGS_LSB + EVF_W;
-  localparam DESC_W = D_PAYLOAD_LSB + COUNT_W;
-
-  localparam P_LEN_LSB = 0;
-  localparam P_KEEP_LSB = 3;
-  localparam P_XONLY_LSB = P_KEEP_LSB + WIN_MAX;
-  localparam P_SLOT_LSB = P_XONLY_LSB + WIN_MAX;
-  localparam P_USED = P_SLOT_LSB + SLOT_W;
+  localparam PEND_COUNT_W = PEND_ADDR_W + 1;
 
   // Record fields
   localparam R_COUNT_LSB = `CTC_REC_COUNT_LSB(N_CH);
   localparam R_TRUNC = `CTC_REC_TRUNC(N_CH);
   localparam R_OVF = `CTC_REC_OVF(N_CH);
 
-  // Sized constants
-  localparam [FREE_W-1:0] ALL_FREE = SLOTS;
   localparam [2:0] POS_LIMIT = WIN_MAX;
-  localparam [DESC_COUNT_W-1:0] DESC_FULL = DESC_DEPTH;
-  localparam [DESC_COUNT_W-1:0] DESC_LAST_FREE = DESC_DEPTH - 1;
-  localparam [DESC_COUNT_W-1:0] DESC_RUNS_FROM = DESC_SINGLE;
+  localparam [PEND_COUNT_W-1:0] ONE_PEND = {{PEND_ADDR_W{1'b0}}, 1'b1};
 
   // Status register fields
   localparam S_RUN_LOST = 0;
   localparam S_BUSY = 1;
+  localparam S_STREAM_LOST = 2;
   localparam S_FREE_LSB = 8;
 
   // ---------------------------------------------------------------------------
-  // Helpers
+  // Request queue
   // ---------------------------------------------------------------------------
-  function automatic [SLOT_W-1:0] encode_slot;
-    input [SLOTS-1:0] onehot;
-    integer i;
-    begin
-      encode_slot = {SLOT_W{1'b0}};
-      for (i = 0; i < SLOTS; i = i + 1) begin
-        if (onehot[i]) encode_slot = encode_slot | i[SLOT_W-1:0];
-      end
+  // Requests enter in release order and keep it. A request is decided at the
+  // queue's decision pointer and its records are taken at the read pointer,
+  // so a decision that waits holds back every one behind it.
+  reg  [      L1ID_W-1:0] pend_id_mem         [0:PEND_DEPTH-1];
+  reg  [  PEND_DEPTH-1:0] pend_frame_reg;
+  reg  [  PEND_DEPTH-1:0] pend_drop_reg;
+  reg  [  PEND_DEPTH-1:0] pend_lost_reg;
+  reg  [      SLOT_W-1:0] pend_slot_mem       [0:PEND_DEPTH-1];
+  reg  [ PEND_ADDR_W-1:0] pend_wr_ptr_reg;
+  reg  [ PEND_ADDR_W-1:0] pend_dec_ptr_reg;
+  reg  [ PEND_ADDR_W-1:0] pend_rd_ptr_reg;
+  reg  [PEND_COUNT_W-1:0] pend_count_reg;
+  reg  [PEND_COUNT_W-1:0] pend_wait_count_reg;
+
+  wire                    arrive;
+  wire                    arrive_frame;
+  wire [      L1ID_W-1:0] arrive_id;
+  wire                    undecided;
+  wire                    decide;
+  wire                    take_slot;
+  wire [      SLOT_W-1:0] alloc_slot;
+  wire                    decide_busy;
+  wire                    lost_flag;
+  wire                    pend_valid;
+  wire                    head_frame;
+  wire                    head_drop;
+  wire                    head_lost;
+  wire [      SLOT_W-1:0] head_slot;
+  wire [      L1ID_W-1:0] head_id;
+  wire                    rec_take;
+  wire                    rec_done;
+
+  // A stream request arrives at (r,1) and an L1A at (r,3), never together
+  assign arrive       = rst_n & (s_l1a_valid | s_str_valid);
+  assign arrive_frame = s_str_valid;
+  assign arrive_id    = s_str_valid ? s_str_num : s_l1a_l1id;
+  assign undecided    = pend_wait_count_reg != {PEND_COUNT_W{1'b0}};
+  assign pend_valid   = pend_count_reg != pend_wait_count_reg;
+  assign head_frame   = pend_frame_reg[pend_rd_ptr_reg];
+  assign head_drop    = pend_drop_reg[pend_rd_ptr_reg];
+  assign head_lost    = pend_lost_reg[pend_rd_ptr_reg];
+  assign head_slot    = pend_slot_mem[pend_rd_ptr_reg];
+  assign head_id      = pend_id_mem[pend_rd_ptr_reg];
+
+  always @(posedge clk) begin
+    if (arrive) begin
+      pend_id_mem[pend_wr_ptr_reg]    <= arrive_id;
+      pend_frame_reg[pend_wr_ptr_reg] <= arrive_frame;
     end
-  endfunction
+    if (decide) begin
+      pend_drop_reg[pend_dec_ptr_reg] <= ~take_slot;
+      pend_lost_reg[pend_dec_ptr_reg] <= lost_flag;
+      pend_slot_mem[pend_dec_ptr_reg] <= alloc_slot;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pend_wr_ptr_reg     <= {PEND_ADDR_W{1'b0}};
+      pend_dec_ptr_reg    <= {PEND_ADDR_W{1'b0}};
+      pend_rd_ptr_reg     <= {PEND_ADDR_W{1'b0}};
+      pend_count_reg      <= {PEND_COUNT_W{1'b0}};
+      pend_wait_count_reg <= {PEND_COUNT_W{1'b0}};
+    end else begin
+      if (arrive) pend_wr_ptr_reg <= pend_wr_ptr_reg + 1'b1;
+      if (decide) pend_dec_ptr_reg <= pend_dec_ptr_reg + 1'b1;
+      if (rec_done) pend_rd_ptr_reg <= pend_rd_ptr_reg + 1'b1;
+      pend_count_reg <= pend_count_reg + (arrive ? ONE_PEND : {PEND_COUNT_W{1'b0}}) -
+          (rec_done ? ONE_PEND : {PEND_COUNT_W{1'b0}});
+      pend_wait_count_reg <= pend_wait_count_reg + (arrive ? ONE_PEND : {PEND_COUNT_W{1'b0}}) -
+          (decide ? ONE_PEND : {PEND_COUNT_W{1'b0}});
+    end
+  end
 
   // ---------------------------------------------------------------------------
-  // L1A capture and slot decision
+  // Slot decisions
   // ---------------------------------------------------------------------------
-  reg               l1a_wait_reg;
-  reg  [L1ID_W-1:0] l1a_l1id_reg;
-  reg  [ SLOTS-1:0] free_mask_reg;
-  reg  [FREE_W-1:0] free_count_reg;
-  reg               busy_reg;
-
-  wire              decide;
-  wire              slot_available;
-  wire [ SLOTS-1:0] alloc_onehot;
-  wire [SLOT_W-1:0] alloc_slot;
-  wire              take_slot;
-  wire              decide_busy;
-  wire [ SLOTS-1:0] free_release;
-  wire [ SLOTS-1:0] free_demote;
-  wire [ SLOTS-1:0] free_alloc;
-  wire [ SLOTS-1:0] free_mask_next;
-  wire [FREE_W-1:0] free_count_next;
   wire              demote;
   wire [SLOT_W-1:0] demote_slot;
-  wire [SLOT_W-1:0] head_slot;
+  wire [FREE_W-1:0] free_count;
+  wire              busy;
+  wire              stream_lost;
+  wire [REG_DW-1:0] lost_count;
 
-  assign decide         = l1a_wait_reg & (i_phase == DECIDE_PHASE);
-  assign slot_available = |free_mask_reg;
-  assign alloc_onehot   = free_mask_reg & (~free_mask_reg + {{(SLOTS - 1) {1'b0}}, 1'b1});
-  assign alloc_slot     = encode_slot(alloc_onehot);
-  assign take_slot      = decide & slot_available;
-  assign decide_busy    = decide & ~slot_available;
+  ctc_derand_slots u_slots (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .i_phase         (i_phase),
+      .s_req_valid     (undecided),
+      .s_req_frame     (pend_frame_reg[pend_dec_ptr_reg]),
+      .o_decide        (decide),
+      .o_take          (take_slot),
+      .o_slot          (alloc_slot),
+      .o_busy_event    (decide_busy),
+      .o_lost_flag     (lost_flag),
+      .s_free_valid    (s_free_valid),
+      .s_free_slot     (s_free_slot),
+      .s_demote_valid  (demote),
+      .s_demote_slot   (demote_slot),
+      .s_start_valid   (s_start_valid),
+      .i_busy_threshold(i_busy_threshold),
+      .i_stream_slots  (i_stream_slots),
+      .i_clear         (i_clear),
+      .o_busy          (busy),
+      .o_free_count    (free_count),
+      .o_stream_lost   (stream_lost),
+      .o_lost_count    (lost_count)
+  );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      l1a_wait_reg <= 1'b0;
-    end else if (s_l1a_valid) begin
-      l1a_wait_reg <= 1'b1;
-    end else if (decide) begin
-      l1a_wait_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s_l1a_valid) l1a_l1id_reg <= s_l1a_l1id;
-  end
-
-  // Free slots
-  assign free_alloc = take_slot ? alloc_onehot : {SLOTS{1'b0}};
-  assign free_release = s_free_valid ? ({{(SLOTS - 1) {1'b0}}, 1'b1} << s_free_slot) :
-      {SLOTS{1'b0}};
-  assign free_demote = demote ? ({{(SLOTS - 1) {1'b0}}, 1'b1} << demote_slot) : {SLOTS{1'b0}};
-  assign free_mask_next = (free_mask_reg & ~free_alloc) | free_release | free_demote;
-  assign free_count_next = free_count_reg - {{(FREE_W - 1) {1'b0}}, take_slot} +
-      {{(FREE_W - 1) {1'b0}}, s_free_valid} + {{(FREE_W - 1) {1'b0}}, demote};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      free_mask_reg  <= {SLOTS{1'b1}};
-      free_count_reg <= ALL_FREE;
-      busy_reg       <= 1'b0;
-    end else begin
-      free_mask_reg  <= free_mask_next;
-      free_count_reg <= free_count_next;
-      busy_reg       <= free_count_next <= i_busy_threshold;
-    end
-  end
-
-  assign o_busy = busy_reg & rst_n;
-
-  // ---------------------------------------------------------------------------
-  // Decided L1As awaiting their records
-  // ---------------------------------------------------------------------------
-  reg  [     PEND_W-1:0] pend_mem        [0:PEND_DEPTH-1];
-  reg  [PEND_ADDR_W-1:0] pend_wr_ptr_reg;
-  reg  [PEND_ADDR_W-1:0] pend_rd_ptr_reg;
-  reg  [  PEND_ADDR_W:0] pend_count_reg;
-
-  wire                   pend_valid;
-  wire [     PEND_W-1:0] pend_head;
-  wire                   head_busy;
-  wire [     L1ID_W-1:0] head_l1id;
-  wire                   rec_take;
-  wire                   rec_done;
-
-  assign pend_valid = pend_count_reg != {(PEND_ADDR_W + 1) {1'b0}};
-  assign pend_head  = pend_mem[pend_rd_ptr_reg];
-  assign head_busy  = pend_head[PEND_W-1];
-  assign head_slot  = pend_head[L1ID_W+:SLOT_W];
-  assign head_l1id  = pend_head[0+:L1ID_W];
-
-  always @(posedge clk) begin
-    if (decide) pend_mem[pend_wr_ptr_reg] <= {decide_busy, alloc_slot, l1a_l1id_reg};
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pend_wr_ptr_reg <= {PEND_ADDR_W{1'b0}};
-      pend_rd_ptr_reg <= {PEND_ADDR_W{1'b0}};
-      pend_count_reg  <= {(PEND_ADDR_W + 1) {1'b0}};
-    end else begin
-      if (decide) pend_wr_ptr_reg <= pend_wr_ptr_reg + 1'b1;
-      if (rec_done) pend_rd_ptr_reg <= pend_rd_ptr_reg + 1'b1;
-      pend_count_reg <= pend_count_reg + {{PEND_ADDR_W{1'b0}}, decide} -
-          {{PEND_ADDR_W{1'b0}}, rec_done};
-    end
-  end
+  assign o_busy = busy;
 
   // ---------------------------------------------------------------------------
   // Record intake
   // ---------------------------------------------------------------------------
-  // A record is taken in every cycle after its L1A's slot decision. Record
-  // writes take the storage port first, and a packer read that meets one is
-  // held and done in the next cycle the port is free.
+  // A record is taken in every cycle after its request's slot decision.
+  // Records of a busy L1A or a lost frame are dropped.
   reg  [        2:0] rec_pos_reg;
   reg                acc_nodata_reg;
   reg                acc_dbe_reg;
@@ -299,7 +266,7 @@ module ctc_derand #(
   assign rec_xonly = rec_empty | rec_dbe;
   assign rec_pos_onehot = (rec_pos_reg < POS_LIMIT) ?
       ({{(WIN_MAX - 1) {1'b0}}, 1'b1} << rec_pos_reg) : {WIN_MAX{1'b0}};
-  assign rec_write = rec_take & ~head_busy & rec_keep & (rec_pos_reg < POS_LIMIT);
+  assign rec_write = rec_take & ~head_drop & rec_keep & (rec_pos_reg < POS_LIMIT);
 
   // Header flags over the window; a double-error record adds DBE only
   assign fin_nodata = acc_nodata_reg | rec_nodata;
@@ -334,52 +301,41 @@ module ctc_derand #(
   end
 
   // ---------------------------------------------------------------------------
-  // Slot storage
+  // Slot store
   // ---------------------------------------------------------------------------
-  // The packer waits for each read before it issues the next, so one held
-  // read is enough and a held read never meets a new one.
-  reg                     hold_valid_reg;
-  reg  [STORE_ADDR_W-1:0] hold_addr_reg;
+  // Record writes and packer reads have ports of their own. A slot is read
+  // only after its descriptor is queued, so no read meets a write of its word.
   reg                     drd_valid_reg;
 
   wire                    drd_read;
-  wire                    read_wanted;
-  wire                    read_now;
   wire [STORE_ADDR_W-1:0] write_addr;
   wire [STORE_ADDR_W-1:0] read_addr;
   wire [     STORE_W-1:0] store_rdata;
 
-  assign drd_read    = s_drd_valid & rst_n;
-  assign read_wanted = rst_n & (s_drd_valid | hold_valid_reg);
-  assign read_now    = read_wanted & ~rec_write;
-  assign write_addr  = {head_slot, rec_pos_reg};
-  assign read_addr   = hold_valid_reg ? hold_addr_reg : {s_drd_slot, s_drd_pos};
+  assign drd_read   = s_drd_valid & rst_n;
+  assign write_addr = {head_slot, rec_pos_reg};
+  assign read_addr  = {s_drd_slot, s_drd_pos};
 
-  ctc_ram_sp #(
+  ctc_ram_1r1w #(
       .WIDTH (STORE_W),
       .DEPTH (STORE_DEPTH),
       .ADDR_W(STORE_ADDR_W)
   ) u_store (
       .clk    (clk),
-      .i_en   (read_wanted | rec_write),
       .i_we   (rec_write),
-      .i_addr (rec_write ? write_addr : read_addr),
+      .i_waddr(write_addr),
       .i_wdata({s_rec_flags, s_rec}),
+      .i_re   (drd_read),
+      .i_raddr(read_addr),
       .o_rdata(store_rdata)
   );
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      hold_valid_reg <= 1'b0;
-      drd_valid_reg  <= 1'b0;
+      drd_valid_reg <= 1'b0;
     end else begin
-      hold_valid_reg <= read_wanted & rec_write;
-      drd_valid_reg  <= read_now;
+      drd_valid_reg <= drd_read;
     end
-  end
-
-  always @(posedge clk) begin
-    if (drd_read) hold_addr_reg <= {s_drd_slot, s_drd_pos};
   end
 
   assign m_drd_valid = drd_valid_reg;
@@ -387,254 +343,103 @@ module ctc_derand #(
   assign m_drd_flags = store_rdata[REC_W+:`CTC_REC_FLAG_W];
 
   // ---------------------------------------------------------------------------
-  // Descriptor formation and busy runs
+  // Descriptor queue
   // ---------------------------------------------------------------------------
-  reg  [DESC_COUNT_W-1:0] desc_count_reg;
-  reg  [ DESC_ADDR_W-1:0] desc_wr_ptr_reg;
-  reg                     tail_run_reg;
-  reg  [      L1ID_W-1:0] tail_l1id_reg;
-  reg  [      L1ID_W-1:0] tail_next_reg;
-  reg  [      BCID_W-1:0] tail_bcid_reg;
-  reg  [       EVF_W-1:0] tail_flags_reg;
-  reg  [     COUNT_W-1:0] tail_count_reg;
-  reg                     run_lost_reg;
+  // A lost frame sends no word, so it gets no descriptor
+  wire enq_valid;
+  wire run_lost;
 
-  wire                    event_busy;
-  wire                    queue_high;
-  wire                    queue_full;
-  wire                    tail_joinable;
-  wire                    push_single;
-  wire                    push_run;
-  wire                    join_run;
-  wire                    desc_push;
-  wire [      BCID_W-1:0] event_bcid;
-  wire [       EVF_W-1:0] single_flags;
-  wire [       EVF_W-1:0] busy_flags;
-  wire [     COUNT_W-1:0] single_payload;
-  wire [     COUNT_W-1:0] tail_count_inc;
-  wire [      DESC_W-1:0] single_entry;
-  wire [      DESC_W-1:0] run_entry;
-  wire [      DESC_W-1:0] join_entry;
-  wire                    desc_we;
-  wire [ DESC_ADDR_W-1:0] desc_waddr;
-  wire [      DESC_W-1:0] desc_wdata;
-  wire                    desc_pop;
+  assign enq_valid = rec_done & ~(head_frame & head_drop);
 
-  // Enqueue stage. The queue decisions run one cycle after the last record,
-  // from registers, so the matcher handshake stays out of the run logic.
-  reg                     enq_valid_reg;
-  reg                     enq_busy_reg;
-  reg  [      SLOT_W-1:0] enq_slot_reg;
-  reg  [      L1ID_W-1:0] enq_l1id_reg;
-  reg  [      BCID_W-1:0] enq_bcid_reg;
-  reg                     enq_bcid_na_reg;
-  reg  [             4:0] enq_flags_reg;
-  reg  [     WIN_MAX-1:0] enq_keep_reg;
-  reg  [     WIN_MAX-1:0] enq_xonly_reg;
-  reg  [             2:0] enq_len_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      enq_valid_reg <= 1'b0;
-    end else begin
-      enq_valid_reg <= rec_done;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rec_done) begin
-      enq_busy_reg    <= head_busy;
-      enq_slot_reg    <= head_slot;
-      enq_l1id_reg    <= head_l1id;
-      enq_bcid_reg    <= s_rec_bcid_na ? {BCID_W{1'b0}} : s_rec_bcid;
-      enq_bcid_na_reg <= s_rec_bcid_na;
-      enq_flags_reg   <= {fin_nodata, fin_dbe, fin_sbe, fin_trunc, fin_ovf};
-      enq_keep_reg    <= fin_keep;
-      enq_xonly_reg   <= fin_xonly;
-      enq_len_reg     <= fin_len;
-    end
-  end
-
-  // A slotted event that would take one of the last two entries is sent as a
-  // busy event instead and gives its slot back. This keeps the tail a busy
-  // entry whenever the queue is full, so a busy L1A can always join it.
-  assign demote = enq_valid_reg & ~enq_busy_reg & (desc_count_reg >= DESC_LAST_FREE);
-
-  assign demote_slot = enq_slot_reg;
-  assign event_busy = enq_busy_reg | demote;
-  assign queue_high = desc_count_reg >= DESC_RUNS_FROM;
-  assign queue_full = desc_count_reg == DESC_FULL;
-  assign tail_joinable = tail_run_reg & (enq_l1id_reg == tail_next_reg) & ~(&tail_count_reg);
-
-  assign push_single = enq_valid_reg & (~event_busy | ~queue_high);
-  assign join_run = enq_valid_reg & event_busy & queue_high & (tail_joinable | queue_full);
-  assign push_run = enq_valid_reg & event_busy & queue_high & ~tail_joinable & ~queue_full;
-  assign desc_push = push_single | push_run;
-
-  assign event_bcid = enq_bcid_reg;
-  assign single_flags = event_busy ? busy_flags : {1'b0, enq_bcid_na_reg, enq_flags_reg};
-  assign busy_flags = {1'b1, enq_bcid_na_reg, 5'b00000};
-  assign single_payload = event_busy ? {{(COUNT_W - 1) {1'b0}}, 1'b1} :
-      {{(COUNT_W - P_USED) {1'b0}}, enq_slot_reg, enq_xonly_reg, enq_keep_reg, enq_len_reg};
-  assign tail_count_inc = tail_count_reg + {{(COUNT_W - 1) {1'b0}}, ~(&tail_count_reg)};
-
-  assign single_entry = {single_payload, single_flags, event_bcid, enq_l1id_reg, 1'b0};
-  assign run_entry = {{(COUNT_W - 1) {1'b0}}, 1'b1, busy_flags, event_bcid, enq_l1id_reg, 1'b1};
-  assign join_entry = {tail_count_inc, tail_flags_reg, tail_bcid_reg, tail_l1id_reg, 1'b1};
-
-  // A join rewrites the tail entry in place
-  assign desc_we = rst_n & (desc_push | join_run);
-  assign desc_waddr = join_run ? desc_wr_ptr_reg - 1'b1 : desc_wr_ptr_reg;
-  assign desc_wdata = join_run ? join_entry : (push_run ? run_entry : single_entry);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      desc_count_reg  <= {DESC_COUNT_W{1'b0}};
-      desc_wr_ptr_reg <= {DESC_ADDR_W{1'b0}};
-      tail_run_reg    <= 1'b0;
-    end else begin
-      desc_count_reg <= desc_count_reg + {{(DESC_COUNT_W - 1) {1'b0}}, desc_push} -
-          {{(DESC_COUNT_W - 1) {1'b0}}, desc_pop};
-      if (desc_push) begin
-        desc_wr_ptr_reg <= desc_wr_ptr_reg + 1'b1;
-        tail_run_reg    <= push_run;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (push_run) begin
-      tail_l1id_reg  <= enq_l1id_reg;
-      tail_next_reg  <= enq_l1id_reg + 1'b1;
-      tail_bcid_reg  <= event_bcid;
-      tail_flags_reg <= busy_flags;
-      tail_count_reg <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
-    end else if (join_run) begin
-      tail_next_reg  <= tail_next_reg + 1'b1;
-      tail_count_reg <= tail_count_inc;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Descriptor queue and output stage
-  // ---------------------------------------------------------------------------
-  // The register file output is the packer's descriptor. It is read again
-  // only once the packer has taken it, so it holds in between.
-  reg  [DESC_COUNT_W-1:0] ram_count_reg;
-  reg  [ DESC_ADDR_W-1:0] desc_rd_ptr_reg;
-  reg                     out_valid_reg;
-
-  wire                    desc_re;
-  wire [      DESC_W-1:0] desc_rdata;
-  wire [     COUNT_W-1:0] out_payload;
-  wire                    out_busy;
-
-  assign desc_pop = out_valid_reg & m_desc_ready & rst_n;
-  assign desc_re  = rst_n & (~out_valid_reg | desc_pop) & (ram_count_reg != {DESC_COUNT_W{1'b0}});
-
-  ctc_ram_1r1w #(
-      .WIDTH (DESC_W),
-      .DEPTH (DESC_DEPTH),
-      .ADDR_W(DESC_ADDR_W)
-  ) u_desc (
-      .clk    (clk),
-      .i_we   (desc_we),
-      .i_waddr(desc_waddr),
-      .i_wdata(desc_wdata),
-      .i_re   (desc_re),
-      .i_raddr(desc_rd_ptr_reg),
-      .o_rdata(desc_rdata)
+  ctc_derand_queue u_queue (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_enq_valid     (enq_valid),
+      .s_enq_busy      (head_drop),
+      .s_enq_frame     (head_frame),
+      .s_enq_lost      (head_lost),
+      .s_enq_slot      (head_slot),
+      .s_enq_l1id      (head_id),
+      .s_enq_bcid      (s_rec_bcid),
+      .s_enq_bcid_na   (s_rec_bcid_na & ~head_frame),
+      .s_enq_flags     ({fin_nodata, fin_dbe, fin_sbe, fin_trunc, fin_ovf}),
+      .s_enq_keep      (fin_keep),
+      .s_enq_xing_only (fin_xonly),
+      .s_enq_len       (fin_len),
+      .o_demote        (demote),
+      .o_demote_slot   (demote_slot),
+      .m_desc_valid    (m_desc_valid),
+      .m_desc_ready    (m_desc_ready),
+      .m_desc_l1id     (m_desc_l1id),
+      .m_desc_bcid     (m_desc_bcid),
+      .m_desc_flags    (m_desc_flags),
+      .m_desc_len      (m_desc_len),
+      .m_desc_slot     (m_desc_slot),
+      .m_desc_keep     (m_desc_keep),
+      .m_desc_xing_only(m_desc_xing_only),
+      .m_desc_count    (m_desc_count),
+      .m_desc_frame    (m_desc_frame),
+      .i_clear         (i_clear),
+      .o_run_lost      (run_lost)
   );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ram_count_reg   <= {DESC_COUNT_W{1'b0}};
-      desc_rd_ptr_reg <= {DESC_ADDR_W{1'b0}};
-      out_valid_reg   <= 1'b0;
-    end else begin
-      ram_count_reg <= ram_count_reg + {{(DESC_COUNT_W - 1) {1'b0}}, desc_push} -
-          {{(DESC_COUNT_W - 1) {1'b0}}, desc_re};
-      if (desc_re) desc_rd_ptr_reg <= desc_rd_ptr_reg + 1'b1;
-      if (desc_re) begin
-        out_valid_reg <= 1'b1;
-      end else if (desc_pop) begin
-        out_valid_reg <= 1'b0;
-      end
-    end
-  end
-
-  assign out_payload      = desc_rdata[D_PAYLOAD_LSB+:COUNT_W];
-  assign out_busy         = desc_rdata[D_FLAGS_LSB+`CTC_EVF_BUSY];
-
-  assign m_desc_valid     = out_valid_reg & rst_n;
-  assign m_desc_l1id      = desc_rdata[D_L1ID_LSB+:L1ID_W];
-  assign m_desc_bcid      = desc_rdata[D_BCID_LSB+:BCID_W];
-  assign m_desc_flags     = desc_rdata[D_FLAGS_LSB+:EVF_W];
-  assign m_desc_len       = out_busy ? 3'd0 : out_payload[P_LEN_LSB+:3];
-  assign m_desc_keep      = out_busy ? {WIN_MAX{1'b0}} : out_payload[P_KEEP_LSB+:WIN_MAX];
-  assign m_desc_xing_only = out_busy ? {WIN_MAX{1'b0}} : out_payload[P_XONLY_LSB+:WIN_MAX];
-  assign m_desc_slot      = out_busy ? {SLOT_W{1'b0}} : out_payload[P_SLOT_LSB+:SLOT_W];
-  assign m_desc_count     = out_busy ? out_payload : {{(COUNT_W - 1) {1'b0}}, 1'b1};
-
   // ---------------------------------------------------------------------------
-  // Busy event count and run loss
+  // Busy event count
   // ---------------------------------------------------------------------------
-  reg  [`CTC_REG_DW-1:0] busy_events_reg;
-  wire [`CTC_REG_DW-1:0] busy_events_base;
-  wire [            1:0] busy_events_add;
-  wire [  `CTC_REG_DW:0] busy_events_sum;
+  reg  [REG_DW-1:0] busy_events_reg;
+  wire [REG_DW-1:0] busy_events_base;
+  wire [       1:0] busy_events_add;
+  wire [  REG_DW:0] busy_events_sum;
 
-  assign busy_events_base = i_clear ? {`CTC_REG_DW{1'b0}} : busy_events_reg;
-  assign busy_events_add = {1'b0, decide_busy} + {1'b0, demote};
-  assign busy_events_sum = {1'b0, busy_events_base} + {{(`CTC_REG_DW - 1) {1'b0}}, busy_events_add};
+  assign busy_events_base = i_clear ? {REG_DW{1'b0}} : busy_events_reg;
+  assign busy_events_add  = {1'b0, decide_busy} + {1'b0, demote};
+  assign busy_events_sum  = {1'b0, busy_events_base} + {{(REG_DW - 1) {1'b0}}, busy_events_add};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      busy_events_reg <= {`CTC_REG_DW{1'b0}};
-      run_lost_reg    <= 1'b0;
+      busy_events_reg <= {REG_DW{1'b0}};
     end else begin
-      busy_events_reg <= busy_events_sum[`CTC_REG_DW] ? {`CTC_REG_DW{1'b1}} :
-          busy_events_sum[`CTC_REG_DW-1:0];
-      if (join_run & ~tail_joinable) begin
-        run_lost_reg <= 1'b1;
-      end else if (i_clear) begin
-        run_lost_reg <= 1'b0;
-      end
+      busy_events_reg <= busy_events_sum[REG_DW] ? {REG_DW{1'b1}} : busy_events_sum[REG_DW-1:0];
     end
   end
 
   // ---------------------------------------------------------------------------
   // Status registers
   // ---------------------------------------------------------------------------
-  reg                    reg_ack_reg;
-  reg  [`CTC_REG_DW-1:0] reg_rdata_reg;
+  reg               reg_ack_reg;
+  reg  [REG_DW-1:0] reg_rdata_reg;
 
-  wire                   read_status;
-  wire                   read_busy_events;
-  reg  [`CTC_REG_DW-1:0] status_word;
+  wire              read_status;
+  wire              read_busy_events;
+  wire              read_lost_frames;
+  reg  [REG_DW-1:0] status_word;
 
   assign read_status = i_reg_rd & (i_reg_addr == `CTC_A_READOUT_STATUS);
   assign read_busy_events = i_reg_rd & (i_reg_addr == `CTC_A_BUSY_EVENT_CNT);
+  assign read_lost_frames = i_reg_rd & (i_reg_addr == `CTC_A_STREAM_LOST_CNT);
 
   always @(*) begin
-    status_word                     = {`CTC_REG_DW{1'b0}};
-    status_word[S_RUN_LOST]         = run_lost_reg;
-    status_word[S_BUSY]             = busy_reg;
-    status_word[S_FREE_LSB+:FREE_W] = free_count_reg;
+    status_word                     = {REG_DW{1'b0}};
+    status_word[S_RUN_LOST]         = run_lost;
+    status_word[S_BUSY]             = busy;
+    status_word[S_STREAM_LOST]      = stream_lost;
+    status_word[S_FREE_LSB+:FREE_W] = free_count;
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       reg_ack_reg   <= 1'b0;
-      reg_rdata_reg <= {`CTC_REG_DW{1'b0}};
+      reg_rdata_reg <= {REG_DW{1'b0}};
     end else begin
-      reg_ack_reg <= read_status | read_busy_events;
+      reg_ack_reg <= read_status | read_busy_events | read_lost_frames;
       if (read_status) begin
         reg_rdata_reg <= status_word;
       end else if (read_busy_events) begin
         reg_rdata_reg <= busy_events_reg;
+      end else if (read_lost_frames) begin
+        reg_rdata_reg <= lost_count;
       end else begin
-        reg_rdata_reg <= {`CTC_REG_DW{1'b0}};
+        reg_rdata_reg <= {REG_DW{1'b0}};
       end
     end
   end

@@ -20,6 +20,7 @@ module ctc_pack #(
     input  wire [  `CTC_WIN_MAX-1:0] s_desc_keep,
     input  wire [  `CTC_WIN_MAX-1:0] s_desc_xing_only,
     input  wire [`CTC_RUN_CNT_W-1:0] s_desc_count,
+    input  wire                      s_desc_frame,
 
     // Slot reads
     output wire                               m_drd_valid,
@@ -35,6 +36,9 @@ module ctc_pack #(
     // Slot release
     output wire                      m_free_valid,
     output wire [`CTC_SLOT_ID_W-1:0] m_free_slot,
+
+    // Header-0 transfers
+    output wire m_start_valid,
 
     // Readout stream
     output wire [`CTC_WORD_W-1:0] m_data,
@@ -81,8 +85,10 @@ module ctc_pack #(
   localparam [2:0] S_MAP = 3'd4;
   localparam [2:0] S_TRAILER = 3'd5;
 
-  // Output queue entry: free request, slot, last, word
-  localparam FIFO_W = 1 + SLOT_W + 1 + WORD_W;
+  // Output queue entry: header 0, free request, slot, last, word
+  localparam FIFO_W = 1 + 1 + SLOT_W + 1 + WORD_W;
+  localparam Q_START = FIFO_W - 1;
+  localparam Q_FREE = FIFO_W - 2;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -153,6 +159,7 @@ module ctc_pack #(
   reg  [ L1ID_W-1:0] ev_l1id_reg;
   reg  [ BCID_W-1:0] ev_bcid_reg;
   reg  [  EVF_W-1:0] ev_flags_reg;
+  reg                ev_frame_reg;
   reg  [        2:0] ev_len_reg;
   reg  [ SLOT_W-1:0] ev_slot_reg;
   reg  [COUNT_W-1:0] ev_left_reg;
@@ -241,19 +248,22 @@ module ctc_pack #(
   reg [WORD_W-1:0] word;
   wire [`CTC_SLOT_W-1:0] slot_now;
   wire [L1ID_W-1:0] hdr_l1id;
+  wire hdr_frame;
 
-  assign slot_now = hit_slot[hit_index_reg];
-  assign hdr_l1id = cont_reg ? ev_l1id_reg : s_desc_l1id;
+  assign slot_now  = hit_slot[hit_index_reg];
+  assign hdr_l1id  = cont_reg ? ev_l1id_reg : s_desc_l1id;
+  assign hdr_frame = ~cont_reg & s_desc_frame;
 
   always @(*) begin
     word = {WORD_W{1'b0}};
     case (state_reg)
       S_HDR0: begin
-        word[31:28] = `CTC_WT_HDR0;
+        word[31:28] = hdr_frame ? `CTC_WT_FRAME_HDR0 : `CTC_WT_HDR0;
         word[23:0]  = hdr_l1id;
       end
       S_HDR1: begin
-        word[31:28] = `CTC_WT_HDR1;
+        // A frame's flags carry LOST where an event's carry BUSY
+        word[31:28] = ev_frame_reg ? `CTC_WT_FRAME_HDR1 : `CTC_WT_HDR1;
         word[27:21] = ev_flags_reg;
         word[14:12] = ev_len_reg;
         word[11:0]  = ev_bcid_reg;
@@ -343,6 +353,7 @@ module ctc_pack #(
       ev_l1id_reg  <= s_desc_l1id;
       ev_bcid_reg  <= s_desc_bcid;
       ev_flags_reg <= s_desc_flags;
+      ev_frame_reg <= s_desc_frame;
       ev_len_reg   <= s_desc_len;
       ev_slot_reg  <= s_desc_slot;
       ev_left_reg  <= s_desc_count;
@@ -397,6 +408,7 @@ module ctc_pack #(
   reg               fifo_rd_ptr_reg;
   reg               free_valid_reg;
   reg  [SLOT_W-1:0] free_slot_reg;
+  reg               start_valid_reg;
 
   wire              fifo_push;
   wire              fifo_pop;
@@ -404,9 +416,10 @@ module ctc_pack #(
   wire [FIFO_W-1:0] fifo_head;
   wire              free_request;
 
-  assign free_request = (state_reg == S_TRAILER) & ~ev_flags_reg[`CTC_EVF_BUSY];
+  // Every frame holds a slot, whatever its bit 6 says
+  assign free_request = (state_reg == S_TRAILER) & (ev_frame_reg | ~ev_flags_reg[`CTC_EVF_BUSY]);
   assign fifo_push = advance;
-  assign fifo_in = {free_request, ev_slot_reg, state_reg == S_TRAILER, word};
+  assign fifo_in = {state_reg == S_HDR0, free_request, ev_slot_reg, state_reg == S_TRAILER, word};
   assign fifo_head = fifo_mem[fifo_rd_ptr_reg];
   assign fifo_pop = m_data_valid & m_data_ready;
 
@@ -420,11 +433,13 @@ module ctc_pack #(
       fifo_rd_ptr_reg <= 1'b0;
       fifo_count_reg  <= 2'd0;
       free_valid_reg  <= 1'b0;
+      start_valid_reg <= 1'b0;
     end else begin
       if (fifo_push) fifo_wr_ptr_reg <= ~fifo_wr_ptr_reg;
       if (fifo_pop) fifo_rd_ptr_reg <= ~fifo_rd_ptr_reg;
-      fifo_count_reg <= fifo_count_reg + {1'b0, fifo_push} - {1'b0, fifo_pop};
-      free_valid_reg <= fifo_pop & fifo_head[FIFO_W-1];
+      fifo_count_reg  <= fifo_count_reg + {1'b0, fifo_push} - {1'b0, fifo_pop};
+      free_valid_reg  <= fifo_pop & fifo_head[Q_FREE];
+      start_valid_reg <= fifo_pop & fifo_head[Q_START];
     end
   end
 
@@ -432,10 +447,11 @@ module ctc_pack #(
     if (fifo_pop) free_slot_reg <= fifo_head[WORD_W+1+:SLOT_W];
   end
 
-  assign m_data       = fifo_head[WORD_W-1:0];
-  assign m_data_last  = fifo_head[WORD_W];
-  assign m_data_valid = (fifo_count_reg != 2'd0) & rst_n;
-  assign m_free_valid = free_valid_reg;
-  assign m_free_slot  = free_slot_reg;
+  assign m_data        = fifo_head[WORD_W-1:0];
+  assign m_data_last   = fifo_head[WORD_W];
+  assign m_data_valid  = (fifo_count_reg != 2'd0) & rst_n;
+  assign m_free_valid  = free_valid_reg;
+  assign m_free_slot   = free_slot_reg;
+  assign m_start_valid = start_valid_reg;
 
 endmodule

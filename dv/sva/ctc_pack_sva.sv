@@ -4,8 +4,7 @@
 `include "ctc_defs.vh"
 
 module ctc_pack_sva #(
-    parameter N_BOARDS         = 16,
-    parameter READ_LATENCY_MAX = 5
+    parameter N_BOARDS = 16
 ) (
     input wire                    clk,
     input wire                    rst_n,
@@ -13,9 +12,12 @@ module ctc_pack_sva #(
     input wire                    s_desc_ready,
     input wire [`CTC_WIN_MAX-1:0] s_desc_keep,
     input wire [  `CTC_EVF_W-1:0] s_desc_flags,
+    input wire [`CTC_RUN_CNT_W-1:0] s_desc_count,
+    input wire                    s_desc_frame,
     input wire                    m_drd_valid,
     input wire                    s_drd_valid,
     input wire                    m_free_valid,
+    input wire                    m_start_valid,
     input wire [ `CTC_WORD_W-1:0] m_data,
     input wire                    m_data_valid,
     input wire                    m_data_last,
@@ -29,6 +31,17 @@ module ctc_pack_sva #(
 );
 
   localparam [2:0] S_XING = 3'd2;
+
+  // The first word after a trailer is a header 0; map words can look like one
+  logic in_header_slot;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_header_slot <= 1'b1;
+    end else if (m_data_valid && m_data_ready) begin
+      in_header_slot <= m_data_last;
+    end
+  end
   localparam [2:0] S_HIT = 3'd3;
   localparam [2:0] S_MAP = 3'd4;
 
@@ -72,16 +85,10 @@ module ctc_pack_sva #(
   // ---------------------------------------------------------------------------
   // Slot reads and release
   // ---------------------------------------------------------------------------
-  // A read that meets a record write in the slot store is held there
+  // The slot store has a read port of its own
   a_read_answered :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_drd_valid |-> ##[1:READ_LATENCY_MAX] s_drd_valid)
-  else $error("ctc_pack: slot read not answered within %0d cycles", READ_LATENCY_MAX);
-
-  a_one_read_open :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_drd_valid |=> !m_drd_valid until s_drd_valid)
-  else $error("ctc_pack: slot read issued before the previous one was answered");
+  assert property (@(posedge clk) disable iff (!rst_n) m_drd_valid |=> s_drd_valid)
+  else $error("ctc_pack: slot read not answered in the next cycle");
 
   a_record_present :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -104,8 +111,29 @@ module ctc_pack_sva #(
 
   a_busy_no_records :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_desc_valid && s_desc_ready && s_desc_flags[`CTC_EVF_BUSY] |-> s_desc_keep == 5'd0)
+      s_desc_valid && s_desc_ready && s_desc_flags[`CTC_EVF_BUSY] && !s_desc_frame |->
+      s_desc_keep == 5'd0)
   else $error("ctc_pack: busy descriptor with records");
+
+  a_frame_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_desc_valid && s_desc_frame |-> s_desc_count == 32'd1)
+  else $error("ctc_pack: frame descriptor with a count of %0d", s_desc_count);
+
+  // ---------------------------------------------------------------------------
+  // Header-0 transfers
+  // ---------------------------------------------------------------------------
+  a_start_after_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_start_valid == $past(
+      m_data_valid && m_data_ready && (m_data[31:28] == `CTC_WT_HDR0 ||
+      m_data[31:28] == `CTC_WT_FRAME_HDR0) && in_header_slot
+  ))
+  else $error("ctc_pack: start pulse does not follow a header 0");
+
+  a_reset_no_start :
+  assert property (@(posedge clk) !rst_n |=> !m_start_valid)
+  else $error("ctc_pack: start pulse after reset");
 
 endmodule
 
@@ -118,9 +146,12 @@ bind ctc_pack ctc_pack_sva #(
     .s_desc_ready  (s_desc_ready),
     .s_desc_keep   (s_desc_keep),
     .s_desc_flags  (s_desc_flags),
+    .s_desc_count  (s_desc_count),
+    .s_desc_frame  (s_desc_frame),
     .m_drd_valid   (m_drd_valid),
     .s_drd_valid   (s_drd_valid),
     .m_free_valid  (m_free_valid),
+    .m_start_valid (m_start_valid),
     .m_data        (m_data),
     .m_data_valid  (m_data_valid),
     .m_data_last   (m_data_last),

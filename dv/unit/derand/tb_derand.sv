@@ -26,6 +26,7 @@ module tb_derand #(
 
   localparam [15:0] A_STATUS = `CTC_A_READOUT_STATUS;
   localparam [15:0] A_BUSY_CNT = `CTC_A_BUSY_EVENT_CNT;
+  localparam [15:0] A_LOST_CNT = `CTC_A_STREAM_LOST_CNT;
 
   typedef logic [REC_W-1:0] rec_t;
 
@@ -83,6 +84,7 @@ module tb_derand #(
   wire  [      4:0] desc_keep;
   wire  [      4:0] desc_xing_only;
   wire  [     31:0] desc_count;
+  wire              desc_frame;
   wire              drd_valid;
   wire  [      3:0] drd_slot;
   wire  [      2:0] drd_pos;
@@ -91,6 +93,10 @@ module tb_derand #(
   wire  [      2:0] drsp_flags;
   wire              free_valid;
   wire  [      3:0] free_slot;
+  wire              start_valid;
+  logic             str_valid = 1'b0;
+  logic [     23:0] str_num = '0;
+  logic [      4:0] stream_slots = 5'd8;
   wire              busy;
   logic             clear = 1'b0;
   logic             reg_rd = 1'b0;
@@ -110,6 +116,8 @@ module tb_derand #(
       .i_phase         (phase),
       .s_l1a_valid     (l1a_valid),
       .s_l1a_l1id      (l1a_l1id),
+      .s_str_valid     (str_valid),
+      .s_str_num       (str_num),
       .s_rec_valid     (rec_valid),
       .s_rec_ready     (rec_ready),
       .s_rec           (rec_data),
@@ -118,6 +126,7 @@ module tb_derand #(
       .s_rec_bcid      (rec_bcid),
       .s_rec_bcid_na   (rec_bcid_na),
       .i_busy_threshold(threshold),
+      .i_stream_slots  (stream_slots),
       .m_desc_valid    (desc_valid),
       .m_desc_ready    (desc_ready),
       .m_desc_l1id     (desc_l1id),
@@ -128,6 +137,7 @@ module tb_derand #(
       .m_desc_keep     (desc_keep),
       .m_desc_xing_only(desc_xing_only),
       .m_desc_count    (desc_count),
+      .m_desc_frame    (desc_frame),
       .s_drd_valid     (drd_valid),
       .s_drd_slot      (drd_slot),
       .s_drd_pos       (drd_pos),
@@ -136,6 +146,7 @@ module tb_derand #(
       .m_drd_flags     (drsp_flags),
       .s_free_valid    (free_valid),
       .s_free_slot     (free_slot),
+      .s_start_valid   (start_valid),
       .o_busy          (busy),
       .i_clear         (clear),
       .i_reg_rd        (reg_rd),
@@ -159,6 +170,7 @@ module tb_derand #(
       .s_desc_keep     (desc_keep),
       .s_desc_xing_only(desc_xing_only),
       .s_desc_count    (desc_count),
+      .s_desc_frame    (desc_frame),
       .m_drd_valid     (drd_valid),
       .m_drd_slot      (drd_slot),
       .m_drd_pos       (drd_pos),
@@ -167,6 +179,7 @@ module tb_derand #(
       .s_drd_flags     (drsp_flags),
       .m_free_valid    (free_valid),
       .m_free_slot     (free_slot),
+      .m_start_valid   (start_valid),
       .m_data          (data),
       .m_data_valid    (data_valid),
       .m_data_last     (data_last),
@@ -945,14 +958,6 @@ module tb_derand #(
         waiting == null && !data_valid;
   endfunction
 
-  // The record source here can offer records in every cycle for longer than
-  // the matcher can, so the slot read latency bound of the matcher and
-  // derandomizer together does not apply. The derandomizer's checker still
-  // requires a held read to be done in the first cycle without a write.
-  initial begin
-    $assertoff(0, tb_derand.u_pack.u_ctc_pack_sva.a_read_answered);
-  end
-
   initial begin
     configure();
     $display("TEST STARTED tb_derand mode=%s N_BOARDS=%0d", mode, N_BOARDS);
@@ -961,7 +966,8 @@ module tb_derand #(
     reset_cycles_left = 4;
     repeat (6) @(posedge clk);
     read_and_wait("unowned 0x0227", 16'h0227, 0, 16'h0, 16'h0, 0);
-    read_and_wait("unowned 0x022A", 16'h022A, 0, 16'h0, 16'h0, 0);
+    read_and_wait("unowned 0x022B", 16'h022B, 0, 16'h0, 16'h0, 0);
+    read_and_wait("STREAM_LOST_CNT after reset", A_LOST_CNT, 1, 16'h0, 16'hFFFF, 0);
 
     traffic_on = 1;
     fork

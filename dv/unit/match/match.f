@@ -5,6 +5,8 @@ rtl/ctc_ram_sp.v
 rtl/ctc_ram_1r1w.v
 rtl/ctc_l1buf.v
 rtl/ctc_match.v
+rtl/ctc_derand_slots.v
+rtl/ctc_derand_queue.v
 rtl/ctc_derand.v
 rtl/ctc_pack.v
 dv/sva/ctc_ram_sp_sva.sv

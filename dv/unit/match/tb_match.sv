@@ -134,6 +134,7 @@ module tb_match #(
   wire [  `CTC_WIN_MAX-1:0] desc_keep;
   wire [  `CTC_WIN_MAX-1:0] desc_xing_only;
   wire [`CTC_RUN_CNT_W-1:0] desc_count;
+  wire                      desc_frame;
   wire                      drd_valid;
   wire [`CTC_SLOT_ID_W-1:0] drd_slot;
   wire [               2:0] drd_pos;
@@ -142,6 +143,7 @@ module tb_match #(
   wire [               2:0] drsp_flags;
   wire                      free_valid;
   wire [`CTC_SLOT_ID_W-1:0] free_slot;
+  wire                      start_valid;
   wire                      derand_busy;
   wire                      derand_ack;
   wire [   `CTC_REG_DW-1:0] derand_rdata;
@@ -166,6 +168,8 @@ module tb_match #(
           .i_phase         (derand_phase),
           .s_l1a_valid     (l1a_valid),
           .s_l1a_l1id      (`CTC_L1ID_W'(n_l1a)),
+          .s_str_valid     (1'b0),
+          .s_str_num       ({`CTC_FRAME_NUM_W{1'b0}}),
           .s_rec_valid     (out_valid),
           .s_rec_ready     (derand_ready),
           .s_rec           (out_rec),
@@ -174,6 +178,7 @@ module tb_match #(
           .s_rec_bcid      (out_bcid),
           .s_rec_bcid_na   (out_bcid_na),
           .i_busy_threshold(`CTC_BUSY_THR_W'(2)),
+          .i_stream_slots  (`CTC_STREAM_SLOTS_W'(8)),
           .m_desc_valid    (desc_valid),
           .m_desc_ready    (desc_ready),
           .m_desc_l1id     (desc_l1id),
@@ -184,6 +189,7 @@ module tb_match #(
           .m_desc_keep     (desc_keep),
           .m_desc_xing_only(desc_xing_only),
           .m_desc_count    (desc_count),
+          .m_desc_frame    (desc_frame),
           .s_drd_valid     (drd_valid),
           .s_drd_slot      (drd_slot),
           .s_drd_pos       (drd_pos),
@@ -192,6 +198,7 @@ module tb_match #(
           .m_drd_flags     (drsp_flags),
           .s_free_valid    (free_valid),
           .s_free_slot     (free_slot),
+          .s_start_valid   (start_valid),
           .o_busy          (derand_busy),
           .i_clear         (1'b0),
           .i_reg_rd        (1'b0),
@@ -215,6 +222,7 @@ module tb_match #(
           .s_desc_keep     (desc_keep),
           .s_desc_xing_only(desc_xing_only),
           .s_desc_count    (desc_count),
+          .s_desc_frame    (desc_frame),
           .m_drd_valid     (drd_valid),
           .m_drd_slot      (drd_slot),
           .m_drd_pos       (drd_pos),
@@ -223,6 +231,7 @@ module tb_match #(
           .s_drd_flags     (drsp_flags),
           .m_free_valid    (free_valid),
           .m_free_slot     (free_slot),
+          .m_start_valid   (start_valid),
           .m_data          (data),
           .m_data_valid    (data_valid),
           .m_data_last     (data_last),
