@@ -133,8 +133,9 @@ module ctc_derand_sva #(
   // Frames
   // ---------------------------------------------------------------------------
   a_frames_held_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      frames_held_reg == $countones(frame_mask_reg))
+  assert property (@(posedge clk) disable iff (!rst_n) frames_held_reg == $countones(
+      frame_mask_reg
+  ))
   else $error("ctc_derand: %0d frames counted, mask %b", frames_held_reg, frame_mask_reg);
 
   a_frame_slot_used :
@@ -142,8 +143,11 @@ module ctc_derand_sva #(
   else $error("ctc_derand: frame slot counted free");
 
   a_frames_within_limit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      take_frame |=> $countones(frame_mask_reg) <= $past(i_stream_slots))
+  assert property (@(posedge clk) disable iff (!rst_n) take_frame |=> $countones(
+      frame_mask_reg
+  ) <= $past(
+      i_stream_slots
+  ))
   else $error("ctc_derand: frames hold more slots than STREAM_SLOTS");
 
   a_lost_only_on_frame :
@@ -152,10 +156,17 @@ module ctc_derand_sva #(
   else $error("ctc_derand: lost frame without a stream decision");
 
   a_lost_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) && !$past(i_clear) |->
-      lost_count_reg == $past(lost_count_reg) +
-      {15'd0, $past(frame_lost) && $past(lost_count_reg) != 16'hFFFF})
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !$past(
+      i_clear
+  ) |-> lost_count_reg == $past(
+      lost_count_reg
+  ) + {15'd0, $past(
+      frame_lost
+  ) && $past(
+      lost_count_reg
+  ) != 16'hFFFF})
   else $error("ctc_derand: STREAM_LOST_CNT moved without a lost frame");
 
   a_frame_entry_single :

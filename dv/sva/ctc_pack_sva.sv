@@ -6,28 +6,28 @@
 module ctc_pack_sva #(
     parameter N_BOARDS = 16
 ) (
-    input wire                    clk,
-    input wire                    rst_n,
-    input wire                    s_desc_valid,
-    input wire                    s_desc_ready,
-    input wire [`CTC_WIN_MAX-1:0] s_desc_keep,
-    input wire [  `CTC_EVF_W-1:0] s_desc_flags,
+    input wire                      clk,
+    input wire                      rst_n,
+    input wire                      s_desc_valid,
+    input wire                      s_desc_ready,
+    input wire [  `CTC_WIN_MAX-1:0] s_desc_keep,
+    input wire [    `CTC_EVF_W-1:0] s_desc_flags,
     input wire [`CTC_RUN_CNT_W-1:0] s_desc_count,
-    input wire                    s_desc_frame,
-    input wire                    m_drd_valid,
-    input wire                    s_drd_valid,
-    input wire                    m_free_valid,
-    input wire                    m_start_valid,
-    input wire [ `CTC_WORD_W-1:0] m_data,
-    input wire                    m_data_valid,
-    input wire                    m_data_last,
-    input wire                    m_data_ready,
-    input wire [             2:0] state_reg,
-    input wire [             1:0] fifo_count_reg,
-    input wire                    fifo_push,
-    input wire                    fifo_pop,
-    input wire                    rec_here_reg,
-    input wire [            31:0] enc_lowest
+    input wire                      s_desc_frame,
+    input wire                      m_drd_valid,
+    input wire                      s_drd_valid,
+    input wire                      m_free_valid,
+    input wire                      m_start_valid,
+    input wire [   `CTC_WORD_W-1:0] m_data,
+    input wire                      m_data_valid,
+    input wire                      m_data_last,
+    input wire                      m_data_ready,
+    input wire [               2:0] state_reg,
+    input wire [               1:0] fifo_count_reg,
+    input wire                      fifo_push,
+    input wire                      fifo_pop,
+    input wire                      rec_here_reg,
+    input wire [              31:0] enc_lowest
 );
 
   localparam [2:0] S_XING = 3'd2;
@@ -124,8 +124,7 @@ module ctc_pack_sva #(
   // Header-0 transfers
   // ---------------------------------------------------------------------------
   a_start_after_header :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_start_valid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) m_start_valid == $past(
       m_data_valid && m_data_ready && (m_data[31:28] == `CTC_WT_HDR0 ||
       m_data[31:28] == `CTC_WT_FRAME_HDR0) && in_header_slot
   ))

@@ -50,6 +50,13 @@ module tb_derand #(
   int unsigned       l1id_start;
   bit                ecr_jump;
   bit                run_lost_test;  // ECR storm in a stall, structure checks only
+  int                stream_every;  // crossings between stream requests, 0 for none
+  bit                l1a_on;  // L1As released at all
+  bit                slots_vary;  // STREAM_SLOTS changed during the run
+  int                stream_slots_set;
+  int unsigned       frame_start;
+  bit                check_due;  // no gap while a descriptor waits or a word is due
+  bit                hover_limit;  // after the stall, ready only while 112 requests wait
 
   // ---------------------------------------------------------------------------
   // Clock, reset and time base
@@ -209,6 +216,18 @@ module tb_derand #(
   int ecr_checks = 0;
   int intake_checks = 0;
   int reads_met = 0;
+  int frames_sent = 0;
+  int frames_flagged = 0;
+  int lost_by_share = 0;
+  int lost_by_slots = 0;
+  int lost_by_limit = 0;
+  int lost_model = 0;
+  int frame_then_l1a = 0;
+  int due_checks = 0;
+  int waiting_peak = 0;
+  int clears_at_decision = 0;
+  int limit_edge_taken = 0;
+  int limit_edge_lost = 0;
 
   task automatic fail(input string text);
     errors++;
@@ -228,6 +247,9 @@ module tb_derand #(
     logic               bcid_na;
     longint             start;
     bit                 busy;
+    bit                 frame;
+    bit                 lost;
+    bit                 decided;
     bit                 post_jump;
     logic        [31:0] words     [$];
   endclass
@@ -317,9 +339,14 @@ module tb_derand #(
       end
     end
     it.words.delete();
-    it.words.push_back({4'hA, 4'h0, it.l1id[23:0]});
-    w = {4'hB, 1'b0, it.bcid_na, nodata, dbe, sbe, trunc, ovf, 6'b0, it.win_len[2:0], 12'b0};
-    if (!it.bcid_na) w[11:0] = it.bcid;
+    if (it.frame) begin
+      it.words.push_back({4'h9, 4'h0, it.l1id[23:0]});
+      w = {4'hD, it.lost, 1'b0, nodata, dbe, sbe, trunc, ovf, 6'b0, it.win_len[2:0], it.bcid};
+    end else begin
+      it.words.push_back({4'hA, 4'h0, it.l1id[23:0]});
+      w = {4'hB, 1'b0, it.bcid_na, nodata, dbe, sbe, trunc, ovf, 6'b0, it.win_len[2:0], 12'b0};
+      if (!it.bcid_na) w[11:0] = it.bcid;
+    end
     it.words.push_back(w);
     for (int p = 0; p < it.win_len; p++) begin
       rec_t r;
@@ -382,9 +409,15 @@ module tb_derand #(
   // ---------------------------------------------------------------------------
   l1a_item match_q[$];  // released, records not all sent
   l1a_item expect_q[$];  // decided, words not all seen
-  l1a_item waiting = null;  // released, not yet decided
-  longint free_q[$];  // trailer transfers of slotted events
+  l1a_item undecided_q[$];  // released, not yet decided
+  longint free_q[$];  // trailer transfers of slotted events and frames
+  bit free_frame_q[$];  // whether each of them was a frame
+  longint start_q[$];  // header-0 transfers
   int in_use = 0;
+  int frames_in_use = 0;
+  longint waiting_requests = 0;
+  bit lost_pending = 0;
+  bit stream_lost_flag = 0;
   int free_hist[3];
   int thr_hist[3];
   longint last_trailer = -100;
@@ -404,7 +437,10 @@ module tb_derand #(
 
   // L1A source state
   int unsigned next_l1id;
+  int unsigned next_frame;
   int xing_to_next = 1;
+  int xing_to_frame = 1;
+  int last_frame_phase_cycle = -1;
   bit traffic_on = 0;
   bit force_l1a = 0;
 
@@ -428,8 +464,18 @@ module tb_derand #(
     match_q.delete();
     expect_q.delete();
     free_q.delete();
-    waiting = null;
+    free_frame_q.delete();
+    start_q.delete();
+    undecided_q.delete();
     in_use = 0;
+    frames_in_use = 0;
+    waiting_requests = 0;
+    lost_pending = 0;
+    stream_lost_flag = 0;
+    lost_model = 0;
+    headers_owed = 0;
+    port_in_event = 0;
+    due_reg = 0;
     cur = null;
     word_index = 0;
     prev_valid = 0;
@@ -466,16 +512,24 @@ module tb_derand #(
     // Slots released two or more cycles ago count again
     while (free_q.size() > 0 && free_q[0] <= cycle - 2) begin
       void'(free_q.pop_front());
+      if (free_frame_q.pop_front()) frames_in_use--;
       in_use--;
+    end
+    while (start_q.size() > 0 && start_q[0] <= cycle - 2) begin
+      void'(start_q.pop_front());
+      waiting_requests--;
     end
 
     check_busy();
     check_intake();
     decide();
     monitor_output();
+    check_due_word();
     drive_matcher();
+    drive_stream();
     drive_l1a();
     drive_ready();
+    drive_slots();
     watch_register();
 
     phase <= (phase == 4'd9) ? 4'd0 : phase + 4'd1;
@@ -489,9 +543,11 @@ module tb_derand #(
       flush_model();
       reg_busy = 0;
       resets_done++;
-      force_l1a = 1;
+      force_l1a = l1a_on;
       next_l1id = 0;
+      next_frame = 0;
       xing_to_next = 1;
+      xing_to_frame = 1;
     end
   endtask
 
@@ -523,42 +579,86 @@ module tb_derand #(
   // A record whose L1A has its slot decision is taken in the cycle it is
   // offered, whatever the packer does
   task automatic check_intake();
-    if (!rec_valid || match_q.size() == 0 || match_q[0] == waiting) return;
+    if (!rec_valid || match_q.size() == 0 || !match_q[0].decided) return;
     intake_checks++;
-    if (!rec_ready) fail($sformatf("record of L1ID %0d held back after the decision", match_q[0].l1id));
+    if (!rec_ready)
+      fail($sformatf("record of %s %0d held back after the decision",
+                     match_q[0].frame ? "frame" : "L1ID", match_q[0].l1id));
   endtask
 
-  // Slot decision at (r,9)
+  // Slot decisions in release order, an L1A at (r,9) and a frame at (r,2)
   task automatic decide();
-    if (phase != 4'd8 || waiting == null) return;
+    l1a_item it;
+    bit share_ok, free_ok, limit_ok;
+    // A clear empties the lost count and flag, and a loss in its cycle counts
+    if (clear) begin
+      lost_model = 0;
+      stream_lost_flag = 0;
+    end
+    if (undecided_q.size() == 0) return;
+    it = undecided_q[0];
+    if (phase != (it.frame ? 4'd1 : 4'd8)) return;
+    void'(undecided_q.pop_front());
+    it.decided = 1;
+    if (it.frame) begin
+      share_ok = frames_in_use < stream_slots;
+      free_ok  = in_use < SLOTS;
+      limit_ok = waiting_requests < 112;
+      if (share_ok && free_ok && waiting_requests == 111) limit_edge_taken++;
+      if (share_ok && free_ok && waiting_requests == 112) limit_edge_lost++;
+      if (share_ok && free_ok && limit_ok) begin
+        it.lost = lost_pending;
+        lost_pending = 0;
+        in_use++;
+        frames_in_use++;
+        waiting_requests++;
+        build_slotted(it);
+        expect_q.push_back(it);
+      end else begin
+        // Records are dropped and no word is sent
+        if (!share_ok) lost_by_share++;
+        else if (!free_ok) lost_by_slots++;
+        else lost_by_limit++;
+        lost_pending = 1;
+        stream_lost_flag = 1;
+        if (lost_model < 65535) lost_model++;
+      end
+      return;
+    end
     // Coverage of decisions next to a release while every slot was in use
     if (cycle - last_trailer <= 3 && in_use + int'(cycle - last_trailer >= 2) == SLOTS)
       near_free[int'(cycle-last_trailer)]++;
     if (in_use < SLOTS) begin
-      waiting.busy = 0;
+      it.busy = 0;
       in_use++;
-      build_slotted(waiting);
+      build_slotted(it);
     end else begin
-      waiting.busy = 1;
-      build_busy(waiting);
+      it.busy = 1;
+      build_busy(it);
       if (busy_model_count < 65535) busy_model_count++;
     end
-    expect_q.push_back(waiting);
-    waiting = null;
+    waiting_requests++;
+    if (waiting_requests > waiting_peak) waiting_peak = int'(waiting_requests);
+    expect_q.push_back(it);
   endtask
 
   // Compare every transferred word with the model
   task automatic monitor_output();
     logic [31:0] want;
     bit is_last;
-    // A slot read held for a record write may open one gap per cycle held
+    // Slot reads are never held, so an event has no gap while ready is high
     if (check_rate && cur != null && data_ready && !data_valid) begin
       rate_gaps++;
-      if (rate_gaps > read_held_cycles) fail("packer gap inside an event");
+      fail("packer gap inside an event");
     end else if (check_rate && cur != null && data_ready) begin
       rate_checks++;
     end
     if (!(data_valid && data_ready)) return;
+    if (port_in_event == 0) begin
+      start_q.push_back(cycle);
+      headers_owed--;
+    end
+    port_in_event = !data_last;
     if (run_lost_test) begin
       monitor_structure();
       return;
@@ -601,8 +701,11 @@ module tb_derand #(
     if (is_last) begin
       if (cur.busy) events_busy++;
       else begin
-        events_slotted++;
+        if (cur.frame) frames_sent++;
+        else events_slotted++;
+        if (cur.frame && cur.lost) frames_flagged++;
         free_q.push_back(cycle);
+        free_frame_q.push_back(cur.frame);
         last_trailer = cycle;
       end
       prev_valid = 1;
@@ -631,26 +734,51 @@ module tb_derand #(
       if (seen_event_busy && word_index != 2) fail("busy event with records");
       seen_events++;
       if (seen_event_busy) seen_busy++;
-      else free_q.push_back(cycle);
+      else begin
+        free_q.push_back(cycle);
+        free_frame_q.push_back(0);
+      end
       word_index = 0;
     end else begin
       word_index++;
     end
   endtask
 
-  // Cycles in which a slot read has waited beyond the next cycle
+  // Every slot read is answered in the next cycle, record write or not
   bit read_open = 0;
   int rate_gaps = 0;
   int read_held_cycles = 0;
+  int reads_checked = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       read_open <= 0;
     end else begin
-      if (read_open && !drsp_valid) read_held_cycles++;
-      read_open <= drd_valid || (read_open && !drsp_valid);
+      if (read_open) reads_checked++;
+      if (read_open && !drsp_valid) begin
+        read_held_cycles++;
+        fail("slot read not answered in the next cycle");
+      end
+      if (!read_open && drsp_valid) fail("slot answer without a read");
+      read_open <= drd_valid;
     end
   end
+
+  // Descriptors taken and header-0 words owed for them, seen at the ports
+  longint headers_owed = 0;
+  bit port_in_event = 0;
+  bit due_reg = 0;
+
+  // With ready high, a word leaves in every cycle after one in which a
+  // descriptor waited, a header was owed or an event was open
+  task automatic check_due_word();
+    if (check_due && due_reg && data_ready) begin
+      due_checks++;
+      if (!data_valid) fail("m_data_valid low while a word is due");
+    end
+    if (desc_valid && desc_ready) headers_owed += desc_count;
+    due_reg = desc_valid || headers_owed > 0 || port_in_event;
+  endtask
 
   // Coverage probes only, never an expected value
   always @(posedge clk) if (rst_n && u_derand.demote) demotions++;
@@ -683,7 +811,7 @@ module tb_derand #(
     rec_flags   <= it.flags[send_index];
     rec_last    <= send_index == it.win_len - 1;
     rec_bcid    <= it.bcid;
-    rec_bcid_na <= it.bcid_na;
+    rec_bcid_na <= it.frame ? 1'($urandom) : it.bcid_na;
   endtask
 
   // L1A release at (r,3), where the phase input reads 2
@@ -694,6 +822,7 @@ module tb_derand #(
     l1a_l1id  <= 24'($urandom);
     if (phase != 4'd1) return;
     if (!traffic_on && !force_l1a) return;
+    if (!l1a_on) return;
     if (!force_l1a) begin
       xing_to_next--;
       if (xing_to_next > 0) return;
@@ -701,6 +830,8 @@ module tb_derand #(
     end
     force_l1a = 0;
     xing_to_next = $urandom_range(gap_min, gap_max);
+    // Sparser L1As once the limit is reached, so freed slots stay free longer
+    if (hover_limit && cycle >= stall_to) xing_to_next = $urandom_range(2, 4);
     if (poisson) begin
       // 1 MHz mean rate, 40 crossings, at least 2 crossings apart
       real u;
@@ -722,8 +853,9 @@ module tb_derand #(
     it.bcid_na = it.flags[it.win_pre][F_NODATA];
     it.start = cycle + $urandom_range(1, 24);
     match_q.push_back(it);
-    waiting = it;
+    undecided_q.push_back(it);
     released++;
+    if (cycle - last_frame_cycle == 2) frame_then_l1a++;
     l1a_valid <= 1'b1;
     l1a_l1id  <= it.l1id[23:0];
     // Event counter, with the ECR of the jump test after L1ID 1004
@@ -733,6 +865,46 @@ module tb_derand #(
     else next_l1id = (next_l1id + 1) & L1ID_MASK;
   endtask
 
+  // Stream request at (r,1), where the phase input reads 0
+  longint last_frame_cycle = -100;
+  int frames_released = 0;
+  int n_frames;
+
+  task automatic drive_stream();
+    l1a_item it;
+    str_valid <= 1'b0;
+    str_num   <= 24'($urandom);
+    if (phase != 4'd9 || !traffic_on || stream_every == 0) return;
+    xing_to_frame--;
+    if (xing_to_frame > 0 || frames_released >= n_frames) return;
+    it = new();
+    it.frame = 1;
+    it.l1id = next_frame;
+    // Frames end early now and then, as after a BCR at a wrong count
+    it.win_len = ($urandom_range(7) == 0) ? $urandom_range(1, 3) : 4;
+    xing_to_frame = (stream_every == 4) ? it.win_len : stream_every;
+    for (int p = 0; p < 5; p++) begin
+      it.rec[p]   = '0;
+      it.flags[p] = '0;
+    end
+    for (int p = 0; p < it.win_len; p++) make_record(it.rec[p], it.flags[p]);
+    it.bcid = 12'($urandom_range(890) * 4);
+    it.bcid_na = 0;
+    it.start = cycle + $urandom_range(1, 24);
+    match_q.push_back(it);
+    undecided_q.push_back(it);
+    frames_released++;
+    last_frame_cycle = cycle;
+    str_valid <= 1'b1;
+    str_num   <= it.l1id[23:0];
+    next_frame = (next_frame + 1) & L1ID_MASK;
+  endtask
+
+  // STREAM_SLOTS, held or changed now and then
+  task automatic drive_slots();
+    if (slots_vary && $urandom_range(999) == 0) stream_slots <= 5'($urandom_range(17));
+  endtask
+
   task automatic drive_ready();
     bit r;
     bit at_trailer;
@@ -740,9 +912,10 @@ module tb_derand #(
     if (edge_ready && at_trailer && in_use == SLOTS && released < n_l1a) begin
       // Transfer the trailer one, two or three cycles before the decision
       if (edge_offset == 0) edge_offset = $urandom_range(1, 3);
-      r = waiting != null && phase == 4'(7 - edge_offset);
+      r = undecided_q.size() != 0 && !undecided_q[0].frame && phase == 4'(7 - edge_offset);
       if (r) edge_offset = 0;
     end else if (cycle >= stall_from && cycle < stall_to) r = 0;
+    else if (hover_limit && released < n_l1a) r = waiting_requests >= 112;
     else if (ready_alternate) r = cycle[0];
     else r = $urandom_range(99) < ready_pct;
     data_ready <= r;
@@ -831,6 +1004,14 @@ module tb_derand #(
     ecr_jump = 0;
     run_lost_test = 0;
     threshold = 5'd2;
+    stream_every = 0;
+    n_frames = 0;
+    l1a_on = 1;
+    slots_vary = 0;
+    stream_slots_set = 8;
+    frame_start = 0;
+    check_due = 0;
+    hover_limit = 0;
     case (mode)
       "random": ;
       "win1": begin
@@ -925,14 +1106,87 @@ module tb_derand #(
         ready_pct = 15;
         n_l1a = 300;
       end
+      "stream": begin
+        // Streaming alone at 2% occupancy, frame numbers across the wrap
+        l1a_on = 0;
+        n_l1a = 0;
+        stream_every = 4;
+        n_frames = 600;
+        density = 2;
+        ready_pct = 60;
+        slots_vary = 1;
+        frame_start = 24'hFFFFE0;
+        pct_nodata = 2;
+        pct_dbe = 2;
+        pct_sbe = 5;
+        pct_ovf = 2;
+      end
+      "stream_l1a": begin
+        stream_every = 4;
+        n_frames = 300;
+        n_l1a = 400;
+        gap_min = 1;
+        gap_max = 4;
+        ready_pct = 70;
+      end
+      "stream_lost_slots": begin
+        stream_every = 4;
+        n_frames = 300;
+        n_l1a = 150;
+        gap_min = 4;
+        gap_max = 12;
+        ready_pct = 25;
+        density = 2;
+        stream_slots_set = 2;
+      end
+      "stream_lost_limit": begin
+        // The output stalls until more than 112 requests wait, then drains
+        // events only while the limit holds, so slots come free meanwhile
+        stream_every = 4;
+        n_frames = 400;
+        n_l1a = 600;
+        gap_min = 1;
+        gap_max = 1;
+        stream_slots_set = 16;
+        stall_to = 2500;
+        hover_limit = 1;
+        ready_pct = 100;
+        pct_nodata = 0;
+      end
+      "stream_ready_high": begin
+        stream_every = 4;
+        n_frames = 400;
+        n_l1a = 300;
+        gap_min = 1;
+        gap_max = 6;
+        ready_pct = 100;
+        check_rate = 1;
+        check_due = 1;
+        density = 2;
+        stream_slots_set = 16;
+      end
+      "stream_reset": begin
+        stream_every = 4;
+        n_frames = 500;
+        n_l1a = 400;
+        gap_min = 1;
+        gap_max = 5;
+        ready_pct = 40;
+        stream_slots_set = 4;
+        resets_wanted = 3;
+      end
       default: begin
         $error("TEST FAILED tb_derand: unknown mode %s", mode);
         $fatal(1);
       end
     endcase
     // Poisson gaps average 41 crossings, so those runs get twice the mean
-    watchdog_cycles = (poisson ? 82 : 40) * n_l1a * 10 + stall_to + 20000;
+    watchdog_cycles = (poisson ? 82 : 40) * n_l1a * 10 + 80 * n_frames * stream_every +
+        stall_to + 20000;
     next_l1id = l1id_start;
+    next_frame = frame_start;
+    stream_slots = 5'(stream_slots_set);
+    force_l1a = 0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -953,9 +1207,10 @@ module tb_derand #(
   // ---------------------------------------------------------------------------
   function automatic bit drained();
     if (run_lost_test)
-      return released >= n_l1a && match_q.size() == 0 && seen_events == released && !data_valid;
-    return released >= n_l1a && match_q.size() == 0 && expect_q.size() == 0 && cur == null &&
-        waiting == null && !data_valid;
+      return released >= n_l1a && match_q.size() == 0 && seen_events == released && !data_valid &&
+          undecided_q.size() == 0;
+    return released >= n_l1a && frames_released >= n_frames && match_q.size() == 0 &&
+        expect_q.size() == 0 && cur == null && undecided_q.size() == 0 && !data_valid;
   endfunction
 
   initial begin
@@ -993,6 +1248,15 @@ module tb_derand #(
           clear <= 1'b0;
           while (busy_model_count < 5) @(posedge clk);
         end
+        if (mode == "stream_lost_slots") begin
+          // Clear in the cycle of a frame decision, lost or not
+          while (lost_model < 20) @(posedge clk);
+          while (phase != 4'd0 || cycle != last_frame_cycle + 1 || reg_busy) @(posedge clk);
+          clear <= 1'b1;
+          @(posedge clk);
+          clear <= 1'b0;
+          clears_at_decision++;
+        end
         if (mode == "threshold") begin
           for (int t = 0; t <= 16; t += 4) begin
             threshold <= 5'(t);
@@ -1020,7 +1284,17 @@ module tb_derand #(
     end else begin
       read_and_wait("BUSY_EVENT_CNT", A_BUSY_CNT, 1, 16'(busy_model_count), 16'hFFFF, 0);
     end
-    read_and_wait("READOUT_STATUS idle", A_STATUS, 1, 16'h1000, 16'h1F03, 1);
+    read_and_wait("STREAM_LOST_CNT", A_LOST_CNT, 1, 16'(lost_model), 16'hFFFF, 0);
+    read_and_wait("READOUT_STATUS idle", A_STATUS, 1, {13'h200, stream_lost_flag, 2'b00}, 16'h1F07,
+                  1);
+    if (stream_every != 0) begin
+      @(posedge clk);
+      clear <= 1'b1;
+      @(posedge clk);
+      clear <= 1'b0;
+      read_and_wait("STREAM_LOST_CNT cleared", A_LOST_CNT, 1, 16'h0, 16'hFFFF, 0);
+      read_and_wait("READOUT_STATUS cleared", A_STATUS, 1, 16'h1000, 16'h1F07, 1);
+    end
 
     summary();
     $finish;
@@ -1082,7 +1356,33 @@ module tb_derand #(
       enough = 0;
       why = {why, $sformatf(" %0d intake checks, %0d reads met by a record", intake_checks, reads_met)};
     end
-    if (mode == "reset" && resets_done < resets_wanted) begin
+    if (stream_every != 0 && frames_sent < (mode.substr(0, 10) == "stream_lost" ? 20 : 50)) begin
+      enough = 0;
+      why = {why, $sformatf(" %0d frames sent", frames_sent)};
+    end
+    if (mode == "stream_l1a" && frame_then_l1a < 20) begin
+      enough = 0;
+      why = {why, " few frames and L1As in one crossing"};
+    end
+    if (mode == "stream_lost_slots" &&
+        (lost_by_share < 10 || frames_flagged < 5 || clears_at_decision == 0)) begin
+      enough = 0;
+      why = {why, " few frames lost to STREAM_SLOTS or flagged"};
+    end
+    if (mode == "stream_lost_limit" && (lost_by_limit < 5 || continuations == 0 ||
+                                        limit_edge_taken == 0 || limit_edge_lost == 0)) begin
+      enough = 0;
+      why = {why, $sformatf(" %0d frames lost to the request limit", lost_by_limit)};
+    end
+    if (mode == "stream_ready_high" && (due_checks < 1000 || lost_model != 0)) begin
+      enough = 0;
+      why = {why, " few due-word checks or frames lost"};
+    end
+    if (mode == "readfirst" && reads_checked < 1000) begin
+      enough = 0;
+      why = {why, " few slot reads"};
+    end
+    if ((mode == "reset" || mode == "stream_reset") && resets_done < resets_wanted) begin
       enough = 0;
       why = {why, " resets missing"};
     end
@@ -1096,6 +1396,13 @@ module tb_derand #(
              intake_checks, reads_met, read_held_cycles, rate_gaps);
     $display("tb_derand %s: full-slot decisions 1/2/3 cycles after a release: %0d/%0d/%0d", mode,
              near_free[1], near_free[2], near_free[3]);
+    $display("tb_derand %s: frames=%0d flagged=%0d lost share/slots/limit=%0d/%0d/%0d count=%0d",
+             mode, frames_sent, frames_flagged, lost_by_share, lost_by_slots, lost_by_limit,
+             lost_model);
+    $display("tb_derand %s: frame_then_l1a=%0d waiting_peak=%0d due_checks=%0d reads=%0d", mode,
+             frame_then_l1a, waiting_peak, due_checks, reads_checked);
+    $display("tb_derand %s: frames decided with 111/112 requests waiting and a slot free: %0d/%0d",
+             mode, limit_edge_taken, limit_edge_lost);
     if (errors == 0 && enough) begin
       $display("TEST PASSED tb_derand %s", mode);
     end else begin
