@@ -12,6 +12,10 @@ module ctc_fv_derand #(
     input wire                               rst_n,
     input wire                               l1a_valid,
     input wire [            `CTC_L1ID_W-1:0] l1a_l1id,
+    input wire                               str_valid,
+    input wire [       `CTC_FRAME_NUM_W-1:0] str_num,
+    input wire [    `CTC_STREAM_SLOTS_W-1:0] stream_slots,
+    input wire                               start_valid,
     input wire                               rec_valid,
     input wire [`CTC_REC_W(16*N_BOARDS)-1:0] rec_data,
     input wire [        `CTC_REC_FLAG_W-1:0] rec_flags,
@@ -42,6 +46,7 @@ module ctc_fv_derand #(
   localparam SLOTS = `CTC_SLOTS;
   localparam COUNT_W = `CTC_RUN_CNT_W;
   localparam PEND_ADDR_W = 5;
+  localparam PEND_DEPTH = 1 << PEND_ADDR_W;
   localparam DESC_ADDR_W = 7;
 
   // Descriptor entry fields
@@ -50,9 +55,10 @@ module ctc_fv_derand #(
   localparam D_BUSY = 1 + L1ID_W + `CTC_BCID_W + `CTC_EVF_BUSY;
   localparam D_PAYLOAD_LSB = 1 + L1ID_W + `CTC_BCID_W + `CTC_EVF_W;
   localparam D_SLOT_LSB = D_PAYLOAD_LSB + 3 + 2 * `CTC_WIN_MAX;
-  localparam PEND_BUSY = SLOT_W + L1ID_W;
+  localparam D_FRAME = D_PAYLOAD_LSB + `CTC_RUN_CNT_W;
 
   localparam [`CTC_PHASE_W-1:0] RELEASE_PHASE = 4'd2;
+  localparam [`CTC_PHASE_W-1:0] STREAM_PHASE = 4'd0;
   localparam [`CTC_PHASE_W-1:0] LAST_PHASE = 4'd9;
 
   // ---------------------------------------------------------------------------
@@ -79,6 +85,7 @@ module ctc_fv_derand #(
   wire [   `CTC_WIN_MAX-1:0] desc_keep;
   wire [   `CTC_WIN_MAX-1:0] desc_xing_only;
   wire [        COUNT_W-1:0] desc_count;
+  wire                       desc_frame;
   wire                       drsp_valid;
   wire [          REC_W-1:0] drsp_rec;
   wire [`CTC_REC_FLAG_W-1:0] drsp_flags;
@@ -94,6 +101,8 @@ module ctc_fv_derand #(
       .i_phase         (phase_reg),
       .s_l1a_valid     (l1a_valid),
       .s_l1a_l1id      (l1a_l1id),
+      .s_str_valid     (str_valid),
+      .s_str_num       (str_num),
       .s_rec_valid     (rec_valid),
       .s_rec_ready     (rec_ready),
       .s_rec           (rec_data),
@@ -102,6 +111,7 @@ module ctc_fv_derand #(
       .s_rec_bcid      (rec_bcid),
       .s_rec_bcid_na   (rec_bcid_na),
       .i_busy_threshold(busy_threshold),
+      .i_stream_slots  (stream_slots),
       .m_desc_valid    (desc_valid),
       .m_desc_ready    (desc_ready),
       .m_desc_l1id     (desc_l1id),
@@ -112,6 +122,7 @@ module ctc_fv_derand #(
       .m_desc_keep     (desc_keep),
       .m_desc_xing_only(desc_xing_only),
       .m_desc_count    (desc_count),
+      .m_desc_frame    (desc_frame),
       .s_drd_valid     (drd_valid),
       .s_drd_slot      (drd_slot),
       .s_drd_pos       (drd_pos),
@@ -120,6 +131,7 @@ module ctc_fv_derand #(
       .m_drd_flags     (drsp_flags),
       .s_free_valid    (free_valid),
       .s_free_slot     (free_slot),
+      .s_start_valid   (start_valid),
       .o_busy          (busy),
       .i_clear         (clear),
       .i_reg_rd        (reg_rd),
@@ -131,53 +143,68 @@ module ctc_fv_derand #(
   // ---------------------------------------------------------------------------
   // Internal views
   // ---------------------------------------------------------------------------
-  wire                   l1a_wait = u_derand.l1a_wait_reg;
-  wire [     L1ID_W-1:0] l1a_held = u_derand.l1a_l1id_reg;
   wire                   decide = u_derand.decide;
   wire                   take_slot = u_derand.take_slot;
   wire [     SLOT_W-1:0] alloc_slot = u_derand.alloc_slot;
-  wire [      SLOTS-1:0] free_mask = u_derand.free_mask_reg;
-  wire [       SLOT_W:0] free_count = u_derand.free_count_reg;
+  wire [      SLOTS-1:0] free_mask = u_derand.u_slots.free_mask_reg;
+  wire [       SLOT_W:0] free_count = u_derand.u_slots.free_count_reg;
+  wire [      SLOTS-1:0] frame_mask = u_derand.u_slots.frame_mask_reg;
+  wire [            4:0] frames_held = u_derand.u_slots.frames_held_reg;
   wire [PEND_ADDR_W-1:0] pend_wr = u_derand.pend_wr_ptr_reg;
+  wire [PEND_ADDR_W-1:0] pend_dec = u_derand.pend_dec_ptr_reg;
   wire [PEND_ADDR_W-1:0] pend_rd = u_derand.pend_rd_ptr_reg;
   wire [  PEND_ADDR_W:0] pend_count = u_derand.pend_count_reg;
+  wire [  PEND_ADDR_W:0] wait_count = u_derand.pend_wait_count_reg;
+  wire [  PEND_ADDR_W:0] open_count = pend_count - wait_count;
+  wire                   wait_frame = u_derand.pend_frame_reg[pend_dec];
   wire                   rec_done = u_derand.rec_done;
   wire [            2:0] rec_pos = u_derand.rec_pos_reg;
-  wire                   enq_valid = u_derand.enq_valid_reg;
-  wire                   enq_busy = u_derand.enq_busy_reg;
-  wire [     SLOT_W-1:0] enq_slot = u_derand.enq_slot_reg;
-  wire [     L1ID_W-1:0] enq_l1id = u_derand.enq_l1id_reg;
+  wire                   enq_valid = u_derand.u_queue.enq_valid_reg;
+  wire                   enq_busy = u_derand.u_queue.enq_busy_reg;
+  wire                   enq_frame = u_derand.u_queue.enq_frame_reg;
+  wire [     SLOT_W-1:0] enq_slot = u_derand.u_queue.enq_slot_reg;
+  wire [     L1ID_W-1:0] enq_l1id = u_derand.u_queue.enq_l1id_reg;
   wire                   demote = u_derand.demote;
-  wire                   push_single = u_derand.push_single;
-  wire                   push_run = u_derand.push_run;
-  wire                   join_run = u_derand.join_run;
-  wire                   tail_joinable = u_derand.tail_joinable;
-  wire                   event_busy = u_derand.event_busy;
-  wire [  DESC_ADDR_W:0] desc_count_q = u_derand.desc_count_reg;
-  wire [  DESC_ADDR_W:0] ram_count = u_derand.ram_count_reg;
-  wire [DESC_ADDR_W-1:0] desc_wr = u_derand.desc_wr_ptr_reg;
-  wire [DESC_ADDR_W-1:0] desc_rd = u_derand.desc_rd_ptr_reg;
-  wire                   desc_re = u_derand.desc_re;
-  wire                   desc_pop = u_derand.desc_pop;
-  wire                   out_valid = u_derand.out_valid_reg;
-  wire                   tail_run = u_derand.tail_run_reg;
-  wire [     L1ID_W-1:0] tail_l1id = u_derand.tail_l1id_reg;
-  wire [     L1ID_W-1:0] tail_next = u_derand.tail_next_reg;
-  wire [    COUNT_W-1:0] tail_count = u_derand.tail_count_reg;
+  wire                   push_single = u_derand.u_queue.push_single;
+  wire                   push_run = u_derand.u_queue.push_run;
+  wire                   join_run = u_derand.u_queue.join_run;
+  wire                   tail_joinable = u_derand.u_queue.tail_joinable;
+  wire                   event_busy = u_derand.u_queue.event_busy;
+  wire [  DESC_ADDR_W:0] desc_count_q = u_derand.u_queue.desc_count_reg;
+  wire [  DESC_ADDR_W:0] ram_count = u_derand.u_queue.ram_count_reg;
+  wire [DESC_ADDR_W-1:0] desc_wr = u_derand.u_queue.desc_wr_ptr_reg;
+  wire [DESC_ADDR_W-1:0] desc_rd = u_derand.u_queue.desc_rd_ptr_reg;
+  wire                   desc_re = u_derand.u_queue.desc_re;
+  wire                   desc_pop = u_derand.u_queue.desc_pop;
+  wire                   out_valid = u_derand.u_queue.out_valid_reg;
+  wire                   tail_run = u_derand.u_queue.tail_run_reg;
+  wire [     L1ID_W-1:0] tail_l1id = u_derand.u_queue.tail_l1id_reg;
+  wire [     L1ID_W-1:0] tail_next = u_derand.u_queue.tail_next_reg;
+  wire [    COUNT_W-1:0] tail_count = u_derand.u_queue.tail_count_reg;
 
-  localparam PEND_W = 1 + SLOT_W + L1ID_W;
-  localparam DESC_W = D_PAYLOAD_LSB + COUNT_W;
+  localparam DESC_W = D_FRAME + 1;
 
   wire [DESC_ADDR_W-1:0] desc_last = desc_wr - 1'b1;
-  wire [     DESC_W-1:0] tail_entry = u_derand.u_desc.g_array.memory[desc_last];
-  wire [     DESC_W-1:0] out_entry = u_derand.u_desc.g_array.rdata_reg;
+  wire [     DESC_W-1:0] tail_entry = u_derand.u_queue.u_desc.g_array.memory[desc_last];
+  wire [     DESC_W-1:0] out_entry = u_derand.u_queue.u_desc.g_array.rdata_reg;
+
+  // Bit 6 of a frame entry's flags is LOST, never BUSY
+  function automatic entry_busy;
+    input [DESC_W-1:0] entry;
+    begin
+      entry_busy = entry[D_BUSY] && !entry[D_FRAME];
+    end
+  endfunction
 
   function automatic [COUNT_W-1:0] entry_count;
     input [DESC_W-1:0] entry;
     begin
-      entry_count = entry[D_BUSY] ? entry[D_PAYLOAD_LSB+:COUNT_W] : {{(COUNT_W - 1) {1'b0}}, 1'b1};
+      entry_count = entry_busy(entry) ?
+          entry[D_PAYLOAD_LSB+:COUNT_W] : {{(COUNT_W - 1) {1'b0}}, 1'b1};
     end
   endfunction
+
+  wire [PEND_DEPTH-1:0] pend_drop_bits = u_derand.pend_drop_reg;
 
   function automatic pend_in_range;
     input [PEND_ADDR_W-1:0] addr;
@@ -205,9 +232,11 @@ module ctc_fv_derand #(
   // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
-  // The timing unit releases one L1A per crossing at phase 2. The matcher
-  // sends 1 to 5 records per L1A and leaves at most 32 L1As waiting for them.
-  // The packer frees only slots that it holds.
+  // The timing unit releases at most one stream request per crossing at
+  // phase 0 and one L1A at phase 2. The matcher sends 1 to 5 records per
+  // request and leaves at most 32 requests waiting for them. The packer
+  // frees only slots that it holds. Only the count proof takes stream
+  // requests, the ordering and slot proofs follow L1As alone.
   reg             started_reg = 1'b0;
   reg [SLOTS-1:0] held_reg;
 
@@ -215,6 +244,15 @@ module ctc_fv_derand #(
     if (init_reg) assume (!rst_n);
     assume (phase_reg <= LAST_PHASE);
     if (l1a_valid) assume (rst_n && phase_reg == RELEASE_PHASE && pend_count < 6'd32);
+    if (str_valid) assume (rst_n && phase_reg == STREAM_PHASE && pend_count < 6'd32);
+`ifndef FV_COUNT
+    assume (!str_valid);
+`else
+    // A frame enters the queue below entry 112. That follows from the limit
+    // of 112 waiting requests, which needs the packer's header count and is
+    // checked in simulation, so it is taken as given here.
+    if (rst_n && enq_valid && enq_frame) assume (desc_count_q < 8'd112);
+`endif
     if (rec_valid && rec_pos == 3'd4) assume (rec_last);
     if (free_valid) assume (held_reg[free_slot]);
   end
@@ -225,7 +263,8 @@ module ctc_fv_derand #(
       held_reg    <= {SLOTS{1'b0}};
     end else begin
       held_reg <= (held_reg & ~(free_valid ? ({{(SLOTS - 1) {1'b0}}, 1'b1} << free_slot) : {SLOTS{1'b0}}))
-          | ((desc_pop && !desc_flags[`CTC_EVF_BUSY]) ? ({{(SLOTS - 1) {1'b0}}, 1'b1} << desc_slot) :
+          | ((desc_pop && (desc_frame || !desc_flags[`CTC_EVF_BUSY])) ?
+          ({{(SLOTS - 1) {1'b0}}, 1'b1} << desc_slot) :
           {SLOTS{1'b0}});
     end
   end
@@ -267,15 +306,13 @@ module ctc_fv_derand #(
           case (at_reg)
             AT_NONE: begin
               if (take) begin
-                at_reg <= AT_WAIT;
-                id_reg <= l1a_l1id;
+                at_reg        <= AT_WAIT;
+                id_reg        <= l1a_l1id;
+                pend_addr_reg <= pend_wr;
               end
             end
             AT_WAIT: begin
-              if (decide) begin
-                at_reg        <= AT_PEND;
-                pend_addr_reg <= pend_wr;
-              end
+              if (decide && pend_dec == pend_addr_reg) at_reg <= AT_PEND;
             end
             AT_PEND: begin
               if (rec_done && pend_rd == pend_addr_reg) at_reg <= AT_ENQ;
@@ -313,10 +350,10 @@ module ctc_fv_derand #(
   wire [DESC_ADDR_W-1:0] d2 = g_pair[1].desc_addr_reg;
   wire [    COUNT_W-1:0] j1 = g_pair[0].offset_reg;
   wire [    COUNT_W-1:0] j2 = g_pair[1].offset_reg;
-  wire [     DESC_W-1:0] entry1 = u_derand.u_desc.g_array.memory[d1];
-  wire [     DESC_W-1:0] entry2 = u_derand.u_desc.g_array.memory[d2];
-  wire [     PEND_W-1:0] pend1 = u_derand.pend_mem[p1];
-  wire [     PEND_W-1:0] pend2 = u_derand.pend_mem[p2];
+  wire [     L1ID_W-1:0] pend1 = u_derand.pend_id_mem[p1];
+  wire [     L1ID_W-1:0] pend2 = u_derand.pend_id_mem[p2];
+  wire [     DESC_W-1:0] entry1 = u_derand.u_queue.u_desc.g_array.memory[d1];
+  wire [     DESC_W-1:0] entry2 = u_derand.u_queue.u_desc.g_array.memory[d2];
 
   assign take_first  = l1a_valid && pick && at1 == AT_NONE;
   assign take_second = l1a_valid && at1 != AT_NONE && at2 == AT_NONE;
@@ -351,6 +388,7 @@ module ctc_fv_derand #(
   end
 
   reg                   watch_pend_reg;
+  reg                   watch_frame_reg;
   reg [PEND_ADDR_W-1:0] watch_pend_addr_reg;
   reg                   watch_desc_reg;
   reg [DESC_ADDR_W-1:0] watch_desc_addr_reg;
@@ -361,12 +399,13 @@ module ctc_fv_derand #(
       watch_desc_reg <= 1'b0;
     end else begin
       if (take_slot && alloc_slot == watch_slot) begin
+        watch_frame_reg     <= u_derand.u_slots.take_frame;
         watch_pend_reg      <= 1'b1;
-        watch_pend_addr_reg <= pend_wr;
+        watch_pend_addr_reg <= pend_dec;
       end else if (rec_done && pend_rd == watch_pend_addr_reg) begin
         watch_pend_reg <= 1'b0;
       end
-      if (push_single && !event_busy && enq_slot == watch_slot) begin
+      if (push_single && (enq_frame || !event_busy) && enq_slot == watch_slot) begin
         watch_desc_reg      <= 1'b1;
         watch_desc_addr_reg <= desc_wr;
       end else if (desc_re && desc_rd == watch_desc_addr_reg) begin
@@ -375,23 +414,26 @@ module ctc_fv_derand #(
     end
   end
 
-  wire [PEND_W-1:0] watch_pend_entry = u_derand.pend_mem[watch_pend_addr_reg];
-  wire [DESC_W-1:0] watch_desc_entry = u_derand.u_desc.g_array.memory[watch_desc_addr_reg];
+  wire [SLOT_W-1:0] watch_pend_slot = u_derand.pend_slot_mem[watch_pend_addr_reg];
+  wire [DESC_W-1:0] watch_desc_entry = u_derand.u_queue.u_desc.g_array.memory[watch_desc_addr_reg];
   wire watch_free = free_mask[watch_slot];
   wire watch_enq = enq_valid && !enq_busy && enq_slot == watch_slot;
-  wire watch_out = out_valid && !out_entry[D_BUSY] && out_entry[D_SLOT_LSB+:SLOT_W] == watch_slot;
+  wire watch_out = out_valid && !entry_busy(
+      out_entry
+  ) && out_entry[D_SLOT_LSB+:SLOT_W] == watch_slot;
   wire watch_held = held_reg[watch_slot];
   wire [2:0] watch_places = {2'b00, watch_free} + {2'b00, watch_pend_reg} + {2'b00, watch_enq} +
       {2'b00, watch_desc_reg} + {2'b00, watch_out} + {2'b00, watch_held};
 
   // Where the watched slot is
   wire watch_pend_ok = !watch_pend_reg || (pend_in_range(
-      watch_pend_addr_reg, pend_rd, pend_count
-  ) && !watch_pend_entry[PEND_BUSY] && watch_pend_entry[L1ID_W+:SLOT_W] == watch_slot);
+      watch_pend_addr_reg, pend_rd, open_count
+  ) && !pend_drop_bits[watch_pend_addr_reg] && watch_pend_slot == watch_slot);
   wire watch_desc_ok = !watch_desc_reg || (desc_in_range(
       watch_desc_addr_reg, desc_rd, ram_count
-  ) && !watch_desc_entry[D_BUSY] && !watch_desc_entry[D_RUN] &&
-      watch_desc_entry[D_SLOT_LSB+:SLOT_W] == watch_slot);
+  ) && !entry_busy(
+      watch_desc_entry
+  ) && !watch_desc_entry[D_RUN] && watch_desc_entry[D_SLOT_LSB+:SLOT_W] == watch_slot);
 
   // ---------------------------------------------------------------------------
   // Properties at the ports
@@ -419,14 +461,13 @@ module ctc_fv_derand #(
 
 `ifdef FV_COUNT
       assert (free_count == $countones(free_mask));
+      assert (frames_held == $countones(frame_mask));
 `endif
 
       // Queues
       assert (desc_count_q <= 8'd128);
-      if (u_derand.desc_push) assert (desc_count_q != 8'd128);
+      if (u_derand.u_queue.desc_push) assert (desc_count_q != 8'd128);
       assert (pend_count <= 6'd32);
-      if (decide) assert (pend_count != 6'd32 || rec_done);
-      if (l1a_wait) assert (pend_count != 6'd32);
     end
   end
 
@@ -447,12 +488,12 @@ module ctc_fv_derand #(
     input [PEND_ADDR_W-1:0] p;
     input [DESC_ADDR_W-1:0] d;
     input [COUNT_W-1:0] j;
-    input [PEND_W-1:0] pend_entry;
+    input [L1ID_W-1:0] pend_entry;
     input [DESC_W-1:0] desc_entry;
     begin
       case (at)
-        AT_WAIT: place_ok = l1a_wait && l1a_held == id;
-        AT_PEND: place_ok = pend_in_range(p, pend_rd, pend_count) && pend_entry[L1ID_W-1:0] == id;
+        AT_WAIT: place_ok = pend_in_range(p, pend_dec, wait_count) && pend_entry == id;
+        AT_PEND: place_ok = pend_in_range(p, pend_rd, open_count) && pend_entry == id;
         AT_ENQ: place_ok = enq_valid && enq_l1id == id;
         AT_DESC:
         place_ok = desc_in_range(d, desc_rd, ram_count) &&
@@ -466,32 +507,33 @@ module ctc_fv_derand #(
   endfunction
 
   // Nothing lies between the pair, and the second never overtakes the first
+  wire pend_none = pend_count == 6'd0;
+  wire [PEND_ADDR_W-1:0] pend_last = pend_wr - 1'b1;
+  wire at2_queued = at2 == AT_WAIT || at2 == AT_PEND;
+
   reg pair_ok;
   always @(*) begin
     pair_ok = 1'b0;
     case (at1)
       AT_NONE: pair_ok = at2 == AT_NONE;
-      AT_WAIT: pair_ok = at2 == AT_NONE;
+      AT_WAIT: pair_ok = at2 == AT_NONE && p1 == pend_last;
       AT_PEND:
       case (at2)
-        AT_NONE: pair_ok = !l1a_wait && p1 == pend_wr - 1'b1;
-        AT_WAIT: pair_ok = p1 == pend_wr - 1'b1;
-        AT_PEND: pair_ok = p2 == p1 + 1'b1 && p2 != pend_rd;
+        AT_NONE: pair_ok = p1 == pend_last;
+        AT_WAIT, AT_PEND: pair_ok = p2 == p1 + 1'b1 && p2 != pend_rd;
         default: pair_ok = 1'b0;
       endcase
       AT_ENQ:
       case (at2)
-        AT_NONE: pair_ok = !l1a_wait && pend_empty;
-        AT_WAIT: pair_ok = pend_empty;
-        AT_PEND: pair_ok = p2 == pend_rd;
+        AT_NONE: pair_ok = pend_none;
+        AT_WAIT, AT_PEND: pair_ok = p2 == pend_rd;
         default: pair_ok = 1'b0;
       endcase
       AT_DESC:
       case (at2)
-        AT_NONE:
-        pair_ok = !l1a_wait && pend_empty && !enq_valid && d1 == desc_last && j1_next == count1;
-        AT_WAIT: pair_ok = pend_empty && !enq_valid && d1 == desc_last && j1_next == count1;
-        AT_PEND: pair_ok = p2 == pend_rd && !enq_valid && d1 == desc_last && j1_next == count1;
+        AT_NONE: pair_ok = pend_none && !enq_valid && d1 == desc_last && j1_next == count1;
+        AT_WAIT, AT_PEND:
+        pair_ok = p2 == pend_rd && !enq_valid && d1 == desc_last && j1_next == count1;
         AT_ENQ: pair_ok = d1 == desc_last && j1_next == count1;
         AT_DESC:
         pair_ok = (d2 == d1 && j2 == j1_next) ||
@@ -500,10 +542,9 @@ module ctc_fv_derand #(
       endcase
       AT_OUT:
       case (at2)
-        AT_NONE:
-        pair_ok = !l1a_wait && ram_empty && pend_empty && !enq_valid && j1_next == out_count;
-        AT_WAIT: pair_ok = ram_empty && pend_empty && !enq_valid && j1_next == out_count;
-        AT_PEND: pair_ok = ram_empty && p2 == pend_rd && !enq_valid && j1_next == out_count;
+        AT_NONE: pair_ok = ram_empty && pend_none && !enq_valid && j1_next == out_count;
+        AT_WAIT, AT_PEND:
+        pair_ok = ram_empty && p2 == pend_rd && !enq_valid && j1_next == out_count;
         AT_ENQ: pair_ok = ram_empty && j1_next == out_count;
         AT_DESC: pair_ok = d2 == desc_rd && j2 == {COUNT_W{1'b0}} && j1_next == out_count;
         AT_OUT: pair_ok = j2 == j1_next;
@@ -511,10 +552,8 @@ module ctc_fv_derand #(
       endcase
       AT_GONE:
       case (at2)
-        AT_NONE:
-        pair_ok = expect_next_reg && !l1a_wait && !out_valid && ram_empty && pend_empty && !enq_valid;
-        AT_WAIT: pair_ok = expect_next_reg && !out_valid && ram_empty && pend_empty && !enq_valid;
-        AT_PEND:
+        AT_NONE: pair_ok = expect_next_reg && !out_valid && ram_empty && pend_none && !enq_valid;
+        AT_WAIT, AT_PEND:
         pair_ok = expect_next_reg && !out_valid && ram_empty && p2 == pend_rd && !enq_valid;
         AT_ENQ: pair_ok = expect_next_reg && !out_valid && ram_empty;
         AT_DESC: pair_ok = expect_next_reg && !out_valid && d2 == desc_rd && j2 == {COUNT_W{1'b0}};
@@ -533,7 +572,11 @@ module ctc_fv_derand #(
       assert (ram_count <= 8'd128);
       assert (desc_wr == desc_rd + ram_count[DESC_ADDR_W-1:0]);
       assert (pend_wr == pend_rd + pend_count[PEND_ADDR_W-1:0]);
-      assert (!l1a_wait || (phase_reg >= 4'd3 && phase_reg <= 4'd8));
+      assert (pend_dec == pend_rd + open_count[PEND_ADDR_W-1:0]);
+      assert (wait_count <= pend_count);
+      assert (wait_count <= 6'd1);
+      if (wait_count != 6'd0)
+        assert (wait_frame ? phase_reg == 4'd1 : (phase_reg >= 4'd3 && phase_reg <= 4'd8));
 
       // Busy run at the tail
       if (desc_count_q == 8'd128) assert (tail_run);
@@ -541,7 +584,7 @@ module ctc_fv_derand #(
       if (tail_run) assert (tail_next == tail_l1id + tail_count[L1ID_W-1:0]);
 `endif
       if (tail_run)
-        assert (u_derand.tail_flags_reg[`CTC_EVF_BUSY] && tail_count != {COUNT_W{1'b0}});
+        assert (u_derand.u_queue.tail_flags_reg[`CTC_EVF_BUSY] && tail_count != {COUNT_W{1'b0}});
       if (tail_run && !ram_empty) begin
         assert (tail_entry[D_RUN] && tail_entry[D_BUSY]);
         assert (tail_entry[D_L1ID_LSB+:L1ID_W] == tail_l1id);
@@ -562,6 +605,8 @@ module ctc_fv_derand #(
       // The watched slot is in exactly one place
       assert (watch_places == 3'd1);
       assert (watch_pend_ok);
+      assert (frame_mask[watch_slot] == (watch_frame_reg && !watch_free));
+      if (watch_enq) assert (enq_frame == watch_frame_reg);
       assert (watch_desc_ok);
 `endif
     end
@@ -576,29 +621,59 @@ module ctc_fv_derand #(
     if (rst_n) begin
       assume (!(held_reg & free_mask));
       if (enq_slotted) assume (!free_mask[enq_slot] && !held_reg[enq_slot]);
+      assume (!(frame_mask & free_mask));
+      if (enq_slotted) assume (frame_mask[enq_slot] == enq_frame);
     end
   end
 `endif
 
   // No other queue entry holds the watched slot
+`ifndef FV_COUNT
+  // No frame anywhere when only L1As are released
+  genvar o;
+  generate
+    for (o = 0; o < PEND_DEPTH; o = o + 1) begin : g_order_pend
+      localparam [PEND_ADDR_W-1:0] ADDR = o;
+      always @(*) begin
+        if (checking && pend_in_range(ADDR, pend_rd, pend_count))
+          assert (!u_derand.pend_frame_reg[o]);
+      end
+    end
+    for (o = 0; o < (1 << DESC_ADDR_W); o = o + 1) begin : g_order_desc
+      localparam [DESC_ADDR_W-1:0] ADDR = o;
+      wire [DESC_W-1:0] entry = u_derand.u_queue.u_desc.g_array.memory[o];
+      always @(*) begin
+        if (checking && desc_in_range(ADDR, desc_rd, ram_count)) assert (!entry[D_FRAME]);
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    if (checking) begin
+      if (enq_valid) assert (!enq_frame);
+      if (out_valid) assert (!out_entry[D_FRAME]);
+    end
+  end
+`endif
+
 `ifdef FV_SLOTS
   genvar a;
   generate
     for (a = 0; a < (1 << PEND_ADDR_W); a = a + 1) begin : g_pend_entry
       localparam [PEND_ADDR_W-1:0] ADDR = a;
-      wire [PEND_W-1:0] entry = u_derand.pend_mem[a];
+      wire [SLOT_W-1:0] entry_slot = u_derand.pend_slot_mem[a];
       always @(*) begin
         if (checking && pend_in_range(
-                ADDR, pend_rd, pend_count
-            ) && !entry[PEND_BUSY] && entry[L1ID_W+:SLOT_W] == watch_slot)
+                ADDR, pend_rd, open_count
+            ) && !pend_drop_bits[a] && entry_slot == watch_slot)
           assert (watch_pend_reg && watch_pend_addr_reg == ADDR);
       end
     end
     for (a = 0; a < (1 << DESC_ADDR_W); a = a + 1) begin : g_desc_entry
       localparam [DESC_ADDR_W-1:0] ADDR = a;
-      wire [DESC_W-1:0] entry = u_derand.u_desc.g_array.memory[a];
+      wire [DESC_W-1:0] entry = u_derand.u_queue.u_desc.g_array.memory[a];
       always @(*) begin
-        if (checking && desc_in_range(ADDR, desc_rd, ram_count) && !entry[D_BUSY]) begin
+        if (checking && desc_in_range(ADDR, desc_rd, ram_count) && !entry_busy(entry)) begin
           assert (!entry[D_RUN]);
           if (entry[D_SLOT_LSB+:SLOT_W] == watch_slot)
             assert (watch_desc_reg && watch_desc_addr_reg == ADDR);

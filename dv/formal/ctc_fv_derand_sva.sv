@@ -4,29 +4,30 @@
 `include "ctc_defs.vh"
 
 module ctc_fv_derand_sva (
-    input wire                       clk,
-    input wire                       rst_n,
-    input wire                       s_l1a_valid,
-    input wire [    `CTC_L1ID_W-1:0] s_l1a_l1id,
-    input wire                       m_desc_valid,
-    input wire                       m_desc_ready,
-    input wire [    `CTC_L1ID_W-1:0] m_desc_l1id,
-    input wire [     `CTC_EVF_W-1:0] m_desc_flags,
-    input wire [ `CTC_SLOT_ID_W-1:0] m_desc_slot,
-    input wire [ `CTC_RUN_CNT_W-1:0] m_desc_count,
-    input wire                       s_free_valid,
-    input wire [ `CTC_SLOT_ID_W-1:0] s_free_slot,
-    input wire                       take_slot,
-    input wire [ `CTC_SLOT_ID_W-1:0] alloc_slot,
-    input wire [     `CTC_SLOTS-1:0] free_mask_reg,
-    input wire [   `CTC_SLOT_ID_W:0] free_count_reg,
-    input wire                       desc_push,
-    input wire [                7:0] desc_count_reg,
-    input wire [                5:0] pend_count_reg,
-    input wire                       decide,
-    input wire                       rec_done,
-    input wire                       join_run,
-    input wire                       tail_joinable
+    input wire                      clk,
+    input wire                      rst_n,
+    input wire                      s_l1a_valid,
+    input wire [   `CTC_L1ID_W-1:0] s_l1a_l1id,
+    input wire                      m_desc_valid,
+    input wire                      m_desc_ready,
+    input wire [   `CTC_L1ID_W-1:0] m_desc_l1id,
+    input wire [    `CTC_EVF_W-1:0] m_desc_flags,
+    input wire [`CTC_SLOT_ID_W-1:0] m_desc_slot,
+    input wire [`CTC_RUN_CNT_W-1:0] m_desc_count,
+    input wire                      m_desc_frame,
+    input wire                      s_free_valid,
+    input wire [`CTC_SLOT_ID_W-1:0] s_free_slot,
+    input wire                      take_slot,
+    input wire [`CTC_SLOT_ID_W-1:0] alloc_slot,
+    input wire [    `CTC_SLOTS-1:0] free_mask_reg,
+    input wire [  `CTC_SLOT_ID_W:0] free_count_reg,
+    input wire                      desc_push,
+    input wire [               7:0] desc_count_reg,
+    input wire [               5:0] pend_count_reg,
+    input wire                      arrive,
+    input wire                      rec_done,
+    input wire                      join_run,
+    input wire                      tail_joinable
 );
 
   // ---------------------------------------------------------------------------
@@ -34,12 +35,12 @@ module ctc_fv_derand_sva (
   // ---------------------------------------------------------------------------
   // Checking stops for good after a join that loses events (RUN_LOST).
   logic [`CTC_L1ID_W-1:0] accepted[$];
-  bit                     lost = 1'b0;
-  bit                     order_ok;
-  logic [    `CTC_SLOTS-1:0] held;
+  bit lost = 1'b0;
+  bit order_ok;
+  logic [`CTC_SLOTS-1:0] held;
 
-  wire                    desc_pop = m_desc_valid && m_desc_ready;
-  wire                    slotted_pop = desc_pop && !m_desc_flags[`CTC_EVF_BUSY];
+  wire desc_pop = m_desc_valid && m_desc_ready;
+  wire slotted_pop = desc_pop && (m_desc_frame || !m_desc_flags[`CTC_EVF_BUSY]);
 
   always @(*) begin
     order_ok = m_desc_count != 0 && m_desc_count <= accepted.size();
@@ -56,7 +57,7 @@ module ctc_fv_derand_sva (
       held <= '0;
     end else begin
       if (join_run && !tail_joinable) lost = 1'b1;
-      if (desc_pop && order_ok) begin
+      if (desc_pop && !m_desc_frame && order_ok) begin
         for (int unsigned i = 0; i < m_desc_count; i++) void'(accepted.pop_front());
       end
       if (s_l1a_valid) accepted.push_back(s_l1a_l1id);
@@ -69,7 +70,7 @@ module ctc_fv_derand_sva (
   // Ordering and completeness of the descriptor stream
   // ---------------------------------------------------------------------------
   a_fv_order :
-  assert property (@(posedge clk) disable iff (!rst_n || lost) desc_pop |-> order_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || lost) desc_pop && !m_desc_frame |-> order_ok)
   else $error("ctc_derand: descriptor L1ID %h count %0d out of order", m_desc_l1id, m_desc_count);
 
   // ---------------------------------------------------------------------------
@@ -94,8 +95,8 @@ module ctc_fv_derand_sva (
 
   a_fv_pend_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pend_count_reg <= 6'd32 && !(decide && pend_count_reg == 6'd32 && !rec_done))
-  else $error("ctc_derand: decided L1A queue overflow");
+      pend_count_reg <= 6'd32 && !(arrive && pend_count_reg == 6'd32 && !rec_done))
+  else $error("ctc_derand: request queue overflow");
 
 endmodule
 
@@ -110,17 +111,18 @@ bind ctc_derand ctc_fv_derand_sva u_ctc_fv_derand_sva (
     .m_desc_flags  (m_desc_flags),
     .m_desc_slot   (m_desc_slot),
     .m_desc_count  (m_desc_count),
+    .m_desc_frame  (m_desc_frame),
     .s_free_valid  (s_free_valid),
     .s_free_slot   (s_free_slot),
     .take_slot     (take_slot),
     .alloc_slot    (alloc_slot),
-    .free_mask_reg (free_mask_reg),
-    .free_count_reg(free_count_reg),
-    .desc_push     (desc_push),
-    .desc_count_reg(desc_count_reg),
+    .free_mask_reg (u_slots.free_mask_reg),
+    .free_count_reg(u_slots.free_count_reg),
+    .desc_push     (u_queue.desc_push),
+    .desc_count_reg(u_queue.desc_count_reg),
     .pend_count_reg(pend_count_reg),
-    .decide        (decide),
+    .arrive        (arrive),
     .rec_done      (rec_done),
-    .join_run      (join_run),
-    .tail_joinable (tail_joinable)
+    .join_run      (u_queue.join_run),
+    .tail_joinable (u_queue.tail_joinable)
 );

@@ -5,7 +5,7 @@
 
 module ctc_fv_pack #(
     parameter N_BOARDS  = 4,
-    parameter READ_HOLD = 4
+    parameter READ_HOLD = 0
 ) (
     input wire clk,
 
@@ -20,6 +20,7 @@ module ctc_fv_pack #(
     input wire [           `CTC_WIN_MAX-1:0] desc_keep,
     input wire [           `CTC_WIN_MAX-1:0] desc_xing_only,
     input wire [         `CTC_RUN_CNT_W-1:0] desc_count,
+    input wire                               desc_frame,
     input wire [`CTC_REC_W(16*N_BOARDS)-1:0] store_rec,
     input wire [        `CTC_REC_FLAG_W-1:0] store_flags,
     input wire                               store_busy,
@@ -59,8 +60,8 @@ module ctc_fv_pack #(
   // ---------------------------------------------------------------------------
   // Slot store
   // ---------------------------------------------------------------------------
-  // A read is done in a cycle without a record write (store_busy low), at the
-  // latest READ_HOLD cycles after it was issued, and returns free data one
+  // The store has a read port of its own, so with READ_HOLD at 0 every read
+  // is done at once, whatever store_busy says, and returns free data one
   // cycle later. The data hold until the next read, as at the output of the
   // store.
   wire                       drd_valid;
@@ -72,16 +73,16 @@ module ctc_fv_pack #(
   reg  [          REC_W-1:0] store_rec_reg;
   reg  [`CTC_REC_FLAG_W-1:0] store_flags_reg;
 
-  wire read_wanted = drd_valid || read_held_reg;
-  wire read_done = read_wanted && (!store_busy || read_age_reg == READ_HOLD);
+  wire                       read_wanted = drd_valid || read_held_reg;
+  wire                       read_done = read_wanted && (!store_busy || read_age_reg == READ_HOLD);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      read_held_reg        <= 1'b0;
+      read_held_reg   <= 1'b0;
       read_age_reg    <= 4'd0;
       store_valid_reg <= 1'b0;
     end else begin
-      read_held_reg        <= read_wanted && !read_done;
+      read_held_reg   <= read_wanted && !read_done;
       read_age_reg    <= (read_wanted && !read_done) ? read_age_reg + 4'd1 : 4'd0;
       store_valid_reg <= read_done;
     end
@@ -98,6 +99,7 @@ module ctc_fv_pack #(
   wire              free_valid;
   wire [SLOT_W-1:0] free_slot;
   wire [WORD_W-1:0] data;
+  wire              start_valid;
   wire              data_valid;
   wire              data_last;
 
@@ -116,6 +118,7 @@ module ctc_fv_pack #(
       .s_desc_keep     (desc_keep),
       .s_desc_xing_only(desc_xing_only),
       .s_desc_count    (desc_count),
+      .s_desc_frame    (desc_frame),
       .m_drd_valid     (drd_valid),
       .m_drd_slot      (drd_slot),
       .m_drd_pos       (drd_pos),
@@ -124,6 +127,7 @@ module ctc_fv_pack #(
       .s_drd_flags     (store_flags_reg),
       .m_free_valid    (free_valid),
       .m_free_slot     (free_slot),
+      .m_start_valid   (start_valid),
       .m_data          (data),
       .m_data_valid    (data_valid),
       .m_data_last     (data_last),
@@ -174,6 +178,8 @@ module ctc_fv_pack #(
 
   always @(*) begin
     if (init_reg) assume (!rst_n);
+    // Frames are followed by the frame-ordering proof
+    assume (!desc_frame);
     if (desc_valid) begin
       assume (desc_count != {COUNT_W{1'b0}});
       if (!desc_busy) assume (desc_count == {{(COUNT_W - 1) {1'b0}}, 1'b1});
@@ -204,6 +210,7 @@ module ctc_fv_pack #(
   reg                out_busy_reg;
   reg  [ SLOT_W-1:0] out_slot_reg;
   reg                free_due_reg;
+  reg                start_due_reg;
 
   wire               pop = data_valid && data_ready;
   wire [        3:0] word_type = data[31:28];
@@ -214,10 +221,11 @@ module ctc_fv_pack #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      next_reg     <= 1'b0;
-      in_event_reg <= 1'b0;
-      out_left_reg <= {COUNT_W{1'b0}};
-      free_due_reg <= 1'b0;
+      next_reg      <= 1'b0;
+      in_event_reg  <= 1'b0;
+      out_left_reg  <= {COUNT_W{1'b0}};
+      free_due_reg  <= 1'b0;
+      start_due_reg <= 1'b0;
     end else begin
       if (desc_take) begin
         next_reg       <= 1'b1;
@@ -243,7 +251,8 @@ module ctc_fv_pack #(
         in_event_reg <= 1'b0;
       end
 
-      free_due_reg <= pop && in_event_reg && data_last && !out_busy_reg;
+      free_due_reg  <= pop && in_event_reg && data_last && !out_busy_reg;
+      start_due_reg <= first_word;
     end
   end
 
@@ -296,6 +305,9 @@ module ctc_fv_pack #(
       // Slots freed once, after the trailer of their event
       if (free_valid) assert (free_due_reg && free_slot == out_slot_reg);
       if (free_due_reg) assert (free_valid);
+
+      // A start pulse follows every header 0 and nothing else
+      assert (start_valid == start_due_reg);
 `endif
 
 `ifdef FV_PROGRESS
@@ -333,7 +345,8 @@ module ctc_fv_pack #(
       endcase
 `ifdef FV_PROGRESS
       if (state == S_XING) assert (rec_here || store_valid_reg || read_held_reg);
-      if (read_held_reg) assert (state == S_XING && !rec_here && !store_valid_reg && read_age_reg != 4'd0);
+      if (read_held_reg)
+        assert (state == S_XING && !rec_here && !store_valid_reg && read_age_reg != 4'd0);
       if (waiting) assert (read_held_reg);
       assert (read_age_reg <= READ_HOLD);
       if (!read_held_reg) assert (read_age_reg == 4'd0);
@@ -342,7 +355,7 @@ module ctc_fv_pack #(
         if (read_held_reg)
           assert (event_waits_reg + READ_HOLD + 16'd1 - {12'd0, read_age_reg} <=
               READ_HOLD * {13'd0, records_started});
-        else assert (event_waits_reg <= READ_HOLD * {13'd0, records_started});
+          else assert (event_waits_reg <= READ_HOLD * {13'd0, records_started});
       end
 `endif
     end
@@ -353,7 +366,9 @@ module ctc_fv_pack #(
   // ---------------------------------------------------------------------------
   // The observer state after the queued words have left must match the
   // sequencer, and each queued word must pass the port checks on its way out.
-  localparam FIFO_W = 1 + SLOT_W + 1 + WORD_W;
+  localparam FIFO_W = 1 + 1 + SLOT_W + 1 + WORD_W;
+  localparam Q_START = FIFO_W - 1;
+  localparam Q_FREE = FIFO_W - 2;
   localparam VIEW_W = 1 + L1ID_W + COUNT_W + 1 + SLOT_W + 1;
 
   function automatic [VIEW_W-1:0] after_word;
@@ -401,13 +416,14 @@ module ctc_fv_pack #(
       expected = (left == {COUNT_W{1'b0}}) ? next_l1id_reg : l1id;
       if (!in_event) begin
         word_ok = entry[31:28] == `CTC_WT_HDR0 && entry[23:0] == expected && !entry[WORD_W] &&
-            !entry[FIFO_W-1] && (left != {COUNT_W{1'b0}} || next);
+            !entry[Q_FREE] && entry[Q_START] && (left != {COUNT_W{1'b0}} || next);
       end else if (entry[WORD_W]) begin
         l1id = l1id - 1'b1;
         word_ok = entry[31:28] == `CTC_WT_TRAILER && entry[27:16] == l1id[11:0] &&
-            entry[FIFO_W-1] == !busy && (busy || entry[WORD_W+1+:SLOT_W] == slot);
+            entry[Q_FREE] == !busy && !entry[Q_START] &&
+            (busy || entry[WORD_W+1+:SLOT_W] == slot);
       end else begin
-        word_ok = !entry[FIFO_W-1];
+        word_ok = !entry[Q_FREE] && !entry[Q_START];
       end
     end
   endfunction

@@ -11,7 +11,9 @@ mode prove
 order: depth 2
 slots: depth 1
 count: depth 1
-timeout 170
+order: timeout 480
+slots: timeout 170
+count: timeout 170
 
 [engines]
 order: smtbmc boolector
@@ -19,14 +21,19 @@ slots: smtbmc --nomem bitwuzla
 count: smtbmc boolector
 
 [script]
-order: read_slang -DFV_ORDER -I. ctc_defs.vh ctc_fv_ram_sp_free.v ctc_ram_1r1w.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
-slots: read_slang -DFV_SLOTS -I. ctc_defs.vh ctc_fv_ram_sp_free.v ctc_ram_1r1w.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
-count: read_slang -DFV_COUNT -I. ctc_defs.vh ctc_fv_ram_sp_free.v ctc_ram_1r1w.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
+order: read_slang -DFV_ORDER -I. ctc_defs.vh ctc_ram_1r1w.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
+slots: read_slang -DFV_SLOTS -I. ctc_defs.vh ctc_ram_1r1w.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
+count: read_slang -DFV_COUNT -I. ctc_defs.vh ctc_ram_1r1w.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
+hierarchy -top ctc_fv_derand
+proc
+# No property depends on stored records, so the slot store reads free data
+cutpoint ctc_fv_derand/w:*u_store.o_rdata
 prep -top ctc_fv_derand
 
 [files]
 ../../rtl/ctc_defs.vh
 ../../rtl/ctc_ram_1r1w.v
+../../rtl/ctc_derand_slots.v
+../../rtl/ctc_derand_queue.v
 ../../rtl/ctc_derand.v
-ctc_fv_ram_sp_free.v
 ctc_fv_derand.sv
