@@ -28,11 +28,11 @@ coverage_off -file "rtl/ctc_scanmon_engine.v" -lines 49-61
 
 // The state register holds only the six named states after reset.
 // text: default: word = {WORD_W{1'b0}};
-coverage_off -file "rtl/ctc_pack.v" -lines 289
+coverage_off -file "rtl/ctc_pack.v" -lines 299
 
 // The state register holds only the six named states after reset.
 // text: default: state_reg <= S_HDR0;
-coverage_off -file "rtl/ctc_pack.v" -lines 327
+coverage_off -file "rtl/ctc_pack.v" -lines 337
 
 // The read state register holds only its three named states after reset.
 // text: default: rd_state_reg <= RD_IDLE;
