@@ -639,6 +639,7 @@ module ctc_fv_derand #(
           assert (!u_derand.pend_frame_reg[o]);
       end
     end
+`ifdef FV_SLOTS
     for (o = 0; o < (1 << DESC_ADDR_W); o = o + 1) begin : g_order_desc
       localparam [DESC_ADDR_W-1:0] ADDR = o;
       wire [DESC_W-1:0] entry = u_derand.u_queue.u_desc.g_array.memory[o];
@@ -646,12 +647,17 @@ module ctc_fv_derand #(
         if (checking && desc_in_range(ADDR, desc_rd, ram_count)) assert (!entry[D_FRAME]);
       end
     end
+`endif
   endgenerate
 
   always @(*) begin
     if (checking) begin
       if (enq_valid) assert (!enq_frame);
       if (out_valid) assert (!out_entry[D_FRAME]);
+      if (!ram_empty) assert (!tail_entry[D_FRAME]);
+      if (at1 == AT_DESC) assert (!entry1[D_FRAME]);
+      if (at2 == AT_DESC) assert (!entry2[D_FRAME]);
+      assert (frame_mask == {SLOTS{1'b0}});
     end
   end
 `endif
