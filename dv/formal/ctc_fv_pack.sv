@@ -447,6 +447,7 @@ module ctc_fv_pack #(
   always @(*) begin
     if (checking) begin
       assert (fifo_count <= 2'd2);
+      if (state != S_HDR0 || cont) assert (!u_pack.ev_frame_reg);
       assert (u_pack.fifo_wr_ptr_reg == (u_pack.fifo_rd_ptr_reg ^ fifo_count[0]));
       if (fifo_count != 2'd0) assert (word_ok(view0, queue_head));
       if (fifo_count == 2'd2) begin
