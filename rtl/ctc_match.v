@@ -1,5 +1,5 @@
 // =============================================================================
-// ctc_match.v : level-1 window reader and three-bunch counts
+// ctc_match.v : level-1 window and frame reader, three-bunch counts
 // =============================================================================
 `include "ctc_defs.vh"
 
@@ -12,6 +12,10 @@ module ctc_match #(
     input  wire [                `CTC_XING_W-1:0] s_l1a_trig,
     input  wire [                `CTC_XING_W-1:0] s_l1a_first,
     input  wire [             `CTC_WIN_LEN_W-1:0] s_l1a_len,
+    input  wire                                   s_str_valid,
+    input  wire [                `CTC_XING_W-1:0] s_str_first,
+    input  wire [           `CTC_FRAME_LEN_W-1:0] s_str_len,
+    input  wire [                `CTC_BCID_W-1:0] s_str_bcid,
     output wire                                   m_rd_valid,
     input  wire                                   m_rd_ready,
     output wire [                `CTC_XING_W-1:0] m_rd_xing,
@@ -43,14 +47,14 @@ module ctc_match #(
   localparam TB_BUNCHES = 3;
   localparam BOARD_CH = `CTC_CH_PER_BOARD;
 
-  // L1A queue
+  // Request queue, L1As and stream requests in release order
   localparam QUEUE_DEPTH = 16;
   localparam QUEUE_PTR_W = 4;
-  localparam QUEUE_W = XING_W + 4 * POS_W;
+  localparam QUEUE_W = XING_W + 4 * POS_W + 1 + BCID_W;
 
   // Read tags between request and response
   localparam READ_LATENCY = 3;
-  localparam TAG_W = XING_W + 2 + POS_W;
+  localparam TAG_W = XING_W + 2 + POS_W + 1 + BCID_W;
 
   // Window records waiting for the derandomizer
   localparam OUT_DEPTH = 4;
@@ -60,6 +64,7 @@ module ctc_match #(
   // Three-bunch slot codes
   localparam [POS_W-1:0] TB_TRIG = 3'd1;
   localparam [POS_W-1:0] TB_AFTER = 3'd2;
+  localparam [POS_W-1:0] TB_NONE = 3'd7;
 
   // ---------------------------------------------------------------------------
   // L1A geometry
@@ -87,7 +92,20 @@ module ctc_match #(
   assign l1a_read_last    = l1a_win_last + {2'b00, l1a_extra_after};
 
   // ---------------------------------------------------------------------------
-  // L1A queue
+  // Request entry
+  // ---------------------------------------------------------------------------
+  // A stream request reads its frame as one window, with no trigger position,
+  // and carries the BCID of its first crossing
+  wire [  POS_W-1:0] str_last;
+  wire [QUEUE_W-1:0] request;
+
+  assign str_last = s_str_len - 3'd1;
+  assign request = s_str_valid ?
+      {s_str_first, {POS_W{1'b0}}, str_last, {POS_W{1'b0}}, str_last, 1'b1, s_str_bcid} :
+      {l1a_start, l1a_win_first, l1a_win_last, l1a_trig_pos, l1a_read_last, 1'b0, {BCID_W{1'b0}}};
+
+  // ---------------------------------------------------------------------------
+  // Request queue
   // ---------------------------------------------------------------------------
   reg  [    QUEUE_W-1:0] queue_mem        [0:QUEUE_DEPTH-1];
   reg  [QUEUE_PTR_W-1:0] queue_wr_ptr_reg;
@@ -99,21 +117,17 @@ module ctc_match #(
   wire                   queue_full;
   wire [    QUEUE_W-1:0] queue_head;
 
-  // The queue never holds more than one L1A while the derandomizer takes
-  // records after each slot decision, and the checker asserts that no L1A
-  // meets a full queue. The push is still gated so that a full queue could
-  // never overwrite its oldest entry.
+  // The queue never holds more than three requests while the derandomizer
+  // takes records after each slot decision, and the checker asserts that no
+  // request meets a full queue. The push is still gated so that a full queue
+  // could never overwrite its oldest entry.
   assign queue_empty = (queue_count_reg == {(QUEUE_PTR_W + 1) {1'b0}});
   assign queue_full  = (queue_count_reg == QUEUE_DEPTH[QUEUE_PTR_W:0]);
-  assign queue_push  = s_l1a_valid & ~queue_full;
+  assign queue_push  = (s_l1a_valid | s_str_valid) & ~queue_full;
   assign queue_head  = queue_mem[queue_rd_ptr_reg];
 
   always @(posedge clk) begin
-    if (queue_push) begin
-      queue_mem[queue_wr_ptr_reg] <= {
-        l1a_start, l1a_win_first, l1a_win_last, l1a_trig_pos, l1a_read_last
-      };
-    end
+    if (queue_push) queue_mem[queue_wr_ptr_reg] <= request;
   end
 
   always @(posedge clk) begin
@@ -142,8 +156,11 @@ module ctc_match #(
   wire [ POS_W-1:0] head_win_last;
   wire [ POS_W-1:0] head_trig_pos;
   wire [ POS_W-1:0] head_read_last;
+  wire              head_stream;
+  wire [BCID_W-1:0] head_bcid;
 
-  assign {head_start, head_win_first, head_win_last, head_trig_pos, head_read_last} = queue_head;
+  assign {head_start, head_win_first, head_win_last, head_trig_pos, head_read_last, head_stream,
+          head_bcid} = queue_head;
 
   reg  [  POS_W-1:0] position_reg;
   reg                issue_valid_reg;
@@ -151,33 +168,35 @@ module ctc_match #(
   reg                issue_window_reg;
   reg                issue_win_last_reg;
   reg  [  POS_W-1:0] issue_bunch_reg;
+  reg                issue_stream_reg;
+  reg  [ BCID_W-1:0] issue_bcid_reg;
   reg  [OUT_PTR_W:0] reserved_reg;
   wire               issue_window;
   wire               issue_win_last;
   wire [  POS_W-1:0] issue_bunch;
-  wire               issue_l1a_last;
+  wire               issue_request_last;
   wire               issue_free;
   wire               issue_room;
   wire               issue_load;
   wire               out_pop;
 
-  assign issue_window   = (position_reg >= head_win_first) && (position_reg <= head_win_last);
-  assign issue_win_last = (position_reg == head_win_last);
-  assign issue_bunch    = position_reg + 3'd1 - head_trig_pos;
-  assign issue_l1a_last = (position_reg == head_read_last);
+  assign issue_window       = (position_reg >= head_win_first) && (position_reg <= head_win_last);
+  assign issue_win_last     = (position_reg == head_win_last);
+  assign issue_bunch        = head_stream ? TB_NONE : position_reg + 3'd1 - head_trig_pos;
+  assign issue_request_last = (position_reg == head_read_last);
 
   // A window read needs a free output entry reserved before it is issued
-  assign issue_free     = ~issue_valid_reg | m_rd_ready;
-  assign issue_room     = ~issue_window | (reserved_reg != OUT_DEPTH[OUT_PTR_W:0]);
-  assign issue_load     = issue_free & ~queue_empty & issue_room;
-  assign queue_pop      = issue_load & issue_l1a_last;
+  assign issue_free         = ~issue_valid_reg | m_rd_ready;
+  assign issue_room         = ~issue_window | (reserved_reg != OUT_DEPTH[OUT_PTR_W:0]);
+  assign issue_load         = issue_free & ~queue_empty & issue_room;
+  assign queue_pop          = issue_load & issue_request_last;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       position_reg    <= {POS_W{1'b0}};
       issue_valid_reg <= 1'b0;
     end else begin
-      if (issue_load) position_reg <= issue_l1a_last ? {POS_W{1'b0}} : position_reg + 1'b1;
+      if (issue_load) position_reg <= issue_request_last ? {POS_W{1'b0}} : position_reg + 1'b1;
       if (issue_free) issue_valid_reg <= issue_load;
     end
   end
@@ -188,6 +207,8 @@ module ctc_match #(
       issue_window_reg   <= issue_window;
       issue_win_last_reg <= issue_win_last;
       issue_bunch_reg    <= issue_bunch;
+      issue_stream_reg   <= head_stream;
+      issue_bcid_reg     <= head_bcid;
     end
   end
 
@@ -218,21 +239,32 @@ module ctc_match #(
   wire                 resp_window;
   wire                 resp_win_last;
   wire    [ POS_W-1:0] resp_bunch;
+  wire                 resp_stream;
+  wire    [BCID_W-1:0] resp_str_bcid;
 
   integer              stage;
   always @(posedge clk) begin
-    tag_reg[0] <= {issue_xing_reg, issue_window_reg, issue_win_last_reg, issue_bunch_reg};
+    tag_reg[0] <= {
+      issue_xing_reg,
+      issue_window_reg,
+      issue_win_last_reg,
+      issue_bunch_reg,
+      issue_stream_reg,
+      issue_bcid_reg
+    };
     for (stage = 1; stage < READ_LATENCY; stage = stage + 1) begin
       tag_reg[stage] <= tag_reg[stage-1];
     end
   end
 
-  assign {resp_xing, resp_window, resp_win_last, resp_bunch} = tag_reg[READ_LATENCY-1];
+  assign {resp_xing, resp_window, resp_win_last, resp_bunch, resp_stream, resp_str_bcid} =
+      tag_reg[READ_LATENCY-1];
 
   // ---------------------------------------------------------------------------
-  // Triggered-crossing fields
+  // Event and frame BCID
   // ---------------------------------------------------------------------------
-  // Record T comes back no later than the last window record
+  // Record T comes back no later than the last window record of its L1A. A
+  // frame takes the BCID of its request and always has one.
   wire              resp_is_trig;
   wire [BCID_W-1:0] resp_bcid;
   reg  [BCID_W-1:0] trig_bcid_reg;
@@ -252,9 +284,10 @@ module ctc_match #(
     end
   end
 
-  assign last_bcid = resp_is_trig ? resp_bcid : trig_bcid_reg;
-  assign last_bcid_na = resp_is_trig ? (s_rd_flags[`CTC_REC_FLAG_NODATA] | s_rd_flags[`CTC_REC_FLAG_DBE]) :
-                        trig_nodata_reg;
+  assign last_bcid = resp_stream ? resp_str_bcid : resp_is_trig ? resp_bcid : trig_bcid_reg;
+  assign last_bcid_na = resp_stream ? 1'b0 :
+      resp_is_trig ? (s_rd_flags[`CTC_REC_FLAG_NODATA] | s_rd_flags[`CTC_REC_FLAG_DBE]) :
+      trig_nodata_reg;
 
   // ---------------------------------------------------------------------------
   // Output queue
