@@ -9,7 +9,7 @@ module ctc_match_sva #(
     parameter READ_LATENCY = 3,
     parameter OUT_DEPTH   = 4,
     parameter READ_BOUND  = 150,
-    parameter QUEUE_BOUND = 1,
+    parameter QUEUE_BOUND = 3,
     parameter REC_WAIT_BOUND = 1
 ) (
     input wire                                   clk,
@@ -18,6 +18,10 @@ module ctc_match_sva #(
     input wire [                `CTC_XING_W-1:0] s_l1a_trig,
     input wire [                `CTC_XING_W-1:0] s_l1a_first,
     input wire [             `CTC_WIN_LEN_W-1:0] s_l1a_len,
+    input wire                                   s_str_valid,
+    input wire [                `CTC_XING_W-1:0] s_str_first,
+    input wire [           `CTC_FRAME_LEN_W-1:0] s_str_len,
+    input wire [                `CTC_BCID_W-1:0] s_str_bcid,
     input wire                                   m_rd_valid,
     input wire                                   m_rd_ready,
     input wire [                `CTC_XING_W-1:0] m_rd_xing,
@@ -42,9 +46,10 @@ module ctc_match_sva #(
 
   wire [XING_W-1:0] l1a_pre = s_l1a_trig - s_l1a_first;
   wire              out_push = s_rd_valid && resp_window;
+  wire              request = s_l1a_valid || s_str_valid;
 
   // ---------------------------------------------------------------------------
-  // L1A input
+  // Requests in
   // ---------------------------------------------------------------------------
   a_l1a_window_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -52,20 +57,28 @@ module ctc_match_sva #(
       l1a_pre <= PRE_MAX && l1a_pre < {{(XING_W - 3) {1'b0}}, s_l1a_len})
   else $error("ctc_match: L1A window outside the legal settings");
 
-  a_l1a_queue_room :
+  a_str_frame_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_l1a_valid |-> queue_count_reg < QUEUE_DEPTH)
-  else $error("ctc_match: L1A queue overflow");
+      s_str_valid |-> s_str_len >= 3'd1 && s_str_len <= `CTC_FRAME_XINGS)
+  else $error("ctc_match: stream request with frame length %0d", s_str_len);
 
-  a_l1a_queue_bound :
+  a_requests_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(s_l1a_valid && s_str_valid))
+  else $error("ctc_match: L1A and stream request in one cycle");
+
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) request |-> queue_count_reg < QUEUE_DEPTH)
+  else $error("ctc_match: request queue overflow");
+
+  a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) queue_count_reg <= QUEUE_DEPTH)
-  else $error("ctc_match: L1A queue count beyond its depth");
+  else $error("ctc_match: request queue count beyond its depth");
 
   // The next two hold with the derandomizer as the record consumer. A
   // testbench that stalls m_rec_ready at random turns them off.
-  a_l1a_queue_occupancy :
+  a_queue_occupancy :
   assert property (@(posedge clk) disable iff (!rst_n) queue_count_reg <= QUEUE_BOUND)
-  else $error("ctc_match: %0d L1As queued, more than %0d", queue_count_reg, QUEUE_BOUND);
+  else $error("ctc_match: %0d requests queued, more than %0d", queue_count_reg, QUEUE_BOUND);
 
   int unsigned rec_wait;
 
@@ -79,9 +92,9 @@ module ctc_match_sva #(
       m_rec_valid && !m_rec_ready |-> rec_wait < REC_WAIT_BOUND)
   else $error("ctc_match: window record waiting more than %0d cycles", REC_WAIT_BOUND);
 
-  a_l1a_pop_nonempty :
+  a_pop_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_count_reg != 5'd0)
-  else $error("ctc_match: L1A queue underflow");
+  else $error("ctc_match: request queue underflow");
 
   // ---------------------------------------------------------------------------
   // Read requests and responses
@@ -132,33 +145,95 @@ module ctc_match_sva #(
   else $error("ctc_match: output entries beyond the reservation");
 
   // ---------------------------------------------------------------------------
-  // Events out never outnumber L1As in
+  // Events and frames out follow requests in
   // ---------------------------------------------------------------------------
   reg [31:0] l1a_total_reg;
+  reg [31:0] str_total_reg;
   reg [31:0] last_total_reg;
   reg [31:0] tb_total_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       l1a_total_reg  <= 32'd0;
+      str_total_reg  <= 32'd0;
       last_total_reg <= 32'd0;
       tb_total_reg   <= 32'd0;
     end else begin
       l1a_total_reg  <= l1a_total_reg + {31'd0, s_l1a_valid};
+      str_total_reg  <= str_total_reg + {31'd0, s_str_valid};
       last_total_reg <= last_total_reg + {31'd0, m_rec_valid && m_rec_ready && m_rec_last};
       tb_total_reg   <= tb_total_reg + {31'd0, m_tb_valid};
     end
   end
 
-  a_events_follow_l1as :
+  a_events_follow_requests :
   assert property (@(posedge clk) disable iff (!rst_n)
-      last_total_reg <= l1a_total_reg && tb_total_reg <= l1a_total_reg)
-  else $error("ctc_match: more events than L1As");
+      last_total_reg <= l1a_total_reg + str_total_reg && tb_total_reg <= l1a_total_reg)
+  else $error("ctc_match: more events than requests");
+
+  // Requests in release order, until the last record of each has
+  // transferred. A frame has exactly its length in records and ends with
+  // the BCID of its request.
+  localparam ORDER_DEPTH = 32;
+
+  reg         order_stream_mem [0:ORDER_DEPTH-1];
+  reg  [ 2:0] order_len_mem    [0:ORDER_DEPTH-1];
+  reg  [11:0] order_bcid_mem   [0:ORDER_DEPTH-1];
+  reg  [ 4:0] order_wr_reg;
+  reg  [ 4:0] order_rd_reg;
+  reg  [ 5:0] order_count_reg;
+  reg  [ 2:0] order_seen_reg;
+  wire        rec_take = m_rec_valid && m_rec_ready;
+  wire        order_stream = order_stream_mem[order_rd_reg];
+  wire        order_known = order_count_reg != 6'd0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      order_wr_reg    <= 5'd0;
+      order_rd_reg    <= 5'd0;
+      order_count_reg <= 6'd0;
+      order_seen_reg  <= 3'd0;
+    end else begin
+      if (request) begin
+        order_stream_mem[order_wr_reg] <= s_str_valid;
+        order_len_mem[order_wr_reg]    <= s_str_valid ? s_str_len : s_l1a_len;
+        order_bcid_mem[order_wr_reg]   <= s_str_bcid;
+        order_wr_reg                   <= order_wr_reg + 5'd1;
+      end
+      if (rec_take && m_rec_last) begin
+        order_rd_reg   <= order_rd_reg + 5'd1;
+        order_seen_reg <= 3'd0;
+      end else if (rec_take) begin
+        order_seen_reg <= order_seen_reg + 3'd1;
+      end
+      order_count_reg <= order_count_reg + {5'd0, request} - {5'd0, rec_take && m_rec_last};
+    end
+  end
+
+  a_order_room :
+  assert property (@(posedge clk) disable iff (!rst_n) order_count_reg < ORDER_DEPTH)
+  else $error("ctc_match: checker's request order overflow");
+
+  a_rec_has_request :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rec_valid |-> order_known)
+  else $error("ctc_match: window record with no request waiting");
+
+  a_rec_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_take |-> m_rec_last == (order_seen_reg + 3'd1 == order_len_mem[order_rd_reg]))
+  else $error("ctc_match: %0d records where the request asks for %0d", order_seen_reg + 3'd1,
+                order_len_mem[order_rd_reg]);
+
+  a_frame_bcid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rec_valid && m_rec_last && order_stream |->
+      m_rec_bcid == order_bcid_mem[order_rd_reg] && !m_rec_bcid_na)
+  else $error("ctc_match: frame ends with BCID %h/%b", m_rec_bcid, m_rec_bcid_na);
 
   // ---------------------------------------------------------------------------
   // Read bound
   // ---------------------------------------------------------------------------
-  // Every record of an L1A is requested within READ_BOUND cycles of its
+  // Every record of a request is asked for within READ_BOUND cycles of its
   // arrival, which keeps the oldest window record ahead of the ring's write
   // pointer at every legal latency.
   reg [31:0] now_reg;
@@ -173,7 +248,7 @@ module ctc_match_sva #(
       arrival_rd_reg <= 4'd0;
     end else begin
       now_reg <= now_reg + 32'd1;
-      if (s_l1a_valid) begin
+      if (request) begin
         arrival_mem[arrival_wr_reg] <= now_reg;
         arrival_wr_reg              <= arrival_wr_reg + 4'd1;
       end
@@ -184,7 +259,7 @@ module ctc_match_sva #(
   a_read_within_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       queue_count_reg != 5'd0 |-> now_reg - arrival_mem[arrival_rd_reg] <= READ_BOUND)
-  else $error("ctc_match: L1A waiting more than %0d cycles for its reads", READ_BOUND);
+  else $error("ctc_match: request waiting more than %0d cycles for its reads", READ_BOUND);
 
 endmodule
 
@@ -197,6 +272,10 @@ bind ctc_match ctc_match_sva #(
     .s_l1a_trig     (s_l1a_trig),
     .s_l1a_first    (s_l1a_first),
     .s_l1a_len      (s_l1a_len),
+    .s_str_valid    (s_str_valid),
+    .s_str_first    (s_str_first),
+    .s_str_len      (s_str_len),
+    .s_str_bcid     (s_str_bcid),
     .m_rd_valid     (m_rd_valid),
     .m_rd_ready     (m_rd_ready),
     .m_rd_xing      (m_rd_xing),

@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_match.sv : L1A window matching through the level-1 buffer
+// tb_match.sv : L1A windows and frames through the level-1 buffer
 // =============================================================================
 `include "ctc_defs.vh"
 
@@ -17,7 +17,10 @@ module tb_match #(
     parameter STALL_PER_K   = 0,
     parameter STALL_MAX     = 60,
     parameter ERR_PERCENT   = 4,
-    parameter DERAND        = 0
+    parameter DERAND        = 0,
+    parameter STREAM        = 0,
+    parameter SHORT_PERCENT = 0,
+    parameter FRAME_OFFSET  = 0
 );
 
   // ---------------------------------------------------------------------------
@@ -32,6 +35,9 @@ module tb_match #(
   localparam TB_W = `CTC_TB_COUNT_W;
   localparam PHASES = `CTC_PHASES;
   localparam L1A_PHASE = 3;
+  localparam STR_PHASE = L1A_PHASE - 2;
+  localparam FRAME_XINGS = `CTC_FRAME_XINGS;
+  localparam STREAM_LAG = `CTC_STREAM_LAG;
   localparam WATCHDOG_CYCLES = 3 * CROSSINGS * PHASES + 20000;
 
   // ---------------------------------------------------------------------------
@@ -46,6 +52,10 @@ module tb_match #(
   logic [     XING_W-1:0] l1a_trig;
   logic [     XING_W-1:0] l1a_first;
   logic [            2:0] l1a_len;
+  logic                   str_valid;
+  logic [     XING_W-1:0] str_first;
+  logic [            2:0] str_len;
+  logic [`CTC_BCID_W-1:0] str_bcid;
   logic                   rd_valid;
   logic                   rd_ready;
   logic [     XING_W-1:0] rd_xing;
@@ -99,6 +109,10 @@ module tb_match #(
       .s_l1a_trig   (l1a_trig),
       .s_l1a_first  (l1a_first),
       .s_l1a_len    (l1a_len),
+      .s_str_valid  (str_valid),
+      .s_str_first  (str_first),
+      .s_str_len    (str_len),
+      .s_str_bcid   (str_bcid),
       .m_rd_valid   (rd_valid),
       .m_rd_ready   (rd_ready),
       .m_rd_xing    (rd_xing),
@@ -260,6 +274,12 @@ module tb_match #(
   int n_abandoned_tb = 0;
   int n_full_count = 0;
   int worst_event_cycles = 0;
+  int n_str = 0;
+  int n_frames = 0;
+  int n_short_frames = 0;
+  int n_frame_wrap = 0;
+  int n_abandoned_frames = 0;
+  int n_mixed_crossings = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -365,6 +385,7 @@ module tb_match #(
     bit                     last;
     logic [`CTC_BCID_W-1:0] bcid;
     bit                     bcid_na;
+    bit                     frame;
     int                     l1a_cycle;
   } out_t;
 
@@ -405,6 +426,7 @@ module tb_match #(
       o.last      = (i == len - 1);
       o.bcid      = o.last ? trig_rec[BCID_LSB+:`CTC_BCID_W] : '0;
       o.bcid_na   = o.last && (trig_flags[`CTC_REC_FLAG_NODATA] || trig_flags[`CTC_REC_FLAG_DBE]);
+      o.frame     = 1'b0;
       o.l1a_cycle = cycle;
       out_expected.push_back(o);
     end
@@ -417,6 +439,25 @@ module tb_match #(
       end
     end
     tb_expected.push_back(update);
+  endfunction
+
+  // A frame is one window of its own length, with the BCID of its request
+  // and no three-bunch update
+  function automatic void model_frame(int first, int len, logic [`CTC_BCID_W-1:0] bcid);
+    logic [REC_W-1:0] rec;
+    logic [      2:0] flags;
+    for (int i = 0; i < len; i++) begin
+      out_t o;
+      model_record(first + i, rec, flags);
+      o.rec       = rec;
+      o.flags     = flags;
+      o.last      = (i == len - 1);
+      o.bcid      = o.last ? bcid : '0;
+      o.bcid_na   = 1'b0;
+      o.frame     = 1'b1;
+      o.l1a_cycle = cycle;
+      out_expected.push_back(o);
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -467,6 +508,49 @@ module tb_match #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Stream request source
+  // ---------------------------------------------------------------------------
+  // Frames tile the crossings from FRAME_OFFSET on. A frame of FRAME_XINGS
+  // crossings is cut short with SHORT_PERCENT, as a BCR at a wrong count
+  // would, and is released STREAM_LAG crossings after its last crossing.
+  int frame_first = FRAME_OFFSET;
+  int frame_len = FRAME_XINGS;
+  int last_str_crossing = -1000;
+  bit str_enable = 1'b0;
+
+  function automatic int pick_frame_len();
+    return ($urandom_range(99) < SHORT_PERCENT) ? $urandom_range(1, FRAME_XINGS - 1) : FRAME_XINGS;
+  endfunction
+
+  always @(posedge clk) begin
+    str_valid <= 1'b0;
+    if (rst_n && running && str_enable && phase == STR_PHASE &&
+        crossing == frame_first + frame_len - 1 + STREAM_LAG) begin
+      send_stream();
+      last_str_crossing <= crossing;
+    end
+  end
+
+  task automatic send_stream();
+    logic [`CTC_BCID_W-1:0] bcid;
+    bcid = `CTC_BCID_W'($urandom_range(`CTC_BCID_LAST));
+    str_valid <= 1'b1;
+    str_first <= XING_W'(frame_first);
+    str_len   <= 3'(frame_len);
+    str_bcid  <= bcid;
+    model_frame(frame_first, frame_len, bcid);
+    n_str++;
+    if (frame_len < FRAME_XINGS) n_short_frames++;
+    if ((frame_first % (1 << XING_W)) + frame_len > (1 << XING_W)) n_frame_wrap++;
+    frame_first = frame_first + frame_len;
+    frame_len   = pick_frame_len();
+  endtask
+
+  always @(posedge clk) begin
+    if (l1a_valid && last_str_crossing == crossing) n_mixed_crossings++;
+  end
+
+  // ---------------------------------------------------------------------------
   // Derandomizer side: backpressure
   // ---------------------------------------------------------------------------
   int stall_left = 0;
@@ -484,14 +568,14 @@ module tb_match #(
     end
   end
 
-  // The occupancy and wait bounds of the matcher hold only with the
-  // derandomizer taking the records
+  // The occupancy and wait bounds of the matcher hold with the derandomizer
+  // taking the records, or with a consumer that is always ready
   initial begin
     // The records here are random words whose counts do not match their
     // maps, so the packer's hit walk is not checked
     if (DERAND) $assertoff(0, tb_match.g_derand.u_pack.u_ctc_pack_sva.a_hit_has_channel);
-    if (!DERAND) begin
-      $assertoff(0, tb_match.u_match.u_ctc_match_sva.a_l1a_queue_occupancy);
+    if (!DERAND && (READY_PERCENT < 100 || STALL_PER_K > 0)) begin
+      $assertoff(0, tb_match.u_match.u_ctc_match_sva.a_queue_occupancy);
       $assertoff(0, tb_match.u_match.u_ctc_match_sva.a_rec_wait);
     end
   end
@@ -501,7 +585,10 @@ module tb_match #(
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!rst_n) begin
-      foreach (out_expected[i]) if (out_expected[i].last) n_abandoned_events++;
+      foreach (out_expected[i]) begin
+        if (out_expected[i].last && out_expected[i].frame) n_abandoned_frames++;
+        else if (out_expected[i].last) n_abandoned_events++;
+      end
       n_abandoned_tb += tb_expected.size();
       out_expected.delete();
       tb_expected.delete();
@@ -516,13 +603,15 @@ module tb_match #(
           n_records++;
           if (out_flags !== o.flags) fail($sformatf("flags %b expected %b", out_flags, o.flags));
           if (out_rec !== o.rec) fail("window record differs from the model");
-          if (out_last !== o.last) fail($sformatf("last %b expected %b", out_last, o.last));
+          if (out_last !== o.last)
+            fail($sformatf("last %b expected %b (%s)", out_last, o.last, o.frame ? "frame" : "L1A"));
           if (out_bcid !== o.bcid || out_bcid_na !== o.bcid_na)
             fail($sformatf("BCID %h/%b expected %h/%b", out_bcid, out_bcid_na, o.bcid, o.bcid_na));
           if (o.flags[`CTC_REC_FLAG_NODATA]) n_nodata++;
           if (o.flags[`CTC_REC_FLAG_SBE]) n_sbe++;
           if (o.flags[`CTC_REC_FLAG_DBE]) n_dbe++;
-          if (o.last) begin
+          if (o.last && o.frame) n_frames++;
+          if (o.last && !o.frame) begin
             n_events++;
             if (o.bcid_na) n_na++;
             if (cycle - o.l1a_cycle > worst_event_cycles) worst_event_cycles = cycle - o.l1a_cycle;
@@ -556,6 +645,8 @@ module tb_match #(
     @(negedge clk);
     rst_n = 1'b0;
     running = 1'b0;
+    frame_first = FRAME_OFFSET;
+    frame_len = FRAME_XINGS;
     start_phase = in_first_cycle ? L1A_PHASE + 1 : 0;
     first_driven = in_first_cycle;
     flips_due.delete();
@@ -573,6 +664,7 @@ module tb_match #(
 
   task automatic drain();
     l1a_enable = 1'b0;
+    str_enable = 1'b0;
     repeat (400) @(posedge clk);
     if (out_expected.size() != 0 || tb_expected.size() != 0)
       fail($sformatf(
@@ -585,9 +677,12 @@ module tb_match #(
     $fatal(1);
   end
 
+  bit l1a_ok;
+  bit stream_ok;
+
   initial begin
-    $display("TEST STARTED tb_match gap=%0d len=%0d pre=%0d latency=%0d ready=%0d%%", L1A_GAP,
-             WIN_LEN, WIN_PRE, LATENCY, READY_PERCENT);
+    $display("TEST STARTED tb_match gap=%0d len=%0d pre=%0d latency=%0d ready=%0d%% stream=%0d",
+             L1A_GAP, WIN_LEN, WIN_PRE, LATENCY, READY_PERCENT, STREAM);
     rst_n = 1'b0;
     l1a_valid = 1'b0;
     rec_valid = 1'b0;
@@ -595,10 +690,15 @@ module tb_match #(
     l1a_trig = '0;
     l1a_first = '0;
     l1a_len = '0;
+    str_valid = 1'b0;
+    str_first = '0;
+    str_len = '0;
+    str_bcid = '0;
     rec_xing = '0;
     rec_data = '0;
-    l1a_enable = 1'b1;
-    force_first = 1'b1;
+    l1a_enable = (L1A_PERCENT > 0);
+    force_first = (L1A_PERCENT > 0);
+    str_enable = (STREAM != 0);
 
     // L1A in the first crossing after reset, stale ring contents behind it
     reset_for(4, 1'b0);
@@ -607,21 +707,31 @@ module tb_match #(
     // Reset with L1As and reads in flight; this time the first cycle after
     // reset carries the L1A
     repeat ($urandom_range(PHASES - 1)) @(posedge clk);
-    reset_for(3, 1'b1);
+    reset_for(3, L1A_PERCENT > 0);
     run_crossings(CROSSINGS);
     drain();
 
-    if (errors == 0 && n_events == n_l1a - n_abandoned_events && n_tb == n_l1a - n_abandoned_tb &&
-        n_tb > CROSSINGS / 10 &&
-        n_first_crossing == 2 && n_nodata > 0 && n_na >= 2 && n_sbe > 0 && n_dbe > 0 &&
-        n_full_count > 0 && (!DERAND || n_trailers > CROSSINGS / 2)) begin
+    l1a_ok = n_events == n_l1a - n_abandoned_events && n_tb == n_l1a - n_abandoned_tb &&
+        n_tb > CROSSINGS / 10 && n_first_crossing == 2 && n_nodata > 0 && n_na >= 2 &&
+        n_full_count > 0;
+    stream_ok = n_frames == n_str - n_abandoned_frames && n_frames > CROSSINGS / 3 &&
+        (SHORT_PERCENT == 0 || n_short_frames > CROSSINGS / 100) &&
+        (CROSSINGS <= (1 << XING_W) || n_frame_wrap >= 2) &&
+        (L1A_PERCENT < 100 || n_mixed_crossings > CROSSINGS / 3);
+    if (errors == 0 && (L1A_PERCENT > 0 ? l1a_ok : n_l1a == 0 && n_tb == 0) &&
+        (STREAM ? stream_ok : n_str == 0) && n_sbe > 0 && n_dbe > 0 &&
+        (!DERAND || n_trailers > CROSSINGS / 2)) begin
       $display("TEST PASSED tb_match checks=%0d l1a=%0d events=%0d records=%0d worst=%0d cycles",
                checks, n_l1a, n_events, n_records, worst_event_cycles);
+      if (STREAM)
+        $display("tb_match: %0d frames, %0d short, %0d across the index wrap, %0d crossings with both",
+                 n_frames, n_short_frames, n_frame_wrap, n_mixed_crossings);
       if (DERAND) $display("tb_match: %0d words and %0d trailers from the packer", n_words, n_trailers);
     end else begin
       $error(
-          "TEST FAILED tb_match errors=%0d checks=%0d l1a=%0d events=%0d tb=%0d na=%0d sbe=%0d dbe=%0d full=%0d",
-          errors, checks, n_l1a, n_events, n_tb, n_na, n_sbe, n_dbe, n_full_count);
+          "TEST FAILED tb_match errors=%0d checks=%0d l1a=%0d events=%0d tb=%0d na=%0d sbe=%0d dbe=%0d full=%0d str=%0d frames=%0d short=%0d wrap=%0d mixed=%0d",
+          errors, checks, n_l1a, n_events, n_tb, n_na, n_sbe, n_dbe, n_full_count, n_str, n_frames,
+          n_short_frames, n_frame_wrap, n_mixed_crossings);
     end
     $finish;
   end
