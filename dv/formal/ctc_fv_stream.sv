@@ -11,7 +11,6 @@ module ctc_fv_stream #(
     // Free inputs of the proof
     input wire                               rst_n,
     input wire                               str_request,
-    input wire [            `CTC_XING_W-1:0] str_first,
     input wire [       `CTC_FRAME_LEN_W-1:0] str_len_raw,
     input wire [            `CTC_BCID_W-1:0] str_bcid,
     input wire                               l1a_request,
@@ -75,12 +74,22 @@ module ctc_fv_stream #(
   // At most one stream request and one L1A per crossing, the stream request
   // at (r,1) and the L1A at (r,3). Lengths and window offsets are folded
   // into their legal ranges, so every free value is a legal request.
+  // Frames tile the crossings, so a frame is no longer than the crossings
+  // since the last stream request, and it ends CTC_STREAM_LAG crossings
+  // before its release. Without this the reads outrun the level-1 buffer
+  // and the matcher queue fills.
   reg [NUM_W-1:0]  frame_num_reg;
   reg [L1ID_W-1:0] l1id_reg;
+  reg [XING_W-1:0] xing_reg;
+  reg [LEN_W-1:0]  since_reg;
 
-  wire             str_valid = rst_n && str_request && phase_reg == STREAM_PHASE;
-  wire [LEN_W-1:0] str_len = (str_len_raw == 3'd0) ? 3'd1 :
+  wire             str_valid = rst_n && str_request && phase_reg == STREAM_PHASE &&
+      since_reg != 3'd0;
+  wire [LEN_W-1:0] str_wanted = (str_len_raw == 3'd0) ? 3'd1 :
       (str_len_raw > `CTC_FRAME_XINGS) ? `CTC_FRAME_XINGS : str_len_raw;
+  wire [LEN_W-1:0] str_len = (str_wanted > since_reg) ? since_reg : str_wanted;
+  wire [XING_W-1:0] str_first = xing_reg - `CTC_STREAM_LAG -
+      {{(XING_W - LEN_W) {1'b0}}, str_len} + 1'b1;
 
   wire             l1a_valid = rst_n && l1a_request && phase_reg == L1A_PHASE;
   wire [WIN_W-1:0] l1a_len = (l1a_len_raw == 3'd0) ? 3'd1 :
@@ -92,9 +101,14 @@ module ctc_fv_stream #(
     if (!rst_n) begin
       frame_num_reg <= {NUM_W{1'b0}};
       l1id_reg      <= {L1ID_W{1'b0}};
+      xing_reg      <= {XING_W{1'b0}};
+      since_reg     <= `CTC_FRAME_XINGS;
     end else begin
       if (str_valid) frame_num_reg <= frame_num_reg + 1'b1;
       if (l1a_valid) l1id_reg <= l1id_reg + 1'b1;
+      if (phase_reg == LAST_PHASE) xing_reg <= xing_reg + 1'b1;
+      if (str_valid) since_reg <= 3'd0;
+      else if (phase_reg == LAST_PHASE && since_reg != `CTC_FRAME_XINGS) since_reg <= since_reg + 1'b1;
     end
   end
 

@@ -137,21 +137,21 @@ module ctc_fv_stream_sva #(
   // ---------------------------------------------------------------------------
   a_fv_stream_header_form :
   assert property (@(posedge clk) disable iff (!rst_n) !header || header_form)
-  else $error("stream: header 0 expected, word %h", data);
+  else $error("stream: header 0 expected, word %h", $sampled(data));
 
   a_fv_stream_header_owed :
   assert property (@(posedge clk) disable iff (!rst_n) !header || owed_reg != {OWED_W{1'b0}})
-  else $error("stream: header 0 %h without a request", data);
+  else $error("stream: header 0 %h without a request", $sampled(data));
 
   a_fv_stream_lost_step :
   assert property (@(posedge clk) disable iff (!rst_n)
       !reg_ack || lost_step == {`CTC_REG_DW{1'b0}} || lost_step == {{(`CTC_REG_DW - 1) {1'b0}}, 1'b1})
-  else $error("stream: STREAM_LOST_CNT stepped by %0d", lost_step);
+  else $error("stream: STREAM_LOST_CNT stepped by %0d", $sampled(lost_step));
 
   a_fv_stream_lost_decision :
   assert property (@(posedge clk) disable iff (!rst_n)
       !lost || (stream_here_reg && phase_reg == LOST_PHASE))
-  else $error("stream: lost frame counted at phase %0d without a stream request", phase_reg);
+  else $error("stream: lost frame counted at phase %0d without a stream request", $sampled(phase_reg));
 
   // ---------------------------------------------------------------------------
   // The watched request: one header 0 in its place, or one lost frame
@@ -159,25 +159,25 @@ module ctc_fv_stream_sva #(
   a_fv_stream_in_place :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(pending && header && ahead_reg == {OWED_W{1'b0}} && !own_lost) || data == watch_word_reg)
-  else $error("stream: header 0 %h where %h was due", data, watch_word_reg);
+  else $error("stream: header 0 %h where %h was due", $sampled(data), $sampled(watch_word_reg));
 
   a_fv_stream_not_early :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(pending && ahead_reg != {OWED_W{1'b0}}) || !watch_header)
-  else $error("stream: header 0 %h ahead of %0d earlier requests", data, ahead_reg);
+  else $error("stream: header 0 %h ahead of %0d earlier requests", $sampled(data), $sampled(ahead_reg));
 
   a_fv_stream_once :
   assert property (@(posedge clk) disable iff (!rst_n) !(watch_reg == W_FRAME) || !watch_header)
-  else $error("stream: header 0 %h sent twice", data);
+  else $error("stream: header 0 %h sent twice", $sampled(data));
 
   a_fv_stream_lost_or_frame :
   assert property (@(posedge clk) disable iff (!rst_n) !(watch_reg == W_LOST) || !watch_header)
-  else $error("stream: frame %h sent after it was counted lost", data);
+  else $error("stream: frame %h sent after it was counted lost", $sampled(data));
 
   a_fv_stream_lost_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(watch_reg == W_FRAME || watch_reg == W_LOST) || !(own_crossing_reg && watch_frame_reg && lost))
-  else $error("stream: frame %h counted lost after its outcome", watch_word_reg);
+  else $error("stream: frame %h counted lost after its outcome", $sampled(watch_word_reg));
 
 endmodule
 

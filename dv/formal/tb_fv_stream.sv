@@ -37,7 +37,6 @@ module tb_fv_stream #(
   logic                        clk = 1'b0;
   logic                        rst_n = 1'b0;
   logic                        str_request = 1'b0;
-  logic [     `CTC_XING_W-1:0] str_first = '0;
   logic [`CTC_FRAME_LEN_W-1:0] str_len_raw = '0;
   logic [     `CTC_BCID_W-1:0] str_bcid = '0;
   logic                        l1a_request = 1'b0;
@@ -67,7 +66,6 @@ module tb_fv_stream #(
       .clk               (clk),
       .rst_n             (rst_n),
       .str_request       (str_request),
-      .str_first         (str_first),
       .str_len_raw       (str_len_raw),
       .str_bcid          (str_bcid),
       .l1a_request       (l1a_request),
@@ -101,7 +99,6 @@ module tb_fv_stream #(
   always @(posedge clk) begin
     str_request  <= traffic_on && phase == 4'd0 && $urandom_range(0, 99) < str_pct;
     l1a_request  <= traffic_on && phase == 4'd2 && $urandom_range(0, 99) < l1a_pct;
-    str_first    <= 16'($urandom);
     str_len_raw  <= 3'($urandom);
     str_bcid     <= 12'($urandom);
     l1a_trig     <= 16'($urandom);
@@ -167,31 +164,52 @@ module tb_fv_stream #(
         stream_slots_raw = 5'($urandom_range(1, 16));
       end
       "stall": begin
+        cycles           = 400000;
+        pick_pct         = 60;
+        min_frames       = 10;
+        min_lost         = 20;
         stall_pct        = 2;
         l1a_pct          = 60;
         ready_pct        = 70;
         stream_slots_raw = 5'd8;
-        min_lost         = 20;
       end
       "slots": begin
+        cycles           = 300000;
+        pick_pct         = 60;
+        min_lost         = 20;
         slots_change_pct = 5;
         ready_pct        = 60;
         hits_max         = 12;
-        min_lost         = 20;
       end
       "busy": begin
+        cycles           = 400000;
+        pick_pct         = 60;
+        min_frames       = 0;
+        min_events       = 20;
+        min_lost         = 20;
         l1a_pct          = 100;
-        str_pct          = 100;
-        ready_pct        = 50;
+        str_pct          = 30;
+        ready_pct        = 65;
         stall_pct        = 1;
         busy_threshold_raw = 5'($urandom_range(0, 16));
-        min_lost         = 20;
+      end
+      "run": begin
+        cycles           = 1500;
+        pick_pct         = 100;
+        min_frames       = 0;
+        min_events       = 1;
+        l1a_pct          = 100;
+        str_pct          = 0;
+        ready_pct        = 0;
       end
       default: begin
         $display("TEST FAILED tb_fv_stream: unknown mode %s", mode);
         $finish;
       end
     endcase
+    void'($value$plusargs("CYCLES=%d", cycles));
+    void'($value$plusargs("STR_PCT=%d", str_pct));
+    void'($value$plusargs("READY_PCT=%d", ready_pct));
     write_phase = 4'($urandom_range(0, 9));
 
     $display("TEST STARTED tb_fv_stream mode=%s N_BOARDS=%0d", mode, N_BOARDS);
