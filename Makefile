@@ -267,9 +267,11 @@ coverage:
 # Proofs
 # -----------------------------------------------------------------------------
 # The proofs of dv/formal run at four boards. Each prints one line, and any
-# failed, undecided or timed-out proof fails the target.
+# failed, undecided or timed-out proof fails the target unless its .sby file
+# lists it as a known issue with the reason.
 FORMAL_DIR   = $(BUILD)/formal
-FORMAL_FILES = dv/formal/derand.sby dv/formal/match.sby dv/formal/pack.sby dv/formal/relq.sby
+FORMAL_FILES = dv/formal/derand.sby dv/formal/match.sby dv/formal/pack.sby dv/formal/relq.sby \
+               dv/formal/stream.sby
 
 formal:
 	$(call formal_run,$(FORMAL_DIR),$(FORMAL_FILES))

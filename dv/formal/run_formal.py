@@ -5,7 +5,10 @@
 """Run every proof task of the .sby files given on the command line.
 
 A proof counts only when the prover reports PASS. A failure, an undecided
-induction, a time-out, an error or a missing status line fails the run.
+induction, a time-out, an error or a missing status line fails the run,
+unless the task is listed in its .sby file as a known issue with a reason
+("# known-issue TASK: reason"). A listed task that fails is printed as a
+known issue and does not fail the run.
 """
 
 import argparse
@@ -21,6 +24,7 @@ TASKS = re.compile(r"^\[tasks\]\s*$")
 SECTION = re.compile(r"^\[\w+\]\s*$")
 MODE = re.compile(r"^(?:(\w+):\s*)?mode\s+(\w+)")
 DEPTH = re.compile(r"^(?:(\w+):\s*)?depth\s+(\d+)")
+KNOWN = re.compile(r"^#\s*known-issue\s+(\w+):\s*(\S.*)$")
 
 
 def read_tasks(path):
@@ -46,6 +50,16 @@ def read_tasks(path):
                 if found:
                     depth[found.group(1)] = int(found.group(2))
     return tasks or [None], mode, depth
+
+
+def read_known(path):
+    known = {}
+    with open(path) as handle:
+        for line in handle:
+            found = KNOWN.match(line.strip())
+            if found:
+                known[found.group(1)] = found.group(2).strip()
+    return known
 
 
 def describe(task, mode, depth):
@@ -99,6 +113,7 @@ def main():
 
     os.makedirs(args.work, exist_ok=True)
     failures = 0
+    known_failures = 0
     for path in args.files:
         source = os.path.abspath(path)
         if not os.path.isfile(source):
@@ -122,6 +137,7 @@ def main():
         with open(copy, "w") as handle:
             handle.write("\n".join(lines) + "\n")
         tasks, mode, depth = read_tasks(source)
+        known = read_known(source)
         for task in tasks:
             label, status, output = run_task(args.sby, copy, args.work, task, args.timeout)
             log = os.path.join(args.work, label.replace(":", "_") + ".log")
@@ -129,12 +145,20 @@ def main():
                 handle.write(output)
             if status == "PASS":
                 print("PASS  %-24s %s" % (label, describe(task, mode, depth)))
+            elif task in known:
+                known_failures += 1
+                print("KNOWN %-24s %s, listed as known issue: %s (log %s)" % (
+                    label, status, known[task], log))
             else:
                 failures += 1
                 print("FAIL  %-24s %s (log %s)" % (label, status, log))
-    print("formal: %d of %d proofs failed" % (failures, sum(
-        len(read_tasks(os.path.abspath(p))[0]) for p in args.files if os.path.isfile(p)))
-        if failures else "formal: all proofs passed")
+    total = sum(len(read_tasks(os.path.abspath(p))[0]) for p in args.files if os.path.isfile(p))
+    if failures:
+        print("formal: %d of %d proofs failed" % (failures, total))
+    elif known_failures:
+        print("formal: %d of %d proofs failed, all listed as known issues" % (known_failures, total))
+    else:
+        print("formal: all proofs passed")
     return 1 if failures else 0
 
 

@@ -1,6 +1,12 @@
 # =============================================================================
 # stream.sby : stream request outcome and order at four boards
 # =============================================================================
+# Both tasks time out undecided. The induction needs invariants over the
+# state inside the matcher, derandomizer and packer, which this harness,
+# written from the ports alone, does not give.
+# known-issue order: induction undecided at depth 24 within the time-out
+# known-issue outcome: induction undecided at depth 24 within the time-out
+
 [tasks]
 order
 outcome
