@@ -132,8 +132,7 @@ stood.
 The specification of the triggerless streaming readout was reviewed the same
 way, against the requirements and the plan, together with finding DR-9 of the
 plan's own review. IDs DR-10 to DR-13 belong to the plan's review of drift
-tracking and are left to it. The tests named in the last column are not yet
-in the test lists, so no row of this table has been run.
+tracking and are left to it.
 
 .. table:: Streaming review
 
@@ -147,12 +146,12 @@ in the test lists, so no row of this table has been run.
           ``m_busy`` is high most of the time from frames
           alone and L1As become busy. With
           ``BUSY_THRESHOLD`` 0 frames take all 16 slots.
-   DR-14  ``STREAM_SLOTS`` written as 16, its clamped      Medium    Clamp ``STREAM_SLOTS`` to 0 to 8. State     ``stream_slots_commit``,
-          maximum, with the half-rate serializer. Frames             that frames decided before a commit that    ``stream_target_half``
-          fill every slot and every L1A is busy, the case            lowers it keep their slots until their
-          of DR-9. Any value above 8 leaves L1A events               trailers transfer.
-          fewer slots than their wait behind the frames
-          needs. A commit from 8 to 2 leaves 8 frames
+   DR-14  ``STREAM_SLOTS`` written as 16, its clamped      Medium    Range kept at 0 to 16, which the feature    ``stream_slots_commit``,
+          maximum, with the half-rate serializer. Frames             requires. The specification states that     ``stream_target_half``
+          fill every slot and every L1A is busy, the case            above 8 L1As can become busy at the half-
+          of DR-9. Any value above 8 leaves L1A events               rate link, and that frames holding slots
+          fewer slots than their wait behind the frames              at a lowering commit keep them until their
+          needs. A commit from 8 to 2 leaves 8 frames                trailers transfer.
           holding slots, against "frames hold at most
           ``STREAM_SLOTS``".
    DR-15  Frame n is lost, ``CMD.CLEAR`` is written and    Low       A lost-pending bit is set by a lost frame   ``stream_lost_clear``

@@ -538,14 +538,16 @@ waits at most B = 1 cycle to be taken. Both bounds are proved by
 
 Stream requests (section 4.7) enter the same queue in release order. A
 stream request reads the records of its frame, F to L, as window records,
-with no T-1 or T+1 read and no three-bunch update. Over any 4 crossings the
-L1As and one stream request need at most 28 reads against the 36 cycles in
-which the buffer accepts reads, so a backlog does not grow from one request
-to the next. A stream request released in r takes its slot decision at
+with no T-1 or T+1 read and no three-bunch update. Because frames tile the
+crossings, the stream requests released in any n consecutive crossings read
+at most n + 3 records. Over any 4 crossings the L1As and the stream requests
+therefore need at most 31 reads against the 36 cycles in which the buffer
+accepts reads, so a backlog does not grow from one request to the next. A stream request released in r takes its slot decision at
 (r, 2), before its first record can arrive, and delays the L1A of crossing r
 by its reads. The queue then holds at most N = 3 requests, and a window
 record still waits at most B = 1 cycle. Both bounds are proved by
-``make formal`` with stream requests and L1As in every crossing.
+``make formal`` with L1As in every crossing and stream requests that tile the
+crossings.
 
 8.4 No-data records
 -------------------
@@ -605,8 +607,10 @@ A slot is free again once the trailer of its event or frame has transferred,
 for decisions made two cycles or more after the transfer. An L1A that finds
 no free slot yields a busy event, which is header only. ``BUSY_EVENT_CNT``
 counts busy events. Decisions follow release order. In a crossing cut short
-by a wrong-phase strobe a decision that could not be taken waits, and every
-decision behind it waits with it.
+by a wrong-phase strobe a decision that could not be taken is taken at its
+own phase ((X, 2) for a stream request, (X, 9) for an L1A) of the next
+crossing X that reaches that phase, and every request behind it waits for its
+own phase after it.
 
 ``m_busy`` is high when the number of free slots is at most
 ``BUSY_THRESHOLD`` (default 2), whether events or frames hold the others. It changes 1 cycle after a slot decision and
@@ -677,11 +681,19 @@ busy run, never takes one of the 16 entries reserved for runs and is never
 demoted. Because frames hold at most ``STREAM_SLOTS`` slots, an L1A can
 always take the others, and an L1A event waits behind at most that many
 frames. ``STREAM_SLOTS`` is 0 to 16 (default 8), and 0 loses every frame.
+Section 10.3, that frames are lost while L1A events are not, holds at the
+default. Above 8, L1A
+events at 1 MHz can find every slot they may take held while frames back up
+behind a slow serializer, so busy events return. After a commit that lowers
+``STREAM_SLOTS``, frames already holding slots keep them until their trailers
+transfer, and new frames are lost until fewer than the new value hold slots.
 
 A lost frame increments ``STREAM_LOST_CNT`` and sets the sticky
-``STREAM_LOST`` flag. The next stream request that takes a slot carries the
-lost flag in its header, whatever number of frames were lost before it, and
-the flag then clears. Its records are taken and dropped, and it sends no
+``STREAM_LOST`` flag, and it sets a pending lost flag. The next stream
+request that takes a slot carries the pending flag in its header, whatever
+number of frames were lost before it, and the pending flag then clears.
+``CMD.CLEAR`` clears ``STREAM_LOST`` and the counter but leaves the pending
+flag, which only a frame that carries it and reset clear. Its records are taken and dropped, and it sends no
 word.
 
 10 Event Format
