@@ -8,6 +8,7 @@ rtl/ctc_ram_1r1w.v
 // Timing
 rtl/ctc_timing_fcdec.v
 rtl/ctc_timing_relq.v
+rtl/ctc_timing_stream.v
 rtl/ctc_timing.v
 // Configuration
 rtl/ctc_cfg_view.v
@@ -39,6 +40,8 @@ rtl/ctc_coinc.v
 rtl/ctc_l1buf.v
 rtl/ctc_match.v
 // Derandomizer and packer
+rtl/ctc_derand_slots.v
+rtl/ctc_derand_queue.v
 rtl/ctc_derand.v
 rtl/ctc_pack.v
 // Test pulses
