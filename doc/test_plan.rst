@@ -636,7 +636,9 @@ counters read in a quiet state.
                                 flip in another word, and single flips, in records that
                                 only frames read
    stream_lost_slots    4       5% occupancy, ready 20% of cycles, ``STREAM_SLOTS`` 2, 0
-                                and 16 in turn, lost frames at the cap
+                                and 16 in turn, lost frames at the cap, ``CMD.CLEAR``
+                                with streaming off while a LOST flag waits, which the
+                                first frame after it must still carry
    stream_lost_limit    4       ``STREAM_SLOTS`` 16, L1As every second crossing with
                                 ready held low until 200 requests wait and busy runs
                                 form, then three times four events taken, so frames are
@@ -800,9 +802,8 @@ The following items are not verified at the top level, or only in part:
   record is written, a bound derived from the matcher's queue bound rather
   than a time the specification gives. A gap before that cycle between two
   events is not reported.
-* The specification does not say whether ``CMD.CLEAR`` drops a LOST flag
-  that waits for the next frame. The model reports such a clear as an
-  unspecified case, and no test sends one while frames are lost.
+* stream_lost_slots sends ``CMD.CLEAR`` while a LOST flag waits only with
+  streaming off, so a clear in the cycle of a stream decision is not tried.
 * The model counts the corrected and double-error words of a lost frame's
   records in ``L1_SBE_CNT`` and ``L1_DBE_CNT``, since its records are read
   and dropped. No test places an upset in a record that only a lost frame

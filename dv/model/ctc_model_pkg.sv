@@ -1479,8 +1479,7 @@ package ctc_model_pkg;
       busy_event_cnt    = 0;
       tp_ignored_cnt    = 0;
       tp_ignored        = 0;
-      if (lost_pending)
-        warnings.push_back($sformatf("CMD.CLEAR in crossing %0d while a frame waits to carry LOST", xing));
+      // The LOST flag that waits for the next frame stays
       stream_lost_cnt   = 0;
       stream_lost       = 0;
       note_history(lost_history_cycle, lost_history_value, xing_cycle, 0);
@@ -1633,20 +1632,20 @@ package ctc_model_pkg;
       decide(r, cycle, 0);
     endfunction
 
-    // Decisions in release order. A stream request goes ahead of the L1A
-    // of its own crossing, and a decision that a short crossing held back
-    // is taken at the next decision cycle.
+    // Decisions in release order, a stream request ahead of the L1A of its
+    // own crossing. Each kind is decided only at its own phase, so a
+    // decision that a short crossing held back waits for that phase of a
+    // later crossing, and the requests behind it wait with it.
     function void decide(longint r, longint cycle, bit l1a_step);
       count_transfers(cycle);
       forever begin
-        bit take_l1a, take_stream;
-        take_stream = stream_released.size() > 0 && stream_released[0].release_xing <= r;
-        take_l1a    = released.size() > 0 &&
-                      (released[0].release_xing < r || (l1a_step && released[0].release_xing == r));
-        if (take_l1a && take_stream && stream_released[0].release_xing <= released[0].release_xing)
-          take_l1a = 0;
-        if (take_l1a) decide_l1a(released.pop_front());
-        else if (take_stream) decide_stream(stream_released.pop_front(), r, cycle);
+        bit stream_ready, l1a_ready, stream_first;
+        stream_ready = stream_released.size() > 0 && stream_released[0].release_xing <= r;
+        l1a_ready    = released.size() > 0 && released[0].release_xing <= r;
+        stream_first = stream_ready &&
+                       (!l1a_ready || stream_released[0].release_xing <= released[0].release_xing);
+        if (stream_first && !l1a_step) decide_stream(stream_released.pop_front(), r, cycle);
+        else if (l1a_ready && !stream_first && l1a_step) decide_l1a(released.pop_front());
         else break;
       end
     endfunction

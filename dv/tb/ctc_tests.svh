@@ -2573,6 +2573,7 @@ class ctc_tests extends ctc_env;
   // -------------------------------------------------------------------------
   task automatic test_stream_lost_slots();
     int settings[3] = '{2, 0, 16};
+    int clear_lost = -1;
     max_cycles = 1_000_000;
     hits.noise_ppm = 50000;
     l1a_enable = 1;
@@ -2581,6 +2582,18 @@ class ctc_tests extends ctc_env;
     ready_pct = 20;
     foreach (settings[k]) begin
       int lost;
+      // After every frame was lost, the clear leaves the LOST flag that
+      // waits for the next frame; streaming is off so that no decision meets it
+      if (settings[k] == 16) begin
+        l1a_enable = 0;
+        stream_stop();
+        wait_crossings(20);
+        if (!model.lost_pending) fail("no LOST flag waiting before the clear");
+        i2c_write(A_CMD, '{16'h0008});
+        i2c_check(A_STREAM_LOST_CNT, 1);
+        l1a_enable = 1;
+        clear_lost = lost_flags_seen;
+      end
       lost = model.frames_lost;
       stream_start(settings[k]);
       stream_traffic(1500, 2);
@@ -2594,6 +2607,7 @@ class ctc_tests extends ctc_env;
     require(lost_flags_seen > 0, "a frame with LOST");
     require(stream_cov.count(ctc_stream_coverage::SLOTS_0) > 0, "a decision with STREAM_SLOTS 0");
     require(stream_cov.count(ctc_stream_coverage::SLOTS_16) > 0, "a decision with STREAM_SLOTS 16");
+    require(clear_lost >= 0 && lost_flags_seen > clear_lost, "a frame with LOST after the clear");
   endtask
 
   // -------------------------------------------------------------------------
