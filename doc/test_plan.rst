@@ -164,7 +164,8 @@ Every test applies the checks of the following table.
    Bound checkers                The checkers of ``dv/sva`` run in every test.
                                  Those of the deskew, matcher, derandomizer and
                                  scan monitor assume ten cycles per crossing and
-                                 are off in strobe_error and strobe_l1a
+                                 are off in strobe_error, strobe_l1a and
+                                 stream_strobe
    ============================  ================================================
 
 2 Tests
@@ -690,6 +691,44 @@ every two cycles frames are lost, each counted and flagged as the model
 predicts, and no event may be busy. Each test prints one ``TARGET`` line
 with the crossings streamed, the frames and events compared, the lost
 frames, the busy events and the most slots that frames held.
+
+The figures measured by ``python3 scripts/run_tests.py --list
+dv/tb/tests.list``, two tests at a time, are given in the following table.
+
+.. table:: Measured streaming targets
+
+   ==================  ===========================================================  =========
+   Test                Result                                                       Wall time
+   ==================  ===========================================================  =========
+   stream_target_full  21,367 crossings, 5,342 frames and 541 events compared, 0    45 s
+                       frames lost, 0 busy events, at most 3 slots held by frames,
+                       no drop of ``m_data_valid`` in 156,917 cycles with a word due
+   stream_target_half  21,367 crossings, 3,379 frames and 523 events compared,      50 s
+                       1,963 frames lost (all at the frame-slot cap) and counted,
+                       1,677 frames carrying LOST, 0 busy events, at most 8 slots
+                       held by frames
+   ==================  ===========================================================  =========
+
+The directed streaming tests of the same run reached the features of the
+following table.
+
+.. table:: Streaming features reached
+
+   ==================  ==============================================================
+   Test                Result
+   ==================  ==============================================================
+   stream_trunc        Two truncated blocks at each of the four frame positions
+   stream_dbe          40 double-error and 38 corrected records read by frames,
+                       double-error blocks at positions 0 to 3: 13, 9, 9 and 9
+   stream_lost_slots   2,417 frames lost (2,132 at the cap, 285 with no slot free),
+                       670 frames carrying LOST, 74 busy events at 16 frame slots
+   stream_lost_limit   387 frames lost at the 112-request limit, 185 busy events, 87
+                       of them in runs
+   stream_word_rate    2,509 frames and 256 events, 73,165 cycles with a word due, no
+                       drop
+   stream_strobe       Four missing and four wrong-phase strobes, frames holding
+                       void records and hits left open compared
+   ==================  ==============================================================
 
 6 Proofs
 ========
