@@ -5,9 +5,9 @@
 
 module ctc_fv_match #(
     parameter       N_BOARDS       = 4,
-    parameter [4:0] QUEUE_BOUND    = 5'd1,
+    parameter [4:0] QUEUE_BOUND    = 5'd3,
     parameter [3:0] REC_WAIT_BOUND = 4'd1,
-    parameter [3:0] HOLD_BOUND     = 4'd4
+    parameter [5:0] BACKLOG_BOUND  = 6'd14
 ) (
     input wire clk,
 
@@ -18,17 +18,24 @@ module ctc_fv_match #(
     input wire [            `CTC_XING_W-1:0] l1a_trig,
     input wire [            `CTC_XING_W-1:0] l1a_first,
     input wire [         `CTC_WIN_LEN_W-1:0] l1a_len,
+    input wire                               str_valid,
+    input wire [            `CTC_XING_W-1:0] str_first,
+    input wire [       `CTC_FRAME_LEN_W-1:0] str_len,
+    input wire [            `CTC_BCID_W-1:0] str_bcid,
+    input wire [       `CTC_FRAME_NUM_W-1:0] str_num,
     input wire [           `CTC_PHASE_W-1:0] write_phase,
     input wire                               rd_ready,
     input wire [`CTC_REC_W(16*N_BOARDS)-1:0] rd_rec,
     input wire [        `CTC_REC_FLAG_W-1:0] rd_flags,
     input wire [        `CTC_BUSY_THR_W-1:0] busy_threshold,
+    input wire [    `CTC_STREAM_SLOTS_W-1:0] stream_slots,
     input wire                               desc_ready,
     input wire                               drd_valid,
     input wire [         `CTC_SLOT_ID_W-1:0] drd_slot,
     input wire [                        2:0] drd_pos,
     input wire                               free_valid,
     input wire [         `CTC_SLOT_ID_W-1:0] free_slot,
+    input wire                               start_valid,
     input wire                               clear,
     input wire                               reg_rd,
     input wire [            `CTC_REG_AW-1:0] reg_addr
@@ -48,9 +55,13 @@ module ctc_fv_match #(
   localparam COUNT_W = `CTC_RUN_CNT_W;
   localparam PEND_ADDR_W = 5;
 
+  // The phase counter runs one cycle behind the port phase: a stream request
+  // arrives in phase 0 and an L1A in phase 2
+  localparam [PHASE_W-1:0] STREAM_PHASE = 4'd0;
   localparam [PHASE_W-1:0] RELEASE_PHASE = 4'd2;
   localparam [PHASE_W-1:0] LAST_PHASE = 4'd9;
   localparam READ_LATENCY = 3;
+  localparam FRAME_XINGS = `CTC_FRAME_XINGS;
 
   // ---------------------------------------------------------------------------
   // Time base
@@ -105,6 +116,10 @@ module ctc_fv_match #(
       .s_l1a_trig   (l1a_trig),
       .s_l1a_first  (l1a_first),
       .s_l1a_len    (l1a_len),
+      .s_str_valid  (str_valid),
+      .s_str_first  (str_first),
+      .s_str_len    (str_len),
+      .s_str_bcid   (str_bcid),
       .m_rd_valid   (rd_valid),
       .m_rd_ready   (rd_ready),
       .m_rd_xing    (rd_xing),
@@ -132,6 +147,7 @@ module ctc_fv_match #(
   wire [`CTC_WIN_MAX-1:0] desc_keep;
   wire [`CTC_WIN_MAX-1:0] desc_xing_only;
   wire [    COUNT_W-1:0] desc_count;
+  wire                   desc_frame;
   wire                   drsp_valid;
   wire [      REC_W-1:0] drsp_rec;
   wire [     FLAG_W-1:0] drsp_flags;
@@ -147,6 +163,8 @@ module ctc_fv_match #(
       .i_phase         (phase_reg),
       .s_l1a_valid     (l1a_valid),
       .s_l1a_l1id      (l1a_l1id),
+      .s_str_valid     (str_valid),
+      .s_str_num       (str_num),
       .s_rec_valid     (rec_valid),
       .s_rec_ready     (rec_ready),
       .s_rec           (rec_data),
@@ -155,6 +173,7 @@ module ctc_fv_match #(
       .s_rec_bcid      (rec_bcid),
       .s_rec_bcid_na   (rec_bcid_na),
       .i_busy_threshold(busy_threshold),
+      .i_stream_slots  (stream_slots),
       .m_desc_valid    (desc_valid),
       .m_desc_ready    (desc_ready),
       .m_desc_l1id     (desc_l1id),
@@ -165,6 +184,7 @@ module ctc_fv_match #(
       .m_desc_keep     (desc_keep),
       .m_desc_xing_only(desc_xing_only),
       .m_desc_count    (desc_count),
+      .m_desc_frame    (desc_frame),
       .s_drd_valid     (drd_valid),
       .s_drd_slot      (drd_slot),
       .s_drd_pos       (drd_pos),
@@ -173,6 +193,7 @@ module ctc_fv_match #(
       .m_drd_flags     (drsp_flags),
       .s_free_valid    (free_valid),
       .s_free_slot     (free_slot),
+      .s_start_valid   (start_valid),
       .o_busy          (busy),
       .i_clear         (clear),
       .i_reg_rd        (reg_rd),
@@ -184,18 +205,22 @@ module ctc_fv_match #(
   // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
-  // One L1A per crossing at most, at the release phase, with a legal window.
-  // The packer has one slot read outstanding at most. Descriptors and slot
-  // releases are left free, which allows more slotted events than the
-  // packer could, so every packer is covered.
+  // One L1A per crossing at most, in its release phase, with a legal window.
+  // One stream request per crossing at most, in its own phase, for a frame
+  // of 1 to 4 crossings. Frames tile the crossings, so a request comes at
+  // least its frame length in crossings after the previous one. The packer
+  // side is free: descriptors are taken, slots released, header 0 reported
+  // and the slot store read at any time, which covers every packer.
   wire [XING_W-1:0] l1a_pre = l1a_trig - l1a_first;
-  reg               read_open_reg;
+  reg  [       2:0] frame_gap_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      read_open_reg <= 1'b0;
-    end else begin
-      read_open_reg <= drd_valid | (read_open_reg & ~drsp_valid);
+      frame_gap_reg <= FRAME_XINGS[2:0];
+    end else if (str_valid) begin
+      frame_gap_reg <= 3'd0;
+    end else if (phase_reg == LAST_PHASE && frame_gap_reg != FRAME_XINGS[2:0]) begin
+      frame_gap_reg <= frame_gap_reg + 3'd1;
     end
   end
 
@@ -205,12 +230,17 @@ module ctc_fv_match #(
     assume (write_phase <= LAST_PHASE);
     if (!init_reg) assume (write_phase == write_phase_reg);
     if (phase_reg != write_phase) assume (rd_ready);
+    assume (stream_slots <= 5'd16);
     if (l1a_valid) begin
       assume (rst_n && phase_reg == RELEASE_PHASE);
       assume (l1a_len >= 3'd1 && l1a_len <= `CTC_WIN_MAX);
       assume (l1a_pre < {{(XING_W - 3) {1'b0}}, l1a_len});
     end
-    if (drd_valid) assume (!read_open_reg || drsp_valid);
+    if (str_valid) begin
+      assume (rst_n && phase_reg == STREAM_PHASE);
+      assume (str_len >= 3'd1 && str_len <= FRAME_XINGS[2:0]);
+      assume (str_len <= frame_gap_reg);
+    end
   end
 
   wire checking = !init_reg && rst_n;
@@ -222,9 +252,12 @@ module ctc_fv_match #(
   wire                    queue_full = u_match.queue_full;
   wire [             2:0] reserved = u_match.reserved_reg;
   wire [             2:0] out_count = u_match.out_count_reg;
-  wire                    l1a_wait = u_derand.l1a_wait_reg;
   wire [   PEND_ADDR_W:0] pend_count = u_derand.pend_count_reg;
-  wire                    hold_valid = u_derand.hold_valid_reg;
+  wire [   PEND_ADDR_W:0] wait_count = u_derand.pend_wait_count_reg;
+  wire [PEND_ADDR_W-1:0] pend_wr = u_derand.pend_wr_ptr_reg;
+  wire [PEND_ADDR_W-1:0] pend_dec = u_derand.pend_dec_ptr_reg;
+  wire [PEND_ADDR_W-1:0] pend_rd = u_derand.pend_rd_ptr_reg;
+  wire                    wait_frame = u_derand.pend_frame_reg[pend_dec];
 
   wire [             3:0] queue_wr = u_match.queue_wr_ptr_reg;
   wire [             3:0] queue_rd = u_match.queue_rd_ptr_reg;
@@ -237,28 +270,32 @@ module ctc_fv_match #(
   wire                    issue_win_last = u_match.issue_win_last_reg;
   wire [             1:0] out_wr = u_match.out_wr_ptr_reg;
   wire [             1:0] out_rd = u_match.out_rd_ptr_reg;
-  wire [PEND_ADDR_W-1:0] pend_wr = u_derand.pend_wr_ptr_reg;
-  wire [PEND_ADDR_W-1:0] pend_rd = u_derand.pend_rd_ptr_reg;
 
-  // Tag of a read in flight: crossing, window, last of window, bunch
-  localparam TAG_WINDOW = 4;
-  localparam TAG_WIN_LAST = 3;
+  // Tag of a read in flight: crossing, window, last of window, bunch, stream,
+  // BCID
+  localparam TAG_WINDOW = BCID_W + 1 + 3 + 1;
+  localparam TAG_WIN_LAST = BCID_W + 1 + 3;
   // Output entry: record, flags, last, BCID, BCID not available
   localparam OUT_LAST = BCID_W + 1;
+  // Queue entry: start, window first and last, trigger, read last, stream,
+  // BCID
+  localparam Q_STREAM = BCID_W;
+  localparam Q_READ_LAST = BCID_W + 1;
+  localparam Q_TRIG = Q_READ_LAST + 3;
+  localparam Q_WIN_LAST = Q_TRIG + 3;
+  localparam Q_WIN_FIRST = Q_WIN_LAST + 3;
+  localparam Q_W = Q_WIN_FIRST + 3 + XING_W;
 
   // ---------------------------------------------------------------------------
   // Waits
   // ---------------------------------------------------------------------------
-  reg  [             3:0] rec_wait_reg;
-  reg  [             3:0] hold_wait_reg;
+  reg [3:0] rec_wait_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rec_wait_reg  <= 4'd0;
-      hold_wait_reg <= 4'd0;
+      rec_wait_reg <= 4'd0;
     end else begin
-      rec_wait_reg  <= (rec_valid && !rec_ready && rec_wait_reg != 4'hF) ? rec_wait_reg + 4'd1 : 4'd0;
-      hold_wait_reg <= (hold_valid && hold_wait_reg != 4'hF) ? hold_wait_reg + 4'd1 : 4'd0;
+      rec_wait_reg <= (rec_valid && !rec_ready && rec_wait_reg != 4'hF) ? rec_wait_reg + 4'd1 : 4'd0;
     end
   end
 
@@ -269,17 +306,13 @@ module ctc_fv_match #(
     if (checking) begin
 `ifdef FV_QUEUE
       assert (queue_count <= QUEUE_BOUND);
-      if (l1a_valid) assert (!queue_full);
+      if (l1a_valid || str_valid) assert (!queue_full);
 `else
       // Proved by the queue task
       assume (queue_count <= QUEUE_BOUND);
 `endif
 `ifdef FV_WAIT
       if (rec_valid && !rec_ready) assert (rec_wait_reg < REC_WAIT_BOUND);
-`endif
-`ifdef FV_HOLD
-      if (hold_valid) assert (hold_wait_reg < HOLD_BOUND);
-      if (hold_valid) assert (!drd_valid);
 `endif
     end
   end
@@ -288,8 +321,8 @@ module ctc_fv_match #(
   // Invariants that make the properties inductive
   // ---------------------------------------------------------------------------
   // Window reads and their records in flight, and the ends of windows among
-  // them. Every L1A released and not yet complete at the derandomizer is
-  // either waiting for its decision or decided, and on the matcher side it is
+  // them. Every request released and not yet complete at the derandomizer is
+  // waiting for its decision or decided, and on the matcher side it is
   // queued or has its last window record on the way.
   reg [2:0] flight_window;
   reg [2:0] flight_last;
@@ -329,10 +362,12 @@ module ctc_fv_match #(
     end
   end
 
-  wire       head_done = !queue_empty && position > head_win_last;
-  wire [5:0] matcher_open = {1'b0, queue_count} - {5'd0, head_done} + {3'd0, flight_last} +
-      {3'd0, out_last};
-  wire [5:0] derand_open = pend_count[5:0] + {5'd0, l1a_wait};
+  wire                   head_done = !queue_empty && position > head_win_last;
+  wire [            5:0] matcher_open = {1'b0, queue_count} - {5'd0, head_done} +
+      {3'd0, flight_last} + {3'd0, out_last};
+  wire [PEND_ADDR_W-1:0] head_index = pend_rd + {2'd0, flight_last} + {2'd0, out_last} -
+      {4'd0, head_done};
+  wire                   nothing_decided = pend_count == wait_count;
 
   always @(*) begin
     if (checking) begin
@@ -341,43 +376,79 @@ module ctc_fv_match #(
       assert (out_count <= 3'd4);
       assert (out_wr == out_rd + out_count[1:0]);
       assert (pend_count <= 6'd32);
+      assert (wait_count <= pend_count);
       assert (pend_wr == pend_rd + pend_count[PEND_ADDR_W-1:0]);
+      assert (pend_wr == pend_dec + wait_count[PEND_ADDR_W-1:0]);
       assert ({1'b0, reserved} == {1'b0, out_count} + {1'b0, flight_window} && reserved <= 3'd4);
       if (queue_empty) assert (position == 3'd0);
       else assert (position <= head_read_last);
-      assert (!l1a_wait || (phase_reg >= 4'd3 && phase_reg <= 4'd8));
-      assert (matcher_open == derand_open);
-      if (out_count != 3'd0 || flight_window != 3'd0) assert (derand_open != 6'd0);
+      assert (matcher_open == pend_count);
+      if (out_count != 3'd0 || flight_window != 3'd0) assert (pend_count != 6'd0);
       if (window_open)
         assert (!queue_empty && !head_done && position > u_match.head_win_first);
 
-      // Before the first decision the records of the waiting L1A are early
-      if (pend_count == 6'd0) begin
+      // A frame waits for its decision in phase 1 only, an L1A in phases 3
+      // to 8, and never both
+      assert (wait_count <= 6'd1);
+      if (wait_count != 6'd0) begin
+        if (wait_frame) assert (phase_reg == 4'd1);
+        else assert (phase_reg >= 4'd3 && phase_reg <= 4'd8);
+      end
+
+      // Before the first decision only the records of a waiting L1A can be
+      // on the way, and they are early
+      if (nothing_decided) begin
+        if (wait_count == 6'd0 || wait_frame) assert (out_count == 3'd0 && flight_window == 3'd0);
         assert (window_timing_ok);
         if (out_count != 3'd0) assert (phase_reg == 4'd8);
       end
       if (rec_wait_reg != 4'd0) assert (phase_reg == 4'd9 && rec_wait_reg == 4'd1);
-
-      // One packer read open at most, held or answered
-      if (read_open_reg) assert (hold_valid != drsp_valid);
-      else assert (!hold_valid && !drsp_valid);
     end
   end
 
-  // Every queued L1A has a legal read plan
+  // Backlog of reads not yet accepted by the buffer, plus the reads that the
+  // next frame may bring. The buffer accepts 9 reads a crossing against at
+  // most 6 of an L1A and one a crossing of frames, so this sum stays small.
+  reg [5:0] queued_reads;
+  wire [5:0] backlog = queued_reads - {3'd0, position} + {5'd0, issue_valid} + {3'd0, frame_gap_reg};
+
+  always @(*) begin
+    if (checking) assert (backlog <= BACKLOG_BOUND);
+  end
+
+  // Every queued request has a legal read plan and is the same kind as the
+  // derandomizer's request at the same place in release order
+  wire [5:0] entry_reads[0:15];
+
+  always @(*) begin
+    queued_reads = 6'd0;
+    for (entry = 0; entry < 16; entry = entry + 1) begin
+      if (entry[4:0] < queue_count) queued_reads = queued_reads + entry_reads[entry];
+    end
+  end
+
   genvar e;
   generate
     for (e = 0; e < 16; e = e + 1) begin : g_queue_entry
       localparam [3:0] OFFSET = e;
-      wire [27:0] plan = u_match.queue_mem[queue_rd+OFFSET];
-      wire [ 2:0] win_first = plan[11:9];
-      wire [ 2:0] win_last = plan[8:6];
-      wire [ 2:0] read_last = plan[2:0];
+      wire [Q_W-1:0] plan = u_match.queue_mem[queue_rd+OFFSET];
+      wire [2:0] win_first = plan[Q_WIN_FIRST+:3];
+      wire [2:0] win_last = plan[Q_WIN_LAST+:3];
+      wire [2:0] trig_pos = plan[Q_TRIG+:3];
+      wire [2:0] read_last = plan[Q_READ_LAST+:3];
+      wire stream = plan[Q_STREAM];
+      wire [PEND_ADDR_W-1:0] index = head_index + {1'b0, OFFSET};
+      assign entry_reads[e] = {3'd0, read_last} + 6'd1;
       always @(*) begin
         if (checking && {1'b0, OFFSET} < queue_count) begin
-          assert (win_first <= 3'd1 && win_first <= win_last && win_last - win_first <= 3'd4);
-          assert (read_last == win_last || read_last == win_last + 3'd1);
-          assert (read_last <= 3'd5);
+          assert (stream == u_derand.pend_frame_reg[index]);
+          if (stream) begin
+            assert (win_first == 3'd0 && win_last <= 3'd3 && read_last == win_last);
+          end else begin
+            assert (win_first <= 3'd1 && win_first <= win_last && win_last - win_first <= 3'd4);
+            assert (read_last == win_last || read_last == win_last + 3'd1);
+            assert (read_last <= 3'd5);
+          end
         end
       end
     end
