@@ -235,8 +235,8 @@ module ctc_fv_derand #(
   // The timing unit releases at most one stream request per crossing at
   // phase 0 and one L1A at phase 2. The matcher sends 1 to 5 records per
   // request and leaves at most 32 requests waiting for them. The packer
-  // frees only slots that it holds. Only the count proof takes stream
-  // requests, the ordering and slot proofs follow L1As alone.
+  // frees only slots that it holds. The ordering proof follows L1As alone,
+  // because a frame may lie between two L1A descriptors.
   reg             started_reg = 1'b0;
   reg [SLOTS-1:0] held_reg;
 
@@ -245,7 +245,7 @@ module ctc_fv_derand #(
     assume (phase_reg <= LAST_PHASE);
     if (l1a_valid) assume (rst_n && phase_reg == RELEASE_PHASE && pend_count < 6'd32);
     if (str_valid) assume (rst_n && phase_reg == STREAM_PHASE && pend_count < 6'd32);
-`ifndef FV_COUNT
+`ifdef FV_ORDER
     assume (!str_valid);
 `else
     // A frame enters the queue below entry 112. That follows from the limit
@@ -428,7 +428,8 @@ module ctc_fv_derand #(
   // Where the watched slot is
   wire watch_pend_ok = !watch_pend_reg || (pend_in_range(
       watch_pend_addr_reg, pend_rd, open_count
-  ) && !pend_drop_bits[watch_pend_addr_reg] && watch_pend_slot == watch_slot);
+  ) && !pend_drop_bits[watch_pend_addr_reg] && watch_pend_slot == watch_slot &&
+      u_derand.pend_frame_reg[watch_pend_addr_reg] == watch_frame_reg);
   wire watch_desc_ok = !watch_desc_reg || (desc_in_range(
       watch_desc_addr_reg, desc_rd, ram_count
   ) && !entry_busy(
@@ -454,7 +455,7 @@ module ctc_fv_derand #(
 
 `ifdef FV_SLOTS
       // Slots
-      if (desc_pop && !desc_flags[`CTC_EVF_BUSY] && desc_slot == watch_slot)
+      if (desc_pop && (desc_frame || !desc_flags[`CTC_EVF_BUSY]) && desc_slot == watch_slot)
         assert (!held_reg[desc_slot]);
       if (take_slot) assert (free_mask[alloc_slot]);
 `endif
@@ -607,6 +608,7 @@ module ctc_fv_derand #(
       assert (watch_pend_ok);
       assert (frame_mask[watch_slot] == (watch_frame_reg && !watch_free));
       if (watch_enq) assert (enq_frame == watch_frame_reg);
+      if (enq_valid && enq_frame) assert (!enq_busy);
       assert (watch_desc_ok);
 `endif
     end
@@ -627,9 +629,9 @@ module ctc_fv_derand #(
   end
 `endif
 
-  // No other queue entry holds the watched slot
-`ifndef FV_COUNT
-  // No frame anywhere when only L1As are released
+`ifdef FV_ORDER
+  // Stale descriptor entries may hold frame bits, so only the entries of
+  // the pair and the run at the tail are shown to be free of them
   genvar o;
   generate
     for (o = 0; o < PEND_DEPTH; o = o + 1) begin : g_order_pend
@@ -639,29 +641,21 @@ module ctc_fv_derand #(
           assert (!u_derand.pend_frame_reg[o]);
       end
     end
-`ifdef FV_SLOTS
-    for (o = 0; o < (1 << DESC_ADDR_W); o = o + 1) begin : g_order_desc
-      localparam [DESC_ADDR_W-1:0] ADDR = o;
-      wire [DESC_W-1:0] entry = u_derand.u_queue.u_desc.g_array.memory[o];
-      always @(*) begin
-        if (checking && desc_in_range(ADDR, desc_rd, ram_count)) assert (!entry[D_FRAME]);
-      end
-    end
-`endif
   endgenerate
 
   always @(*) begin
     if (checking) begin
       if (enq_valid) assert (!enq_frame);
-      if (out_valid) assert (!out_entry[D_FRAME]);
-      if (!ram_empty) assert (!tail_entry[D_FRAME]);
+      if (tail_run && !ram_empty) assert (!tail_entry[D_FRAME]);
       if (at1 == AT_DESC) assert (!entry1[D_FRAME]);
       if (at2 == AT_DESC) assert (!entry2[D_FRAME]);
+      if (at1 == AT_OUT || at2 == AT_OUT) assert (!out_entry[D_FRAME]);
       assert (frame_mask == {SLOTS{1'b0}});
     end
   end
 `endif
 
+  // No other queue entry holds the watched slot
 `ifdef FV_SLOTS
   genvar a;
   generate

@@ -11,7 +11,7 @@ mode prove
 order: depth 2
 slots: depth 1
 count: depth 1
-order: timeout 480
+order: timeout 170
 slots: timeout 170
 count: timeout 170
 

@@ -61,6 +61,8 @@ module ctc_derand_sva #(
     input wire [     `CTC_SLOT_ID_W-1:0] head_slot,
     input wire                           enq_valid_reg,
     input wire                           enq_frame_reg,
+    input wire                           enq_busy_reg,
+    input wire [     `CTC_SLOT_ID_W-1:0] enq_slot_reg,
     input wire [                    7:0] desc_count_reg,
     input wire [                    7:0] ram_count_reg,
     input wire                           desc_push,
@@ -174,6 +176,12 @@ module ctc_derand_sva #(
       enq_valid_reg && enq_frame_reg |-> push_single && !event_busy && !demote &&
       desc_count_reg < FRAME_ENTRIES)
   else $error("ctc_derand: frame entry at %0d or in a run", desc_count_reg);
+
+  a_enq_slot_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enq_valid_reg && !enq_busy_reg |-> !free_mask_reg[enq_slot_reg] &&
+      frame_mask_reg[enq_slot_reg] == enq_frame_reg)
+  else $error("ctc_derand: slot %0d at the enqueue stage is free or of the wrong kind", enq_slot_reg);
 
   // Header-0 transfers never outnumber the decisions that produce them
   longint decisions = 0;
@@ -365,6 +373,8 @@ bind ctc_derand ctc_derand_sva #(
     .head_slot          (head_slot),
     .enq_valid_reg      (u_queue.enq_valid_reg),
     .enq_frame_reg      (u_queue.enq_frame_reg),
+    .enq_busy_reg       (u_queue.enq_busy_reg),
+    .enq_slot_reg       (u_queue.enq_slot_reg),
     .desc_count_reg     (u_queue.desc_count_reg),
     .ram_count_reg      (u_queue.ram_count_reg),
     .desc_push          (u_queue.desc_push),
