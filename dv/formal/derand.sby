@@ -28,6 +28,8 @@ hierarchy -top ctc_fv_derand
 proc
 # No property depends on stored records, so the slot store reads free data
 cutpoint ctc_fv_derand/w:*u_store.o_rdata
+# The slot proof holds for any frame limit, so it leaves both limits free
+slots: cutpoint ctc_fv_derand/w:*u_slots.frame_room ctc_fv_derand/w:*u_slots.request_room
 prep -top ctc_fv_derand
 
 [files]

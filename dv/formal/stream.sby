@@ -1,9 +1,10 @@
 # =============================================================================
 # stream.sby : stream request outcome and order at four boards
 # =============================================================================
-# Both tasks time out undecided. The induction needs invariants over the
-# state inside the matcher, derandomizer and packer, which this harness,
-# written from the ports alone, does not give.
+# Both tasks time out undecided. The induction needs invariants that tie
+# the owed header count and the place of the watched request to the requests
+# held in the matcher queue, the derandomizer's request and descriptor queues
+# (a busy run holds many L1As) and the packer, and these are not written yet.
 # known-issue order: induction undecided at depth 24 within the time-out
 # known-issue outcome: induction undecided at depth 24 within the time-out
 
