@@ -7,8 +7,9 @@
 # (a busy run holds many L1As) and the packer, and these are not written yet.
 # Two limits of the checker stand in the way as well. The owed count and the
 # lead of the watched request are 16 bits wide, but a stalled data port lets
-# a busy run gather up to 2^32 L1As, so both counts can wrap. A run that is
-# drops further L1As (RUN_LOST) with neither a header nor a lost count,
+# a busy run gather up to 2^32 L1As, so both counts can wrap. A run whose
+# count has reached its limit drops further L1As (RUN_LOST) with neither a
+# header nor a lost count,
 # so every later request is seen out of place. Both states are reachable,
 # and the induction can only close once the checker excludes or counts them.
 # known-issue order: induction undecided at depth 24 within the time-out
