@@ -9,9 +9,9 @@
 # lead of the watched request are 16 bits wide, but a stalled data port lets
 # a busy run gather up to 2^32 L1As, so both counts can wrap. A run whose
 # count has reached its limit drops further L1As (RUN_LOST) with neither a
-# header nor a lost count,
-# so every later request is seen out of place. Both states are reachable,
-# and the induction can only close once the checker excludes or counts them.
+# header nor a lost count, so every later request is seen out of place.
+# Both states are reachable, and the induction can only close once the
+# checker excludes or counts them.
 # known-issue order: induction undecided at depth 24 within the time-out
 # known-issue outcome: induction undecided at depth 24 within the time-out
 
