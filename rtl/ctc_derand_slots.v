@@ -84,6 +84,7 @@ module ctc_derand_slots (
   reg  [ SLOTS-1:0] frame_mask_reg;
   reg  [HELD_W-1:0] frames_held_reg;
   reg  [WAIT_W-1:0] waiting_reg;
+  reg               waiting_up_reg;
   reg               lost_pending_reg;
   reg               busy_reg;
 
@@ -100,24 +101,24 @@ module ctc_derand_slots (
   wire [ SLOTS-1:0] alloc_onehot;
   wire [SLOT_W-1:0] alloc_slot;
 
-  assign decide_l1a     = s_req_valid & ~s_req_frame & (i_phase == L1A_PHASE);
-  assign decide_frame   = s_req_valid & s_req_frame & (i_phase == FRAME_PHASE);
-  assign decide         = decide_l1a | decide_frame;
+  assign decide_l1a = s_req_valid & ~s_req_frame & (i_phase == L1A_PHASE);
+  assign decide_frame = s_req_valid & s_req_frame & (i_phase == FRAME_PHASE);
+  assign decide = decide_l1a | decide_frame;
   assign slot_available = |free_mask_reg;
-  assign frame_room     = frames_held_reg < i_stream_slots;
-  assign request_room   = waiting_reg < REQ_LIMIT;
-  assign take_frame     = decide_frame & slot_available & frame_room & request_room;
-  assign frame_lost     = decide_frame & ~take_frame;
-  assign take_slot      = (decide_l1a & slot_available) | take_frame;
-  assign decide_busy    = decide_l1a & ~slot_available;
-  assign alloc_onehot   = free_mask_reg & (~free_mask_reg + ONE_SLOT);
-  assign alloc_slot     = encode_slot(alloc_onehot);
+  assign frame_room = frames_held_reg < i_stream_slots;
+  assign request_room   = waiting_up_reg ? (waiting_reg < REQ_LIMIT - 1'b1) : (waiting_reg < REQ_LIMIT);
+  assign take_frame = decide_frame & slot_available & frame_room & request_room;
+  assign frame_lost = decide_frame & ~take_frame;
+  assign take_slot = (decide_l1a & slot_available) | take_frame;
+  assign decide_busy = decide_l1a & ~slot_available;
+  assign alloc_onehot = free_mask_reg & (~free_mask_reg + ONE_SLOT);
+  assign alloc_slot = encode_slot(alloc_onehot);
 
-  assign o_decide       = decide;
-  assign o_take         = take_slot;
-  assign o_slot         = alloc_slot;
-  assign o_busy_event   = decide_busy;
-  assign o_lost_flag    = lost_pending_reg;
+  assign o_decide = decide;
+  assign o_take = take_slot;
+  assign o_slot = alloc_slot;
+  assign o_busy_event = decide_busy;
+  assign o_lost_flag = lost_pending_reg;
 
   // ---------------------------------------------------------------------------
   // Free slots and busy
@@ -174,16 +175,20 @@ module ctc_derand_slots (
   // Requests waiting for their header 0
   // ---------------------------------------------------------------------------
   // Every L1A decision and every frame with a slot yields exactly one header 0
-  // at the port, a busy run one per L1ID
+  // at the port, a busy run one per L1ID. The count takes a decision one cycle
+  // late, to keep the request queue's read out of the 40-bit adder, and the
+  // room check adds that decision back.
   wire waiting_up;
 
   assign waiting_up = decide_l1a | take_frame;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      waiting_reg <= {WAIT_W{1'b0}};
+      waiting_reg    <= {WAIT_W{1'b0}};
+      waiting_up_reg <= 1'b0;
     end else begin
-      waiting_reg <= waiting_reg + {{(WAIT_W - 1) {1'b0}}, waiting_up} -
+      waiting_up_reg <= waiting_up;
+      waiting_reg <= waiting_reg + {{(WAIT_W - 1) {1'b0}}, waiting_up_reg} -
           {{(WAIT_W - 1) {1'b0}}, s_start_valid};
     end
   end
