@@ -6,8 +6,7 @@
 module ctc_fv_match #(
     parameter       N_BOARDS       = 4,
     parameter [4:0] QUEUE_BOUND    = 5'd3,
-    parameter [3:0] REC_WAIT_BOUND = 4'd1,
-    parameter [5:0] BACKLOG_BOUND  = 6'd14
+    parameter [3:0] REC_WAIT_BOUND = 4'd1
 ) (
     input wire clk,
 
@@ -407,13 +406,28 @@ module ctc_fv_match #(
   end
 
   // Backlog of reads not yet accepted by the buffer, plus the reads that the
-  // next frame may bring. The buffer accepts 9 reads a crossing against at
-  // most 6 of an L1A and one a crossing of frames, so this sum stays small.
-  reg [5:0] queued_reads;
-  wire [5:0] backlog = queued_reads - {3'd0, position} + {5'd0, issue_valid} + {3'd0, frame_gap_reg};
+  // next frame may bring. It rises by at most 6 with the L1A and then falls
+  // by one a cycle, so its limit follows the phase.
+  reg  [5:0] queued_reads;
+  reg  [5:0] backlog_bound;
+  wire [5:0] backlog = queued_reads - {3'd0, position} + {5'd0, issue_valid} +
+      {3'd0, frame_gap_reg};
 
   always @(*) begin
-    if (checking) assert (backlog <= BACKLOG_BOUND);
+    case (phase_reg)
+      4'd0:    backlog_bound = 6'd7;
+      4'd3:    backlog_bound = 6'd11;
+      4'd4:    backlog_bound = 6'd10;
+      4'd5:    backlog_bound = 6'd10;
+      4'd6:    backlog_bound = 6'd9;
+      4'd7:    backlog_bound = 6'd8;
+      4'd8:    backlog_bound = 6'd7;
+      default: backlog_bound = 6'd6;
+    endcase
+  end
+
+  always @(*) begin
+    if (checking) assert (backlog <= backlog_bound);
   end
 
   // Every queued request has a legal read plan and is the same kind as the
