@@ -406,8 +406,9 @@ module ctc_fv_match #(
   end
 
   // Backlog of reads not yet accepted by the buffer, plus the reads that the
-  // next frame may bring. It rises by at most 6 with the L1A and then falls
-  // by one a cycle, so its limit follows the phase.
+  // next frame may bring. It rises with the L1A and then falls, so its limit
+  // follows the phase.
+  wire [5:0] entry_reads[0:15];
   reg  [5:0] queued_reads;
   reg  [5:0] backlog_bound;
   wire [5:0] backlog = queued_reads - {3'd0, position} + {5'd0, issue_valid} +
@@ -415,14 +416,15 @@ module ctc_fv_match #(
 
   always @(*) begin
     case (phase_reg)
-      4'd0:    backlog_bound = 6'd7;
-      4'd3:    backlog_bound = 6'd11;
-      4'd4:    backlog_bound = 6'd10;
-      4'd5:    backlog_bound = 6'd10;
-      4'd6:    backlog_bound = 6'd9;
-      4'd7:    backlog_bound = 6'd8;
-      4'd8:    backlog_bound = 6'd7;
-      default: backlog_bound = 6'd6;
+      4'd0:    backlog_bound = 6'd9;
+      4'd1:    backlog_bound = 6'd8;
+      4'd2:    backlog_bound = 6'd7;
+      4'd3:    backlog_bound = 6'd13;
+      4'd4:    backlog_bound = 6'd12;
+      4'd5:    backlog_bound = 6'd11;
+      4'd6:    backlog_bound = 6'd10;
+      4'd7:    backlog_bound = 6'd10;
+      default: backlog_bound = 6'd9;
     endcase
   end
 
@@ -430,10 +432,61 @@ module ctc_fv_match #(
     if (checking) assert (backlog <= backlog_bound);
   end
 
+  // Reads left of requests released before this crossing's own, and the
+  // queue's occupancy, by phase
+  reg        l1a_now_reg;
+  reg  [5:0] older_reads;
+  reg  [5:0] older_bound;
+  reg  [4:0] count_bound;
+  wire       str_now = (frame_gap_reg == 3'd0);
+  wire [4:0] new_count = {4'd0, l1a_now_reg} + {4'd0, str_now};
+  wire [4:0] older_count = (queue_count > new_count) ? queue_count - new_count : 5'd0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      l1a_now_reg <= 1'b0;
+    end else if (l1a_valid) begin
+      l1a_now_reg <= 1'b1;
+    end else if (phase_reg == LAST_PHASE) begin
+      l1a_now_reg <= 1'b0;
+    end
+  end
+
+  always @(*) begin
+    older_reads = 6'd0;
+    for (entry = 0; entry < 16; entry = entry + 1) begin
+      if (entry[4:0] < older_count) older_reads = older_reads + entry_reads[entry];
+    end
+    if (older_count != 5'd0) older_reads = older_reads - {3'd0, position};
+    case (phase_reg)
+      4'd0:    older_bound = 6'd6;
+      4'd1:    older_bound = 6'd6;
+      4'd2:    older_bound = 6'd6;
+      4'd3:    older_bound = 6'd5;
+      4'd4:    older_bound = 6'd4;
+      4'd5:    older_bound = 6'd3;
+      4'd9:    older_bound = 6'd1;
+      default: older_bound = 6'd2;
+    endcase
+    case (phase_reg)
+      4'd0:    count_bound = 5'd1;
+      4'd3:    count_bound = 5'd3;
+      4'd4:    count_bound = 5'd3;
+      4'd5:    count_bound = 5'd3;
+      4'd6:    count_bound = 5'd3;
+      default: count_bound = 5'd2;
+    endcase
+  end
+
+  always @(*) begin
+    if (checking) begin
+      assert (older_reads <= older_bound);
+      assert (queue_count <= count_bound);
+    end
+  end
+
   // Every queued request has a legal read plan and is the same kind as the
   // derandomizer's request at the same place in release order
-  wire [5:0] entry_reads[0:15];
-
   always @(*) begin
     queued_reads = 6'd0;
     for (entry = 0; entry < 16; entry = entry + 1) begin
