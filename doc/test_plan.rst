@@ -560,12 +560,10 @@ The proofs are listed in the following table.
    ``derand:slots``    Every slot is in exactly one place, and the      induction k=1
                        packer is never handed a slot it holds
    ``derand:count``    The free count equals the number of free slots   induction k=1
-   ``match:queue``     The matcher's L1A queue holds at most 1 L1A,     induction k=18
-                       and an L1A never finds it full
-   ``match:wait``      A window record waits at most 1 cycle for the    induction k=8
+   ``match:queue``     The matcher's request queue holds at most 3      open, see below
+                       requests, and no request finds it full
+   ``match:wait``      A window record waits at most 1 cycle for the    open, see below
                        derandomizer
-   ``match:hold``      A packer slot read is held at most 4 cycles by   induction k=18
-                       record writes
    ``pack:events``     Headers L to L+count-1 in order, one trailer     induction k=2
                        per event, each slot freed once after its
                        trailer
@@ -590,11 +588,15 @@ level-1 buffer is replaced by a port that refuses reads at most in one
 fixed phase of each crossing, chosen by the prover, and answers 3 cycles
 after a read with free contents. The phase counter is regular, and L1As
 arrive at most one per crossing in the release phase with legal windows.
-The packer side is free: descriptors are taken and slots released at any
-time, and a slot read is issued at any time while no other is open. The
-wait and hold proofs assume the queue bound that the queue proof
-establishes. The hold proof's figure bounds the slot read latency assumed
-by the progress proof.
+Stream requests arrive at most one per crossing in their own phase, each at
+least its frame length in crossings after the previous one. The packer side
+is free: descriptors are taken, slots released, header-0 transfers reported
+and the slot store read at any time. The wait proof assumes the queue bound
+that the queue proof establishes. With stream requests the k-induction of
+both matcher proofs is not closed at depth 18, because the invariants do
+not yet bound the read backlog tightly enough. The bounds hold in the
+simulator in ``match_stream_every_w5_derand``,
+``match_stream_every_w5_pre4_derand`` and ``match_stream_short_derand``.
 
 The same properties are written as concurrent assertions in ``dv/sva`` and
 ``dv/formal`` and run in the simulator, by the tests of
