@@ -546,7 +546,8 @@ following table.
 ``make formal`` runs the SymbiYosys proofs of ``dv/formal`` at four boards,
 with record contents left free. It prints one line per proof and fails on
 any failed, undecided or timed-out proof. Each proof is stopped after 200
-seconds. All nine proofs are closed by k-induction, and none is bounded.
+seconds. Every proof but the two open matcher proofs is closed by
+k-induction, and none is bounded.
 
 The proofs are listed in the following table.
 
