@@ -176,11 +176,30 @@ module ctc_derand_slots (
   // ---------------------------------------------------------------------------
   // Every L1A decision and every frame with a slot yields exactly one header 0
   // at the port, a busy run one per L1ID. The count takes a decision one cycle
-  // late, to keep the request queue's read out of the 40-bit adder, and the
-  // room check adds that decision back.
-  wire waiting_up;
+  // late, to keep the request queue's read out of the counter, and the room
+  // check adds that decision back. The counter steps by one at most, so each
+  // bit toggles from a prefix of ones or zeros below it instead of a carry
+  // chain through all 40 bits.
+  wire              waiting_up;
+  wire              waiting_inc;
+  wire              waiting_dec;
+  wire [WAIT_W-1:0] waiting_toggle;
 
-  assign waiting_up = decide_l1a | take_frame;
+  assign waiting_up  = decide_l1a | take_frame;
+  assign waiting_inc = waiting_up_reg & ~s_start_valid;
+  assign waiting_dec = s_start_valid & ~waiting_up_reg;
+
+  genvar bit_index;
+  generate
+    for (bit_index = 0; bit_index < WAIT_W; bit_index = bit_index + 1) begin : g_waiting
+      if (bit_index == 0) begin : g_low
+        assign waiting_toggle[bit_index] = waiting_inc | waiting_dec;
+      end else begin : g_high
+        assign waiting_toggle[bit_index] = (waiting_inc & (&waiting_reg[bit_index-1:0])) |
+            (waiting_dec & ~(|waiting_reg[bit_index-1:0]));
+      end
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -188,8 +207,7 @@ module ctc_derand_slots (
       waiting_up_reg <= 1'b0;
     end else begin
       waiting_up_reg <= waiting_up;
-      waiting_reg <= waiting_reg + {{(WAIT_W - 1) {1'b0}}, waiting_up_reg} -
-          {{(WAIT_W - 1) {1'b0}}, s_start_valid};
+      waiting_reg    <= waiting_reg ^ waiting_toggle;
     end
   end
 
