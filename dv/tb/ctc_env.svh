@@ -41,7 +41,8 @@ class ctc_env;
   // -------------------------------------------------------------------------
   // Serializer sink and reset knobs
   // -------------------------------------------------------------------------
-  typedef enum int {READY_ALTERNATE, READY_RANDOM, READY_ALWAYS, READY_STALL, READY_AIM} ready_mode_t;
+  typedef enum int {READY_ALTERNATE, READY_RANDOM, READY_ALWAYS, READY_STALL, READY_AIM, READY_TRAILER}
+                    ready_mode_t;
   ready_mode_t      ready_mode;
   int               ready_pct;
   longint           aim_cycle;
@@ -279,6 +280,7 @@ class ctc_env;
       READY_RANDOM:    vif.data_ready = ($urandom_range(0, 99) < ready_pct);
       READY_ALWAYS:    vif.data_ready = 1'b1;
       READY_AIM:       vif.data_ready = aimed_ready(n);
+      READY_TRAILER:   vif.data_ready = aimed_ready(n);
       default:         vif.data_ready = 1'b0;
     endcase
   endfunction
@@ -335,7 +337,8 @@ class ctc_env;
     if (!value[2] && model.scan.swap_armed && model.scan.swap_direct) scan_cov.sample(ctc_scan_coverage::ARMED_READ);
   endfunction
 
-  // Holds the trailer of a slot-holding event until the aimed cycle
+  // Holds the trailer of a slot-holding event until the aimed cycle, which
+  // READY_AIM sets itself and READY_TRAILER leaves to the test
   function bit aimed_ready(longint n);
     int remaining;
     if (model.event_queue.size() == 0) return 1'b0;
@@ -458,13 +461,30 @@ class ctc_env;
 
     // Stream decisions in phase 2, L1A decisions in phase 9, then the busy
     // output
-    if (model.running && (n - model.cycle0) % 10 == 2)
-      model.decide_streams((n - model.cycle0) / 10, n);
-    if (model.running && (n - model.cycle0) % 10 == 9)
-      model.decide_slots((n - model.cycle0) / 10, n);
+    if (model.running) begin
+      longint x;
+      int     p;
+      block_phase(n, x, p);
+      if (p == 2) model.decide_streams(x, n);
+      if (p == 9) model.decide_slots(x, n);
+    end
     while (model.stream_cover.size() > 0) stream_cov.sample_decision(model.stream_cover.pop_front());
     check_busy(n);
     prev_rst_n = 1;
+  endfunction
+
+  // Crossing and phase of the block in cycle n. From a strobe at a wrong
+  // phase to the next regular one the block runs the inserted crossing,
+  // which the model steps only at that regular strobe. A stream request
+  // released in the inserted crossing is therefore decided by the model at
+  // phase 2 of the crossing after it, 8 cycles late.
+  function void block_phase(longint n, output longint x, output int p);
+    x = (n - model.cycle0) / 10;
+    p = int'((n - model.cycle0) % 10);
+    if (extra_strobe_seen >= 0 && n >= extra_strobe_seen) begin
+      x++;
+      p = int'(n - extra_strobe_seen);
+    end
   endfunction
 
   // The strobe words of cycle n hold testbench bins 4n to 4n+3

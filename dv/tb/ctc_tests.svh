@@ -79,6 +79,10 @@ class ctc_tests extends ctc_env;
       "stream_word_rate": test_stream_word_rate();
       "stream_target_full": test_stream_target(0);
       "stream_target_half": test_stream_target(1);
+      "stream_slots_commit": test_stream_slots_commit();
+      "stream_lost_clear": test_stream_lost_clear();
+      "stream_bcr_short": test_stream_bcr_short();
+      "stream_strobe_cut": test_stream_strobe_cut();
       default: fail($sformatf("no test named %s", test_name));
     endcase
     finish();
@@ -2703,6 +2707,327 @@ class ctc_tests extends ctc_env;
     if (busy_events_seen != 0) fail("busy events under the streaming load");
     if (!half && model.frames_lost != 0) fail("frames lost with the serializer at one word per cycle");
     if (half) require(model.frames_lost > 0 && lost_flags_seen > 0, "lost and flagged frames at one word per two cycles");
+  endtask
+
+
+  // =========================================================================
+  // Streaming review cases
+  // =========================================================================
+  // First stream release at or after crossing x, among the frames closed
+  function longint release_from(longint x);
+    foreach (model.stream_closed[i])
+      if (model.stream_closed[i].release_xing >= x) return model.stream_closed[i].release_xing;
+    fail($sformatf("no frame closed for a release at or after crossing %0d", x));
+    return -1;
+  endfunction
+
+  // Expected frame or event released in crossing r that took a slot, or null
+  function ctc_event expected_at(longint r, bit frame);
+    foreach (model.event_queue[i])
+      if (model.event_queue[i].frame == frame && model.event_queue[i].release_xing == r)
+        return model.event_queue[i];
+    return null;
+  endfunction
+
+  function longint cycle_of(longint x, int p);
+    return model.cycle0 + PHASES * x + p;
+  endfunction
+
+  task automatic wait_cycle(longint n);
+    while (clock.cycle < n) @(posedge vif.clk);
+  endtask
+
+  // READOUT_STATUS to STREAM_LOST_CNT read against the model. A frame lost
+  // during the read leaves only a STREAM_LOST already set to compare.
+  task automatic check_lost_registers(string what);
+    bit [15:0] data[$];
+    int lost;
+    bit sticky;
+    lost   = model.frames_lost;
+    sticky = model.stream_lost;
+    i2c_read(A_READOUT_STATUS, 3, data);
+    if (data.size() != 3) return;
+    if (model.frames_lost != lost) begin
+      if (sticky && data[0][2] !== 1'b1) fail($sformatf("%s: STREAM_LOST read 0 while set", what));
+      reads_checked++;
+      return;
+    end
+    if (data[0][2] !== model.stream_lost)
+      fail($sformatf("%s: STREAM_LOST read %0d, expected %0d", what, data[0][2], model.stream_lost));
+    if (data[1] !== model.sat16(model.busy_event_cnt))
+      fail($sformatf("%s: BUSY_EVENT_CNT read %0d, expected %0d", what, data[1], model.busy_event_cnt));
+    if (data[2] !== model.sat16(model.stream_lost_cnt))
+      fail($sformatf("%s: STREAM_LOST_CNT read %0d, expected %0d", what, data[2], model.stream_lost_cnt));
+    reads_checked += 3;
+  endtask
+
+  // -------------------------------------------------------------------------
+  // STREAM_SLOTS lowered from 8 to 2 while 8 frames hold slots, then raised
+  // to 16, serializer at one word per two cycles
+  // -------------------------------------------------------------------------
+  task automatic test_stream_slots_commit();
+    int     lost_cap, taken, held_max;
+    longint start;
+    max_cycles = 1_500_000;
+    hits.noise_ppm = 20000;
+    hits.track_ppm = 20000;
+    l1a_min_spacing = 2;
+    l1a_mean = 40;
+    ready_mode = READY_ALTERNATE;
+    stream_start(8);
+    l1a_enable = 1;
+
+    // Frames back up to the cap of 8; the serializer stops while 8 hold
+    // slots. Trailers not yet counted by a decision are taken off.
+    start = model.xing;
+    forever begin
+      @(posedge vif.clk);
+      if (model.xing - start > 5000) begin
+        fail("frames never held 8 slots at one word per two cycles");
+        break;
+      end
+      if (model.frames_held - model.frame_free_cycle.size() < 8) continue;
+      ready_mode = READY_STALL;
+      repeat (2) @(posedge vif.clk);
+      if (model.frames_held - model.frame_free_cycle.size() == 8) break;
+      ready_mode = READY_ALTERNATE;
+    end
+
+    // Lower to 2 while the serializer holds every trailer
+    fc_write(A_STREAM_SLOTS, 16'd2);
+    fc_flush();
+    fc_commit_now();
+    if (model.cfg.at(model.xing).stream_slots() != 2) fail("STREAM_SLOTS 2 not taken by the commit");
+    $display("LOWER frames held %0d at STREAM_SLOTS %0d, %0d slots free", model.frames_held,
+             model.cfg.at(model.xing).stream_slots(), model.free_slots(clock.cycle));
+    if (model.frames_held != 8) fail($sformatf("%0d frames hold slots after the lowering commit", model.frames_held));
+    lost_cap = model.lost_at_cap;
+    taken = model.frames_total;
+
+    // Held frames leave one by one; new frames are lost until fewer than 2 hold slots
+    ready_mode = READY_ALTERNATE;
+    start = model.xing;
+    while (model.frames_total == taken && model.xing - start < 3000) wait_crossings(1);
+    $display("LOWER first frame taken %0d crossings after the serializer resumed, %0d lost at the cap",
+             model.xing - start, model.lost_at_cap - lost_cap);
+    require(model.lost_at_cap > lost_cap, "a frame lost at the lowered cap while held frames drain");
+    require(model.frames_total > taken, "a frame taken after the lowering commit");
+    i2c_check(A_ACTIVE | A_STREAM_SLOTS, 1);
+    stream_traffic(1000, 2);
+
+    // Raise to 16 at one word per two cycles; L1As may find every slot held
+    fc_write(A_STREAM_SLOTS, 16'd16);
+    fc_flush();
+    fc_commit_now();
+    if (model.cfg.at(model.xing).stream_slots() != 16) fail("STREAM_SLOTS 16 not taken by the commit");
+    i2c_check(A_ACTIVE | A_STREAM_SLOTS, 1);
+    held_max = 0;
+    for (int i = 0; i < 4000; i++) begin
+      wait_crossings(1);
+      if (model.frames_held > held_max) held_max = model.frames_held;
+      if (i % 1000 == 999) check_stream_counters();
+    end
+    drain();
+    final_reads();
+    $display("FEATURE stream slots commit: %0d frames held at most after the raise, %0d busy events, %0d frames lost",
+             held_max, busy_events_seen, model.frames_lost);
+    require(held_max > 8, "more than 8 frames holding slots after the raise");
+    require_frames(1000);
+  endtask
+
+  // -------------------------------------------------------------------------
+  // CMD.CLEAR between a lost frame and the next frame, and with no loss
+  // -------------------------------------------------------------------------
+  // The clear is a fast-command write whose completion (x, 3) falls between
+  // two stream decisions, at 1 to 3 crossings after the lost one.
+  task automatic test_stream_lost_clear();
+    int flagged, plain;
+    max_cycles = 800_000;
+    hits.noise_ppm = 20000;
+    ready_mode = READY_ALWAYS;
+    stream_start(1);
+    wait_crossings(40);
+    for (int round = 0; round < 3; round++) begin
+      longint   lost_at, next_at, clear_at;
+      int       lost;
+      ctc_event e;
+
+      // Frames lost at the cap of one frame slot
+      ready_mode = READY_STALL;
+      lost = model.frames_lost;
+      while (model.frames_lost == lost) wait_crossings(1);
+      check_lost_registers("after a lost frame");
+      check_stream_counters();
+
+      // One more lost frame, then the clear, then the next frame
+      lost_at  = release_from(model.xing + 9);
+      next_at  = lost_at + FRAME_XINGS;
+      clear_at = lost_at + 1 + round;
+      schedule_write(clear_at, A_CMD, 16'h0008);
+      wait_cycle(cycle_of(lost_at, 3));
+      lost = model.frames_lost;
+      if (expected_at(lost_at, 1) != null || !model.lost_pending) fail("the frame before the clear was not lost");
+      ready_mode = READY_ALWAYS;
+      wait_cycle(cycle_of(clear_at, 5));
+      if (!model.lost_pending || model.stream_lost || model.stream_lost_cnt != 0)
+        fail("the clear left STREAM_LOST set or dropped the waiting LOST flag");
+      wait_cycle(cycle_of(next_at, 3));
+      e = expected_at(next_at, 1);
+      if (e == null) fail($sformatf("the frame of crossing %0d after the clear took no slot", next_at));
+      else if (!e.lost_flag) fail("the frame after the clear does not carry LOST in the model");
+      else flagged++;
+      if (model.frames_lost != lost) fail("a frame lost after the clear");
+      wait_crossings(20);
+      check_lost_registers("after the clear and the flagged frame");
+
+      // A second clear with no frame lost since
+      if (model.lost_pending) fail("a LOST flag waits before the second clear");
+      lost_at  = release_from(model.xing + 9);
+      clear_at = lost_at + 1 + round;
+      next_at  = lost_at + FRAME_XINGS;
+      schedule_write(clear_at, A_CMD, 16'h0008);
+      wait_cycle(cycle_of(next_at, 3));
+      e = expected_at(next_at, 1);
+      if (e == null || model.frames_lost != lost)
+        fail($sformatf("the frame of crossing %0d after the second clear took no slot", next_at));
+      else if (e.lost_flag) fail("the frame after the second clear carries LOST in the model");
+      else plain++;
+      wait_crossings(20);
+      check_lost_registers("after the second clear");
+      check_stream_counters();
+    end
+    drain();
+    final_reads();
+    $display("FEATURE stream lost clear: %0d frames flagged after a clear, %0d unflagged after a second clear",
+             flagged, plain);
+    if (flagged != 3 || plain != 3) fail("a clear case was not reached");
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Frames of 4, 1, 1 and 1 crossings over and over, L1As in every crossing
+  // at WIN_LEN 5 and L1_LATENCY 16
+  // -------------------------------------------------------------------------
+  task automatic test_stream_bcr_short();
+    bit [15:0] windows[2] = '{16'h0005, 16'h0045};
+    int        repeats = 60;
+    int        short_before;
+    max_cycles = 800_000;
+    hits.noise_ppm = 5000;
+    hits.track_ppm = 10000;
+    ready_mode = READY_ALWAYS;
+    word_rate_check = 1;
+    l1a_min_spacing = 1;
+    l1a_mean = 1;
+    fc_write(A_L1_LATENCY, 16'd16);
+    foreach (windows[k]) begin
+      longint last;
+      fc_write(A_WINDOW, windows[k]);
+      if (k == 0) stream_start(8);
+      else begin
+        fc_flush();
+        fc_commit_now();
+      end
+      l1a_enable = 1;
+      wait_crossings(40);
+
+      // A full frame ends at last; BCRs released in the three crossings after it
+      last = crossing_at(model.xing + 20, FRAME_XINGS - 1);
+      short_before = stream_cov.count(ctc_stream_coverage::SHORT_1);
+      for (int i = 0; i < repeats; i++)
+        for (int j = 1; j <= 3; j++) schedule(last + 7 * i + j, FC_BCR);
+      while (model.xing <= last + 7 * repeats + 40) wait_crossings(10);
+      check_stream_counters();
+      l1a_enable = 0;
+      wait_crossings(60);
+      $display("PATTERN window %04h: %0d frames of one crossing compared, %0d frames lost, %0d busy events",
+               windows[k], stream_cov.count(ctc_stream_coverage::SHORT_1) - short_before, model.frames_lost,
+               busy_events_seen);
+      require(stream_cov.count(ctc_stream_coverage::SHORT_1) - short_before >= 3 * repeats,
+              $sformatf("%0d frames of one crossing at window %04h", 3 * repeats, windows[k]));
+    end
+    drain();
+    final_reads();
+    if (model.orbit_err_cnt == 0) fail("no BCR at a wrong count");
+    if (events_checked < 700) fail($sformatf("only %0d events compared", events_checked));
+  endtask
+
+  // -------------------------------------------------------------------------
+  // A strobe at phase 2 of crossing r, which releases a stream request and
+  // an L1A, while a trailer transfers in (r, 1) with every slot held
+  // -------------------------------------------------------------------------
+  // The stream decision falls to (r+1, 2), and the L1A's to (r+2, 9), since
+  // the inserted crossing r+1 ends after 8 cycles. Even rounds hold a frame
+  // at the head of the queue, odd rounds an event. From round 2 on a second
+  // trailer transfers in (r+2, 5), in time only for the L1A's decision.
+  task automatic test_stream_strobe_cut();
+    int frame_took, l1a_took, l1a_busy, aims;
+    max_cycles = 1_000_000;
+    hits.noise_ppm = 5000;
+    ready_mode = READY_ALWAYS;
+    fc_write(A_L1_LATENCY, 16'd40);
+    stream_start(8);
+    hits.enable = 1;
+    wait_crossings(100);
+    for (int round = 0; round < 6; round++) begin
+      longint   first, r, c;
+      bit       head_frame;
+      ctc_event e;
+      head_frame = (round % 2 == 0);
+
+      // Every slot held, trailers held back from (first-1, 0) on
+      ready_mode = READY_ALWAYS;
+      while (model.event_queue.size() > 0 || model.released.size() > 0) @(posedge vif.clk);
+      first = release_from(model.xing + 4);
+      if (!head_frame) schedule(first - 1, FC_L1A);
+      for (int i = 1; i <= (head_frame ? 8 : 7); i++) schedule(first + i, FC_L1A);
+      wait_cycle(cycle_of(first - 1, 0));
+      if (model.event_queue.size() > 0) fail("a frame still expected when the trailers are held");
+      aim_cycle  = -1;
+      ready_mode = READY_TRAILER;
+      while (model.free_slots(clock.cycle) > 0 || model.frames_held < 8) begin
+        wait_crossings(1);
+        if (model.xing > first + 60) begin
+          fail("slots not all held");
+          break;
+        end
+      end
+
+      // The cut crossing
+      r = release_from(model.xing + 10);
+      c = cycle_of(r, 0);
+      schedule(r, FC_L1A);
+      strobe_extra_cycle = c + 2;
+      aim_cycle = c + 1;
+      if (model.event_queue.size() == 0 || model.event_queue[0].frame != head_frame)
+        fail("wrong request at the head of the queue");
+      wait_cycle(c + 2);
+      if (last_trailer_cycle != c + 1) fail($sformatf("no trailer transfer in cycle %0d", c + 1));
+      if (round >= 2) aim_cycle = c + 15;
+      wait_cycle(c + 20);
+      if (round >= 2 && last_trailer_cycle == c + 15) aims++;
+      e = expected_at(r, 1);
+      if (e != null) frame_took++;
+      e = expected_at(r, 0);
+      if (e == null) fail($sformatf("no event of the L1A released in crossing %0d", r));
+      else if (e.busy) l1a_busy++;
+      else l1a_took++;
+      $display("CUT round %0d at crossing %0d from cycle %0d: head %s, frame %s, L1A %s", round, r, c,
+               head_frame ? "frame" : "event", expected_at(r, 1) != null ? "took a slot" : "lost",
+               (e != null && !e.busy) ? "took a slot" : "busy");
+
+      // Drain, and let the records around the cut leave in frames
+      ready_mode = READY_ALWAYS;
+      wait_crossings(80);
+    end
+    drain();
+    final_reads();
+    $display("FEATURE stream strobe cut: frame took the freed slot %0d times, L1A took one %0d times, busy %0d times, %0d second trailers aimed",
+             frame_took, l1a_took, l1a_busy, aims);
+    if (model.strobe_err_cnt == 0) fail("no strobe error stimulated");
+    require(frame_took > 0, "a frame taking the slot freed in (r, 1)");
+    require(l1a_took > 0, "an L1A of the cut crossing taking a slot");
+    require(l1a_busy > 0, "a busy L1A of the cut crossing");
+    require(aims > 0, "a second trailer in (r+2, 5)");
   endtask
 
 endclass
