@@ -139,8 +139,8 @@ tracking and are left to it.
    =====  ===============================================  ========  ==========================================  ==============================
    ID     Failing case                                     Severity  Fix                                         Covered by
    =====  ===============================================  ========  ==========================================  ==============================
-   DR-9   Streaming with the serializer taking one word    High      Frames hold at most ``STREAM_SLOTS`` slots  ``stream_target_half``
-          every two cycles, 5 words per crossing against             (default 8), and an L1A may take any free
+   DR-9   Streaming with the serializer taking one word    High      Frames hold at most ``STREAM_SLOTS`` slots  ``stream_target_half``,
+          every two cycles, 5 words per crossing against             (default 8), and an L1A may take any free   ``stream_lost_slots``
           the 6.9 of the frames. Frames back up until the            slot. A frame that finds no slot it may
           free slots sit at ``BUSY_THRESHOLD``, so                   take is lost, counted and flagged.
           ``m_busy`` is high most of the time from frames
@@ -169,8 +169,8 @@ tracking and are left to it.
           crossing, where requests of 4 records need 10
           reads per crossing against 9 and overflow the
           queue of 16.
-   DR-17  A wrong-phase strobe cuts crossing r to 2        Low       A decision that could not be taken is       ``stream_strobe_cut``
-          cycles, a stream request and an L1A are                    taken in the next crossing X, one per
+   DR-17  A wrong-phase strobe cuts crossing r to 2        Low       A decision that could not be taken is       ``stream_strobe_cut``,
+          cycles, a stream request and an L1A are                    taken in the next crossing X, one per       failing, a known issue
           released in r and a trailer transfers in                   cycle from (X, 0) in release order and
           (r, 1). The decisions of (r, 2) and (r, 9)                 with the counts of its own cycle, ahead of
           cannot be taken and only "wait", so whether the            the decisions of X.

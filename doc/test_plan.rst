@@ -565,7 +565,10 @@ crossing and the ``STREAM_EN`` in force in it, so a BCR at a wrong count or
 a commit ends a frame where the block must. A frame closed at crossing L is
 released in L+13 with the next frame number. The testbench calls the stream
 decisions at (r, 2) and the L1A decisions at (r, 9), in release order, so a
-stream request goes ahead of the L1A of its crossing.
+stream request goes ahead of the L1A of its crossing. After a strobe at a
+wrong phase it follows the block's phase counter, so a decision that a cut
+crossing held back is taken at its own phase of the next crossing that
+reaches it.
 
 A stream decision applies the three slot conditions with counts taken from
 the readout monitor. A slot, and a frame's hold on one, is released for
@@ -647,7 +650,36 @@ counters read in a quiet state.
                                 1 MHz L1As, ready always high
    stream_target_full   16      Target, serializer at one word per cycle (section 5.5)
    stream_target_half   16      Target, serializer at one word per two cycles (section 5.5)
+   stream_slots_commit  16      Ready every other cycle until 8 frames hold slots, then the
+                                serializer stopped and ``STREAM_SLOTS`` committed from 8
+                                to 2, so the held frames keep their slots and new frames
+                                are lost until fewer than 2 hold slots, then a commit to
+                                16 and 4,000 crossings at the same rate with 1 MHz L1As,
+                                where busy events occur
+   stream_lost_clear    4       ``STREAM_SLOTS`` 1 and the serializer stopped until frames
+                                are lost, ``CMD.CLEAR`` by fast command 1 to 3 crossings
+                                after a lost frame, so the next frame takes a slot and
+                                carries LOST while ``STREAM_LOST`` and ``STREAM_LOST_CNT``
+                                read 0, then a second clear with no loss, after which
+                                the next frame carries no LOST, three times
+   stream_bcr_short     4       BCRs released in the three crossings after a full frame,
+                                60 times in a row, so frames of 4, 1, 1 and 1 crossings,
+                                with L1As in every crossing at ``L1_LATENCY`` 16 and
+                                ``WIN_LEN`` 5 (``WIN_PRE`` 0, then 4), and the word-rate
+                                check
+   stream_strobe_cut    4       A strobe at phase 2 of a crossing r that releases a stream
+                                request and an L1A, with every slot held and one trailer
+                                let through in (r, 1), six times with a frame or an event
+                                at the head of the queue, from the third time with a
+                                second trailer in (r+2, 5) that only the L1A's decision
+                                can see
    ===================  ======  ===========================================================
+
+stream_strobe_cut fails and is listed as a known issue. The block decides the
+stream request of the cut crossing before (r+1, 2), where the specification
+places it, so the frame misses the slot freed in (r, 1) and is lost, and the
+L1A of r takes that slot. With the trailer moved to (r, 0) the test passes,
+which places the block's decision at (r+1, 0).
 
 5.4 Cover points
 ----------------
@@ -804,6 +836,13 @@ The following items are not verified at the top level, or only in part:
   events is not reported.
 * stream_lost_slots sends ``CMD.CLEAR`` while a LOST flag waits only with
   streaming off, so a clear in the cycle of a stream decision is not tried.
+* The model steps the crossing that a strobe at a wrong phase inserts only
+  at the next regular strobe, so it decides a stream request released in
+  that crossing at phase 2 of the crossing after it. stream_strobe_cut
+  releases nothing there, and stream_strobe does not avoid it.
+* The model applies a fast-command ``CMD.CLEAR`` at phase 0 of the decode
+  crossing of its eighth frame rather than in phase 3, so stream_lost_clear
+  places no clear in a crossing that releases a stream request.
 * The model counts the corrected and double-error words of a lost frame's
   records in ``L1_SBE_CNT`` and ``L1_DBE_CNT``, since its records are read
   and dropped. No test places an upset in a record that only a lost frame

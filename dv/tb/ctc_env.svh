@@ -476,8 +476,8 @@ class ctc_env;
   // Crossing and phase of the block in cycle n. From a strobe at a wrong
   // phase to the next regular one the block runs the inserted crossing,
   // which the model steps only at that regular strobe. A stream request
-  // released in the inserted crossing is therefore decided by the model at
-  // phase 2 of the crossing after it, 8 cycles late.
+  // released in the inserted crossing is therefore decided by the model a
+  // crossing late.
   function void block_phase(longint n, output longint x, output int p);
     x = (n - model.cycle0) / 10;
     p = int'((n - model.cycle0) % 10);
