@@ -169,11 +169,11 @@ tracking and are left to it.
           crossing, where requests of 4 records need 10
           reads per crossing against 9 and overflow the
           queue of 16.
-   DR-17  A wrong-phase strobe cuts crossing r to 2        Low       A decision that could not be taken is       ``stream_strobe_cut``,
-          cycles, a stream request and an L1A are                    taken in the next crossing X, one per       failing, a known issue
-          released in r and a trailer transfers in                   cycle from (X, 0) in release order and
-          (r, 1). The decisions of (r, 2) and (r, 9)                 with the counts of its own cycle, ahead of
-          cannot be taken and only "wait", so whether the            the decisions of X.
-          frame and the L1A find the freed slot depends
-          on an unspecified cycle.
+   DR-17  A wrong-phase strobe cuts crossing r to 2        Low       Each decision is specified in the cycle     ``stream_strobe_cut``
+          cycles, a stream request and an L1A are                    after its phase (8 for an L1A, 1 for a
+          released in r and a trailer transfers in                   stream request) of its release crossing,
+          (r, 1). The decisions of (r, 2) and (r, 9)                 which is (r+1, 0) after a cut right after
+          cannot be taken and only "wait", so whether the            that phase. A decision cut off before it
+          frame and the L1A find the freed slot depends              follows the same phase of the next
+          on an unspecified cycle.                                   crossing, in release order.
    =====  ===============================================  ========  ==========================================  ==============================

@@ -606,11 +606,14 @@ frame. An L1A released in crossing r takes a slot at (r, 9) if one is free.
 A slot is free again once the trailer of its event or frame has transferred,
 for decisions made two cycles or more after the transfer. An L1A that finds
 no free slot yields a busy event, which is header only. ``BUSY_EVENT_CNT``
-counts busy events. Decisions follow release order. In a crossing cut short
-by a wrong-phase strobe a decision that could not be taken is taken at its
-own phase ((X, 2) for a stream request, (X, 9) for an L1A) of the next
-crossing X that reaches that phase, and every request behind it waits for its
-own phase after it.
+counts busy events. Decisions follow release order. An L1A is decided in the
+cycle after phase 8 of its release crossing and a stream request in the
+cycle after phase 1, which are (r, 9) and (r, 2) in a crossing of full
+length. When a wrong-phase strobe cuts crossing r right after that phase,
+the decision falls in (r+1, 0). When it cuts r before that phase, the
+decision is taken in the cycle after the same phase of the next crossing
+that reaches it, and every request behind it waits for its own phase after
+it.
 
 ``m_busy`` is high when the number of free slots is at most
 ``BUSY_THRESHOLD`` (default 2), whether events or frames hold the others. It changes 1 cycle after a slot decision and
@@ -960,7 +963,9 @@ shadow write completed later is held, one per source, until every unit has
 taken the commit (at most 40 cycles), and is then applied, so it belongs to
 the next commit. Command writes are never held. A boundary that comes while
 an earlier commit is still being taken takes nothing, and an armed request
-waits for the next one.
+waits for the next one. A write that completes in (B, 0) + 1, the cycle of
+the parity check, is held for that cycle even when the commit is refused,
+and then applied, so the register holds it from (B, 0) + 3.
 
 The active copies load in groups, each in the port cycle its unit needs, and
 each group is checked again in its own load cycle on the shadow values it

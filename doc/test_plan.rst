@@ -670,17 +670,12 @@ counters read in a quiet state.
                                 check
    stream_strobe_cut    4       A strobe at phase 2 of a crossing r that releases a stream
                                 request and an L1A, with every slot held and one trailer
-                                let through in (r, 1), six times with a frame or an event
-                                at the head of the queue, from the third time with a
-                                second trailer in (r+2, 5) that only the L1A's decision
-                                can see
+                                let through in (r, 0) or (r, 1), so the frame's decision
+                                in (r+1, 0) sees the freed slot or misses it, eight times
+                                with a frame or an event at the head of the queue, and
+                                from the fifth time a second trailer in (r+2, 5) that
+                                only the L1A's decision can see
    ===================  ======  ===========================================================
-
-stream_strobe_cut fails and is listed as a known issue. The block decides the
-stream request of the cut crossing before (r+1, 2), where the specification
-places it, so the frame misses the slot freed in (r, 1) and is lost, and the
-L1A of r takes that slot. With the trailer moved to (r, 0) the test passes,
-which places the block's decision at (r+1, 0).
 
 5.4 Cover points
 ----------------

@@ -116,7 +116,11 @@ module ctc_cfg_commit (
   assign o_load_coinc = due_coinc && !i_coinc_err;
   assign o_load_scan = due_scan && !i_scan_err;
   assign o_load_now = accept;
-  assign o_hold = accept || switching_reg;
+
+  // Writes are held in every boundary cycle that takes a commit, refused or
+  // not, to keep the parity check of every register out of the write path.
+  // After a refusal the held write lands one cycle later.
+  assign o_hold = take || switching_reg;
 
   // -------------------------------------------------------------------------
   // Status

@@ -20,6 +20,8 @@ class ctc_env;
   // Fast-command knobs
   // -------------------------------------------------------------------------
   bit               l1a_enable;
+  longint           decide_xing;
+  int               decide_phase = -1;
   int               l1a_mean;
   int               l1a_min_spacing;
   longint           last_l1a_g;
@@ -459,14 +461,19 @@ class ctc_env;
     check_tp(n);
     if (tp_feedback) feed_back_tp(n);
 
-    // Stream decisions in phase 2, L1A decisions in phase 9, then the busy
-    // output
+    // Stream decisions in the cycle after phase 1, L1A decisions in the
+    // cycle after phase 8, then the busy output. After a crossing cut right
+    // after that phase, the decision falls in phase 0 of the next crossing.
     if (model.running) begin
       longint x;
       int     p;
       block_phase(n, x, p);
-      if (p == 2) model.decide_streams(x, n);
-      if (p == 9) model.decide_slots(x, n);
+      if (decide_phase == 1) model.decide_streams(decide_xing, n);
+      if (decide_phase == 8) model.decide_slots(decide_xing, n);
+      decide_xing  = x;
+      decide_phase = p;
+    end else begin
+      decide_phase = -1;
     end
     while (model.stream_cover.size() > 0) stream_cov.sample_decision(model.stream_cover.pop_front());
     check_busy(n);

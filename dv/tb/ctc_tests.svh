@@ -2968,8 +2968,8 @@ class ctc_tests extends ctc_env;
     stream_start(8);
     hits.enable = 1;
     wait_crossings(100);
-    for (int round = 0; round < 6; round++) begin
-      longint   first, r, c;
+    for (int round = 0; round < 8; round++) begin
+      longint   first, r, c, trailer;
       bit       head_frame;
       ctc_event e;
       head_frame = (round % 2 == 0);
@@ -2996,22 +2996,26 @@ class ctc_tests extends ctc_env;
       r = release_from(model.xing + 10);
       c = cycle_of(r, 0);
       schedule(r, FC_L1A);
+      // The frame's decision falls in (r+1, 0), which sees a trailer of
+      // (r, 0) and misses one of (r, 1)
+      trailer = c + ((round / 2) % 2 == 0 ? 1 : 0);
       strobe_extra_cycle = c + 2;
-      aim_cycle = c + 1;
+      aim_cycle = trailer;
       if (model.event_queue.size() == 0 || model.event_queue[0].frame != head_frame)
         fail("wrong request at the head of the queue");
       wait_cycle(c + 2);
-      if (last_trailer_cycle != c + 1) fail($sformatf("no trailer transfer in cycle %0d", c + 1));
-      if (round >= 2) aim_cycle = c + 15;
+      if (last_trailer_cycle != trailer) fail($sformatf("no trailer transfer in cycle %0d", trailer));
+      if (round >= 4) aim_cycle = c + 15;
       wait_cycle(c + 20);
-      if (round >= 2 && last_trailer_cycle == c + 15) aims++;
+      if (round >= 4 && last_trailer_cycle == c + 15) aims++;
       e = expected_at(r, 1);
       if (e != null) frame_took++;
       e = expected_at(r, 0);
       if (e == null) fail($sformatf("no event of the L1A released in crossing %0d", r));
       else if (e.busy) l1a_busy++;
       else l1a_took++;
-      $display("CUT round %0d at crossing %0d from cycle %0d: head %s, frame %s, L1A %s", round, r, c,
+      $display("CUT round %0d at crossing %0d from cycle %0d, trailer in phase %0d: head %s, frame %s, L1A %s",
+               round, r, c, trailer - c,
                head_frame ? "frame" : "event", expected_at(r, 1) != null ? "took a slot" : "lost",
                (e != null && !e.busy) ? "took a slot" : "busy");
 
@@ -3024,7 +3028,7 @@ class ctc_tests extends ctc_env;
     $display("FEATURE stream strobe cut: frame took the freed slot %0d times, L1A took one %0d times, busy %0d times, %0d second trailers aimed",
              frame_took, l1a_took, l1a_busy, aims);
     if (model.strobe_err_cnt == 0) fail("no strobe error stimulated");
-    require(frame_took > 0, "a frame taking the slot freed in (r, 1)");
+    require(frame_took > 0, "a frame taking the slot freed in (r, 0)");
     require(l1a_took > 0, "an L1A of the cut crossing taking a slot");
     require(l1a_busy > 0, "a busy L1A of the cut crossing");
     require(aims > 0, "a second trailer in (r+2, 5)");
