@@ -729,7 +729,8 @@ dv/tb/tests.list``, two tests at a time, are given in the following table.
    ==================  ===========================================================  =========
    stream_target_full  21,367 crossings, 5,342 frames and 541 events compared, 0    45 s
                        frames lost, 0 busy events, at most 3 slots held by frames,
-                       no drop of ``m_data_valid`` in 156,917 cycles with a word due
+                       no drop of ``m_data_valid`` in 156,917 cycles with a word
+                       due
    stream_target_half  21,367 crossings, 3,379 frames and 523 events compared,      50 s
                        1,963 frames lost (all at the frame-slot cap) and counted,
                        1,677 frames carrying LOST, 0 busy events, at most 8 slots
