@@ -4,13 +4,14 @@ Clarksdale-TTC is the digital core of a 256-channel front-end ASIC for a muon
 trigger chamber. It runs on one 400.8 MHz clock, ten core cycles per 24.95 ns
 bunch crossing, and is written in Verilog-2005 for ASAP7.
 
-This is release 1.0. It contains every unit of the block below, wired at
+This is release 1.1. It contains every unit of the block below, wired at
 the top level and tested there against one reference model: fast-command
 decoding and timing, edge extraction, deskew and crossing assignment,
 coincidence, the level-1 buffer with SECDED and crossing tags, trigger
 matching, the derandomizer and packer, the test-pulse generator, the
-timing-scan monitor and the triplicated configuration. Its version register
-reads 0x0100.
+timing-scan monitor and the triplicated configuration. Release 1.1 adds the
+triggerless streaming readout to release 1.0. Its version register reads
+0x0110.
 
 ```
  i_samples (256 x 4 bits/cycle)                         s_fcmd_frame (16 bits/crossing)
@@ -18,7 +19,8 @@ reads 0x0100.
    +----v-----+   +------------+   map    +-----------+  +----v------+    I2C
    | ctc_edge |-->| ctc_deskew |--------->| ctc_coinc |  | ctc_timing|   |
    +----------+   | 256 x 6    |          +-----+-----+  +----+------+ +-v-------+
-                  | pending    |                |  m_trig_*   | L1A    | ctc_cfg |
+                  | pending    |                |  m_trig_*   | L1A,   | ctc_cfg |
+                  |            |                |             | stream |         |
                   +--+------+--+                v             |        | TMR,    |
              record  |      | pops                            |        | commit  |
             +--------v-+  +-v-----------+                     |        +---------+
@@ -46,9 +48,15 @@ reads 0x0100.
   candidates with overflow) at one constant latency.
 - 512-crossing level-1 buffer in SRAM with SECDED and a crossing tag in every
   record, so a stale or overwritten entry reads as no data and is counted.
-- Trigger matching over 1 to 5 crossings, whose L1A queue cannot overflow
-  (proved), a 16-event derandomizer that never skips an L1ID, and a 32-bit
-  valid/ready readout stream.
+- Trigger matching over 1 to 5 crossings, a 16-event derandomizer that never
+  skips an L1ID, and a 32-bit valid/ready readout stream that sends one word
+  per cycle while words are queued.
+- Triggerless streaming readout (`STREAM_EN`): every crossing is read out in
+  frames of 4 crossings that tile the orbit, through the same level-1 ring,
+  matcher, slots and packer as events. Frames hold at most `STREAM_SLOTS`
+  slots, so L1As keep the others, and a frame that finds no slot it may take
+  is lost, counted in `STREAM_LOST_CNT` and flagged in the next frame. Frames
+  carry their own header markers and a 24-bit frame number.
 - Fast-command frames with an extended Hamming code, stamped in-order release
   queues for the L1A delay and two command skews, and addressed writes.
 - Test-pulse generator with per-board coarse and fine delay and calibration
