@@ -407,7 +407,8 @@ module ctc_fv_match #(
 
   // Backlog of reads not yet accepted by the buffer, plus the reads that the
   // next frame may bring. It rises with the L1A and then falls, so its limit
-  // follows the phase.
+  // follows the phase. The limits here and below are the largest values that
+  // match_timing.py finds over every reachable timing state of this harness.
   wire [5:0] entry_reads[0:15];
   reg  [5:0] queued_reads;
   reg  [5:0] backlog_bound;
@@ -416,14 +417,15 @@ module ctc_fv_match #(
 
   always @(*) begin
     case (phase_reg)
-      4'd0:    backlog_bound = 6'd9;
-      4'd1:    backlog_bound = 6'd8;
-      4'd2:    backlog_bound = 6'd7;
+      4'd0:    backlog_bound = 6'd10;
+      4'd1:    backlog_bound = 6'd9;
+      4'd2:    backlog_bound = 6'd8;
       4'd3:    backlog_bound = 6'd13;
-      4'd4:    backlog_bound = 6'd12;
-      4'd5:    backlog_bound = 6'd11;
-      4'd6:    backlog_bound = 6'd10;
+      4'd4:    backlog_bound = 6'd13;
+      4'd5:    backlog_bound = 6'd12;
+      4'd6:    backlog_bound = 6'd11;
       4'd7:    backlog_bound = 6'd10;
+      4'd8:    backlog_bound = 6'd10;
       default: backlog_bound = 6'd9;
     endcase
   end
@@ -459,22 +461,19 @@ module ctc_fv_match #(
     end
     if (older_count != 5'd0) older_reads = older_reads - {3'd0, position};
     case (phase_reg)
-      4'd0:    older_bound = 6'd6;
-      4'd1:    older_bound = 6'd6;
+      4'd0:    older_bound = 6'd8;
+      4'd1:    older_bound = 6'd7;
       4'd2:    older_bound = 6'd6;
-      4'd3:    older_bound = 6'd5;
-      4'd4:    older_bound = 6'd4;
-      4'd5:    older_bound = 6'd3;
-      4'd9:    older_bound = 6'd1;
+      4'd3:    older_bound = 6'd6;
+      4'd4:    older_bound = 6'd5;
+      4'd5:    older_bound = 6'd4;
+      4'd6:    older_bound = 6'd3;
+      4'd7:    older_bound = 6'd3;
       default: older_bound = 6'd2;
     endcase
     case (phase_reg)
-      4'd0:    count_bound = 5'd1;
-      4'd3:    count_bound = 5'd3;
-      4'd4:    count_bound = 5'd3;
-      4'd5:    count_bound = 5'd3;
-      4'd6:    count_bound = 5'd3;
-      default: count_bound = 5'd2;
+      4'd2:    count_bound = 5'd2;
+      default: count_bound = 5'd3;
     endcase
   end
 
@@ -482,6 +481,16 @@ module ctc_fv_match #(
     if (checking) begin
       assert (older_reads <= older_bound);
       assert (queue_count <= count_bound);
+      if (phase_reg > 4'd1) assert (older_count <= 5'd1);
+      else if (phase_reg == 4'd1) assert (older_count <= 5'd2);
+
+      // Markers of this crossing's own requests
+      if (phase_reg == STREAM_PHASE) assert (!str_now);
+      if (l1a_now_reg) assert (phase_reg > RELEASE_PHASE);
+      if (wait_count != 6'd0) begin
+        if (wait_frame) assert (str_now);
+        else assert (l1a_now_reg);
+      end
     end
   end
 
