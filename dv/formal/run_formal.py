@@ -25,6 +25,7 @@ SECTION = re.compile(r"^\[\w+\]\s*$")
 MODE = re.compile(r"^(?:(\w+):\s*)?mode\s+(\w+)")
 DEPTH = re.compile(r"^(?:(\w+):\s*)?depth\s+(\d+)")
 KNOWN = re.compile(r"^#\s*known-issue\s+(\w+):\s*(\S.*)$")
+ENGINE_PASS = re.compile(r"summary: engine_\d+ \(([^)]*)\) returned pass(?: for (\w+))?")
 
 
 def read_tasks(path):
@@ -62,12 +63,20 @@ def read_known(path):
     return known
 
 
-def describe(task, mode, depth):
+def describe(task, mode, depth, output):
+    """Name the engine that closed a passed task, as the prover reports it."""
     kind = mode.get(task, mode.get(None))
     steps = depth.get(task, depth.get(None))
-    if kind == "prove":
+    passed = ENGINE_PASS.findall(output)
+    engines = [engine for engine, _ in passed]
+    cases = [case for _, case in passed]
+    if kind != "prove":
+        return "bounded, depth %d, no counterexample" % steps
+    if any(engine.split()[:2] == ["abc", "pdr"] for engine in engines):
+        return "proved by PDR"
+    if "induction" in cases:
         return "proved (induction k=%d)" % steps
-    return "bounded, depth %d, no counterexample" % steps
+    return None
 
 
 def run_task(sby, sby_path, work, task, timeout):
@@ -143,8 +152,11 @@ def main():
             log = os.path.join(args.work, label.replace(":", "_") + ".log")
             with open(log, "w") as handle:
                 handle.write(output)
+            result = describe(task, mode, depth, output) if status == "PASS" else None
+            if status == "PASS" and result is None:
+                status = "PASS WITHOUT ENGINE LINE"
             if status == "PASS":
-                print("PASS  %-24s %s" % (label, describe(task, mode, depth)))
+                print("PASS  %-24s %s" % (label, result))
             elif task in known:
                 known_failures += 1
                 print("KNOWN %-24s %s, listed as known issue: %s (log %s)" % (
