@@ -485,6 +485,7 @@ module ctc_fv_match #(
       else if (phase_reg == 4'd1) assert (older_count <= 5'd2);
 
       // Markers of this crossing's own requests
+      assert (frame_gap_reg <= FRAME_XINGS[2:0]);
       if (phase_reg == STREAM_PHASE) assert (!str_now);
       if (l1a_now_reg) assert (phase_reg > RELEASE_PHASE);
       if (wait_count != 6'd0) begin
