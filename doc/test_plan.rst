@@ -783,11 +783,25 @@ Stream requests arrive at most one per crossing in their own phase, each at
 least its frame length in crossings after the previous one. The packer side
 is free: descriptors are taken, slots released, header-0 transfers reported
 and the slot store read at any time. The wait proof assumes the queue bound
-that the queue proof establishes. With stream requests the k-induction of
-both matcher proofs is not closed at depth 18, because the invariants do
-not yet bound the read backlog tightly enough. The bounds hold in the
-simulator in ``match_stream_every_w5_derand``,
-``match_stream_every_w5_pre4_derand`` and ``match_stream_short_derand``.
+that the queue proof establishes.
+
+With stream requests neither matcher proof is closed. PDR (``abc pdr``) was
+stopped after 600 seconds on each task, once with the harness invariants and
+once with the two properties alone, without a result. k-induction at depth 18
+fails on unreachable states that meet every invariant of the harness. Those
+invariants limit the read backlog, the reads left of requests released in
+earlier crossings and the queue occupancy by phase, with the largest values
+that ``dv/formal/match_timing.py`` finds over every reachable timing state of
+the harness. The induction counterexamples show that the reachable limits
+also depend on the phase of the buffer's refused read, which a limit by phase
+alone does not express.
+
+``dv/formal/match_timing.py`` models the harness timing without record
+contents and explores all 399,720 reachable timing states. It finds at most 3
+queued requests and a record wait of at most 1 cycle. This is a result of the
+model, not a proof of the design. The bounds also hold in the simulator in
+``match_stream_every_w5_derand``, ``match_stream_every_w5_pre4_derand`` and
+``match_stream_short_derand``.
 
 The same properties are written as concurrent assertions in ``dv/sva`` and
 ``dv/formal`` and run in the simulator, by the tests of
