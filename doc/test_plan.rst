@@ -787,14 +787,17 @@ that the queue proof establishes.
 
 With stream requests neither matcher proof is closed. PDR (``abc pdr``) was
 stopped after 600 seconds on each task, once with the harness invariants and
-once with the two properties alone, without a result. k-induction at depth 18
-fails on unreachable states that meet every invariant of the harness. Those
+once with the two properties alone, without a result. k-induction fails on
+unreachable states that meet every invariant of the harness, at depth 18 for
+both tasks and at depth 30 for the queue task. Those
 invariants limit the read backlog, the reads left of requests released in
 earlier crossings and the queue occupancy by phase, with the largest values
 that ``dv/formal/match_timing.py`` finds over every reachable timing state of
-the harness. The induction counterexamples show that the reachable limits
-also depend on the phase of the buffer's refused read, which a limit by phase
-alone does not express.
+the harness. The reachable limits also depend on the phase of the buffer's
+refused read, but limits by phase and refused phase failed the same way at
+depth 30. In the counterexamples window reads wait for a reserved output
+entry while the backlog is at its limit, so the invariant still missing is
+expected to tie the backlog to the reserved entries.
 
 ``dv/formal/match_timing.py`` models the harness timing without record
 contents and explores all 399,720 reachable timing states. It finds at most 3
