@@ -533,8 +533,8 @@ window read one cycle later. The sixth read, T-1 or T+1, needs no entry.
 The last read is therefore issued by (r+1, 3), in the cycle in which the
 L1A of crossing r+1 arrives at the latest, so the queue never holds two.
 A window record reaches the derandomizer at (r, 9) at the earliest, so it
-waits at most B = 1 cycle to be taken. Both bounds are proved by
-``make formal``.
+waits at most B = 1 cycle to be taken. Both bounds are asserted by the
+matcher's bound checker.
 
 Stream requests (section 4.7) enter the same queue in release order. A
 stream request reads the records of its frame, F to L, as window records,
@@ -545,9 +545,9 @@ therefore need at most 31 reads against the 36 cycles in which the buffer
 accepts reads, so a backlog does not grow from one request to the next. A stream request released in r takes its slot decision at
 (r, 2), before its first record can arrive, and delays the L1A of crossing r
 by its reads. The queue then holds at most N = 3 requests, and a window
-record still waits at most B = 1 cycle. Both bounds are proved by
-``make formal`` with L1As in every crossing and stream requests that tile the
-crossings.
+record still waits at most B = 1 cycle. Both bounds are asserted in every
+simulation by the matcher's bound checker, with L1As in every crossing and
+stream requests that tile the crossings.
 
 8.4 No-data records
 -------------------

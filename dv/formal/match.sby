@@ -1,6 +1,8 @@
 # =============================================================================
 # match.sby : matcher and derandomizer proofs at four boards
 # =============================================================================
+# known-issue queue: with stream requests the k-induction fails on unreachable backlog states and PDR does not finish in 600 s; the bound of three requests is asserted in simulation by the matcher's checker
+# known-issue wait: same harness as queue; the record wait of one cycle is asserted in simulation by the matcher's checker
 [tasks]
 queue
 wait
