@@ -114,47 +114,52 @@ requirements' own.
 | Lost or busy events at 1 MHz Poisson L1As, 2-crossing spacing, serializer at one word per two cycles, 16 boards | 0 | 20,000 events, 0 lost, 0 busy | `make test T=zero_loss` |
 | Phase scan with the three-bunch counters | within 2 bins | -14 bins injected, -13.4 found | `make test T=phase_scan` |
 | BCR placement from the hits-versus-BCID histogram | found | 2321 injected, 2321 found | `make test T=bcr_place` |
+| Streaming with a serializer at one word per cycle, 1 MHz Poisson L1As, 2-crossing spacing, 2% occupancy, 16 boards, every frame and event matching the model | 0 lost frames, 0 busy events | 21,367 crossings, 5,342 frames and 541 events, 0 lost frames, 0 busy events | `make test T=stream_target_full` |
+| Streaming as above with a serializer at one word per two cycles | lost frames counted and flagged as the model predicts, 0 busy events | 3,379 frames and 523 events, 1,963 lost frames each counted and flagged as predicted, 0 busy events | `make test T=stream_target_half` |
+| Readout words while `m_data_ready` is high and a word is due | one per cycle | no drop in 156,917 cycles | `make test T=stream_target_full` |
 | Tests of the lists | | 126 of 126 pass, none listed as a known issue | `make test` |
 | Line coverage of the RTL by the test list | 90% | 97.2% (1,653 of 1,700 points) | `make coverage` |
 | Branch coverage of the RTL by the test list | 90% | 93.7% (2,930 of 3,128 points) | `make coverage` |
 | Cover-point bins of the test plan | reported | 85 of 85 | `make coverage` |
 | Proofs of ordering, completeness, slot ownership, queue bounds and bounded progress | decided | 9 of 9 proved by k-induction | `make formal` |
-| Mutants killed | 30 drawn, at most 2 waived | 30 of 30 | `make mutants` |
-| Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +105.2 ps | `make synth` |
-| Cells, flops and area of the full design | | 460,015 cells, 92,568 flops, 122,644 µm² | `make synth` |
-| Flops in each configuration copy | three equal copies | 3,076, 3,076, 3,076 | `make synth` |
+| Mutants killed | 30 drawn, then the stream logic's share, at most 2 waived | 35 of 35 (one row left with its line) | `make mutants` |
+| Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +81.6 ps | `make synth` |
+| Cells, flops and area of the full design | | 469,737 cells, 93,348 flops, 118,008 µm² | `make synth` |
+| Flops in each configuration copy | three equal copies | 3,082, 3,082, 3,082 | `make synth` |
 
 The full design of `make synth` is broken down by unit in the following
 table. Slacks are in ps with ideal clocks, before any repair.
 
 | Unit | Cells | Flops | Macros | Area µm² | Worst slack |
 |---|---|---|---|---|---|
-| u_timing | 7,160 | 1,694 | 0 | 991.2 | 298.0 |
-| u_cfg | 89,400 | 13,607 | 0 | 11,709.4 | 145.3 |
-| u_edge | 68,410 | 9,235 | 0 | 8,307.6 | 708.9 |
-| u_deskew | 171,391 | 42,671 | 0 | 26,403.8 | 527.0 |
-| u_coinc | 18,515 | 3,791 | 0 | 2,687.2 | 922.1 |
-| u_l1buf | 15,750 | 3,955 | 8 | 24,396.1 | 653.7 |
-| u_match | 13,594 | 3,645 | 0 | 1,983.6 | 457.6 |
-| u_derand | 7,221 | 2,013 | 5 | 9,852.9 | 213.7 |
-| u_pack | 1,908 | 258 | 0 | 249.8 | 338.1 |
-| u_tpgen | 3,113 | 419 | 0 | 376.8 | 663.2 |
-| u_scanmon | 63,493 | 11,280 | 10 | 35,674.8 | 105.2 |
+| u_timing | 8,519 | 2,056 | 0 | 1,182.0 | 81.6 |
+| u_cfg | 88,611 | 13,636 | 0 | 11,555.1 | 278.1 |
+| u_edge | 68,481 | 9,235 | 0 | 8,318.7 | 796.6 |
+| u_deskew | 178,791 | 42,671 | 0 | 26,722.4 | 509.8 |
+| u_coinc | 18,572 | 3,791 | 0 | 2,685.7 | 1044.2 |
+| u_l1buf | 15,670 | 3,955 | 8 | 24,390.3 | 556.4 |
+| u_match | 14,030 | 3,905 | 0 | 2,079.4 | 639.9 |
+| u_derand | 8,109 | 2,138 | 13 | 4,727.1 | 494.1 |
+| u_pack | 1,923 | 262 | 0 | 252.0 | 273.4 |
+| u_tpgen | 3,096 | 419 | 0 | 375.9 | 607.3 |
+| u_scanmon | 63,876 | 11,280 | 10 | 35,708.7 | 84.1 |
 
 The layout results of `make pnr` at the slow (WC) and fast (BC) corners are
-given in the following table. Slacks are in ps after routing. The four-board
-top did not close (see the known issues), so its timing and equivalence were
-not run.
+given in the following table. Slacks are in ps after routing. In release 1.1
+the units that changed (timing, matcher, derandomizer and packer) were laid
+out again, and the other rows are those of release 1.0. The four-board top
+and the derandomizer did not close (see the known issues), so their timing
+and equivalence were not run, and the top was not laid out again.
 
 | Block | Routed cells | DRC | WC setup | WC hold | BC setup | BC hold | Equivalence |
 |---|---|---|---|---|---|---|---|
 | ctc_top, 4 boards | 164,882 synthesized | 124 | not run | not run | not run | not run | not run |
-| ctc_timing | 8,422 | 0 | 881.5 | 61.4 | 1196.4 | 6.1 | proved |
+| ctc_timing | 10,246 | 0 | 684.2 | 60.6 | 1172.1 | 6.5 | proved |
 | ctc_coinc | 21,458 | 0 | 1637.7 | 59.5 | 1791.6 | 6.7 | proved |
 | ctc_l1buf | 23,193 | 0 | 872.5 | 31.6 | 1246.3 | 5.4 | proved |
-| ctc_match | 18,908 | 0 | 1291.9 | 55.8 | 1383.1 | 5.2 | proved |
-| ctc_derand | 12,026 | 0 | 1188.1 | 43.8 | 1354.3 | 6.3 | proved |
-| ctc_pack | 2,992 | 0 | 1144.8 | 60.9 | 1308.8 | 7.2 | proved |
+| ctc_match | 20,148 | 0 | 1238.5 | 59.6 | 1353.6 | 5.1 | proved |
+| ctc_derand | 8,015 synthesized | 1,251 | not run | not run | not run | not run | not run |
+| ctc_pack | 3,015 | 0 | 1070.9 | 62.1 | 1268.2 | 7.3 | proved |
 | ctc_tpgen | 3,305 | 0 | 1192.0 | 61.9 | 1597.8 | 7.4 | proved |
 
 The gate-level runs of `make pnr` (also `make gls`) on the synthesized
