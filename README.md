@@ -176,6 +176,13 @@ four-board netlist are given in the following table.
 No test of the lists fails. The following misses, limits and weaknesses are
 known.
 
+- The derandomizer does not close in `make pnr`. Its two-port slot store is
+  eleven register-file macros, and the router leaves violations at their pin
+  edges: 1,523 at 30% utilization with 5 um halos, 1,251 at 20% with 8 um
+  halos (the setting kept) and 2,189 with a hand placement that gave each
+  pin edge a 20 um channel. Its signoff timing and equivalence were not run.
+  It closed in release 1.0 with a single-port store, which could not keep
+  the readout at one word per cycle.
 - The four-board top does not close in `make pnr`. The router leaves 124
   violations (metal and cut spacing on M4 and V3 in one spot) at 40% core
   utilization and 441 at 36%, so the final report stops for want of
@@ -209,14 +216,32 @@ known.
   not built, so a test that starts to reach it is not seen.
 - CI took about an hour on this 8-core machine while other runs shared it,
   more than half of it in `make coverage`.
+- `STREAM_SLOTS` takes 0 to 16. The zero-busy figure of the half-rate
+  link holds at the default of 8, and above 8 L1As can become busy while
+  frames back up, as the specification states.
+- A write that completes in the parity-check cycle of a refused commit lands
+  one cycle later than at other times (specification, section 13.4). The
+  reference model applies it at once. No test reads the register in that
+  one cycle.
+- The word-rate check of the streaming tests starts a frame's or event's
+  due time from a bound derived from the matcher's queue, about 20 cycles
+  after the block sends the first word, so a late first word inside that
+  margin is not seen. Gaps inside and between events and frames are
+  checked exactly.
+- The frame counter's wrap at 2^24 is not simulated.
 - A commit whose shadow takes an upset inside its load window is no longer
   taken whole. The group checked on the upset register keeps its old values
   while the others load, and `LOAD_ERR` and `LOAD_ERR_CNT` say so.
-- The matcher and derandomizer bounds (one L1A queued, one cycle of record
-  wait, four cycles of held slot read) are proved and asserted for a regular
-  strobe. The top-level checkers of the deskew, matcher, derandomizer and
-  scan monitor assume ten cycles per crossing and are off in strobe_error
-  and strobe_l1a.
+- The matcher's bounds with stream requests (three requests queued, one
+  cycle of record wait) are asserted in every simulation but not proved.
+  The k-induction of `match:queue` and `match:wait` fails on unreachable
+  backlog states and PDR did not finish in 600 s, so both tasks are listed
+  as known issues in `dv/formal/match.sby`. The L1A-only proofs of release
+  1.0 (one L1A queued, one cycle of wait) were replaced by these tasks. The
+  slot store now has two ports, so slot reads are never held.
+- The top-level checkers of the deskew, matcher, derandomizer and scan
+  monitor assume ten cycles per crossing and are off in strobe_error,
+  strobe_l1a, stream_strobe and stream_strobe_cut.
 - Wrong-phase strobes closer than two full crossings in ten can let a window
   record be read before it is written. It then reads as no data and is not
   counted in `L1_STALE_CNT`.
