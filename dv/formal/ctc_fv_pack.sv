@@ -144,7 +144,8 @@ module ctc_fv_pack #(
   wire [ L1ID_W-1:0] ev_l1id = u_pack.ev_l1id_reg;
   wire [COUNT_W-1:0] ev_left = u_pack.ev_left_reg;
   wire [ SLOT_W-1:0] ev_slot = u_pack.ev_slot_reg;
-  wire               ev_busy = u_pack.ev_flags_reg[`CTC_EVF_BUSY];
+  wire               ev_frame = u_pack.ev_frame_reg;
+  wire               ev_busy = u_pack.ev_flags_reg[`CTC_EVF_BUSY] && !ev_frame;
   wire [WORDS_W-1:0] ev_words = u_pack.ev_words_reg;
   wire [        4:0] ev_keep = u_pack.ev_keep_reg;
   wire [        4:0] hit_index = u_pack.hit_index_reg;
@@ -155,14 +156,16 @@ module ctc_fv_pack #(
   // Environment
   // ---------------------------------------------------------------------------
   // The derandomizer holds a descriptor until it is taken and sends a count
-  // of one with every slotted descriptor.
+  // of one with every slotted descriptor and every frame. Bit 6 of a frame's
+  // flags is LOST, never BUSY.
   wire               desc_take = desc_valid && desc_ready;
-  wire               desc_busy = desc_flags[`CTC_EVF_BUSY];
+  wire               desc_busy = desc_flags[`CTC_EVF_BUSY] && !desc_frame;
   reg                hold_reg;
   reg  [ L1ID_W-1:0] hold_l1id_reg;
   reg  [COUNT_W-1:0] hold_count_reg;
   reg                hold_busy_reg;
   reg  [ SLOT_W-1:0] hold_slot_reg;
+  reg                hold_frame_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -174,12 +177,11 @@ module ctc_fv_pack #(
     hold_count_reg <= desc_count;
     hold_busy_reg  <= desc_busy;
     hold_slot_reg  <= desc_slot;
+    hold_frame_reg <= desc_frame;
   end
 
   always @(*) begin
     if (init_reg) assume (!rst_n);
-    // Frames are followed by the frame-ordering proof
-    assume (!desc_frame);
     if (desc_valid) begin
       assume (desc_count != {COUNT_W{1'b0}});
       if (!desc_busy) assume (desc_count == {{(COUNT_W - 1) {1'b0}}, 1'b1});
@@ -187,6 +189,7 @@ module ctc_fv_pack #(
     if (rst_n && hold_reg) begin
       assume (desc_valid && desc_l1id == hold_l1id_reg && desc_count == hold_count_reg);
       assume (desc_busy == hold_busy_reg && desc_slot == hold_slot_reg);
+      assume (desc_frame == hold_frame_reg);
     end
 `ifdef FV_PROGRESS
     if (rst_n) assume (data_ready);
@@ -202,6 +205,7 @@ module ctc_fv_pack #(
   reg  [COUNT_W-1:0] next_count_reg;
   reg                next_busy_reg;
   reg  [ SLOT_W-1:0] next_slot_reg;
+  reg                next_frame_reg;
 
   // The descriptor whose events are leaving
   reg                in_event_reg;
@@ -218,6 +222,7 @@ module ctc_fv_pack #(
   wire               new_desc = first_word && out_left_reg == {COUNT_W{1'b0}};
   wire [ L1ID_W-1:0] expect_l1id = new_desc ? next_l1id_reg : out_l1id_reg;
   wire [ L1ID_W-1:0] event_l1id = out_l1id_reg - 1'b1;
+  wire [        3:0] expect_type = (new_desc && next_frame_reg) ? `CTC_WT_FRAME_HDR0 : `CTC_WT_HDR0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -233,6 +238,7 @@ module ctc_fv_pack #(
         next_count_reg <= desc_count;
         next_busy_reg  <= desc_busy;
         next_slot_reg  <= desc_slot;
+        next_frame_reg <= desc_frame;
       end else if (new_desc) begin
         next_reg <= 1'b0;
       end
@@ -296,7 +302,7 @@ module ctc_fv_pack #(
       // Run expansion, in order, one trailer per event
       if (desc_take) assert (!next_reg);
       if (first_word) begin
-        assert (word_type == `CTC_WT_HDR0 && data[23:0] == expect_l1id && !data_last);
+        assert (word_type == expect_type && data[23:0] == expect_l1id && !data_last);
         if (new_desc) assert (next_reg);
       end
       if (pop && in_event_reg && data_last)
@@ -411,11 +417,13 @@ module ctc_fv_pack #(
     reg [ SLOT_W-1:0] slot;
     reg               next;
     reg [ L1ID_W-1:0] expected;
+    reg [        3:0] header_type;
     begin
       {in_event, l1id, left, busy, slot, next} = view;
       expected = (left == {COUNT_W{1'b0}}) ? next_l1id_reg : l1id;
+      header_type = (left == {COUNT_W{1'b0}} && next_frame_reg) ? `CTC_WT_FRAME_HDR0 : `CTC_WT_HDR0;
       if (!in_event) begin
-        word_ok = entry[31:28] == `CTC_WT_HDR0 && entry[23:0] == expected && !entry[WORD_W] &&
+        word_ok = entry[31:28] == header_type && entry[23:0] == expected && !entry[WORD_W] &&
             !entry[Q_FREE] && entry[Q_START] && (left != {COUNT_W{1'b0}} || next);
       end else if (entry[WORD_W]) begin
         l1id = l1id - 1'b1;
@@ -447,7 +455,7 @@ module ctc_fv_pack #(
   always @(*) begin
     if (checking) begin
       assert (fifo_count <= 2'd2);
-      if (state != S_HDR0 || cont) assert (!u_pack.ev_frame_reg);
+      if (cont) assert (!ev_frame);
       assert (u_pack.fifo_wr_ptr_reg == (u_pack.fifo_rd_ptr_reg ^ fifo_count[0]));
       if (fifo_count != 2'd0) assert (word_ok(view0, queue_head));
       if (fifo_count == 2'd2) begin

@@ -12,6 +12,7 @@ module ctc_fv_pack_sva (
     input wire [    `CTC_EVF_W-1:0] s_desc_flags,
     input wire [`CTC_SLOT_ID_W-1:0] s_desc_slot,
     input wire [`CTC_RUN_CNT_W-1:0] s_desc_count,
+    input wire                      s_desc_frame,
     input wire                      m_free_valid,
     input wire [`CTC_SLOT_ID_W-1:0] m_free_slot,
     input wire [   `CTC_WORD_W-1:0] m_data,
@@ -34,6 +35,7 @@ module ctc_fv_pack_sva (
     logic [`CTC_RUN_CNT_W-1:0] count;
     logic                      busy;
     logic [`CTC_SLOT_ID_W-1:0] slot;
+    logic                      frame;
   } desc_t;
 
   // ---------------------------------------------------------------------------
@@ -54,9 +56,13 @@ module ctc_fv_pack_sva (
 
   always @(*) begin
     header_ok = 1'b0;
-    if (new_desc) header_ok = taken.size() != 0 && m_data[23:0] == taken[0].l1id;
-    else header_ok = m_data[23:0] == event_l1id + 1'b1;
-    header_ok  = header_ok && m_data[31:28] == `CTC_WT_HDR0 && !m_data_last;
+    if (new_desc) begin
+      header_ok = taken.size() != 0 && m_data[23:0] == taken[0].l1id &&
+          m_data[31:28] == (taken[0].frame ? `CTC_WT_FRAME_HDR0 : `CTC_WT_HDR0);
+    end else begin
+      header_ok = m_data[23:0] == event_l1id + 1'b1 && m_data[31:28] == `CTC_WT_HDR0;
+    end
+    header_ok  = header_ok && !m_data_last;
     trailer_ok = m_data[31:28] == `CTC_WT_TRAILER && m_data[27:16] == event_l1id[11:0];
   end
 
@@ -82,8 +88,10 @@ module ctc_fv_pack_sva (
         in_event <= 1'b0;
       end
       free_due <= pop && in_event && m_data_last && !out_desc.busy;
+      // Bit 6 of a frame's flags is LOST, never BUSY
       if (s_desc_valid && s_desc_ready)
-        taken.push_back('{s_desc_l1id, s_desc_count, s_desc_flags[`CTC_EVF_BUSY], s_desc_slot});
+        taken.push_back('{s_desc_l1id, s_desc_count, s_desc_flags[`CTC_EVF_BUSY] && !s_desc_frame,
+                        s_desc_slot, s_desc_frame});
     end
   end
 
@@ -157,6 +165,7 @@ bind ctc_pack ctc_fv_pack_sva u_ctc_fv_pack_sva (
     .s_desc_flags(s_desc_flags),
     .s_desc_slot (s_desc_slot),
     .s_desc_count(s_desc_count),
+    .s_desc_frame(s_desc_frame),
     .m_free_valid(m_free_valid),
     .m_free_slot (m_free_slot),
     .m_data      (m_data),
