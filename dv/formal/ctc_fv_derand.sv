@@ -3,6 +3,13 @@
 // =============================================================================
 `include "ctc_defs.vh"
 
+`ifdef FV_ORDER
+`define FV_PAIR
+`endif
+`ifdef FV_STREAM
+`define FV_PAIR
+`endif
+
 module ctc_fv_derand #(
     parameter N_BOARDS = 4
 ) (
@@ -205,6 +212,7 @@ module ctc_fv_derand #(
   endfunction
 
   wire [PEND_DEPTH-1:0] pend_drop_bits = u_derand.pend_drop_reg;
+  wire [PEND_DEPTH-1:0] pend_frame_bits = u_derand.pend_frame_reg;
 
   function automatic pend_in_range;
     input [PEND_ADDR_W-1:0] addr;
@@ -272,10 +280,13 @@ module ctc_fv_derand #(
   wire checking = started_reg && rst_n;
 
   // ---------------------------------------------------------------------------
-  // Two consecutive L1As followed through the unit
+  // Two consecutive requests followed through the unit
   // ---------------------------------------------------------------------------
-  // The first is any L1A (pick), the second the L1A after it. Every
-  // consecutive pair is covered because pick is free.
+  // The first is any request (pick), the second the request after it. Every
+  // consecutive pair is covered because pick is free. The ordering proof
+  // takes L1As only. The stream proof takes stream requests as well, and a
+  // second that is decided lost is let go for the request after it, so the
+  // second is always the next request that sends a descriptor.
   localparam [2:0] AT_NONE = 3'd0;
   localparam [2:0] AT_WAIT = 3'd1;
   localparam [2:0] AT_PEND = 3'd2;
@@ -283,10 +294,20 @@ module ctc_fv_derand #(
   localparam [2:0] AT_DESC = 3'd4;
   localparam [2:0] AT_OUT = 3'd5;
   localparam [2:0] AT_GONE = 3'd6;
+  localparam [2:0] AT_LOST = 3'd7;
 
   reg  expect_next_reg;
   wire take_first;
   wire take_second;
+  wire frame_lost = u_derand.u_slots.frame_lost;
+
+`ifdef FV_STREAM
+  wire              arrive_any = l1a_valid || str_valid;
+  wire [L1ID_W-1:0] arrive_id = str_valid ? str_num : l1a_l1id;
+`else
+  wire              arrive_any = l1a_valid;
+  wire [L1ID_W-1:0] arrive_id = l1a_l1id;
+`endif
 
   genvar e;
   generate
@@ -296,6 +317,7 @@ module ctc_fv_derand #(
       reg  [PEND_ADDR_W-1:0] pend_addr_reg;
       reg  [DESC_ADDR_W-1:0] desc_addr_reg;
       reg  [    COUNT_W-1:0] offset_reg;
+      reg                    frame_reg;
 
       wire                   take = (e == 0) ? take_first : take_second;
 
@@ -307,12 +329,16 @@ module ctc_fv_derand #(
             AT_NONE: begin
               if (take) begin
                 at_reg        <= AT_WAIT;
-                id_reg        <= l1a_l1id;
+                id_reg        <= arrive_id;
+                frame_reg     <= str_valid;
                 pend_addr_reg <= pend_wr;
               end
             end
             AT_WAIT: begin
-              if (decide && pend_dec == pend_addr_reg) at_reg <= AT_PEND;
+              if (decide && pend_dec == pend_addr_reg) begin
+                if (frame_lost) at_reg <= (e == 0) ? AT_LOST : AT_NONE;
+                else at_reg <= AT_PEND;
+              end
             end
             AT_PEND: begin
               if (rec_done && pend_rd == pend_addr_reg) at_reg <= AT_ENQ;
@@ -350,21 +376,46 @@ module ctc_fv_derand #(
   wire [DESC_ADDR_W-1:0] d2 = g_pair[1].desc_addr_reg;
   wire [    COUNT_W-1:0] j1 = g_pair[0].offset_reg;
   wire [    COUNT_W-1:0] j2 = g_pair[1].offset_reg;
+  wire                   frame1 = g_pair[0].frame_reg;
+  wire                   frame2 = g_pair[1].frame_reg;
   wire [     L1ID_W-1:0] pend1 = u_derand.pend_id_mem[p1];
   wire [     L1ID_W-1:0] pend2 = u_derand.pend_id_mem[p2];
   wire [     DESC_W-1:0] entry1 = u_derand.u_queue.u_desc.g_array.memory[d1];
   wire [     DESC_W-1:0] entry2 = u_derand.u_queue.u_desc.g_array.memory[d2];
 
-  assign take_first  = l1a_valid && pick && at1 == AT_NONE;
-  assign take_second = l1a_valid && at1 != AT_NONE && at2 == AT_NONE;
+  assign take_first  = arrive_any && pick && at1 == AT_NONE;
+  assign take_second = arrive_any && at1 != AT_NONE && at1 != AT_LOST && at2 == AT_NONE;
 
   // A join with an L1ID that does not follow the run loses events by design
   // (RUN_LOST), so the pair is only followed in traces without one.
-`ifdef FV_ORDER
+`ifdef FV_PAIR
   always @(*) begin
     if (rst_n) assume (!(join_run && !tail_joinable));
   end
 `endif
+
+  // A descriptor the packer has not taken stays as it is
+  localparam OUT_W = L1ID_W + `CTC_EVF_W + SLOT_W + COUNT_W + 1;
+
+  wire [OUT_W-1:0] desc_word = {desc_l1id, desc_flags, desc_slot, desc_count, desc_frame};
+  reg              stall_reg = 1'b0;
+  reg  [OUT_W-1:0] stall_word_reg;
+
+  always @(posedge clk) begin
+    stall_reg      <= rst_n && desc_valid && !desc_ready;
+    stall_word_reg <= desc_word;
+  end
+
+  // The lost count steps by one for each lost decision and stops at its top
+  wire [`CTC_REG_DW-1:0] lost_count = u_derand.u_slots.lost_count_reg;
+  wire [`CTC_REG_DW-1:0] lost_from = clear ? {`CTC_REG_DW{1'b0}} : lost_count;
+  reg  [`CTC_REG_DW-1:0] lost_expect_reg;
+  reg                    lost_known_reg = 1'b0;
+
+  always @(posedge clk) begin
+    lost_known_reg  <= rst_n;
+    lost_expect_reg <= lost_from + {{(`CTC_REG_DW - 1) {1'b0}}, frame_lost && !(&lost_from)};
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -443,14 +494,30 @@ module ctc_fv_derand #(
 
   always @(*) begin
     if (checking) begin
-`ifdef FV_ORDER
+`ifdef FV_PAIR
       // Ordering and completeness of the descriptor stream
       if (at1 == AT_OUT && desc_pop) begin
         assert (desc_l1id + j1[L1ID_W-1:0] == id1 && j1 < desc_count);
         if (j1_next < desc_count) assert (at2 != AT_NONE && desc_l1id + j1_next[L1ID_W-1:0] == id2);
       end
       if (expect_next_reg && desc_pop) assert (at2 != AT_NONE && desc_l1id == id2);
+`endif
 
+`ifdef FV_STREAM
+      // A frame has a descriptor of its own and a run holds L1As only
+      if (at1 == AT_OUT && desc_pop) begin
+        assert (desc_frame == frame1);
+        if (frame1) assert (desc_count == {{(COUNT_W - 1) {1'b0}}, 1'b1});
+        if (j1_next < desc_count) assert (!frame2);
+      end
+      if (expect_next_reg && desc_pop) assert (desc_frame == frame2);
+
+      // A stream request is either given a slot or counted lost
+      if (at1 == AT_WAIT && decide && pend_dec == p1) begin
+        assert (frame1 ? take_slot != frame_lost : !frame_lost);
+      end
+      if (lost_known_reg) assert (lost_count == lost_expect_reg);
+      if (stall_reg) assert (desc_valid && desc_word == stall_word_reg);
 `endif
 
 `ifdef FV_SLOTS
@@ -491,17 +558,24 @@ module ctc_fv_derand #(
     input [COUNT_W-1:0] j;
     input [L1ID_W-1:0] pend_entry;
     input [DESC_W-1:0] desc_entry;
+    input frame;
     begin
       case (at)
-        AT_WAIT: place_ok = pend_in_range(p, pend_dec, wait_count) && pend_entry == id;
-        AT_PEND: place_ok = pend_in_range(p, pend_rd, open_count) && pend_entry == id;
-        AT_ENQ: place_ok = enq_valid && enq_l1id == id;
+        AT_WAIT:
+        place_ok = pend_in_range(p, pend_dec, wait_count) && pend_entry == id &&
+            pend_frame_bits[p] == frame;
+        AT_PEND:
+        place_ok = pend_in_range(p, pend_rd, open_count) && pend_entry == id &&
+            pend_frame_bits[p] == frame && !(frame && pend_drop_bits[p]);
+        AT_ENQ:
+        place_ok = enq_valid && enq_l1id == id && enq_frame == frame && !(frame && enq_busy);
         AT_DESC:
         place_ok = desc_in_range(d, desc_rd, ram_count) &&
-            desc_entry[D_L1ID_LSB+:L1ID_W] + j[L1ID_W-1:0] == id && j < entry_count(desc_entry);
+            desc_entry[D_L1ID_LSB+:L1ID_W] + j[L1ID_W-1:0] == id && j < entry_count(desc_entry) &&
+            desc_entry[D_FRAME] == frame && !(frame && desc_entry[D_RUN]);
         AT_OUT:
         place_ok = out_valid && out_entry[D_L1ID_LSB+:L1ID_W] + j[L1ID_W-1:0] == id &&
-            j < out_count;
+            j < out_count && out_entry[D_FRAME] == frame;
         default: place_ok = 1'b1;
       endcase
     end
@@ -512,6 +586,23 @@ module ctc_fv_derand #(
   wire [PEND_ADDR_W-1:0] pend_last = pend_wr - 1'b1;
   wire at2_queued = at2 == AT_WAIT || at2 == AT_PEND;
 
+  // Lost frames may lie between the pair in the request queue. The stream
+  // proof shows them lost entry by entry below, so here it only keeps the
+  // pair in order.
+`ifdef FV_STREAM
+  wire [PEND_ADDR_W-1:0] off1 = p1 - pend_rd;
+  wire [PEND_ADDR_W-1:0] off2 = p2 - pend_rd;
+  wire first_last = 1'b1;
+  wire second_next = off2 > off1;
+  wire second_head = 1'b1;
+  wire pend_clear = 1'b1;
+`else
+  wire first_last = p1 == pend_last;
+  wire second_next = p2 == p1 + 1'b1 && p2 != pend_rd;
+  wire second_head = p2 == pend_rd;
+  wire pend_clear = pend_none;
+`endif
+
   reg pair_ok;
   always @(*) begin
     pair_ok = 1'b0;
@@ -520,21 +611,21 @@ module ctc_fv_derand #(
       AT_WAIT: pair_ok = at2 == AT_NONE && p1 == pend_last;
       AT_PEND:
       case (at2)
-        AT_NONE: pair_ok = p1 == pend_last;
-        AT_WAIT, AT_PEND: pair_ok = p2 == p1 + 1'b1 && p2 != pend_rd;
+        AT_NONE: pair_ok = first_last;
+        AT_WAIT, AT_PEND: pair_ok = second_next;
         default: pair_ok = 1'b0;
       endcase
       AT_ENQ:
       case (at2)
-        AT_NONE: pair_ok = pend_none;
-        AT_WAIT, AT_PEND: pair_ok = p2 == pend_rd;
+        AT_NONE: pair_ok = pend_clear;
+        AT_WAIT, AT_PEND: pair_ok = second_head;
         default: pair_ok = 1'b0;
       endcase
       AT_DESC:
       case (at2)
-        AT_NONE: pair_ok = pend_none && !enq_valid && d1 == desc_last && j1_next == count1;
+        AT_NONE: pair_ok = pend_clear && !enq_valid && d1 == desc_last && j1_next == count1;
         AT_WAIT, AT_PEND:
-        pair_ok = p2 == pend_rd && !enq_valid && d1 == desc_last && j1_next == count1;
+        pair_ok = second_head && !enq_valid && d1 == desc_last && j1_next == count1;
         AT_ENQ: pair_ok = d1 == desc_last && j1_next == count1;
         AT_DESC:
         pair_ok = (d2 == d1 && j2 == j1_next) ||
@@ -543,9 +634,8 @@ module ctc_fv_derand #(
       endcase
       AT_OUT:
       case (at2)
-        AT_NONE: pair_ok = ram_empty && pend_none && !enq_valid && j1_next == out_count;
-        AT_WAIT, AT_PEND:
-        pair_ok = ram_empty && p2 == pend_rd && !enq_valid && j1_next == out_count;
+        AT_NONE: pair_ok = ram_empty && pend_clear && !enq_valid && j1_next == out_count;
+        AT_WAIT, AT_PEND: pair_ok = ram_empty && second_head && !enq_valid && j1_next == out_count;
         AT_ENQ: pair_ok = ram_empty && j1_next == out_count;
         AT_DESC: pair_ok = d2 == desc_rd && j2 == {COUNT_W{1'b0}} && j1_next == out_count;
         AT_OUT: pair_ok = j2 == j1_next;
@@ -553,15 +643,16 @@ module ctc_fv_derand #(
       endcase
       AT_GONE:
       case (at2)
-        AT_NONE: pair_ok = expect_next_reg && !out_valid && ram_empty && pend_none && !enq_valid;
+        AT_NONE: pair_ok = expect_next_reg && !out_valid && ram_empty && pend_clear && !enq_valid;
         AT_WAIT, AT_PEND:
-        pair_ok = expect_next_reg && !out_valid && ram_empty && p2 == pend_rd && !enq_valid;
+        pair_ok = expect_next_reg && !out_valid && ram_empty && second_head && !enq_valid;
         AT_ENQ: pair_ok = expect_next_reg && !out_valid && ram_empty;
         AT_DESC: pair_ok = expect_next_reg && !out_valid && d2 == desc_rd && j2 == {COUNT_W{1'b0}};
         AT_OUT: pair_ok = expect_next_reg && j2 == {COUNT_W{1'b0}};
         AT_GONE: pair_ok = 1'b1;
         default: pair_ok = 1'b0;
       endcase
+      AT_LOST: pair_ok = at2 == AT_NONE;
       default: pair_ok = 1'b0;
     endcase
   end
@@ -581,8 +672,9 @@ module ctc_fv_derand #(
 
       // Busy run at the tail
       if (desc_count_q == 8'd128) assert (tail_run);
-`ifdef FV_ORDER
+`ifdef FV_PAIR
       if (tail_run) assert (tail_next == tail_l1id + tail_count[L1ID_W-1:0]);
+      if (tail_run && !ram_empty) assert (!tail_entry[D_FRAME]);
 `endif
       if (tail_run)
         assert (u_derand.u_queue.tail_flags_reg[`CTC_EVF_BUSY] && tail_count != {COUNT_W{1'b0}});
@@ -592,14 +684,17 @@ module ctc_fv_derand #(
         assert (tail_entry[D_PAYLOAD_LSB+:COUNT_W] == tail_count);
       end
 
-`ifdef FV_ORDER
+`ifdef FV_PAIR
       // The pair
       if (!expect_next_reg) assert (at1 != AT_GONE || at2 == AT_GONE);
       if (expect_next_reg) assert (at1 == AT_GONE && at2 != AT_GONE);
-      assert (place_ok(at1, id1, p1, d1, j1, pend1, entry1));
-      assert (place_ok(at2, id2, p2, d2, j2, pend2, entry2));
+      assert (place_ok(at1, id1, p1, d1, j1, pend1, entry1, frame1));
+      assert (place_ok(at2, id2, p2, d2, j2, pend2, entry2, frame2));
       assert (pair_ok);
+`endif
 
+`ifdef FV_STREAM
+      if (enq_valid && enq_frame) assert (!enq_busy);
 `endif
 
 `ifdef FV_SLOTS
@@ -646,13 +741,32 @@ module ctc_fv_derand #(
   always @(*) begin
     if (checking) begin
       if (enq_valid) assert (!enq_frame);
-      if (tail_run && !ram_empty) assert (!tail_entry[D_FRAME]);
       if (at1 == AT_DESC) assert (!entry1[D_FRAME]);
       if (at2 == AT_DESC) assert (!entry2[D_FRAME]);
       if (at1 == AT_OUT || at2 == AT_OUT) assert (!out_entry[D_FRAME]);
       assert (frame_mask == {SLOTS{1'b0}});
     end
   end
+`endif
+
+`ifdef FV_STREAM
+  // Every request queued between the pair is a lost frame
+  wire first_queued = at1 == AT_WAIT || at1 == AT_PEND;
+  wire first_left = at1 == AT_ENQ || at1 == AT_DESC || at1 == AT_OUT || at1 == AT_GONE;
+
+  genvar g;
+  generate
+    for (g = 0; g < PEND_DEPTH; g = g + 1) begin : g_stream_gap
+      localparam [PEND_ADDR_W-1:0] ADDR = g;
+      wire [PEND_ADDR_W-1:0] offset = ADDR - pend_rd;
+      wire after_first = first_queued ? offset > off1 : first_left;
+      wire before_second = at2_queued ? offset < off2 : at2 == AT_NONE;
+      always @(*) begin
+        if (checking && {1'b0, offset} < pend_count && after_first && before_second)
+          assert (pend_frame_bits[g] && pend_drop_bits[g] && {1'b0, offset} < open_count);
+      end
+    end
+  endgenerate
 `endif
 
   // No other queue entry holds the watched slot

@@ -8,6 +8,8 @@ module ctc_fv_derand_sva (
     input wire                      rst_n,
     input wire                      s_l1a_valid,
     input wire [   `CTC_L1ID_W-1:0] s_l1a_l1id,
+    input wire                      s_str_valid,
+    input wire [   `CTC_L1ID_W-1:0] s_str_num,
     input wire                      m_desc_valid,
     input wire                      m_desc_ready,
     input wire [   `CTC_L1ID_W-1:0] m_desc_l1id,
@@ -27,14 +29,20 @@ module ctc_fv_derand_sva (
     input wire                      arrive,
     input wire                      rec_done,
     input wire                      join_run,
-    input wire                      tail_joinable
+    input wire                      tail_joinable,
+    input wire                      decide_frame,
+    input wire                      frame_lost,
+    input wire                      i_clear,
+    input wire [   `CTC_REG_DW-1:0] lost_count_reg
 );
 
   // ---------------------------------------------------------------------------
-  // Accepted L1As in order
+  // Accepted requests in order
   // ---------------------------------------------------------------------------
+  // Each entry is a frame bit and an L1ID or frame number. A lost frame is
+  // removed at its decision, which comes before any later request arrives.
   // Checking stops for good after a join that loses events (RUN_LOST).
-  logic [`CTC_L1ID_W-1:0] accepted[$];
+  logic [`CTC_L1ID_W:0] accepted[$];
   bit lost = 1'b0;
   bit order_ok;
   logic [`CTC_SLOTS-1:0] held;
@@ -46,7 +54,7 @@ module ctc_fv_derand_sva (
     order_ok = m_desc_count != 0 && m_desc_count <= accepted.size();
     if (order_ok) begin
       for (int unsigned i = 0; i < m_desc_count; i++) begin
-        if (accepted[i] != m_desc_l1id + i[`CTC_L1ID_W-1:0]) order_ok = 1'b0;
+        if (accepted[i] != {m_desc_frame, m_desc_l1id + i[`CTC_L1ID_W-1:0]}) order_ok = 1'b0;
       end
     end
   end
@@ -57,21 +65,51 @@ module ctc_fv_derand_sva (
       held <= '0;
     end else begin
       if (join_run && !tail_joinable) lost = 1'b1;
-      if (desc_pop && !m_desc_frame && order_ok) begin
+      if (desc_pop && order_ok) begin
         for (int unsigned i = 0; i < m_desc_count; i++) void'(accepted.pop_front());
       end
-      if (s_l1a_valid) accepted.push_back(s_l1a_l1id);
+      if (frame_lost && accepted.size() != 0) void'(accepted.pop_back());
+      if (s_l1a_valid) accepted.push_back({1'b0, s_l1a_l1id});
+      if (s_str_valid) accepted.push_back({1'b1, s_str_num});
       held <= (held & ~(s_free_valid ? `CTC_SLOTS'(1) << s_free_slot : '0)) |
           (slotted_pop ? `CTC_SLOTS'(1) << m_desc_slot : '0);
     end
   end
 
+  // The lost count steps by one for each lost decision and stops at its top
+  logic [`CTC_REG_DW-1:0] lost_from;
+  logic [`CTC_REG_DW-1:0] lost_expect;
+  bit lost_known = 1'b0;
+
+  assign lost_from = i_clear ? '0 : lost_count_reg;
+
+  always @(posedge clk) begin
+    lost_known  <= rst_n;
+    lost_expect <= lost_from + `CTC_REG_DW'(frame_lost && !(&lost_from));
+  end
+
   // ---------------------------------------------------------------------------
   // Ordering and completeness of the descriptor stream
   // ---------------------------------------------------------------------------
+  // Frames and L1As leave in request order, lost frames left out
   a_fv_order :
-  assert property (@(posedge clk) disable iff (!rst_n || lost) desc_pop && !m_desc_frame |-> order_ok)
-  else $error("ctc_derand: descriptor L1ID %h count %0d out of order", m_desc_l1id, m_desc_count);
+  assert property (@(posedge clk) disable iff (!rst_n || lost) desc_pop |-> order_ok)
+  else
+    $error(
+        "ctc_derand: descriptor %s %h count %0d out of order",
+        m_desc_frame ? "frame" : "L1ID",
+        m_desc_l1id,
+        m_desc_count
+    );
+
+  // A stream request gets a slot or one count in STREAM_LOST_CNT
+  a_fv_frame_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) decide_frame |-> take_slot != frame_lost)
+  else $error("ctc_derand: stream request both or neither taken and lost");
+
+  a_fv_lost_count :
+  assert property (@(posedge clk) disable iff (!rst_n) lost_known |-> lost_count_reg == lost_expect)
+  else $error("ctc_derand: STREAM_LOST_CNT %0d where %0d was due", lost_count_reg, lost_expect);
 
   // ---------------------------------------------------------------------------
   // Slots and queues
@@ -105,6 +143,8 @@ bind ctc_derand ctc_fv_derand_sva u_ctc_fv_derand_sva (
     .rst_n         (rst_n),
     .s_l1a_valid   (s_l1a_valid),
     .s_l1a_l1id    (s_l1a_l1id),
+    .s_str_valid   (s_str_valid),
+    .s_str_num     (s_str_num),
     .m_desc_valid  (m_desc_valid),
     .m_desc_ready  (m_desc_ready),
     .m_desc_l1id   (m_desc_l1id),
@@ -124,5 +164,9 @@ bind ctc_derand ctc_fv_derand_sva u_ctc_fv_derand_sva (
     .arrive        (arrive),
     .rec_done      (rec_done),
     .join_run      (u_queue.join_run),
-    .tail_joinable (u_queue.tail_joinable)
+    .tail_joinable (u_queue.tail_joinable),
+    .decide_frame  (u_slots.decide_frame),
+    .frame_lost    (u_slots.frame_lost),
+    .i_clear       (i_clear),
+    .lost_count_reg(u_slots.lost_count_reg)
 );

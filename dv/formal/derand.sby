@@ -3,25 +3,30 @@
 # =============================================================================
 [tasks]
 order
+stream
 slots
 count
 
 [options]
 mode prove
 order: depth 2
+stream: depth 3
 slots: depth 1
 count: depth 1
 order: timeout 170
+stream: timeout 400
 slots: timeout 170
 count: timeout 170
 
 [engines]
 order: smtbmc boolector
+stream: smtbmc boolector
 slots: smtbmc --nomem bitwuzla
 count: smtbmc boolector
 
 [script]
 order: read_slang -DFV_ORDER -I. ctc_defs.vh ctc_ram_1r1w.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
+stream: read_slang -DFV_STREAM -I. ctc_defs.vh ctc_ram_1r1w.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
 slots: read_slang -DFV_SLOTS -I. ctc_defs.vh ctc_ram_1r1w.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
 count: read_slang -DFV_COUNT -I. ctc_defs.vh ctc_ram_1r1w.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
 hierarchy -top ctc_fv_derand
