@@ -736,8 +736,8 @@ following table.
 ``make formal`` runs the SymbiYosys proofs of ``dv/formal`` at four boards,
 with record contents left free. It prints one line per proof and fails on
 any failed, undecided or timed-out proof. Each proof is stopped after 200
-seconds. Every proof but the two open matcher proofs is closed by
-k-induction, and none is bounded.
+seconds. Every proof but the two open matcher proofs and the two open
+port-level stream proofs is closed by k-induction, and none is bounded.
 
 The proofs are listed in the following table.
 
@@ -750,12 +750,20 @@ The proofs are listed in the following table.
                        once, in order, including busy events and runs
    ``derand:slots``    Every slot is in exactly one place, and the      induction k=1
                        packer is never handed a slot it holds
+   ``derand:stream``   Descriptors leave in request order, each         induction k=2
+                       stream request with a slot as one frame
+                       descriptor with its frame number, and lost
+                       frames are skipped
+   ``derand:outcome``  A stream request gets a slot or one step of the  induction k=1
+                       lost count, never both, and a descriptor holds
+                       until the packer takes it
    ``derand:count``    The free count equals the number of free slots   induction k=1
    ``match:queue``     The matcher's request queue holds at most 3      open, see below
                        requests, and no request finds it full
    ``match:wait``      A window record waits at most 1 cycle for the    open, see below
                        derandomizer
-   ``pack:events``     Headers L to L+count-1 in order, one trailer     induction k=2
+   ``pack:events``     Headers L to L+count-1 in order, a frame header  induction k=2
+                       0 with its number for each frame, one trailer
                        per event, each slot freed once after its
                        trailer
    ``pack:progress``   With ``m_data_ready`` high and every slot read   induction k=1
@@ -763,9 +771,19 @@ The proofs are listed in the following table.
                        198 cycles of its header 0
    ``relq:release``    Each command leaves once, in order, in crossing  induction k=1
                        max(t, r_prev+1), with its payload
+   ``stream:order``    Each header 0 at the port in request order,      open, see below
+                       with matcher, derandomizer and packer
+   ``stream:outcome``  Each stream request yields one frame or one      open, see below
+                       lost count at the port
    ==================  ===============================================  ==============
 
-The ordering proof holds in traces without ``RUN_LOST``. The slot proof
+The ordering and stream proofs hold in traces without ``RUN_LOST``, which
+drops L1As by design. The stream proof follows two consecutive requests of
+either kind, the first chosen by the prover, and lets a second that is
+decided lost go for the request after it. It assumes that every frame
+enters the descriptor queue below entry 112, which follows from the limit
+of 112 requests waiting for their header 0 and is checked in simulation
+only. The slot proof
 follows one watched slot, which is free and constant, so it holds for every
 slot. The count proof assumes the exclusivity that the slot proof
 establishes. The packer proofs assume a descriptor source that holds each
@@ -773,6 +791,24 @@ descriptor until it is taken and sends a count of one with every slotted
 descriptor. The progress figure is the 178 words of the longest event plus
 4 cycles for each of its 5 slot reads. The release-queue proof assumes one
 step per crossing.
+
+The port-level stream proofs run the matcher, the derandomizer and the
+packer together and are not closed at depth 24, because the invariants
+that place the watched request in all three units are not written. Their
+property is proved in parts instead. ``derand:stream`` gives the
+descriptor order with a count of one for every frame, and
+``derand:outcome`` the slot or lost count of every stream request and a
+descriptor held until the packer takes it. ``pack:events`` turns each descriptor into its
+headers in descriptor order under exactly those conditions. The matcher
+sends the records of its requests in release order, as its order checker
+shows, so the derandomizer's records reach the request they belong to.
+Together these give that every stream request yields exactly one frame or
+one counted loss, in order with the L1A events, in traces without
+``RUN_LOST`` and with the matcher's queue bounds of ``match:queue``, which
+is still open. The port-level property runs in the simulator in the
+``fv_stream`` tests, and the stream proof's property in
+``fv_derand_stream``, ``fv_derand_stream_lost`` and
+``fv_derand_stream_limit``.
 
 The matcher proofs run the matcher and the derandomizer together. The
 level-1 buffer is replaced by a port that refuses reads at most in one

@@ -511,12 +511,14 @@ module ctc_fv_derand #(
         if (j1_next < desc_count) assert (!frame2);
       end
       if (expect_next_reg && desc_pop) assert (desc_frame == frame2);
+`endif
 
+`ifdef FV_OUTCOME
       // A stream request is either given a slot or counted lost
-      if (at1 == AT_WAIT && decide && pend_dec == p1) begin
-        assert (frame1 ? take_slot != frame_lost : !frame_lost);
-      end
+      if (decide) assert (wait_frame ? take_slot != frame_lost : !frame_lost);
       if (lost_known_reg) assert (lost_count == lost_expect_reg);
+
+      // The packer sees each descriptor unchanged until it takes it
       if (stall_reg) assert (desc_valid && desc_word == stall_word_reg);
 `endif
 

@@ -25,7 +25,10 @@ module ctc_fv_stream_sva #(
 );
 
   localparam WORD_W = `CTC_WORD_W;
-  localparam OWED_W = 16;
+  // A stalled port lets 16 busy runs of up to 2^32 L1As each build up, so
+  // the owed and ahead counts take the 40 bits of the derandomizer's own
+  // count of waiting requests
+  localparam OWED_W = 40;
 
   localparam [1:0] W_IDLE = 2'd0;
   localparam [1:0] W_PENDING = 2'd1;

@@ -1,19 +1,31 @@
 # =============================================================================
 # stream.sby : stream request outcome and order at four boards
 # =============================================================================
-# Both tasks time out undecided. The induction needs invariants that tie
-# the owed header count and the place of the watched request to the requests
-# held in the matcher queue, the derandomizer's request and descriptor queues
-# (a busy run holds many L1As) and the packer, and these are not written yet.
-# Two limits of the checker stand in the way as well. The owed count and the
-# lead of the watched request are 16 bits wide, but a stalled data port lets
-# a busy run gather up to 2^32 L1As, so both counts can wrap. A run whose
-# count has reached its limit drops further L1As (RUN_LOST) with neither a
-# header nor a lost count, so every later request is seen out of place.
-# Both states are reachable, and the induction can only close once the
-# checker excludes or counts them.
-# known-issue order: induction undecided at depth 24 within the time-out
-# known-issue outcome: induction undecided at depth 24 within the time-out
+# The property of these tasks is closed in three parts instead. The
+# derandomizer's stream proof (derand:stream) shows that descriptors leave
+# in request order. A stream request given a slot leaves as exactly one
+# frame descriptor carrying its frame number, a lost one as exactly one step
+# of the lost count and no descriptor, and the descriptor after any
+# request's last is that of the next request that is not a lost frame. The
+# packer's event proof (pack:events) shows one header 0 per L1ID of every
+# descriptor and a frame header 0 with the frame number for every frame
+# descriptor, in descriptor order. The matcher sends the records of its
+# requests in release order (its order checker), so every request's last
+# record reaches the derandomizer in turn. Together they give the property
+# checked here: every stream request yields exactly one frame or one counted
+# loss, in order with the L1A events. The composition holds without
+# RUN_LOST, with every frame entering the descriptor queue below entry 112,
+# and with the matcher's queue bounds, which match.sby proves on its own.
+#
+# Both tasks still time out undecided here. The induction needs invariants
+# that tie the owed header count and the place of the watched request to the
+# requests held in the matcher queue, the derandomizer's request and
+# descriptor queues and the packer, and these are not written. The owed and
+# ahead counts are 40 bits wide, so they no longer wrap, but a run whose
+# count has reached its limit still drops further L1As (RUN_LOST) with
+# neither a header nor a lost count, and the checker does not exclude it.
+# known-issue order: induction undecided at depth 24 within the time-out, the property is proved in parts by derand:stream and pack:events
+# known-issue outcome: induction undecided at depth 24 within the time-out, the property is proved in parts by derand:stream and pack:events
 
 [tasks]
 order

@@ -73,7 +73,9 @@ module ctc_derand_sva #(
     input wire                           push_run,
     input wire                           event_busy,
     input wire                           queue_full,
-    input wire                           tail_run_reg
+    input wire                           tail_run_reg,
+    input wire [         `CTC_EVF_W-1:0] tail_flags_reg,
+    input wire [     `CTC_RUN_CNT_W-1:0] tail_count_reg
 );
 
   localparam [`CTC_PHASE_W-1:0] L1A_PHASE = 4'd2;
@@ -306,6 +308,11 @@ module ctc_derand_sva #(
       enq_valid_reg && event_busy && queue_full |-> tail_run_reg)
   else $error("ctc_derand: queue full with no run at the tail");
 
+  a_tail_run_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tail_run_reg |-> tail_flags_reg[`CTC_EVF_BUSY] && tail_count_reg != 32'd0)
+  else $error("ctc_derand: run at the tail with flags %h count %0d", tail_flags_reg, tail_count_reg);
+
   // ---------------------------------------------------------------------------
   // Register bus
   // ---------------------------------------------------------------------------
@@ -385,5 +392,7 @@ bind ctc_derand ctc_derand_sva #(
     .push_run           (u_queue.push_run),
     .event_busy         (u_queue.event_busy),
     .queue_full         (u_queue.queue_full),
-    .tail_run_reg       (u_queue.tail_run_reg)
+    .tail_run_reg       (u_queue.tail_run_reg),
+    .tail_flags_reg     (u_queue.tail_flags_reg),
+    .tail_count_reg     (u_queue.tail_count_reg)
 );
