@@ -783,12 +783,11 @@ either kind, the first chosen by the prover, and lets a second that is
 decided lost go for the request after it. It assumes that every frame
 enters the descriptor queue below entry 112, which follows from the limit
 of 112 requests waiting for their header 0 and is checked in simulation
-only. The slot proof
-follows one watched slot, which is free and constant, so it holds for every
-slot. The count proof assumes the exclusivity that the slot proof
-establishes. The packer proofs assume a descriptor source that holds each
+only. The slot proof follows one watched slot, which is free and
+constant, so it holds for every slot. The count proof assumes the
+exclusivity that the slot proof establishes. The packer proofs assume a descriptor source that holds each
 descriptor until it is taken and sends a count of one with every slotted
-descriptor. The progress figure is the 178 words of the longest event plus
+descriptor and every frame. The progress figure is the 178 words of the longest event plus
 4 cycles for each of its 5 slot reads. The release-queue proof assumes one
 step per crossing.
 
@@ -796,18 +795,19 @@ The port-level stream proofs run the matcher, the derandomizer and the
 packer together and are not closed at depth 24, because the invariants
 that place the watched request in all three units are not written. Their
 property is proved in parts instead. ``derand:stream`` gives the
-descriptor order with a count of one for every frame, and
-``derand:outcome`` the slot or lost count of every stream request and a
-descriptor held until the packer takes it. ``pack:events`` turns each descriptor into its
-headers in descriptor order under exactly those conditions. The matcher
-sends the records of its requests in release order, as its order checker
-shows, so the derandomizer's records reach the request they belong to.
-Together these give that every stream request yields exactly one frame or
-one counted loss, in order with the L1A events, in traces without
-``RUN_LOST`` and with the matcher's queue bounds of ``match:queue``, which
-is still open. The port-level property runs in the simulator in the
-``fv_stream`` tests, and the stream proof's property in
-``fv_derand_stream``, ``fv_derand_stream_lost`` and
+descriptor order with a count of one for every frame, for any slot
+decision, and ``derand:outcome`` the slot or lost count of every stream
+request and a descriptor held until the packer takes it. ``pack:events``
+turns each descriptor into its headers in descriptor order under those
+conditions and a nonzero count for every busy descriptor, which is checked
+in simulation only. The matcher sends the records of its requests in
+release order, as its order checker shows, so the derandomizer's records
+reach the request they belong to. Together these give that every stream
+request yields exactly one frame or one counted loss, in order with the L1A
+events, in traces without ``RUN_LOST`` and with the matcher's queue bounds
+of ``match:queue``, which is still open. The port-level property runs in
+the simulator in the ``fv_stream`` tests, and the properties of the parts
+in ``fv_derand_stream``, ``fv_derand_stream_lost`` and
 ``fv_derand_stream_limit``.
 
 The matcher proofs run the matcher and the derandomizer together. The
