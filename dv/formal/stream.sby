@@ -1,12 +1,14 @@
 # =============================================================================
 # stream.sby : stream request outcome and order at four boards
 # =============================================================================
-# The property of these tasks is closed in three parts instead. The
+# The property of these tasks is closed in parts instead. The
 # derandomizer's stream proof (derand:stream) shows that descriptors leave
 # in request order. A stream request given a slot leaves as exactly one
-# frame descriptor carrying its frame number, a lost one as exactly one step
-# of the lost count and no descriptor, and the descriptor after any
-# request's last is that of the next request that is not a lost frame. The
+# frame descriptor carrying its frame number, a lost one leaves no
+# descriptor, and the descriptor after any request's last is that of the
+# next request that is not a lost frame. Its outcome proof (derand:outcome)
+# shows that every stream request gets a slot or exactly one step of the
+# lost count, never both. The
 # packer's event proof (pack:events) shows one header 0 per L1ID of every
 # descriptor and a frame header 0 with the frame number for every frame
 # descriptor, in descriptor order. The matcher sends the records of its
@@ -24,8 +26,8 @@
 # ahead counts are 40 bits wide, so they no longer wrap, but a run whose
 # count has reached its limit still drops further L1As (RUN_LOST) with
 # neither a header nor a lost count, and the checker does not exclude it.
-# known-issue order: induction undecided at depth 24 within the time-out, the property is proved in parts by derand:stream and pack:events
-# known-issue outcome: induction undecided at depth 24 within the time-out, the property is proved in parts by derand:stream and pack:events
+# known-issue order: induction undecided at depth 24 within the time-out, the property is proved in parts by derand:stream, derand:outcome and pack:events
+# known-issue outcome: induction undecided at depth 24 within the time-out, the property is proved in parts by derand:stream, derand:outcome and pack:events
 
 [tasks]
 order
