@@ -161,12 +161,12 @@ tracking and are left to it.
           27 of frame n+1 and ``READOUT_STATUS`` bit 2               ``CMD.CLEAR`` clears ``STREAM_LOST``.
           after it each have two readings.
    DR-16  A full frame ends at L and BCRs are released in  Low       State the premise as tiling: stream         ``stream_bcr_short``,
-          L+1, L+2 and L+3. Stream requests of 4, 1, 1               requests released in any n consecutive      ``make formal``
+          L+1, L+2 and L+3. Stream requests of 4, 1, 1               requests released in any n consecutive      ``match_stream_short``
           and 1 records leave in four consecutive                    crossings read at most n+3 records.
           crossings, so with L1As of 6 reads the four                Constrain the proof's stream requests the
-          crossings need 31 reads, not the stated 28. The            same way.
-          proof is stated with stream requests in every
-          crossing, where requests of 4 records need 10
+          crossings need 31 reads, not the stated 28. The            same way. The proof does not close (see
+          proof is stated with stream requests in every              the README), and the bound is asserted in
+          crossing, where requests of 4 records need 10              simulation.
           reads per crossing against 9 and overflow the
           queue of 16.
    DR-17  A wrong-phase strobe cuts crossing r to 2        Low       Each decision is specified in the cycle     ``stream_strobe_cut``
