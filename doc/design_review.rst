@@ -164,8 +164,8 @@ tracking and are left to it.
           L+1, L+2 and L+3. Stream requests of 4, 1, 1               requests released in any n consecutive      ``match_stream_short``
           and 1 records leave in four consecutive                    crossings read at most n+3 records.
           crossings, so with L1As of 6 reads the four                Constrain the proof's stream requests the
-          crossings need 31 reads, not the stated 28. The            same way. The proof does not close (see
-          proof is stated with stream requests in every              the README), and the bound is asserted in
+          crossings need 31 reads, not the stated 28. The            same way. The proof does not close, a   
+          proof is stated with stream requests in every              known issue, and the bound is asserted in
           crossing, where requests of 4 records need 10              simulation.
           reads per crossing against 9 and overflow the
           queue of 16.
