@@ -121,7 +121,7 @@ requirements' own.
 | Line coverage of the RTL by the test list | 90% | 97.2% (1,653 of 1,700 points) | `make coverage` |
 | Branch coverage of the RTL by the test list | 90% | 93.7% (2,930 of 3,128 points) | `make coverage` |
 | Cover-point bins of the test plan | reported | 85 of 85 | `make coverage` |
-| Proofs of ordering, completeness, slot ownership, queue bounds and bounded progress | decided | 9 of 9 proved by k-induction | `make formal` |
+| Proofs of ordering, completeness, slot ownership, frame outcome, queue bounds and bounded progress | decided | 8 of 12 proved by k-induction; the matcher's two queue bounds and the two port-level stream proofs are open, listed as known issues | `make formal` |
 | Mutants killed | 30 drawn, then the stream logic's share, at most 2 waived | 35 of 35 (one row left with its line) | `make mutants` |
 | Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +81.6 ps | `make synth` |
 | Cells, flops and area of the full design | | 469,737 cells, 93,348 flops, 118,008 µm² | `make synth` |
@@ -262,3 +262,11 @@ known.
   into constants.
 - The proofs hold under the assumptions stated in the test plan, at four
   boards, with record contents left free, and without `RUN_LOST`.
+- The frame-ordering property (every stream request yields one frame or one
+  counted loss, in order with the L1A events) is proved in parts, by
+  `derand:stream`, `derand:outcome` and `pack:events`, and its composition
+  rests on the matcher's queue bound, which is not proved. The port-level
+  tasks `stream:order` and `stream:outcome`, which run the three units
+  together, do not close at depth 24 and are listed as known issues in
+  `dv/formal/stream.sby`. The port-level property runs in the simulator in
+  the `fv_stream` tests.
