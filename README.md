@@ -122,7 +122,7 @@ requirements' own.
 | Branch coverage of the RTL by the test list | 90% | 93.7% (2,930 of 3,128 points) | `make coverage` |
 | Cover-point bins of the test plan | reported | 85 of 85 | `make coverage` |
 | Proofs of ordering, completeness, slot ownership, frame outcome, queue bounds and bounded progress | decided | 8 of 12 proved by k-induction; the matcher's two queue bounds and the two port-level stream proofs are open, listed as known issues | `make formal` |
-| Mutants killed | 30 drawn, then the stream logic's share, at most 2 waived | 35 of 35 (one row left with its line) | `make mutants` |
+| Mutants killed | 30 drawn, then the stream logic's share, at most 2 waived | 34 of 34 (two rows left with their lines) | `make mutants` |
 | Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +81.6 ps | `make synth` |
 | Cells, flops and area of the full design | | 469,737 cells, 93,348 flops, 118,008 µm² | `make synth` |
 | Flops in each configuration copy | three equal copies | 3,082, 3,082, 3,082 | `make synth` |
