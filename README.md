@@ -117,7 +117,7 @@ requirements' own.
 | Streaming with a serializer at one word per cycle, 1 MHz Poisson L1As, 2-crossing spacing, 2% occupancy, 16 boards, every frame and event matching the model | 0 lost frames, 0 busy events | 21,367 crossings, 5,342 frames and 541 events, 0 lost frames, 0 busy events | `make test T=stream_target_full` |
 | Streaming as above with a serializer at one word per two cycles | lost frames counted and flagged as the model predicts, 0 busy events | 3,379 frames and 523 events, 1,963 lost frames each counted and flagged as predicted, 0 busy events | `make test T=stream_target_half` |
 | Readout words while `m_data_ready` is high and a word is due | one per cycle | no drop in 156,917 cycles | `make test T=stream_target_full` |
-| Tests of the lists | | 126 of 126 pass, none listed as a known issue | `make test` |
+| Tests of the lists | | 171 of 171 pass, none listed as a known issue | `make test` |
 | Line coverage of the RTL by the test list | 90% | 97.2% (1,653 of 1,700 points) | `make coverage` |
 | Branch coverage of the RTL by the test list | 90% | 93.7% (2,930 of 3,128 points) | `make coverage` |
 | Cover-point bins of the test plan | reported | 85 of 85 | `make coverage` |
@@ -163,11 +163,12 @@ and equivalence were not run, and the top was not laid out again.
 | ctc_tpgen | 3,305 | 0 | 1192.0 | 61.9 | 1597.8 | 7.4 | proved |
 
 The gate-level runs of `make pnr` (also `make gls`) on the synthesized
-four-board netlist are given in the following table.
+four-board netlist are given in the following table. They were run again on
+release 1.1 with `make gls`.
 
 | Run | Result | Make target |
 |---|---|---|
-| Reset from X: every reset flip-flop known after reset, control outputs known for 600 cycles | pass, 10,123 flip-flops | `make gls` |
+| Reset from X: every reset flip-flop known after reset, control outputs known for 600 cycles | pass, 10,364 flip-flops | `make gls` |
 | Top-level smoke test against the reference model | pass | `make gls` |
 | Single-bit upsets in each configuration copy, repaired by the scrub with no effect at the outputs | pass, 9 flips | `make gls` |
 
