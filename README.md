@@ -112,12 +112,12 @@ requirements' own.
 | Channels within ±2.5 ns after one calibration pass, 16 boards | 99% | 256 of 256 (100%), no misses | `make test T=cal_align` |
 | Trigger-primitive latency from the start of the assigned crossing | one constant, at most 30 cycles | 24 cycles for every primitive | `make test T=trig_latency` |
 | Lost or busy events at 1 MHz Poisson L1As, 2-crossing spacing, serializer at one word per two cycles, 16 boards | 0 | 20,000 events, 0 lost, 0 busy | `make test T=zero_loss` |
-| Phase scan with the three-bunch counters | within 2 bins | -14 bins injected, -13.4 found | `make test T=phase_scan` |
-| BCR placement from the hits-versus-BCID histogram | found | 2321 injected, 2321 found | `make test T=bcr_place` |
+| Phase scan with the three-bunch counters | within 2 bins | 2 bins injected, 2.5 found | `make test T=phase_scan` |
+| BCR placement from the hits-versus-BCID histogram | found | 2930 injected, 2930 found | `make test T=bcr_place` |
 | Streaming with a serializer at one word per cycle, 1 MHz Poisson L1As, 2-crossing spacing, 2% occupancy, 16 boards, every frame and event matching the model | 0 lost frames, 0 busy events | 21,367 crossings, 5,342 frames and 541 events, 0 lost frames, 0 busy events | `make test T=stream_target_full` |
 | Streaming as above with a serializer at one word per two cycles | lost frames counted and flagged as the model predicts, 0 busy events | 3,379 frames and 523 events, 1,963 lost frames each counted and flagged as predicted, 0 busy events | `make test T=stream_target_half` |
 | Readout words while `m_data_ready` is high and a word is due | one per cycle | no drop in 156,917 cycles | `make test T=stream_target_full` |
-| Tests of the lists | | 171 of 171 pass, none listed as a known issue | `make test` |
+| Tests of the lists | | 174 of 174 pass, none listed as a known issue | `make test` |
 | Line coverage of the RTL by the test list | 90% | 97.2% (1,653 of 1,700 points) | `make coverage` |
 | Branch coverage of the RTL by the test list | 90% | 93.7% (2,930 of 3,128 points) | `make coverage` |
 | Cover-point bins of the test plan | reported | 85 of 85 | `make coverage` |
