@@ -215,8 +215,9 @@ known.
   above them changes, `make coverage` stops until
   `python3 scripts/coverage.py waivers --refresh` moves them. A waived arm is
   not built, so a test that starts to reach it is not seen.
-- CI took about an hour on this 8-core machine while other runs shared it,
-  more than half of it in `make coverage`.
+- CI took about 95 minutes on this 8-core machine while other runs shared
+  it, about an hour of it in `make coverage`. That run still held
+  match_stream_wrap in coverage, which is now left out.
 - `STREAM_SLOTS` takes 0 to 16. The zero-busy figure of the half-rate
   link holds at the default of 8, and above 8 L1As can become busy while
   frames back up, as the specification states.
