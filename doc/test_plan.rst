@@ -330,7 +330,6 @@ a second at 4 boards and 1,100 at 16.
    hist_swap                   9.6 M cycles, about 70 minutes
    bcr_place                   5.3 M cycles, about 40 minutes
    phase_scan                  2.9 M cycles, about 20 minutes
-   match_stream_wrap           66,000 crossings of stream requests, more than 12 minutes
    smoke_random_start          The coverage build cannot start one module from a random
                                state, and smoke runs the same test from reset
    random_main_random_start    As above, random_main runs from reset

@@ -45,8 +45,6 @@ LEFT_OUT = {
     "hist_swap": "runs 9.6 M cycles, about 70 minutes in the coverage build",
     "bcr_place": "runs 5.3 M cycles, about 40 minutes in the coverage build",
     "phase_scan": "runs 2.9 M cycles, about 20 minutes in the coverage build",
-    "match_stream_wrap": "runs 66,000 crossings of stream requests, more than 12 minutes "
-                         "in the coverage build",
     "smoke_random_start": "starts from a random state, which the coverage build cannot "
                           "set for one module, and smoke runs the same test from reset",
     "random_main_random_start": "starts from a random state, which the coverage build "

@@ -118,9 +118,9 @@ requirements' own.
 | Streaming as above with a serializer at one word per two cycles | lost frames counted and flagged as the model predicts, 0 busy events | 3,379 frames and 523 events, 1,963 lost frames each counted and flagged as predicted, 0 busy events | `make test T=stream_target_half` |
 | Readout words while `m_data_ready` is high and a word is due | one per cycle | no drop in 156,917 cycles | `make test T=stream_target_full` |
 | Tests of the lists | | 174 of 174 pass, none listed as a known issue | `make test` |
-| Line coverage of the RTL by the test list | 90% | 97.2% (1,653 of 1,700 points) | `make coverage` |
-| Branch coverage of the RTL by the test list | 90% | 93.7% (2,930 of 3,128 points) | `make coverage` |
-| Cover-point bins of the test plan | reported | 85 of 85 | `make coverage` |
+| Line coverage of the RTL by the test list | 90% | 97.1% (1,739 of 1,791 points) | `make coverage` |
+| Branch coverage of the RTL by the test list | 90% | 94.3% (3,197 of 3,390 points) | `make coverage` |
+| Cover-point bins of the test plan | reported | 96 of 96 | `make coverage` |
 | Proofs of ordering, completeness, slot ownership, frame outcome, queue bounds and bounded progress | decided | 8 of 12 proved by k-induction; the matcher's two queue bounds and the two port-level stream proofs are open, listed as known issues | `make formal` |
 | Mutants killed | 30 drawn, then the stream logic's share, at most 2 waived | 34 of 34 (two rows left with their lines) | `make mutants` |
 | Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +81.6 ps | `make synth` |
@@ -216,8 +216,7 @@ known.
   `python3 scripts/coverage.py waivers --refresh` moves them. A waived arm is
   not built, so a test that starts to reach it is not seen.
 - CI took about 95 minutes on this 8-core machine while other runs shared
-  it, about an hour of it in `make coverage`. That run still held
-  match_stream_wrap in coverage, which is now left out.
+  it, about an hour of it in `make coverage`.
 - `STREAM_SLOTS` takes 0 to 16. The zero-busy figure of the half-rate
   link holds at the default of 8, and above 8 L1As can become busy while
   frames back up, as the specification states.
