@@ -47,6 +47,8 @@ rtl/ctc_pack.v
 // Test pulses
 rtl/ctc_tpgen_board.v
 rtl/ctc_tpgen.v
+// Drift tracking
+rtl/ctc_drift.v
 // Scan monitor
 rtl/ctc_scanmon_engine.v
 rtl/ctc_scanmon.v

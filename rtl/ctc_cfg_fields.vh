@@ -29,7 +29,15 @@ localparam F_CAL_SPACING = 88;
 localparam F_HIST_BOARD = 96;
 localparam F_STREAM_EN = 100;
 localparam F_STREAM_SLOTS = 101;
-localparam F_TP_MASK = 106;
+localparam F_DRIFT_EN = 106;
+localparam F_GAP_BCID = 107;
+localparam F_DRIFT_PERIOD = 119;
+localparam F_DRIFT_XING = 127;
+localparam F_DRIFT_TARGET = 132;
+localparam F_DRIFT_AVG = 138;
+localparam F_DRIFT_THR = 141;
+localparam F_DRIFT_CAP = 145;
+localparam F_TP_MASK = 149;
 localparam F_TP_FINE = F_TP_MASK + N_BOARDS;
 localparam F_TP_COARSE = F_TP_FINE + 6 * N_BOARDS;
 localparam F_CH_MASK = F_TP_COARSE + 3 * N_BOARDS;
@@ -60,7 +68,15 @@ localparam R_CAL_SPACING = 15;
 localparam R_HIST_BOARD = 16;
 localparam R_STREAM_EN = 17;
 localparam R_STREAM_SLOTS = 18;
-localparam R_GLOBALS = 19;
+localparam R_DRIFT_EN = 19;
+localparam R_GAP_BCID = 20;
+localparam R_DRIFT_PERIOD = 21;
+localparam R_DRIFT_XING = 22;
+localparam R_DRIFT_TARGET = 23;
+localparam R_DRIFT_AVG = 24;
+localparam R_DRIFT_THR = 25;
+localparam R_DRIFT_CAP = 26;
+localparam R_GLOBALS = 27;
 localparam R_TP_DELAY = R_GLOBALS;
 localparam R_CH_CFG = R_TP_DELAY + N_BOARDS;
 localparam N_REGS = R_CH_CFG + N_CH;
@@ -80,6 +96,12 @@ localparam [CFG_W-1:0] CFG_RESET =
     ({{(CFG_W - 8) {1'b0}}, `CTC_RST_CAL_COUNT} << F_CAL_COUNT) |
     ({{(CFG_W - 8) {1'b0}}, `CTC_RST_CAL_SPACING} << F_CAL_SPACING) |
     ({{(CFG_W - 5) {1'b0}}, `CTC_RST_STREAM_SLOTS} << F_STREAM_SLOTS) |
+    ({{(CFG_W - 12) {1'b0}}, `CTC_RST_GAP_BCID} << F_GAP_BCID) |
+    ({{(CFG_W - 8) {1'b0}}, `CTC_RST_DRIFT_PERIOD} << F_DRIFT_PERIOD) |
+    ({{(CFG_W - 5) {1'b0}}, `CTC_RST_DRIFT_XING} << F_DRIFT_XING) |
+    ({{(CFG_W - 3) {1'b0}}, `CTC_RST_DRIFT_AVG} << F_DRIFT_AVG) |
+    ({{(CFG_W - 4) {1'b0}}, `CTC_RST_DRIFT_THR} << F_DRIFT_THR) |
+    ({{(CFG_W - 4) {1'b0}}, `CTC_RST_DRIFT_CAPTURE} << F_DRIFT_CAP) |
     ({{(CFG_W - N_BOARDS) {1'b0}}, {N_BOARDS{1'b1}}} << F_TP_MASK);
 `pragma diagnostic pop
 /* verilator lint_on UNUSEDPARAM */

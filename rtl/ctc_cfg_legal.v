@@ -29,6 +29,9 @@ module ctc_cfg_legal #(
   localparam [15:0] A_CH_CFG = `CTC_A_CH_CFG;
   localparam [16:0] TP_MASK_ALL = (17'd1 << N_BOARDS) - 17'd1;
   localparam [4:0] SLOTS_MAX = `CTC_SLOTS;
+  localparam [11:0] GAP_BCID_MIN = `CTC_GAP_BCID_MIN;
+  localparam [11:0] GAP_BCID_MAX = `CTC_BCID_LAST;
+  localparam [2:0] AVG_MAX = `CTC_DRIFT_AVG_MAX;
 
   wire               mapped;
   wire               is_global;
@@ -37,7 +40,7 @@ module ctc_cfg_legal #(
   wire        [ 4:0] global_index;
   wire signed [31:0] global_number;
 
-  assign is_global = (i_addr >= `CTC_A_PHASE) && (i_addr <= `CTC_A_STREAM_SLOTS);
+  assign is_global = (i_addr >= `CTC_A_PHASE) && (i_addr <= `CTC_A_DRIFT_CAPTURE);
   assign is_tp_delay = (i_addr[15:4] == A_TP_DELAY[15:4]) && ({1'b0, i_addr[3:0]} < BOARD_COUNT);
   assign is_ch_cfg = (i_addr[15:8] == A_CH_CFG[15:8]) && ({1'b0, i_addr[7:0]} < CHANNEL_COUNT);
   assign global_index = i_addr[4:0] - 5'h10;
@@ -125,6 +128,36 @@ module ctc_cfg_legal #(
           value = {11'd0, (i_data[4:0] > SLOTS_MAX) ? SLOTS_MAX : i_data[4:0]};
           clamp = i_data[4:0] > SLOTS_MAX;
         end
+        R_DRIFT_EN: value = {15'd0, i_data[0]};
+        R_GAP_BCID: begin
+          if (i_data[11:0] < GAP_BCID_MIN) begin
+            value = {4'd0, GAP_BCID_MIN};
+            clamp = 1'b1;
+          end else if (i_data[11:0] > GAP_BCID_MAX) begin
+            value = {4'd0, GAP_BCID_MAX};
+            clamp = 1'b1;
+          end else begin
+            value = {4'd0, i_data[11:0]};
+          end
+        end
+        R_DRIFT_PERIOD: begin
+          value = {8'd0, (i_data[7:0] == 8'd0) ? 8'd1 : i_data[7:0]};
+          clamp = i_data[7:0] == 8'd0;
+        end
+        R_DRIFT_XING: value = {11'd0, i_data[4:0]};
+        R_DRIFT_TARGET: begin
+          value  = {10'd0, i_data[5:0]};
+          refuse = i_data[5:0] > `CTC_FINE_LAST;
+        end
+        R_DRIFT_AVG: begin
+          value = {13'd0, (i_data[2:0] > AVG_MAX) ? AVG_MAX : i_data[2:0]};
+          clamp = i_data[2:0] > AVG_MAX;
+        end
+        R_DRIFT_THR: begin
+          value = {12'd0, (i_data[3:0] == 4'd0) ? 4'd1 : i_data[3:0]};
+          clamp = i_data[3:0] == 4'd0;
+        end
+        R_DRIFT_CAP: value = {12'd0, i_data[3:0]};
         default: value = 16'd0;
       endcase
     end

@@ -20,6 +20,8 @@ module ctc_cfg_read #(
     input wire [16*`CTC_CFG_REGS(N_BOARDS)-1:0] i_shadow_words,
     input wire [16*`CTC_CFG_REGS(N_BOARDS)-1:0] i_active_words,
     input wire [                     16*16-1:0] i_status_words,
+    input wire [                      16*8-1:0] i_drift_words,
+    input wire [            16*16*N_BOARDS-1:0] i_net_words,
 
     // Read bus to the other units
     output wire        m_reg_rd,
@@ -39,6 +41,8 @@ module ctc_cfg_read #(
   localparam [15:0] A_TP_DELAY = `CTC_A_TP_DELAY;
   localparam [15:0] A_CH_CFG = `CTC_A_CH_CFG;
   localparam [15:0] A_FIRST_REMOTE = `CTC_A_TIMING_STATUS;
+  localparam [15:0] A_DRIFT_STATUS = `CTC_A_DRIFT_STATUS;
+  localparam [15:0] A_DRIFT_NET = `CTC_A_DRIFT_NET;
   localparam [4:0] BOARD_COUNT = N_BOARDS[4:0];
   localparam [8:0] CHANNEL_COUNT = N_CH[8:0];
   localparam [8:0] TP_DELAY_BASE = R_TP_DELAY[8:0];
@@ -48,10 +52,15 @@ module ctc_cfg_read #(
   // -------------------------------------------------------------------------
   // Request
   // -------------------------------------------------------------------------
-  // Addresses from 0x0200 to 0x7FFF belong to the other units
+  // Addresses from 0x0200 to 0x7FFF belong to the other units, but for the
+  // drift status, the move counters and DRIFT_NET
   wire remote;
+  wire drift_local;
 
-  assign remote = !s_rd_addr[15] && (s_rd_addr >= A_FIRST_REMOTE);
+  assign drift_local = (s_rd_addr == A_DRIFT_STATUS) ||
+                       ((s_rd_addr >= `CTC_A_MOVE_APPL_CNT) && (s_rd_addr <= `CTC_A_MOVE_DROP_CNT)) ||
+                       (s_rd_addr[15:8] == A_DRIFT_NET[15:8]);
+  assign remote = !s_rd_addr[15] && (s_rd_addr >= A_FIRST_REMOTE) && !drift_local;
 
   reg        local_reg;
   reg [15:0] addr_reg;
@@ -77,12 +86,16 @@ module ctc_cfg_read #(
   wire        is_global;
   wire        is_tp_delay;
   wire        is_ch_cfg;
+  wire        is_drift;
+  wire        is_net;
   wire [ 8:0] index;
 
   assign active = addr_reg[15];
   assign offset = addr_reg[14:0];
   assign is_status = !active && (offset[14:4] == 11'd0);
-  assign is_global = ({1'b0, offset} >= `CTC_A_PHASE) && ({1'b0, offset} <= `CTC_A_STREAM_SLOTS);
+  assign is_global = ({1'b0, offset} >= `CTC_A_PHASE) && ({1'b0, offset} <= `CTC_A_DRIFT_CAPTURE);
+  assign is_drift = !active && (offset[14:3] == A_DRIFT_STATUS[14:3]);
+  assign is_net = !active && (offset[14:8] == A_DRIFT_NET[14:8]);
   assign is_tp_delay = (offset[14:4] == A_TP_DELAY[14:4]) && ({1'b0, offset[3:0]} < BOARD_COUNT);
   assign is_ch_cfg = (offset[14:8] == A_CH_CFG[14:8]) && ({1'b0, offset[7:0]} < CHANNEL_COUNT);
   assign index       = is_ch_cfg   ? CH_CFG_BASE + {1'b0, offset[7:0]} :
@@ -99,6 +112,12 @@ module ctc_cfg_read #(
   reg                          mapped_reg;
   reg                          status_reg;
   reg  [                 15:0] status_word_reg;
+  reg                          drift_reg;
+  reg  [                 15:0] drift_word_reg;
+  reg                          net_reg;
+  reg  [                  3:0] net_group_reg;
+  reg  [      16*N_BOARDS-1:0] net_word_reg;
+  wire [  16*(N_BOARDS+1)-1:0] net_chain;
   reg                          stage_reg;
   reg                          local_done_reg;
   reg  [                 15:0] local_data_reg;
@@ -136,11 +155,36 @@ module ctc_cfg_read #(
   assign pick_chain[15:0] = 16'd0;
   assign group_pick = pick_chain[16*N_GROUPS+:16];
 
+  // DRIFT_NET in the same two steps, one group per board
+  genvar board;
+  generate
+    for (board = 0; board < N_BOARDS; board = board + 1) begin : g_net
+      localparam [3:0] BOARD_ID = board;
+
+      wire [16*16-1:0] board_words;
+
+      assign board_words = i_net_words[16*16*board+:16*16];
+
+      always @(posedge clk) begin
+        net_word_reg[16*board+:16] <= board_words[{offset[3:0], 4'd0}+:16];
+      end
+
+      assign net_chain[16*(board+1)+:16] = net_chain[16*board+:16] |
+          ({16{net_group_reg == BOARD_ID}} & net_word_reg[16*board+:16]);
+    end
+  endgenerate
+
+  assign net_chain[15:0] = 16'd0;
+
   always @(posedge clk) begin
     group_reg       <= index[8:4];
     mapped_reg      <= is_global || is_tp_delay || is_ch_cfg;
     status_reg      <= is_status;
     status_word_reg <= i_status_words[{offset[3:0], 4'd0}+:16];
+    drift_reg       <= is_drift;
+    drift_word_reg  <= i_drift_words[{offset[2:0], 4'd0}+:16];
+    net_reg         <= is_net;
+    net_group_reg   <= offset[7:4];
   end
 
   always @(posedge clk) begin
@@ -152,7 +196,10 @@ module ctc_cfg_read #(
       stage_reg      <= local_reg;
       local_done_reg <= stage_reg;
       if (stage_reg) begin
-        local_data_reg <= status_reg ? status_word_reg : mapped_reg ? group_pick : 16'd0;
+        local_data_reg <= status_reg ? status_word_reg :
+                          drift_reg  ? drift_word_reg :
+                          net_reg    ? net_chain[16*N_BOARDS+:16] :
+                          mapped_reg ? group_pick : 16'd0;
       end
     end
   end

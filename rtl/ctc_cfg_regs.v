@@ -20,6 +20,12 @@ module ctc_cfg_regs #(
 
     // Commit window
     input wire i_hold,
+    input wire i_deskew_load,
+
+    // Drift moves, ahead of this cycle's writes
+    input  wire [   16*N_BOARDS-1:0] i_move_write,
+    input  wire [16*16*N_BOARDS-1:0] i_move_words,
+    output wire [   16*N_BOARDS-1:0] o_written,
 
     // Shadow contents
     output wire [      `CTC_CFG_W(N_BOARDS)-1:0] o_shadow,
@@ -51,7 +57,7 @@ module ctc_cfg_regs #(
   function automatic is_static;
     input [15:0] addr;
     begin
-      is_static = ((addr >= `CTC_A_PHASE) && (addr <= `CTC_A_STREAM_SLOTS)) ||
+      is_static = ((addr >= `CTC_A_PHASE) && (addr <= `CTC_A_DRIFT_CAPTURE)) ||
                   ((addr[15:4] == A_TP_DELAY[15:4]) && ({1'b0, addr[3:0]} < BOARD_COUNT)) ||
                   ((addr[15:8] == A_CH_CFG[15:8]) && ({1'b0, addr[7:0]} < CHANNEL_COUNT));
     end
@@ -223,6 +229,15 @@ module ctc_cfg_regs #(
 
   always @* begin
     shadow_next = shadow_reg;
+
+    for (channel = 0; channel < N_CH; channel = channel + 1) begin
+      if (i_move_write[channel]) begin
+        shadow_next[F_CH_FINE+6*channel+:6]   = i_move_words[16*channel+:6];
+        shadow_next[F_CH_COARSE+4*channel+:4] = i_move_words[16*channel+8+:4];
+        shadow_next[F_CH_MASK+channel]        = i_move_words[16*channel+15];
+      end
+    end
+
     if (write_enable[R_PHASE]) begin
       shadow_next[F_PHASE+:6] = write_words[16*R_PHASE+:6];
     end
@@ -281,6 +296,30 @@ module ctc_cfg_regs #(
     if (write_enable[R_STREAM_SLOTS]) begin
       shadow_next[F_STREAM_SLOTS+:5] = write_words[16*R_STREAM_SLOTS+:5];
     end
+    if (write_enable[R_DRIFT_EN]) begin
+      shadow_next[F_DRIFT_EN] = write_words[16*R_DRIFT_EN];
+    end
+    if (write_enable[R_GAP_BCID]) begin
+      shadow_next[F_GAP_BCID+:12] = write_words[16*R_GAP_BCID+:12];
+    end
+    if (write_enable[R_DRIFT_PERIOD]) begin
+      shadow_next[F_DRIFT_PERIOD+:8] = write_words[16*R_DRIFT_PERIOD+:8];
+    end
+    if (write_enable[R_DRIFT_XING]) begin
+      shadow_next[F_DRIFT_XING+:5] = write_words[16*R_DRIFT_XING+:5];
+    end
+    if (write_enable[R_DRIFT_TARGET]) begin
+      shadow_next[F_DRIFT_TARGET+:6] = write_words[16*R_DRIFT_TARGET+:6];
+    end
+    if (write_enable[R_DRIFT_AVG]) begin
+      shadow_next[F_DRIFT_AVG+:3] = write_words[16*R_DRIFT_AVG+:3];
+    end
+    if (write_enable[R_DRIFT_THR]) begin
+      shadow_next[F_DRIFT_THR+:4] = write_words[16*R_DRIFT_THR+:4];
+    end
+    if (write_enable[R_DRIFT_CAP]) begin
+      shadow_next[F_DRIFT_CAP+:4] = write_words[16*R_DRIFT_CAP+:4];
+    end
 
     for (board = 0; board < N_BOARDS; board = board + 1) begin
       if (write_enable[R_TP_DELAY+board]) begin
@@ -305,8 +344,20 @@ module ctc_cfg_regs #(
       .o_words(reset_words)
   );
 
+  // A move's parity is taken from its word, and a write in the same cycle wins
+  wire [N_REGS-1:0] move_enable;
+  wire [N_REGS-1:0] move_parity;
+
   generate
     for (index = 0; index < N_REGS; index = index + 1) begin : g_parity
+      if (index >= R_CH_CFG) begin : g_channel
+        assign move_enable[index] = i_move_write[index-R_CH_CFG];
+        assign move_parity[index] = ^i_move_words[16*(index-R_CH_CFG)+:16];
+      end else begin : g_global
+        assign move_enable[index] = 1'b0;
+        assign move_parity[index] = 1'b0;
+      end
+
       assign parity_reset[index] = ^reset_words[16*index+:16];
 
       always @(posedge clk) begin
@@ -314,10 +365,35 @@ module ctc_cfg_regs #(
           parity_reg[index] <= parity_reset[index];
         end else if (write_enable[index]) begin
           parity_reg[index] <= ^write_words[16*index+:16];
+        end else if (move_enable[index]) begin
+          parity_reg[index] <= move_parity[index];
         end
       end
     end
   endgenerate
+
+  // -------------------------------------------------------------------------
+  // Channels written since the last commit
+  // -------------------------------------------------------------------------
+  // Cleared when a commit's deskew group loads. Held writes set the bit when
+  // they land, after that load, so they count against the next boundary.
+  reg [N_CH-1:0] written_reg;
+
+  generate
+    for (index = 0; index < N_CH; index = index + 1) begin : g_written
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          written_reg[index] <= 1'b0;
+        end else if (write_enable[R_CH_CFG+index]) begin
+          written_reg[index] <= 1'b1;
+        end else if (i_deskew_load) begin
+          written_reg[index] <= 1'b0;
+        end
+      end
+    end
+  endgenerate
+
+  assign o_written = written_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

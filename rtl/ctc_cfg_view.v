@@ -35,6 +35,14 @@ module ctc_cfg_view #(
   assign o_words[16*R_HIST_BOARD+:16]   = {12'd0, i_cfg[F_HIST_BOARD+:4]};
   assign o_words[16*R_STREAM_EN+:16]    = {15'd0, i_cfg[F_STREAM_EN]};
   assign o_words[16*R_STREAM_SLOTS+:16] = {11'd0, i_cfg[F_STREAM_SLOTS+:5]};
+  assign o_words[16*R_DRIFT_EN+:16]     = {15'd0, i_cfg[F_DRIFT_EN]};
+  assign o_words[16*R_GAP_BCID+:16]     = {4'd0, i_cfg[F_GAP_BCID+:12]};
+  assign o_words[16*R_DRIFT_PERIOD+:16] = {8'd0, i_cfg[F_DRIFT_PERIOD+:8]};
+  assign o_words[16*R_DRIFT_XING+:16]   = {11'd0, i_cfg[F_DRIFT_XING+:5]};
+  assign o_words[16*R_DRIFT_TARGET+:16] = {10'd0, i_cfg[F_DRIFT_TARGET+:6]};
+  assign o_words[16*R_DRIFT_AVG+:16]    = {13'd0, i_cfg[F_DRIFT_AVG+:3]};
+  assign o_words[16*R_DRIFT_THR+:16]    = {12'd0, i_cfg[F_DRIFT_THR+:4]};
+  assign o_words[16*R_DRIFT_CAP+:16]    = {12'd0, i_cfg[F_DRIFT_CAP+:4]};
 
   generate
     if (N_BOARDS < 16) begin : g_mask_pad

@@ -136,6 +136,24 @@
 `define CTC_STREAM_SLOTS_W    5
 
 // ---------------------------------------------------------------------------
+// Drift tracking
+// ---------------------------------------------------------------------------
+`define CTC_GAP_BCID_MIN      12'd3444
+`define CTC_DRIFT_PROC        4
+`define CTC_DRIFT_READY       40
+`define CTC_DRIFT_STROBE_PRE  21
+`define CTC_DRIFT_PERIOD_W    8
+`define CTC_DRIFT_XING_W      5
+`define CTC_DRIFT_AVG_W       3
+`define CTC_DRIFT_AVG_MAX     3'd4
+`define CTC_DRIFT_THR_W       4
+`define CTC_DRIFT_CAP_W       4
+`define CTC_DRIFT_ERR_W       8
+`define CTC_DRIFT_SUM_W       9
+`define CTC_DRIFT_CNT_W       5
+`define CTC_DRIFT_NET_W       8
+
+// ---------------------------------------------------------------------------
 // Trigger primitives
 // ---------------------------------------------------------------------------
 `define CTC_TRIG_LATENCY      24
@@ -179,7 +197,7 @@
 `define CTC_REG_DW            16
 `define CTC_REG_TIMEOUT       64
 `define CTC_CHIP_ID           16'hC7C1
-`define CTC_VERSION           16'h0110
+`define CTC_VERSION           16'h0120
 
 // ---------------------------------------------------------------------------
 // Register map
@@ -212,6 +230,14 @@
 `define CTC_A_HIST_BOARD      16'h0020
 `define CTC_A_STREAM_EN       16'h0021
 `define CTC_A_STREAM_SLOTS    16'h0022
+`define CTC_A_DRIFT_EN        16'h0023
+`define CTC_A_GAP_BCID        16'h0024
+`define CTC_A_DRIFT_PERIOD    16'h0025
+`define CTC_A_DRIFT_XING      16'h0026
+`define CTC_A_DRIFT_TARGET    16'h0027
+`define CTC_A_DRIFT_AVG       16'h0028
+`define CTC_A_DRIFT_THRESHOLD 16'h0029
+`define CTC_A_DRIFT_CAPTURE   16'h002A
 `define CTC_A_TP_DELAY        16'h0030
 `define CTC_A_CH_CFG          16'h0100
 
@@ -239,6 +265,15 @@
 `define CTC_A_SCAN_STATUS     16'h0238
 `define CTC_A_HIST_LOST_CNT   16'h0239
 `define CTC_A_SWAP_XING       16'h023A
+`define CTC_A_DRIFT_STATUS    16'h0240
+`define CTC_A_GAP_SENT_CNT    16'h0241
+`define CTC_A_GAP_SKIP_CNT    16'h0242
+`define CTC_A_GAP_VOID_CNT    16'h0243
+`define CTC_A_DRIFT_REJ_CNT   16'h0244
+`define CTC_A_MOVE_APPL_CNT   16'h0245
+`define CTC_A_MOVE_REF_CNT    16'h0246
+`define CTC_A_MOVE_DROP_CNT   16'h0247
+`define CTC_A_DRIFT_NET       16'h0300
 `define CTC_A_TRIPLE          16'h0400
 `define CTC_A_BCID_HIST       16'h1000
 `define CTC_A_FINE_HIST       16'h4000
@@ -262,5 +297,11 @@
 `define CTC_RST_CAL_COUNT     8'd1
 `define CTC_RST_CAL_SPACING   8'd16
 `define CTC_RST_STREAM_SLOTS  5'd8
+`define CTC_RST_GAP_BCID      12'd3500
+`define CTC_RST_DRIFT_PERIOD  8'd1
+`define CTC_RST_DRIFT_XING    5'd10
+`define CTC_RST_DRIFT_AVG     3'd2
+`define CTC_RST_DRIFT_THR     4'd1
+`define CTC_RST_DRIFT_CAPTURE 4'd4
 
 `endif

@@ -89,7 +89,10 @@ module ctc_scanmon_engine #(
   // -------------------------------------------------------------------------
   // The lowest candidate is isolated as a one-hot word with a two's
   // complement, so selection and the field mux stay logarithmic in depth.
-  wire    [    N_LOCAL-1:0] cand;
+  // Both words are isolated side by side and chosen after, which keeps the
+  // reduction of the high word off the adders.
+  wire    [    N_LOCAL-1:0] lowest_hi;
+  wire    [    N_LOCAL-1:0] lowest_lo;
   wire    [    N_LOCAL-1:0] lowest;
   wire                      sel_found;
   reg     [    LOCAL_W-1:0] sel_ch;
@@ -97,8 +100,9 @@ module ctc_scanmon_engine #(
   reg                       sel_bank;
   integer                   scan;
 
-  assign cand      = (|cand_hi) ? cand_hi : cand_lo;
-  assign lowest    = cand & (~cand + {{(N_LOCAL - 1) {1'b0}}, 1'b1});
+  assign lowest_hi = cand_hi & (~cand_hi + {{(N_LOCAL - 1) {1'b0}}, 1'b1});
+  assign lowest_lo = cand_lo & (~cand_lo + {{(N_LOCAL - 1) {1'b0}}, 1'b1});
+  assign lowest    = (|cand_hi) ? lowest_hi : lowest_lo;
   assign sel_found = |cand_lo;
 
   always @(*) begin

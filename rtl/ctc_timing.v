@@ -29,6 +29,7 @@ module ctc_timing (
     output wire [ `CTC_XING_W-1:0] o_xing,
     output wire [ `CTC_BCID_W-1:0] o_bcid,
     output wire                    o_orbit,
+    output reg                     o_strobe_err,
 
     // BCID history
     // Only the low bits of the crossing index address the ring.
@@ -167,6 +168,15 @@ module ctc_timing (
       end else if (run_reg) begin
         phase_reg <= phase_reg + 1'b1;
       end
+    end
+  end
+
+  // Flags the irregular strobe in the cycle the registers show its phase 0
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      o_strobe_err <= 1'b0;
+    end else begin
+      o_strobe_err <= strobe_error;
     end
   end
 

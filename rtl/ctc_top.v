@@ -52,6 +52,8 @@ module ctc_top #(
   wire [       `CTC_PHASE_W-1:0] tb_phase;
   wire [        `CTC_XING_W-1:0] tb_xing;
   wire                           tb_orbit;
+  wire [        `CTC_BCID_W-1:0] tb_bcid;
+  wire                           tb_strobe_err;
   wire [        `CTC_XING_W-1:0] hist_xing;
   wire [        `CTC_BCID_W-1:0] hist_bcid;
 
@@ -82,6 +84,14 @@ module ctc_top #(
   wire [                    3:0] cfg_hist_board;
   wire                           cfg_stream_en;
   wire [`CTC_STREAM_SLOTS_W-1:0] cfg_stream_slots;
+  wire                           cfg_drift_en;
+  wire [        `CTC_BCID_W-1:0] cfg_gap_bcid;
+  wire [`CTC_DRIFT_PERIOD_W-1:0] cfg_drift_period;
+  wire [  `CTC_DRIFT_XING_W-1:0] cfg_drift_xing;
+  wire [         `CTC_BIN_W-1:0] cfg_drift_target;
+  wire [   `CTC_DRIFT_AVG_W-1:0] cfg_drift_avg;
+  wire [   `CTC_DRIFT_THR_W-1:0] cfg_drift_threshold;
+  wire [   `CTC_DRIFT_CAP_W-1:0] cfg_drift_capture;
   wire                           cmd_swap;
   wire                           cmd_release;
   wire                           cmd_clear;
@@ -103,6 +113,8 @@ module ctc_top #(
   wire [                   15:0] tpgen_reg_rdata;
   wire                           scan_reg_ack;
   wire [                   15:0] scan_reg_rdata;
+  wire                           drift_reg_ack;
+  wire [                   15:0] drift_reg_rdata;
   wire                           reg_ack;
   wire [                   15:0] reg_rdata;
 
@@ -124,6 +136,16 @@ module ctc_top #(
   wire [   `CTC_FRAME_NUM_W-1:0] str_num;
   wire                           tp_fire;
   wire                           cal_fire;
+
+  // -------------------------------------------------------------------------
+  // Drift tracking
+  // -------------------------------------------------------------------------
+  wire                           gap_fire;
+  wire [           N_BOARDS-1:0] gap_mask;
+  wire                           move_ready;
+  wire [               N_CH-1:0] move_up;
+  wire [               N_CH-1:0] move_dn;
+  wire                           move_take;
 
   // -------------------------------------------------------------------------
   // Hit path
@@ -212,8 +234,9 @@ module ctc_top #(
       .o_run       (tb_run),
       .o_phase     (tb_phase),
       .o_xing      (tb_xing),
-      .o_bcid      (),
+      .o_bcid      (tb_bcid),
       .o_orbit     (tb_orbit),
+      .o_strobe_err(tb_strobe_err),
       .i_hist_xing (hist_xing),
       .o_hist_bcid (hist_bcid),
       .m_l1a_valid (l1a_valid),
@@ -279,6 +302,18 @@ module ctc_top #(
       .o_hist_board    (cfg_hist_board),
       .o_stream_en     (cfg_stream_en),
       .o_stream_slots  (cfg_stream_slots),
+      .o_drift_en      (cfg_drift_en),
+      .o_gap_bcid      (cfg_gap_bcid),
+      .o_drift_period  (cfg_drift_period),
+      .o_drift_xing    (cfg_drift_xing),
+      .o_drift_target  (cfg_drift_target),
+      .o_drift_avg     (cfg_drift_avg),
+      .o_drift_thr     (cfg_drift_threshold),
+      .o_drift_capture (cfg_drift_capture),
+      .i_move_ready    (move_ready),
+      .i_move_up       (move_up),
+      .i_move_dn       (move_dn),
+      .o_move_take     (move_take),
       .o_swap          (cmd_swap),
       .o_release       (cmd_release),
       .o_clear         (cmd_clear),
@@ -290,9 +325,11 @@ module ctc_top #(
 
   // Units answer only their own addresses, so the read bus is an OR
   assign reg_ack   = timing_reg_ack | deskew_reg_ack | l1buf_reg_ack |
-                     derand_reg_ack | tpgen_reg_ack | scan_reg_ack;
+                     derand_reg_ack | tpgen_reg_ack | scan_reg_ack |
+                     drift_reg_ack;
   assign reg_rdata = timing_reg_rdata | deskew_reg_rdata | l1buf_reg_rdata |
-                     derand_reg_rdata | tpgen_reg_rdata | scan_reg_rdata;
+                     derand_reg_rdata | tpgen_reg_rdata | scan_reg_rdata |
+                     drift_reg_rdata;
 
   // -------------------------------------------------------------------------
   // Edge extraction
@@ -530,6 +567,15 @@ module ctc_top #(
       .i_phase        (tb_phase),
       .i_tp           (tp_fire),
       .i_cal          (cal_fire),
+      .i_bcid         (tb_bcid),
+      .i_orbit        (tb_orbit),
+      .i_drift_en     (cfg_drift_en),
+      .i_gap_bcid     (cfg_gap_bcid),
+      .i_drift_period (cfg_drift_period),
+      .i_drift_xing   (cfg_drift_xing),
+      .i_moves_waiting(move_ready),
+      .o_gap_fire     (gap_fire),
+      .o_gap_mask     (gap_mask),
       .i_tp_board_mask(cfg_tp_board_mask),
       .i_tp_fine      (cfg_tp_fine),
       .i_tp_coarse    (cfg_tp_coarse),
@@ -570,6 +616,43 @@ module ctc_top #(
       .i_reg_addr  (reg_addr),
       .o_reg_ack   (scan_reg_ack),
       .o_reg_rdata (scan_reg_rdata)
+  );
+
+  // -------------------------------------------------------------------------
+  // Drift tracker
+  // -------------------------------------------------------------------------
+  ctc_drift #(
+      .N_BOARDS(N_BOARDS)
+  ) u_drift (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_run         (tb_run),
+      .i_phase       (tb_phase),
+      .i_xing        (tb_xing),
+      .i_orbit       (tb_orbit),
+      .i_strobe_err  (tb_strobe_err),
+      .i_gap_fire    (gap_fire),
+      .i_gap_mask    (gap_mask),
+      .s_pop_valid   (pop_valid),
+      .s_pop_xing    (pop_xing),
+      .s_pop_hit     (pop_hit),
+      .s_pop_fine    (pop_fine),
+      .i_drift_en    (cfg_drift_en),
+      .i_phase_off   (cfg_phase),
+      .i_drift_xing  (cfg_drift_xing),
+      .i_drift_target(cfg_drift_target),
+      .i_drift_avg   (cfg_drift_avg),
+      .i_drift_thr   (cfg_drift_threshold),
+      .i_drift_cap   (cfg_drift_capture),
+      .o_move_ready  (move_ready),
+      .o_move_up     (move_up),
+      .o_move_dn     (move_dn),
+      .i_move_take   (move_take),
+      .i_clear       (cmd_clear),
+      .i_reg_rd      (reg_rd),
+      .i_reg_addr    (reg_addr),
+      .o_reg_ack     (drift_reg_ack),
+      .o_reg_rdata   (drift_reg_rdata)
   );
 
 endmodule

@@ -14,6 +14,17 @@ module ctc_tpgen #(
     input wire [`CTC_PHASE_W-1:0] i_phase,
     input wire                    i_tp,
     input wire                    i_cal,
+    input wire [ `CTC_BCID_W-1:0] i_bcid,
+    input wire                    i_orbit,
+
+    // Gap pulses of drift tracking
+    input  wire                           i_drift_en,
+    input  wire [        `CTC_BCID_W-1:0] i_gap_bcid,
+    input  wire [`CTC_DRIFT_PERIOD_W-1:0] i_drift_period,
+    input  wire [  `CTC_DRIFT_XING_W-1:0] i_drift_xing,
+    input  wire                           i_moves_waiting,
+    output wire                           o_gap_fire,
+    output wire [           N_BOARDS-1:0] o_gap_mask,
 
     // Configuration
     input wire [                 N_BOARDS-1:0] i_tp_board_mask,
@@ -38,6 +49,12 @@ module ctc_tpgen #(
   localparam HISTORY = (1 << COARSE_W) + 1;
   localparam [3:0] TAIL_XINGS = `CTC_TP_BUSY_XINGS;
   localparam [`CTC_PHASE_W-1:0] LAST_PHASE = `CTC_PHASES - 1;
+  localparam PERIOD_W = `CTC_DRIFT_PERIOD_W;
+  localparam GAP_W = N_BOARDS + (`CTC_BIN_W + COARSE_W) * N_BOARDS + `CTC_TP_WIDTH_W;
+
+  // Latest gap pulse whose walk and hits all stay inside the gap
+  localparam [`CTC_BCID_W:0] GAP_SUM_LAST = `CTC_BCID_LAST - 5 - `CTC_DRIFT_PROC;
+  localparam [`CTC_BCID_W-1:0] GAP_BCID_LAST = `CTC_BCID_LAST - 25;
 
   // ---------------------------------------------------------------------------
   // Word phase
@@ -78,22 +95,152 @@ module ctc_tpgen #(
   assign boundary   = word_run & (next_phase == 4'd0);
 
   // ---------------------------------------------------------------------------
+  // Gap settings
+  // ---------------------------------------------------------------------------
+  // The TP values committed with DRIFT_EN load in the same cycle as DRIFT_EN,
+  // so the first cycle that shows DRIFT_EN high also shows them.
+  reg              drift_en_reg;
+  wire             enabling;
+  wire [GAP_W-1:0] gap_load;
+  wire [GAP_W-1:0] gap_copy_a;
+  wire [GAP_W-1:0] gap_copy_b;
+  wire [GAP_W-1:0] gap_copy_c;
+  wire [GAP_W-1:0] gap_vote;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drift_en_reg <= 1'b0;
+    end else begin
+      drift_en_reg <= i_drift_en;
+    end
+  end
+
+  assign enabling = i_drift_en & !drift_en_reg;
+  assign gap_load = {GAP_W{enabling}};
+
+  // Three copies, each rewritten from its own vote every cycle
+  ctc_cfg_tmr_copy #(
+      .WIDTH(GAP_W)
+  ) u_gap_copy_a (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .i_other_a(gap_copy_b),
+      .i_other_b(gap_copy_c),
+      .i_load   (gap_load),
+      .i_shadow ({i_tp_board_mask, i_tp_fine, i_tp_coarse, i_tp_width}),
+      .o_copy   (gap_copy_a)
+  );
+
+  ctc_cfg_tmr_copy #(
+      .WIDTH(GAP_W)
+  ) u_gap_copy_b (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .i_other_a(gap_copy_a),
+      .i_other_b(gap_copy_c),
+      .i_load   (gap_load),
+      .i_shadow ({i_tp_board_mask, i_tp_fine, i_tp_coarse, i_tp_width}),
+      .o_copy   (gap_copy_b)
+  );
+
+  ctc_cfg_tmr_copy #(
+      .WIDTH(GAP_W)
+  ) u_gap_copy_c (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .i_other_a(gap_copy_a),
+      .i_other_b(gap_copy_b),
+      .i_load   (gap_load),
+      .i_shadow ({i_tp_board_mask, i_tp_fine, i_tp_coarse, i_tp_width}),
+      .o_copy   (gap_copy_c)
+  );
+
+  assign gap_vote = (gap_copy_a & gap_copy_b) | (gap_copy_a & gap_copy_c) |
+                    (gap_copy_b & gap_copy_c);
+
+  wire [           N_BOARDS-1:0] gap_mask;
+  wire [`CTC_BIN_W*N_BOARDS-1:0] gap_fine;
+  wire [  COARSE_W*N_BOARDS-1:0] gap_coarse;
+  wire [    `CTC_TP_WIDTH_W-1:0] gap_width;
+
+  assign {gap_mask, gap_fine, gap_coarse, gap_width} = gap_vote;
+  assign o_gap_mask = gap_mask;
+
+  // ---------------------------------------------------------------------------
+  // Orbit count
+  // ---------------------------------------------------------------------------
+  // DRIFT_PERIOD of a commit at boundary B shows one cycle after the orbit
+  // pulse, so the count steps in that cycle. The incremented count is kept
+  // ready in its own register to keep the adder apart from the compare.
+  reg                 orbit_seen_reg;
+  reg  [PERIOD_W-1:0] orbit_count_reg;
+  reg  [PERIOD_W-1:0] orbit_next_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      orbit_seen_reg  <= 1'b0;
+      orbit_count_reg <= {PERIOD_W{1'b0}};
+      orbit_next_reg  <= {{(PERIOD_W - 1) {1'b0}}, 1'b1};
+    end else begin
+      orbit_seen_reg <= i_orbit;
+      if (enabling) begin
+        orbit_count_reg <= {PERIOD_W{1'b0}};
+        orbit_next_reg  <= {{(PERIOD_W - 1) {1'b0}}, 1'b1};
+      end else begin
+        if (orbit_seen_reg) begin
+          orbit_count_reg <= (orbit_next_reg >= i_drift_period) ? {PERIOD_W{1'b0}} :
+                                                                  orbit_next_reg;
+        end
+        orbit_next_reg <= orbit_count_reg + {{(PERIOD_W - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Gap decision
+  // ---------------------------------------------------------------------------
+  // Decided in phase 1 of crossing G, one cycle ahead of the release of G.
+  // The late sum is formed in phase 0, whose BCID phase 1 still shows.
+  reg  [`CTC_BCID_W:0] gap_sum_reg;
+  reg                  busy_reg;
+  wire                 gap_due;
+  wire                 gap_late;
+  wire                 gap_fire;
+  wire                 gap_skip;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gap_sum_reg <= {(`CTC_BCID_W + 1) {1'b0}};
+    end else begin
+      gap_sum_reg <= {1'b0, i_bcid} +
+                     {{(`CTC_BCID_W + 1 - `CTC_DRIFT_XING_W) {1'b0}}, i_drift_xing};
+    end
+  end
+
+  assign gap_due  = i_run & (i_phase == 4'd1) & i_drift_en & (i_bcid == i_gap_bcid) &
+                    (orbit_count_reg == {PERIOD_W{1'b0}});
+  assign gap_late = (gap_sum_reg > GAP_SUM_LAST) | (i_bcid > GAP_BCID_LAST);
+  assign gap_fire = gap_due & !gap_late & !busy_reg & !i_moves_waiting;
+  assign gap_skip = gap_due & !gap_fire;
+
+  assign o_gap_fire = gap_fire;
+
+  // ---------------------------------------------------------------------------
   // Release and busy window
   // ---------------------------------------------------------------------------
   // TP acts before CAL in one crossing, so a CAL beside an accepted TP is
-  // ignored.
-  reg  busy_reg;
+  // ignored. A gap pulse fired in the same cycle wins over both.
   wire tp_accept;
   wire cal_accept;
   wire accept;
   wire tp_ignored;
   wire cal_ignored;
 
-  assign tp_accept   = i_tp & !busy_reg;
-  assign cal_accept  = i_cal & !busy_reg & !i_tp;
+  assign tp_accept   = i_tp & !busy_reg & !gap_fire;
+  assign cal_accept  = i_cal & !busy_reg & !gap_fire & !i_tp;
   assign accept      = tp_accept | cal_accept;
-  assign tp_ignored  = i_tp & busy_reg;
-  assign cal_ignored = i_cal & (busy_reg | i_tp);
+  assign tp_ignored  = i_tp & (busy_reg | gap_fire);
+  assign cal_ignored = i_cal & (busy_reg | gap_fire | i_tp);
 
   // ---------------------------------------------------------------------------
   // Latched settings
@@ -112,6 +259,11 @@ module ctc_tpgen #(
       coarse_reg  <= {(COARSE_W * N_BOARDS) {1'b0}};
       width_reg   <= {`CTC_TP_WIDTH_W{1'b0}};
       spacing_reg <= {`CTC_CAL_W{1'b0}};
+    end else if (gap_fire) begin
+      mask_reg   <= gap_mask;
+      fine_reg   <= gap_fine;
+      coarse_reg <= gap_coarse;
+      width_reg  <= gap_width;
     end else if (accept) begin
       mask_reg    <= i_tp_board_mask;
       fine_reg    <= i_tp_fine;
@@ -157,6 +309,11 @@ module ctc_tpgen #(
       end else begin
         busy_reg <= 1'b0;
       end
+    end else if (gap_fire) begin
+      busy_reg      <= 1'b1;
+      sched_reg[0]  <= 1'b1;
+      pending_reg   <= 8'd0;
+      tail_reg      <= TAIL_XINGS;
     end else if (accept) begin
       busy_reg      <= 1'b1;
       sched_reg[0]  <= 1'b1;
@@ -222,26 +379,61 @@ module ctc_tpgen #(
   end
 
   // ---------------------------------------------------------------------------
+  // Gap pulse counters
+  // ---------------------------------------------------------------------------
+  reg [`CTC_REG_DW-1:0] gap_sent_cnt_reg;
+  reg [`CTC_REG_DW-1:0] gap_skip_cnt_reg;
+
+  function [`CTC_REG_DW-1:0] count_next;
+    input [`CTC_REG_DW-1:0] value;
+    input clear;
+    input increment;
+    reg [`CTC_REG_DW-1:0] base;
+    begin
+      base       = clear ? {`CTC_REG_DW{1'b0}} : value;
+      count_next = (increment && base != {`CTC_REG_DW{1'b1}}) ? base + 1'b1 : base;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gap_sent_cnt_reg <= {`CTC_REG_DW{1'b0}};
+      gap_skip_cnt_reg <= {`CTC_REG_DW{1'b0}};
+    end else begin
+      gap_sent_cnt_reg <= count_next(gap_sent_cnt_reg, i_clear, gap_fire);
+      gap_skip_cnt_reg <= count_next(gap_skip_cnt_reg, i_clear, gap_skip);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Register read
   // ---------------------------------------------------------------------------
   reg                    reg_ack_reg;
   reg  [`CTC_REG_DW-1:0] reg_rdata_reg;
   wire                   read_count;
   wire                   read_status;
+  wire                   read_sent;
+  wire                   read_skip;
 
   assign read_count  = i_reg_rd & (i_reg_addr == `CTC_A_TP_IGNORED_CNT);
   assign read_status = i_reg_rd & (i_reg_addr == `CTC_A_TP_STATUS);
+  assign read_sent   = i_reg_rd & (i_reg_addr == `CTC_A_GAP_SENT_CNT);
+  assign read_skip   = i_reg_rd & (i_reg_addr == `CTC_A_GAP_SKIP_CNT);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       reg_ack_reg   <= 1'b0;
       reg_rdata_reg <= {`CTC_REG_DW{1'b0}};
     end else begin
-      reg_ack_reg <= read_count | read_status;
+      reg_ack_reg <= read_count | read_status | read_sent | read_skip;
       if (read_count) begin
         reg_rdata_reg <= ignored_cnt_reg;
       end else if (read_status) begin
         reg_rdata_reg <= {{(`CTC_REG_DW - 2) {1'b0}}, ignored_flag_reg, busy_reg};
+      end else if (read_sent) begin
+        reg_rdata_reg <= gap_sent_cnt_reg;
+      end else if (read_skip) begin
+        reg_rdata_reg <= gap_skip_cnt_reg;
       end else begin
         reg_rdata_reg <= {`CTC_REG_DW{1'b0}};
       end

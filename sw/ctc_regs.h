@@ -18,7 +18,7 @@
 #define CTC_LOAD_ERR_CNT            0x0008u
 
 #define CTC_CHIP_ID_VALUE           0xC7C1u
-#define CTC_VERSION_VALUE           0x0110u
+#define CTC_VERSION_VALUE           0x0120u
 
 #define CTC_CMD_COMMIT              (1u << 0)
 #define CTC_CMD_SWAP                (1u << 1)
@@ -52,6 +52,14 @@
 #define CTC_HIST_BOARD              0x0020u
 #define CTC_STREAM_EN               0x0021u
 #define CTC_STREAM_SLOTS            0x0022u
+#define CTC_DRIFT_EN                0x0023u
+#define CTC_GAP_BCID                0x0024u
+#define CTC_DRIFT_PERIOD            0x0025u
+#define CTC_DRIFT_XING              0x0026u
+#define CTC_DRIFT_TARGET            0x0027u
+#define CTC_DRIFT_AVG               0x0028u
+#define CTC_DRIFT_THRESHOLD         0x0029u
+#define CTC_DRIFT_CAPTURE           0x002Au
 #define CTC_TP_DELAY(b)             (0x0030u + (unsigned)(b))
 #define CTC_CH_CFG(c)               (0x0100u + (unsigned)(c))
 #define CTC_ACTIVE(a)               (0x8000u | (unsigned)(a))
@@ -110,6 +118,15 @@
 #define CTC_SCAN_STATUS             0x0238u
 #define CTC_HIST_LOST_CNT           0x0239u
 #define CTC_SWAP_XING               0x023Au
+#define CTC_DRIFT_STATUS            0x0240u
+#define CTC_GAP_SENT_CNT            0x0241u
+#define CTC_GAP_SKIP_CNT            0x0242u
+#define CTC_GAP_VOID_CNT            0x0243u
+#define CTC_DRIFT_REJ_CNT           0x0244u
+#define CTC_MOVE_APPLIED_CNT        0x0245u
+#define CTC_MOVE_REFUSED_CNT        0x0246u
+#define CTC_MOVE_DROPPED_CNT        0x0247u
+#define CTC_DRIFT_NET(c)            (0x0300u + (unsigned)(c))
 
 #define CTC_TIMING_STATUS_RUNNING     (1u << 0)
 #define CTC_TIMING_STATUS_BC_LOCKED   (1u << 1)
@@ -126,6 +143,8 @@
 
 #define CTC_TP_STATUS_BUSY            (1u << 0)
 #define CTC_TP_STATUS_IGNORED         (1u << 1)
+
+#define CTC_DRIFT_STATUS_MOVE_REFUSED (1u << 0)
 
 #define CTC_SCAN_STATUS_HIST_READY    (1u << 0)
 #define CTC_SCAN_STATUS_FROZEN_VALID  (1u << 1)
