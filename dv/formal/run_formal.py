@@ -12,6 +12,7 @@ known issue and does not fail the run.
 """
 
 import argparse
+import concurrent.futures
 import os
 import re
 import shutil
@@ -113,6 +114,7 @@ def main():
     parser.add_argument("--sby", default="sby")
     parser.add_argument("--work", required=True)
     parser.add_argument("--timeout", type=int, default=540)
+    parser.add_argument("--jobs", type=int, default=4, help="tasks run at once")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
@@ -123,6 +125,7 @@ def main():
     os.makedirs(args.work, exist_ok=True)
     failures = 0
     known_failures = 0
+    jobs = []
     for path in args.files:
         source = os.path.abspath(path)
         if not os.path.isfile(source):
@@ -148,7 +151,14 @@ def main():
         tasks, mode, depth = read_tasks(source)
         known = read_known(source)
         for task in tasks:
-            label, status, output = run_task(args.sby, copy, args.work, task, args.timeout)
+            jobs.append((copy, task, mode, depth, known))
+
+    # Tasks run side by side and report in list order
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_task, args.sby, copy, args.work, task, args.timeout)
+                   for copy, task, _, _, _ in jobs]
+        for (copy, task, mode, depth, known), future in zip(jobs, futures):
+            label, status, output = future.result()
             log = os.path.join(args.work, label.replace(":", "_") + ".log")
             with open(log, "w") as handle:
                 handle.write(output)

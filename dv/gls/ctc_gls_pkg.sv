@@ -41,8 +41,8 @@ package ctc_gls_pkg;
     task automatic test_cfg_copy_upset();
       int width;
       max_cycles = 400_000;
-      // Configuration vector: 106 bits of globals, then 186 bits per board
-      width = 106 + 186 * n_boards;
+      // Configuration vector: 149 bits of globals, then 186 bits per board
+      width = 149 + 186 * n_boards;
       if (!this.randomize()) fail("knob randomization failed");
       hits.enable = 0;
       calibrate(k0);

@@ -31,7 +31,18 @@ package ctc_model_pkg;
   localparam int STREAM_LAG   = 13;
   localparam int FRAME_XINGS  = 4;
   localparam int WAIT_LIMIT   = 112;
-  localparam int VERSION      = 16'h0110;
+  localparam int VERSION      = 16'h0120;
+
+  // Drift tracking
+  localparam int GAP_BCID_MIN = 3444;
+  localparam int DRIFT_PROC   = 4;
+  localparam int DRIFT_READY  = 40;
+  localparam int COUNT_DELAY  = 40;
+  localparam int GAP_HIT_SPAN = 25;
+  localparam int SLOT_QUIET   = 20000;
+  localparam int MOVE_COUNT_DELAY = 5;
+  localparam int STROBE_PRE   = 21;
+  localparam int NET_MAX      = 127;
 
   // Fast-command data bits
   localparam int FC_L1A      = 0;
@@ -78,6 +89,14 @@ package ctc_model_pkg;
   localparam bit [15:0] A_HIST_BOARD      = 16'h0020;
   localparam bit [15:0] A_STREAM_EN       = 16'h0021;
   localparam bit [15:0] A_STREAM_SLOTS    = 16'h0022;
+  localparam bit [15:0] A_DRIFT_EN        = 16'h0023;
+  localparam bit [15:0] A_GAP_BCID        = 16'h0024;
+  localparam bit [15:0] A_DRIFT_PERIOD    = 16'h0025;
+  localparam bit [15:0] A_DRIFT_XING      = 16'h0026;
+  localparam bit [15:0] A_DRIFT_TARGET    = 16'h0027;
+  localparam bit [15:0] A_DRIFT_AVG       = 16'h0028;
+  localparam bit [15:0] A_DRIFT_THRESHOLD = 16'h0029;
+  localparam bit [15:0] A_DRIFT_CAPTURE   = 16'h002A;
   localparam bit [15:0] A_TP_DELAY        = 16'h0030;
   localparam bit [15:0] A_CH_CFG          = 16'h0100;
   localparam bit [15:0] A_TIMING_STATUS   = 16'h0200;
@@ -104,6 +123,15 @@ package ctc_model_pkg;
   localparam bit [15:0] A_SCAN_STATUS     = 16'h0238;
   localparam bit [15:0] A_HIST_LOST_CNT   = 16'h0239;
   localparam bit [15:0] A_SWAP_XING       = 16'h023A;
+  localparam bit [15:0] A_DRIFT_STATUS    = 16'h0240;
+  localparam bit [15:0] A_GAP_SENT_CNT    = 16'h0241;
+  localparam bit [15:0] A_GAP_SKIP_CNT    = 16'h0242;
+  localparam bit [15:0] A_GAP_VOID_CNT    = 16'h0243;
+  localparam bit [15:0] A_DRIFT_REJ_CNT   = 16'h0244;
+  localparam bit [15:0] A_MOVE_APPL_CNT   = 16'h0245;
+  localparam bit [15:0] A_MOVE_REF_CNT    = 16'h0246;
+  localparam bit [15:0] A_MOVE_DROP_CNT   = 16'h0247;
+  localparam bit [15:0] A_DRIFT_NET       = 16'h0300;
   localparam bit [15:0] A_TRIPLE          = 16'h0400;
   localparam bit [15:0] A_BCID_HIST       = 16'h1000;
   localparam bit [15:0] A_FINE_HIST       = 16'h4000;
@@ -229,6 +257,14 @@ package ctc_model_pkg;
     function int hist_board();     return get(A_HIST_BOARD) & 16'hF;         endfunction
     function bit stream_en();      return get(A_STREAM_EN) & 16'h1;          endfunction
     function int stream_slots();   return get(A_STREAM_SLOTS) & 16'h1F;      endfunction
+    function bit drift_en();        return get(A_DRIFT_EN) & 16'h1;          endfunction
+    function int gap_bcid();        return get(A_GAP_BCID) & 16'hFFF;        endfunction
+    function int drift_period();    return get(A_DRIFT_PERIOD) & 16'hFF;     endfunction
+    function int drift_xing();      return get(A_DRIFT_XING) & 16'h1F;       endfunction
+    function int drift_target();    return get(A_DRIFT_TARGET) & 16'h3F;     endfunction
+    function int drift_avg();       return get(A_DRIFT_AVG) & 16'h7;         endfunction
+    function int drift_threshold(); return get(A_DRIFT_THRESHOLD) & 16'hF;   endfunction
+    function int drift_capture();   return get(A_DRIFT_CAPTURE) & 16'hF;     endfunction
 
     // Command type to its delay, for a decode with these settings
     function int cmd_delay(int kind);
@@ -293,6 +329,14 @@ package ctc_model_pkg;
       shadow.value[A_HIST_BOARD]     = 0;
       shadow.value[A_STREAM_EN]      = 0;
       shadow.value[A_STREAM_SLOTS]   = 8;
+      shadow.value[A_DRIFT_EN]        = 0;
+      shadow.value[A_GAP_BCID]        = 3500;
+      shadow.value[A_DRIFT_PERIOD]    = 1;
+      shadow.value[A_DRIFT_XING]      = 10;
+      shadow.value[A_DRIFT_TARGET]    = 0;
+      shadow.value[A_DRIFT_AVG]       = 2;
+      shadow.value[A_DRIFT_THRESHOLD] = 1;
+      shadow.value[A_DRIFT_CAPTURE]   = 4;
       for (int b = 0; b < n_boards; b++) shadow.value[A_TP_DELAY + b] = 0;
       for (int c = 0; c < n_ch; c++) shadow.value[A_CH_CFG + c] = 0;
       version.delete();
@@ -329,12 +373,12 @@ package ctc_model_pkg;
     endfunction
 
     // Shadow write with the legal ranges of the register map
-    function void write_static(int address, bit [15:0] data);
+    function bit write_static(int address, bit [15:0] data);
       bit [15:0] v;
       int len, pre;
       if (address == A_PHASE) begin
         v = data & 16'h3F;
-        if (v > 39) begin count_range_error(); return; end
+        if (v > 39) begin count_range_error(); return 0; end
       end else if (address == A_DEAD_TIME) v = data & 16'h3F;
       else if (address inside {A_L1A_DELAY, A_SKEW_A, A_SKEW_B, A_SKEW_SEL}) v = data & 16'hF;
       else if (address == A_L1_LATENCY) begin
@@ -372,15 +416,35 @@ package ctc_model_pkg;
         v = data & 16'h1F;
         if (v > EVENT_SLOTS) begin v = EVENT_SLOTS; count_range_error(); end
       end
+      else if (address == A_DRIFT_EN) v = data & 16'h1;
+      else if (address == A_GAP_BCID) begin
+        v = data & 16'hFFF;
+        if (v < GAP_BCID_MIN) begin v = GAP_BCID_MIN; count_range_error(); end
+        if (v > BCID_LAST)    begin v = BCID_LAST;    count_range_error(); end
+      end else if (address == A_DRIFT_PERIOD) begin
+        v = data & 16'hFF;
+        if (v < 1) begin v = 1; count_range_error(); end
+      end else if (address == A_DRIFT_XING) v = data & 16'h1F;
+      else if (address == A_DRIFT_TARGET) begin
+        v = data & 16'h3F;
+        if (v > 39) begin count_range_error(); return 0; end
+      end else if (address == A_DRIFT_AVG) begin
+        v = data & 16'h7;
+        if (v > 4) begin v = 4; count_range_error(); end
+      end else if (address == A_DRIFT_THRESHOLD) begin
+        v = data & 16'hF;
+        if (v < 1) begin v = 1; count_range_error(); end
+      end else if (address == A_DRIFT_CAPTURE) v = data & 16'hF;
       else if (address >= A_TP_DELAY && address < A_TP_DELAY + 16) begin
         v = data & 16'h073F;
-        if ((v & 16'h3F) > 39) begin count_range_error(); return; end
+        if ((v & 16'h3F) > 39) begin count_range_error(); return 0; end
       end else begin
         v = data & 16'h8F3F;
-        if ((v & 16'h3F) > 39) begin count_range_error(); return; end
+        if ((v & 16'h3F) > 39) begin count_range_error(); return 0; end
       end
       shadow.value[address] = v;
       if (parity_bad.exists(address)) parity_bad.delete(address);
+      return 1;
     endfunction
 
     // A shadow bit flipped behind the parity
@@ -844,6 +908,208 @@ package ctc_model_pkg;
   endclass
 
   // =========================================================================
+  // Register value history
+  // =========================================================================
+  // Values a status register held, each with the cycles it may have been
+  // visible in. A change placed in the cycles lo to hi makes the new value
+  // visible from lo and leaves the old one visible up to hi.
+  class ctc_history;
+    int     value[int][$];
+    longint from_cycle[int][$];
+    longint until_cycle[int][$];
+
+    function void clear();
+      value.delete();
+      from_cycle.delete();
+      until_cycle.delete();
+    endfunction
+
+    function void set(int address, int v, longint lo, longint hi);
+      int last;
+      if (value.exists(address) && value[address].size() > 0) begin
+        last = value[address].size() - 1;
+        if (value[address][last] == v) return;
+        until_cycle[address][last] = hi;
+      end
+      value[address].push_back(v);
+      from_cycle[address].push_back(lo);
+      until_cycle[address].push_back(64'h7FFF_FFFF_FFFF_FFFF);
+      while (value[address].size() > 64) begin
+        void'(value[address].pop_front());
+        void'(from_cycle[address].pop_front());
+        void'(until_cycle[address].pop_front());
+      end
+    endfunction
+
+    function bit known(int address);
+      return value.exists(address);
+    endfunction
+
+    function int current(int address);
+      if (!value.exists(address) || value[address].size() == 0) return 0;
+      return value[address][value[address].size() - 1];
+    endfunction
+
+    function bit held(int address, int v, longint lo, longint hi);
+      if (!value.exists(address)) return 0;
+      for (int i = 0; i < value[address].size(); i++)
+        if (value[address][i] == v && from_cycle[address][i] <= hi && until_cycle[address][i] >= lo)
+          return 1;
+      return 0;
+    endfunction
+  endclass
+
+  // =========================================================================
+  // Drift tracking state
+  // =========================================================================
+  // One fired gap pulse under measurement, with the settings in force in G
+  class ctc_gap_pulse;
+    longint g;
+    int     d;
+    int     phase;
+    int     target;
+    int     capture;
+    int     avg;
+    int     threshold;
+    bit     void_pulse;
+    longint end_cycle;
+    bit     found[];
+    int     best[];
+    int     entries[];
+  endclass
+
+  class ctc_drift;
+    int      n_boards;
+    int      n_ch;
+
+    // Gap values latched at the enabling commit, and the orbit count
+    bit      latched;
+    bit [15:0] gap_mask;
+    int      gap_fine[16];
+    int      gap_coarse[16];
+    int      gap_width;
+    int      orbit_count;
+
+    // Measurement, accumulators and waiting moves
+    ctc_gap_pulse pulse;
+    int      sum[];
+    int      count[];
+    bit      pending;
+    longint  ready_cycle;
+    longint  pending_g;
+    bit      waiting_up[];
+    bit      waiting_dn[];
+
+    // Channels whose CH_CFG shadow took a write since the last accepted
+    // commit, with the cycles of the last such write
+    bit      written[];
+    longint  written_lo[];
+    longint  written_hi[];
+
+    // Irregular strobes by crossing
+    bit      strobe_at[longint];
+
+    // Registers
+    int      net[];
+    int      sent_cnt;
+    int      skip_cnt;
+    int      void_cnt;
+    int      rej_cnt;
+    int      applied_cnt;
+    int      refused_cnt;
+    int      dropped_cnt;
+    bit      move_refused;
+
+    // Totals for the tests, never saturated or cleared
+    int      fired;
+    int      skipped_late;
+    int      skipped_busy;
+    int      skipped_waiting;
+    int      voided;
+    int      void_by_strobe;
+    int      void_by_boundary;
+    int      samples;
+    int      rejected;
+    int      decisions;
+    int      moves_up;
+    int      moves_dn;
+    int      applied;
+    int      refused;
+    int      dropped;
+    int      commit_meets;
+    int      moves_at_boundaries;
+    int      enables;
+    int      tp_ignored_by_gap;
+    int      cut_before_decision;
+    int      skipped_hit_limit;
+    int      avg_clears;
+
+    // Counts that the model adds ahead of the cycle the block adds them in,
+    // kept so that a clear in between leaves them standing
+    longint  move_count_cycle;
+    int      move_counts[3];
+    bit      move_refused_step;
+    longint  pulse_count_cycle;
+    int      pulse_rejected;
+    bit      pulse_void;
+    int      clears_kept;
+    longint  gap_busy_until;
+
+    function new(int n_boards);
+      this.n_boards = n_boards;
+      n_ch = 16 * n_boards;
+      sum        = new[n_ch];
+      count      = new[n_ch];
+      waiting_up = new[n_ch];
+      waiting_dn = new[n_ch];
+      written    = new[n_ch];
+      written_lo = new[n_ch];
+      written_hi = new[n_ch];
+      net        = new[n_ch];
+      reset();
+    endfunction
+
+    function void reset();
+      latched     = 0;
+      gap_mask    = 0;
+      gap_width   = 0;
+      orbit_count = 0;
+      foreach (gap_fine[b]) begin
+        gap_fine[b]   = 0;
+        gap_coarse[b] = 0;
+      end
+      pulse   = null;
+      pending = 0;
+      gap_busy_until = -1;
+      move_count_cycle  = -1000;
+      pulse_count_cycle = -1000;
+      for (int c = 0; c < n_ch; c++) begin
+        sum[c]        = 0;
+        count[c]      = 0;
+        waiting_up[c] = 0;
+        waiting_dn[c] = 0;
+        written[c]    = 0;
+        written_lo[c] = -1000;
+        written_hi[c] = -1000;
+        net[c]        = 0;
+      end
+      strobe_at.delete();
+      sent_cnt     = 0;
+      skip_cnt     = 0;
+      void_cnt     = 0;
+      rej_cnt      = 0;
+      applied_cnt  = 0;
+      refused_cnt  = 0;
+      dropped_cnt  = 0;
+      move_refused = 0;
+    endfunction
+
+    function bit masked(int c);
+      return gap_mask[c / 16];
+    endfunction
+  endclass
+
+  // =========================================================================
   // Model
   // =========================================================================
   class ctc_model;
@@ -905,6 +1171,7 @@ package ctc_model_pkg;
     // crossing are open, primitives left open, and the absolute bins whose
     // leading edges are open, with the dead-time chain of each channel
     bit           void_xing[longint];
+    int           cut_len[longint];
     bit [MAX_CH-1:0] open_ch[longint];
     bit           open_prim[longint];
     longint       open_bin_lo[$];
@@ -921,13 +1188,22 @@ package ctc_model_pkg;
     longint       tp_start[16][$];
     longint       tp_end[16][$];
     longint       tp_busy_until;
+    longint       tp_busy_from;
+    longint       tp_pulse_end;
     int           tp_ignored_cnt;
+
+    // Strobes at a wrong phase by crossing, and the spans of absolute bins
+    // in which m_tp_samples is left open by one in a busy window
+    bit           wrong_phase_at[longint];
+    longint       tp_open_lo[$];
+    longint       tp_open_hi[$];
     bit           tp_ignored;
     int           tp_fired;
 
     // Event slots, the slots held by frames and the requests waiting for
     // their header 0, each counted from transfers two cycles old
     int           slots_used;
+    longint       slot_change_cycle;
     longint       slot_free_cycle[$];
     int           frames_held;
     longint       frame_free_cycle[$];
@@ -962,6 +1238,17 @@ package ctc_model_pkg;
     longint        number_history_cycle[$];
     int            number_history_value[$];
 
+    // Drift tracking and the values its registers held
+    ctc_drift      drift;
+    ctc_history    history;
+
+    // I2C writes to static registers that complete after the next orbit
+    // boundary's phase 0, applied once the model has stepped it
+    bit [15:0]     held_address[$];
+    bit [15:0]     held_data[$];
+    longint        held_lo[$];
+    longint        held_hi[$];
+
     // Problems the stimulus caused in an unspecified window
     string        warnings[$];
 
@@ -971,6 +1258,8 @@ package ctc_model_pkg;
       n_strips = n_ch / 4;
       cfg      = new(n_boards);
       scan     = new(n_boards);
+      drift    = new(n_boards);
+      history  = new();
       channel  = new[n_ch];
       reset();
     endfunction
@@ -1011,6 +1300,7 @@ package ctc_model_pkg;
       l1_dbe_cnt     = 0;
       l1_stale_cnt   = 0;
       void_xing.delete();
+      cut_len.delete();
       open_ch.delete();
       open_prim.delete();
       open_bin_lo.delete();
@@ -1023,6 +1313,7 @@ package ctc_model_pkg;
       strobe_err     = 0;
       scan.reset(xing_cycle);
       slots_used     = 0;
+      slot_change_cycle = -SLOT_QUIET;
       slot_free_cycle.delete();
       frames_held    = 0;
       frame_free_cycle.delete();
@@ -1051,8 +1342,21 @@ package ctc_model_pkg;
         tp_end[b].delete();
       end
       tp_busy_until  = -1;
+      tp_busy_from   = -1;
+      tp_pulse_end   = -1;
+      wrong_phase_at.delete();
+      tp_open_lo.delete();
+      tp_open_hi.delete();
       tp_ignored_cnt = 0;
       tp_ignored     = 0;
+      drift.reset();
+      history.clear();
+      held_address.delete();
+      held_data.delete();
+      held_lo.delete();
+      held_hi.delete();
+      publish_drift(xing_cycle, xing_cycle);
+      for (int c = 0; c < n_ch; c++) publish_channel(c, xing_cycle, xing_cycle);
     endfunction
 
     function int sat16(int v);
@@ -1079,10 +1383,14 @@ package ctc_model_pkg;
       end
       xing_cycle = cycle;
 
-      // Bunch counter and orbit boundary
+      // Bunch counter, the end of a gap pulse's measurement, orbit boundary
       bcid_of[xing] = bcid_next;
       if (bcid_of.exists(xing - 1100)) bcid_of.delete(xing - 1100);
-      if (bcid_of[xing] == 0) void'(cfg.boundary(xing, cycle));
+      if (drift.pulse != null && xing == drift.pulse.g + drift.pulse.d + 5) drift.pulse.end_cycle = cycle;
+      if (drift.pulse != null && xing > drift.pulse.g + drift.pulse.d + 5) finish_pulse();
+      if (bcid_of[xing] == 0) orbit_boundary(cycle);
+      while (held_address.size() > 0)
+        i2c_apply(held_address.pop_front(), held_data.pop_front(), held_lo.pop_front(), held_hi.pop_front());
       s = cfg.at(xing);
 
       // Record close of crossing xing-3, then the words of this crossing
@@ -1090,8 +1398,9 @@ package ctc_model_pkg;
       for (int c = 0; c < n_ch; c++) process_channel(c, vec[c], s);
       make_primitive(xing, s);
 
-      // Frame decode, then releases
+      // Frame decode, the gap pulse decided in phase 1, then releases
       decode_frame(frame_valid, frame, s);
+      gap_decision(s, cycle);
       release_commands(s);
       stream_step(s);
       if (bcid_next == -1) bcid_next = 0;
@@ -1250,6 +1559,7 @@ package ctc_model_pkg;
               warnings.push_back($sformatf("channel %0d: entry of crossing %0d closed before completion", c, x));
             r.map[c] = 1;
             if (!void_xing.exists(x)) scan.count_fine(c, ch.queue[i].fine);
+            if (drift.pulse != null) drift_pop(c, x, ch.queue[i].fine);
             if (r.count < REC_SLOTS) begin
               r.slot_ch[r.count]     = c;
               r.slot_fine[r.count]   = ch.queue[i].fine;
@@ -1426,13 +1736,26 @@ package ctc_model_pkg;
     // commits are armed by the caller
     function void apply_write(bit [15:0] address, bit [15:0] data, longint lo, longint hi);
       if (address == A_CMD) begin
-        if (data[CMD_BIT_CLEAR]) clear_counters();
+        if (data[CMD_BIT_CLEAR]) begin
+          clear_counters();
+          keep_drift_counts(lo, hi);
+          publish_drift(lo, hi + 2);
+        end
         scan.command(data, lo, hi, xing);
         return;
       end
       if (cfg.is_static(address)) begin
-        cfg.write_static(address, data);
+        bit taken;
+        taken = cfg.write_static(address, data);
         cfg.note_write(lo, hi);
+        if (taken && address >= A_CH_CFG && address < A_CH_CFG + n_ch) begin
+          int c;
+          c = address - A_CH_CFG;
+          drift.written[c]    = 1;
+          drift.written_lo[c] = lo;
+          drift.written_hi[c] = hi;
+          publish_channel(c, lo, hi);
+        end
       end
     endfunction
 
@@ -1440,6 +1763,17 @@ package ctc_model_pkg;
     // any fast-command write of the same cycle, which must still be applied
     // after it, so such a register keeps the fast-command value.
     function void i2c_write(bit [15:0] address, bit [15:0] data, longint lo, longint hi);
+      if (running && cfg.is_static(address) && bcid_next == 0 && lo > xing_cycle + PHASES) begin
+        held_address.push_back(address);
+        held_data.push_back(data);
+        held_lo.push_back(lo);
+        held_hi.push_back(hi);
+        return;
+      end
+      i2c_apply(address, data, lo, hi);
+    endfunction
+
+    function void i2c_apply(bit [15:0] address, bit [15:0] data, longint lo, longint hi);
       bit        superseded;
       bit [15:0] kept;
       superseded = 0;
@@ -1483,6 +1817,14 @@ package ctc_model_pkg;
       stream_lost_cnt   = 0;
       stream_lost       = 0;
       note_history(lost_history_cycle, lost_history_value, xing_cycle, 0);
+      drift.sent_cnt     = 0;
+      drift.skip_cnt     = 0;
+      drift.void_cnt     = 0;
+      drift.rej_cnt      = 0;
+      drift.applied_cnt  = 0;
+      drift.refused_cnt  = 0;
+      drift.dropped_cnt  = 0;
+      drift.move_refused = 0;
     endfunction
 
     function void release_commands(ctc_settings s);
@@ -1534,6 +1876,362 @@ package ctc_model_pkg;
     endfunction
 
     // -----------------------------------------------------------------------
+    // Drift tracking
+    // -----------------------------------------------------------------------
+    // An irregular strobe (wrong phase or missing) at crossing x, as counted
+    // in STROBE_ERR_CNT
+    function void note_strobe_error(longint x, bit wrong_phase = 1);
+      strobe_err_cnt = sat16(strobe_err_cnt + 1);
+      strobe_err     = 1;
+      drift.strobe_at[x] = 1;
+      foreach (drift.strobe_at[k]) if (k < x - 200) drift.strobe_at.delete(k);
+      if (!wrong_phase || wrong_phase_at.exists(x)) return;
+      wrong_phase_at[x] = 1;
+      foreach (wrong_phase_at[k]) if (k < x - 70000) wrong_phase_at.delete(k);
+      if (x >= tp_busy_from && x <= tp_busy_until) open_tp(x);
+    endfunction
+
+    // The strobes of the pulse or burst whose busy window holds a strobe at
+    // a wrong phase in crossing x are open from (x-1, 0) on. The block may
+    // place them up to two crossings late, so the span reaches that far
+    // past the pulse's last bin and its busy window.
+    function void open_tp(longint x);
+      longint hi;
+      hi = BINS * (tp_busy_until + 1);
+      if (tp_pulse_end > hi) hi = tp_pulse_end;
+      tp_open_lo.push_back(BINS * (x - 1));
+      tp_open_hi.push_back(hi + 2 * BINS);
+    endfunction
+
+    // A pulse or burst fired in this crossing whose busy window holds a
+    // strobe at a wrong phase seen already
+    function void open_tp_fired();
+      foreach (wrong_phase_at[k])
+        if (k >= tp_busy_from && k <= tp_busy_until) begin
+          open_tp(k);
+          return;
+        end
+    endfunction
+
+    function bit tp_open(longint x, int k);
+      longint lo;
+      lo = BINS * x + 4 * k;
+      foreach (tp_open_lo[i]) if (lo + 3 >= tp_open_lo[i] && lo < tp_open_hi[i]) return 1;
+      return 0;
+    endfunction
+
+    // Orbit boundary of the current crossing: the commit, the enabling
+    // commit's latch and the orbit count, then the waiting moves
+    function void orbit_boundary(longint cycle);
+      ctc_settings was, now;
+      bit took, enabling;
+      was  = cfg.at(xing - 1);
+      took = cfg.boundary(xing, cycle);
+      now  = cfg.at(xing);
+      if (drift.pulse != null && xing >= drift.pulse.g + 1 && xing <= drift.pulse.g + drift.pulse.d + 5) begin
+        if (!drift.pulse.void_pulse) drift.void_by_boundary++;
+        drift.pulse.void_pulse = 1;
+      end
+      enabling = took && !was.drift_en() && now.drift_en();
+      if (enabling) begin
+        drift.latched   = 1;
+        drift.gap_mask  = 16'(now.tp_mask());
+        drift.gap_width = now.tp_width();
+        for (int b = 0; b < 16; b++) begin
+          drift.gap_fine[b]   = (b < n_boards) ? now.tp_fine(b) : 0;
+          drift.gap_coarse[b] = (b < n_boards) ? now.tp_coarse(b) : 0;
+        end
+        drift.orbit_count = 0;
+        for (int c = 0; c < n_ch; c++) begin
+          drift.sum[c]   = 0;
+          drift.count[c] = 0;
+          drift.net[c]   = 0;
+        end
+        drift.enables++;
+      end else begin
+        drift.orbit_count++;
+        if (drift.orbit_count >= now.drift_period()) drift.orbit_count = 0;
+      end
+      if (took && was.drift_avg() != now.drift_avg()) begin
+        for (int c = 0; c < n_ch; c++) begin
+          drift.sum[c]   = 0;
+          drift.count[c] = 0;
+        end
+        drift.avg_clears++;
+      end
+      if (drift.pending && cycle >= drift.ready_cycle) apply_moves(took, cycle);
+      if (took) begin
+        for (int c = 0; c < n_ch; c++) begin
+          if (drift.written[c] && drift.written_hi[c] > cycle && drift.written_lo[c] <= cycle + 10)
+            warnings.push_back($sformatf("CH_CFG[%0d] written at the commit boundary %0d", c, xing));
+          drift.written[c] = 0;
+        end
+      end
+      if (took || enabling) publish_drift(cycle, cycle + DRIFT_READY);
+      if (took) for (int c = 0; c < n_ch; c++) publish_channel(c, cycle, cycle + DRIFT_READY);
+    endfunction
+
+    // Moves of the waiting pulse at boundary B, channel by channel
+    function void apply_moves(bit took, longint cycle);
+      ctc_settings base, moved;
+      int n_dropped, n_refused, n_applied;
+      base      = cfg.at(xing);
+      moved     = null;
+      n_dropped = 0;
+      n_refused = 0;
+      n_applied = 0;
+      for (int c = 0; c < n_ch; c++) begin
+        int step, total;
+        bit [15:0] v;
+        if (!drift.waiting_up[c] && !drift.waiting_dn[c]) continue;
+        drift.moves_at_boundaries++;
+        step = drift.waiting_up[c] ? 1 : -1;
+        drift.waiting_up[c] = 0;
+        drift.waiting_dn[c] = 0;
+
+        // Software wins, and a shadow upset stays for the next commit
+        if (drift.written[c] || cfg.parity_bad.exists(A_CH_CFG + c)) begin
+          if (drift.written_hi[c] > cycle)
+            warnings.push_back($sformatf("CH_CFG[%0d] written near the boundary %0d of its move", c, xing));
+          n_dropped++;
+          drift.dropped++;
+          continue;
+        end
+
+        // Coarse limits
+        v = base.get(A_CH_CFG + c);
+        total = BINS * int'(v[11:8]) + int'(v[5:0]) + step;
+        if (total < 0 || total > BINS * 16 - 1) begin
+          n_refused++;
+          drift.refused++;
+          drift.move_refused = 1;
+          continue;
+        end
+
+        // Applied to the active copies and the shadow, from crossing B
+        if (moved == null) begin
+          if (took) moved = cfg.version[cfg.version.size() - 1];
+          else begin
+            moved = base.copy();
+            cfg.version.push_back(moved);
+            cfg.version_from.push_back(xing);
+            while (cfg.version.size() > 8) begin
+              void'(cfg.version.pop_front());
+              void'(cfg.version_from.pop_front());
+            end
+          end
+        end
+        v[11:8] = 4'(total / BINS);
+        v[5:0]  = 6'(total % BINS);
+        moved.value[A_CH_CFG + c]      = v;
+        cfg.shadow.value[A_CH_CFG + c] = v;
+        if (cfg.parity_bad.exists(A_CH_CFG + c)) cfg.parity_bad.delete(A_CH_CFG + c);
+        drift.net[c] += step;
+        if (drift.net[c] > NET_MAX) drift.net[c] = NET_MAX;
+        if (drift.net[c] < -NET_MAX - 1) drift.net[c] = -NET_MAX - 1;
+        n_applied++;
+        drift.applied++;
+        if (took) drift.commit_meets++;
+        publish_channel(c, cycle + 2, cycle + 3);
+      end
+      drift.dropped_cnt = sat16(drift.dropped_cnt + n_dropped);
+      drift.refused_cnt = sat16(drift.refused_cnt + n_refused);
+      drift.applied_cnt = sat16(drift.applied_cnt + n_applied);
+      drift.move_count_cycle  = cycle + MOVE_COUNT_DELAY;
+      drift.move_counts       = '{n_applied, n_refused, n_dropped};
+      drift.move_refused_step = n_refused > 0;
+      drift.pending = 0;
+      publish_drift(cycle + 2, cycle + 6);
+    endfunction
+
+    // Gap pulse due in this crossing, decided ahead of its release step
+    function void gap_decision(ctc_settings s, longint cycle);
+      ctc_gap_pulse p;
+      if (!s.drift_en() || !drift.latched || drift.orbit_count != 0) return;
+      if (bcid_of[xing] != s.gap_bcid()) return;
+      if (cut_len.exists(xing) && cut_len[xing] < 2) begin
+        drift.cut_before_decision++;
+        return;
+      end
+      if (bcid_of[xing] + s.drift_xing() + 5 + DRIFT_PROC > BCID_LAST) begin
+        drift.skip_cnt = sat16(drift.skip_cnt + 1);
+        drift.skipped_late++;
+      end else if (bcid_of[xing] + GAP_HIT_SPAN > BCID_LAST) begin
+        drift.skip_cnt = sat16(drift.skip_cnt + 1);
+        drift.skipped_hit_limit++;
+      end else if (xing <= tp_busy_until) begin
+        drift.skip_cnt = sat16(drift.skip_cnt + 1);
+        drift.skipped_busy++;
+      end else if (drift.pending) begin
+        drift.skip_cnt = sat16(drift.skip_cnt + 1);
+        drift.skipped_waiting++;
+      end else begin
+        drift.sent_cnt = sat16(drift.sent_cnt + 1);
+        drift.fired++;
+        tp_busy_until = xing + 10;
+        tp_busy_from  = xing;
+        tp_pulse_end  = -1;
+        drift.gap_busy_until = tp_busy_until;
+        for (int b = 0; b < n_boards; b++) begin
+          longint start;
+          if (!drift.gap_mask[b]) continue;
+          start = BINS * (xing + 1 + drift.gap_coarse[b]) + drift.gap_fine[b];
+          tp_start[b].push_back(start);
+          tp_end[b].push_back(start + drift.gap_width);
+          if (start + drift.gap_width > tp_pulse_end) tp_pulse_end = start + drift.gap_width;
+        end
+        open_tp_fired();
+        if (drift.pulse != null) warnings.push_back($sformatf("gap pulse in %0d while another is measured", xing));
+        p = new();
+        p.g         = xing;
+        p.d         = s.drift_xing();
+        p.phase     = s.phase();
+        p.target    = s.drift_target();
+        p.capture   = s.drift_capture();
+        p.avg       = s.drift_avg();
+        p.threshold = s.drift_threshold();
+        p.void_pulse = 0;
+        p.end_cycle = cycle + PHASES * (p.d + 5);
+        p.found   = new[n_ch];
+        p.best    = new[n_ch];
+        p.entries = new[n_ch];
+        drift.pulse = p;
+      end
+      publish_drift(cycle + 2, cycle + 3);
+    endfunction
+
+    // An entry popped by the record close of crossing x
+    function void drift_pop(int c, longint x, int fine);
+      ctc_gap_pulse p;
+      int e, mag, best_mag;
+      p = drift.pulse;
+      if (x < p.g + p.d - 1 || x > p.g + p.d + 2 || !drift.masked(c)) return;
+      e = BINS * int'(x - p.g - p.d) + fine - p.phase - p.target;
+      mag = (e < 0) ? -e : e;
+      best_mag = (p.best[c] < 0) ? -p.best[c] : p.best[c];
+      p.entries[c]++;
+      if (!p.found[c] || mag < best_mag) begin
+        p.found[c] = 1;
+        p.best[c]  = e;
+      end
+    endfunction
+
+    // Samples, rejections and decisions of a pulse after the close of G+D+2
+    function void finish_pulse();
+      ctc_gap_pulse p;
+      int rejected, limit;
+      bit any;
+      p = drift.pulse;
+      drift.pulse = null;
+      for (longint x = p.g + p.d - STROBE_PRE; x <= p.g + p.d + 5; x++)
+        if (drift.strobe_at.exists(x)) begin
+          if (!p.void_pulse) drift.void_by_strobe++;
+          p.void_pulse = 1;
+        end
+      drift.pulse_count_cycle = p.end_cycle + COUNT_DELAY - 1;
+      drift.pulse_void        = p.void_pulse;
+      drift.pulse_rejected    = 0;
+      if (p.void_pulse) begin
+        drift.void_cnt = sat16(drift.void_cnt + 1);
+        drift.voided++;
+        publish_drift(p.end_cycle + COUNT_DELAY, p.end_cycle + COUNT_DELAY + 1);
+        return;
+      end
+      rejected = 0;
+      any      = 0;
+      limit    = p.threshold << p.avg;
+      for (int c = 0; c < n_ch; c++) begin
+        int mag;
+        mag = 1000;
+        if (!drift.masked(c)) continue;
+        if (p.found[c]) begin
+          mag = (p.best[c] < 0) ? -p.best[c] : p.best[c];
+          if (mag <= p.capture) begin
+            drift.sum[c] += p.best[c];
+            drift.count[c]++;
+            drift.samples++;
+            rejected += p.entries[c] - 1;
+          end else rejected += p.entries[c];
+        end
+
+        // Decided only in a pulse that gives the channel a sample
+        if (p.found[c] && mag <= p.capture && drift.count[c] >= (1 << p.avg)) begin
+          drift.decisions++;
+          if (drift.sum[c] >= limit) begin
+            drift.waiting_dn[c] = 1;
+            drift.moves_dn++;
+            any = 1;
+          end else if (drift.sum[c] <= -limit) begin
+            drift.waiting_up[c] = 1;
+            drift.moves_up++;
+            any = 1;
+          end
+          drift.sum[c]   = 0;
+          drift.count[c] = 0;
+        end
+      end
+      drift.rej_cnt = sat16(drift.rej_cnt + rejected);
+      drift.rejected += rejected;
+      drift.pulse_rejected = rejected;
+      if (any) begin
+        if (drift.pending) warnings.push_back($sformatf("moves of the gap pulse of %0d meet waiting moves", p.g));
+        drift.pending     = 1;
+        drift.pending_g   = p.g;
+        drift.ready_cycle = p.end_cycle + DRIFT_READY;
+      end
+      publish_drift(p.end_cycle + COUNT_DELAY, p.end_cycle + COUNT_DELAY + 1);
+    endfunction
+
+    // A clear completed in the cycles lo to hi, before the cycle in which
+    // the block adds counts that the model has already added
+    function void keep_drift_counts(longint lo, longint hi);
+      if (hi <= drift.move_count_cycle && lo > drift.move_count_cycle - MOVE_COUNT_DELAY) begin
+        drift.applied_cnt  = drift.move_counts[0];
+        drift.refused_cnt  = drift.move_counts[1];
+        drift.dropped_cnt  = drift.move_counts[2];
+        drift.move_refused = drift.move_refused_step;
+        drift.clears_kept++;
+      end else if (lo <= drift.move_count_cycle && hi > drift.move_count_cycle)
+        warnings.push_back($sformatf("clear in cycles %0d to %0d around the move counts", lo, hi));
+      if (hi <= drift.pulse_count_cycle && lo > drift.pulse_count_cycle - COUNT_DELAY) begin
+        drift.rej_cnt  = drift.pulse_rejected;
+        drift.void_cnt = drift.pulse_void;
+        drift.clears_kept++;
+      end else if (lo <= drift.pulse_count_cycle && hi > drift.pulse_count_cycle)
+        warnings.push_back($sformatf("clear in cycles %0d to %0d around the pulse counts", lo, hi));
+    endfunction
+
+    // Register values for reads that may overlap a change
+    function void publish_drift(longint lo, longint hi);
+      history.set(A_DRIFT_STATUS, drift.move_refused, lo, hi);
+      history.set(A_GAP_SENT_CNT, drift.sent_cnt, lo, hi);
+      history.set(A_GAP_SKIP_CNT, drift.skip_cnt, lo, hi);
+      history.set(A_GAP_VOID_CNT, drift.void_cnt, lo, hi);
+      history.set(A_DRIFT_REJ_CNT, drift.rej_cnt, lo, hi);
+      history.set(A_MOVE_APPL_CNT, drift.applied_cnt, lo, hi);
+      history.set(A_MOVE_REF_CNT, drift.refused_cnt, lo, hi);
+      history.set(A_MOVE_DROP_CNT, drift.dropped_cnt, lo, hi);
+      for (int c = 0; c < n_ch; c++) history.set(A_DRIFT_NET + c, drift.net[c] & 16'hFFFF, lo, hi);
+    endfunction
+
+    function void publish_channel(int c, longint lo, longint hi);
+      history.set(A_CH_CFG + c, cfg.shadow.get(A_CH_CFG + c), lo, hi);
+      history.set(A_ACTIVE | (A_CH_CFG + c), cfg.at(xing).get(A_CH_CFG + c), lo, hi);
+    endfunction
+
+    // Whether a value read in the cycles lo to hi was held there; addresses
+    // without a history fall back to the value now
+    function bit drift_read_ok(bit [15:0] address, bit [15:0] value, longint lo, longint hi,
+                               output bit [15:0] expected);
+      if (history.known(address)) begin
+        expected = 16'(history.current(address));
+        return history.held(address, value, lo, hi);
+      end
+      if (!read_register(address, expected)) return 0;
+      return value == expected;
+    endfunction
+
+    // -----------------------------------------------------------------------
     // Test pulses
     // -----------------------------------------------------------------------
     function void fire_pulses(bit cal, ctc_settings s);
@@ -1542,11 +2240,14 @@ package ctc_model_pkg;
       if (xing <= tp_busy_until) begin
         tp_ignored_cnt = sat16(tp_ignored_cnt + 1);
         tp_ignored = 1;
+        if (xing <= drift.gap_busy_until) drift.tp_ignored_by_gap++;
         return;
       end
       count   = cal ? s.cal_count() : 1;
       spacing = s.cal_spacing();
       tp_busy_until = xing + 10 + (count - 1) * (cal ? spacing : 0);
+      tp_busy_from  = xing;
+      tp_pulse_end  = -1;
       mask    = s.tp_mask();
       for (int n = 0; n < count; n++) begin
         longint p;
@@ -1557,9 +2258,11 @@ package ctc_model_pkg;
           start = BINS * (p + 1 + s.tp_coarse(b)) + s.tp_fine(b);
           tp_start[b].push_back(start);
           tp_end[b].push_back(start + s.tp_width());
+          if (start + s.tp_width() > tp_pulse_end) tp_pulse_end = start + s.tp_width();
         end
       end
       tp_fired++;
+      open_tp_fired();
     endfunction
 
     // Expected m_tp_samples of board b in phase k of crossing x
@@ -1611,6 +2314,7 @@ package ctc_model_pkg;
       while (slot_free_cycle.size() > 0 && slot_free_cycle[0] <= cycle) begin
         void'(slot_free_cycle.pop_front());
         slots_used--;
+        slot_change_cycle = cycle;
       end
       while (frame_free_cycle.size() > 0 && frame_free_cycle[0] <= cycle) begin
         void'(frame_free_cycle.pop_front());
@@ -1653,7 +2357,10 @@ package ctc_model_pkg;
     function void decide_l1a(ctc_l1a cmd);
       bit busy;
       busy = (slots_used >= EVENT_SLOTS);
-      if (!busy) slots_used++;
+      if (!busy) begin
+        slots_used++;
+        slot_change_cycle = xing_cycle;
+      end
       else if (busy_event_cnt < 65535) busy_event_cnt++;
       requests_decided++;
       if (cmd.release_xing == last_stream_xing) stream_cover.push_back(STREAM_SAME_XING);
@@ -1673,6 +2380,7 @@ package ctc_model_pkg;
       room = requests_waiting() < WAIT_LIMIT;
       if (cap && free && room) begin
         slots_used++;
+        slot_change_cycle = cycle;
         frames_held++;
         requests_decided++;
         if (frames_held > max_frames_held) max_frames_held = frames_held;
@@ -1787,6 +2495,11 @@ package ctc_model_pkg;
     // so its bins of x are a gap that the block never sees. Open edges reach
     // 16 cycles back, so this is called before the model steps x-2.
     function void strobe_between(longint x, int cut);
+      cut_len[x - 1] = cut;
+      for (longint k = x; k <= x + 1; k++) begin
+        wrong_phase_at[k] = 1;
+        if (k >= tp_busy_from && k <= tp_busy_until) open_tp(k);
+      end
       void_xing[x - 3] = 1;
       void_xing[x - 2] = 1;
       for (longint p = x - 2; p <= x; p++) open_prim[p] = 1;
@@ -1954,9 +2667,11 @@ package ctc_model_pkg;
         A_L1_STALE_CNT:   value = sat16(l1_stale_cnt);
         A_BUSY_EVENT_CNT: value = sat16(busy_event_cnt);
         A_TP_IGNORED_CNT: value = sat16(tp_ignored_cnt);
-        // Quiet state: every slot free, the generator idle
+        // Quiet state: no slot taken or freed for as long as a read lasts,
+        // since the read samples the register somewhere inside it
         A_READOUT_STATUS: begin
           if (event_queue.size() > 0 || released.size() > 0 || stream_pending()) return 0;
+          if (xing_cycle - slot_change_cycle < SLOT_QUIET) return 0;
           value = {3'd0, 5'(free_slots(xing_cycle)), 5'd0, stream_lost, busy_at(xing_cycle), run_lost};
         end
         // Quiet state: no frame open or waiting
@@ -1977,7 +2692,19 @@ package ctc_model_pkg;
           value = {14'd0, tp_ignored, 1'b0};
         end
         A_BCID, A_XING: return 0;
+        A_DRIFT_STATUS:   value = {15'd0, drift.move_refused};
+        A_GAP_SENT_CNT:   value = sat16(drift.sent_cnt);
+        A_GAP_SKIP_CNT:   value = sat16(drift.skip_cnt);
+        A_GAP_VOID_CNT:   value = sat16(drift.void_cnt);
+        A_DRIFT_REJ_CNT:  value = sat16(drift.rej_cnt);
+        A_MOVE_APPL_CNT:  value = sat16(drift.applied_cnt);
+        A_MOVE_REF_CNT:   value = sat16(drift.refused_cnt);
+        A_MOVE_DROP_CNT:  value = sat16(drift.dropped_cnt);
         default: begin
+          if (address >= A_DRIFT_NET && address < A_DRIFT_NET + 256) begin
+            if (address - A_DRIFT_NET < n_ch) value = 16'(drift.net[address - A_DRIFT_NET]);
+            return 1;
+          end
           if (address >= A_DROP_CNT && address < A_DROP_CNT + 16) begin
             if (address - A_DROP_CNT < n_boards) value = sat16(drop_cnt[address - A_DROP_CNT]);
             return 1;

@@ -2,6 +2,7 @@ dv/sva/ctc_ram_sp_sva.sv
 dv/sva/ctc_ram_1r1w_sva.sv
 dv/sva/ctc_timing_sva.sv
 dv/sva/ctc_cfg_sva.sv
+dv/sva/ctc_cfg_move_sva.sv
 dv/sva/ctc_edge_sva.sv
 dv/sva/ctc_deskew_sva.sv
 dv/sva/ctc_coinc_sva.sv
@@ -11,3 +12,4 @@ dv/sva/ctc_derand_sva.sv
 dv/sva/ctc_pack_sva.sv
 dv/sva/ctc_tpgen_sva.sv
 dv/sva/ctc_scanmon_sva.sv
+dv/sva/ctc_drift_sva.sv

@@ -38,6 +38,13 @@ module ctc_cfg_sva #(
     input wire [                    3:0] o_hist_board,
     input wire                           o_stream_en,
     input wire [`CTC_STREAM_SLOTS_W-1:0] o_stream_slots,
+    input wire                           o_drift_en,
+    input wire [        `CTC_BCID_W-1:0] o_gap_bcid,
+    input wire [`CTC_DRIFT_PERIOD_W-1:0] o_drift_period,
+    input wire [         `CTC_BIN_W-1:0] o_drift_target,
+    input wire [   `CTC_DRIFT_AVG_W-1:0] o_drift_avg,
+    input wire [   `CTC_DRIFT_THR_W-1:0] o_drift_thr,
+    input wire                           o_move_take,
     input wire                           o_swap,
     input wire                           o_release,
     input wire                           o_clear,
@@ -59,6 +66,7 @@ module ctc_cfg_sva #(
     input wire             load_coinc,
     input wire             load_scan,
     input wire             load_now,
+    input wire             load_move,
     input wire             load_bad,
     input wire             bus_wait,
     input wire             read_busy,
@@ -153,7 +161,13 @@ module ctc_cfg_sva #(
         o_cal_count,
         o_cal_spacing,
         o_stream_en,
-        o_stream_slots
+        o_stream_slots,
+        o_drift_en,
+        o_gap_bcid,
+        o_drift_period,
+        o_drift_target,
+        o_drift_avg,
+        o_drift_thr
       }
   ) |-> orbit_history[0] || $past(
       !rst_n
@@ -187,6 +201,10 @@ module ctc_cfg_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) !load_bad)
   else $error("ctc_cfg: group loaded from a shadow with a parity error");
 
+  a_move_take_orbit :
+  assert property (@(posedge clk) disable iff (!rst_n) o_move_take |-> i_orbit && i_run)
+  else $error("ctc_cfg: moves taken away from a boundary");
+
   a_accept_orbit :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> i_orbit && i_run)
   else $error("ctc_cfg: commit taken away from a boundary");
@@ -200,7 +218,9 @@ module ctc_cfg_sva #(
       o_l1_latency <= `CTC_LAT_MAX && o_win_len >= 3'd1 && o_win_len <= `CTC_WIN_MAX &&
       o_win_pre < o_win_len && o_road_width <= 2'd2 && o_busy_threshold <= 5'd16 &&
       o_tp_width != 6'd0 && o_cal_count != 8'd0 && o_cal_spacing != 8'd0 &&
-      o_stream_slots <= `CTC_SLOTS)
+      o_stream_slots <= `CTC_SLOTS && o_gap_bcid >= `CTC_GAP_BCID_MIN &&
+      o_gap_bcid <= `CTC_BCID_LAST && o_drift_period != 8'd0 && o_drift_target <= `CTC_FINE_LAST &&
+      o_drift_avg <= `CTC_DRIFT_AVG_MAX && o_drift_thr != 4'd0)
   else $error("ctc_cfg: illegal active value");
 
   a_legal_fine :
@@ -221,7 +241,7 @@ module ctc_cfg_sva #(
 
   a_scrub_keeps_vote :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (|differ) && !(load_edge || load_deskew || load_coinc || load_scan || load_now)
+      (|differ) && !(load_edge || load_deskew || load_coinc || load_scan || load_now || load_move)
       |=> copy_a == $past(
       (copy_a & copy_b) | (copy_a & copy_c) | (copy_b & copy_c)
   ))
@@ -316,6 +336,13 @@ bind ctc_cfg ctc_cfg_sva #(
     .o_hist_board(o_hist_board),
     .o_stream_en(o_stream_en),
     .o_stream_slots(o_stream_slots),
+    .o_drift_en(o_drift_en),
+    .o_gap_bcid(o_gap_bcid),
+    .o_drift_period(o_drift_period),
+    .o_drift_target(o_drift_target),
+    .o_drift_avg(o_drift_avg),
+    .o_drift_thr(o_drift_thr),
+    .o_move_take(o_move_take),
     .o_swap(o_swap),
     .o_release(o_release),
     .o_clear(o_clear),
@@ -333,6 +360,7 @@ bind ctc_cfg ctc_cfg_sva #(
     .load_coinc(u_commit.due_coinc),
     .load_scan(u_commit.due_scan),
     .load_now(load_now),
+    .load_move(|move_apply_ch),
     .load_bad((load_edge && edge_err) || (load_deskew && deskew_err) ||
               (load_coinc && parity_err[u_regs.R_ROAD_WIDTH]) ||
               (load_scan && parity_err[u_regs.R_HIST_BOARD]) || (load_now && any_err)),

@@ -16,6 +16,7 @@ module ctc_timing_sva #(
     input wire [ `CTC_XING_W-1:0] o_xing,
     input wire [ `CTC_BCID_W-1:0] o_bcid,
     input wire                    o_orbit,
+    input wire                    o_strobe_err,
 
     // Releases
     input wire                   step,
@@ -73,6 +74,14 @@ module ctc_timing_sva #(
       o_orbit |-> o_run && o_phase == 0 && o_bcid == 0)
   else $error("ctc_timing: orbit strobe away from phase 0 of BCID 0");
 
+  a_strobe_err_phase0 :
+  assert property (@(posedge clk) disable iff (!rst_n) o_strobe_err |-> o_run && o_phase == 0)
+  else $error("ctc_timing: irregular strobe flagged away from phase 0");
+
+  a_strobe_err_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) o_strobe_err |-> strobe_err_flag)
+  else $error("ctc_timing: irregular strobe flagged without STROBE_ERR");
+
   a_run_holds :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && o_run |=> o_run)
   else $error("ctc_timing: o_run dropped without reset");
@@ -85,6 +94,7 @@ module ctc_timing_sva #(
         o_xing,
         o_bcid,
         o_orbit,
+        o_strobe_err,
         m_l1a_valid,
         o_tp,
         o_cal,
@@ -332,6 +342,7 @@ bind ctc_timing ctc_timing_sva #(
     .o_xing(o_xing),
     .o_bcid(o_bcid),
     .o_orbit(o_orbit),
+    .o_strobe_err(o_strobe_err),
     .step(step),
     .step_xing(step_xing),
     .release_now(release_now),

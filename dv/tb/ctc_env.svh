@@ -83,6 +83,7 @@ class ctc_env;
   int               resets_done;
   int               tp_errors;
   int               tp_words_checked;
+  int               tp_open_words;
 
   // -------------------------------------------------------------------------
   // Test-pulse feedback, irregular strobes, captured events
@@ -118,6 +119,9 @@ class ctc_env;
   longint           last_trailer_cycle;
   int               word_rate_drops;
   int               word_rate_cycles;
+
+  // Drift tracking reads compared
+  int               drift_reads_checked;
 
   function new(virtual ctc_tb_if vif, int n_boards, string test_name);
     this.vif       = vif;
@@ -233,21 +237,20 @@ class ctc_env;
         model.strobe_between(model.xing + 2 + (strobe_extra_cycle - n) / 10, int'(strobe_extra_cycle % 10));
         strobe_noted = strobe_extra_cycle;
       end
+      // The extra strobe is two at a wrong phase, in the inserted crossing
+      // and the one after it
       if (rst_n && extra_strobe_seen >= 0) begin
+        model.note_strobe_error(model.xing + 1);
+        model.note_strobe_error(model.xing + 2);
         model.step_crossing(zero_vec, 1'b0, 16'h0, extra_strobe_seen);
         model.cycle0 -= 10;
-        model.strobe_err_cnt = model.sat16(model.strobe_err_cnt + 2);
-        model.strobe_err = 1;
         take_primitives(extra_strobe_seen);
         irregular_xing[model.xing - 1] = 1;
         irregular_xing[model.xing] = 1;
         irregular_xing[model.xing - 2] = 1;
         extra_strobe_seen = -1;
       end
-      if (rst_n && n == strobe_drop_cycle) begin
-        model.strobe_err_cnt = model.sat16(model.strobe_err_cnt + 1);
-        model.strobe_err = 1;
-      end
+      if (rst_n && n == strobe_drop_cycle) model.note_strobe_error(model.xing + 1, 1'b0);
       if (rst_n) begin
         released_from_reset = 1;
         model.step_crossing(hits.vec, fv, fr, n);
@@ -784,12 +787,18 @@ class ctc_env;
     end
   endfunction
 
+  // Words that a strobe at a wrong phase leaves open are not compared
   function void check_tp(longint n);
     bit [63:0] expected;
     expected = '0;
-    if (model.running && n >= model.cycle0)
+    if (model.running && n >= model.cycle0) begin
+      if (model.tp_open((n - model.cycle0) / 10, int'((n - model.cycle0) % 10))) begin
+        tp_open_words++;
+        return;
+      end
       for (int b = 0; b < n_boards; b++)
         expected[4 * b +: 4] = model.tp_word(b, (n - model.cycle0) / 10, int'((n - model.cycle0) % 10));
+    end
     if ((vif.tp_samples & tp_mask()) !== expected) begin
       if (tp_errors < 10)
         fail($sformatf("m_tp_samples %h, expected %h", vif.tp_samples & tp_mask(), expected));
@@ -1139,6 +1148,175 @@ class ctc_env;
     end
   endtask
 
+  // -------------------------------------------------------------------------
+  // Drift tracking control, cable drift and model views
+  // -------------------------------------------------------------------------
+  // Settings by fast command, without DRIFT_EN and without a commit
+  task automatic drift_settings(int gap_bcid = 3500, int period = 1, int xing = 10, int target = 0,
+                                int avg = 2, int threshold = 1, int capture = 4);
+    fc_write(A_GAP_BCID, 16'(gap_bcid));
+    fc_write(A_DRIFT_PERIOD, 16'(period));
+    fc_write(A_DRIFT_XING, 16'(xing));
+    fc_write(A_DRIFT_TARGET, 16'(target));
+    fc_write(A_DRIFT_AVG, 16'(avg));
+    fc_write(A_DRIFT_THRESHOLD, 16'(threshold));
+    fc_write(A_DRIFT_CAPTURE, 16'(capture));
+  endtask
+
+  // The enabling commit latches the test-pulse mask, delays and width
+  // written before it, so those ride in the same commit
+  task automatic drift_enable(int gap_bcid = 3500, int period = 1, int xing = 10, int target = 0,
+                              int avg = 2, int threshold = 1, int capture = 4);
+    int enables;
+    enables = model.drift.enables;
+    drift_settings(gap_bcid, period, xing, target, avg, threshold, capture);
+    fc_write(A_DRIFT_EN, 16'h0001);
+    tp_feedback = 1;
+    fc_flush();
+    fc_commit_now();
+    if (model.drift.enables == enables) fail("drift tracking not enabled by the commit");
+  endtask
+
+  task automatic drift_disable();
+    fc_write(A_DRIFT_EN, 16'h0000);
+    fc_flush();
+    fc_commit_now();
+    if (model.cfg.at(model.xing).drift_en()) fail("drift tracking still enabled after the commit");
+  endtask
+
+  function void set_board_drift(int b, int amount);
+    hits.drift[b] = amount;
+  endfunction
+
+  // Waits for orbit boundaries that the model steps, by wrap or BCR
+  task automatic run_orbits(int count);
+    longint last;
+    int seen;
+    last = model.xing;
+    seen = 0;
+    while (seen < count) begin
+      @(posedge vif.clk);
+      if (model.xing != last) begin
+        last = model.xing;
+        if (model.running && model.bcid(model.xing) == 0) seen++;
+      end
+    end
+  endtask
+
+  task automatic wait_bcid(int bcid);
+    longint last;
+    last = model.xing;
+    forever begin
+      @(posedge vif.clk);
+      if (model.xing != last) begin
+        last = model.xing;
+        if (model.running && model.bcid(model.xing) == bcid) break;
+      end
+    end
+  endtask
+
+  function int model_fine(int c);
+    return model.cfg.at(model.xing).fine_off(c);
+  endfunction
+
+  function int model_coarse(int c);
+    return model.cfg.at(model.xing).coarse_off(c);
+  endfunction
+
+  function int model_offset(int c);
+    return BINS * model_coarse(c) + model_fine(c);
+  endfunction
+
+  function int model_net(int c);
+    return model.drift.net[c];
+  endfunction
+
+  // Bins by which channel c misses the common time of aligned_ch_cfg(c, k0)
+  function int alignment_error(int c, int k0);
+    return hits.delay(c) + model_offset(c) - (BINS * k0 + 20);
+  endfunction
+
+  // Error the tracker measures for the gap hit of channel c, without noise
+  function int gap_error(int c);
+    ctc_settings s;
+    int b;
+    s = model.cfg.at(model.xing);
+    b = c / 16;
+    return BINS * (1 + model.drift.gap_coarse[b]) + model.drift.gap_fine[b] + hits.delay(c) + model_offset(c) -
+           BINS * s.drift_xing() - s.drift_target();
+  endfunction
+
+  // TP_DELAY for which the gap error equals the alignment error of every
+  // channel, so that tracking holds the calibration of crossing k0
+  function bit [15:0] drift_gap_delay(int k0, int xing, int target);
+    int total;
+    total = BINS * xing + target - BINS * k0 - 20;
+    if (total < BINS || total > BINS * 9 - 1) begin
+      fail($sformatf("no test-pulse delay aligns D=%0d and target %0d with k0=%0d", xing, target, k0));
+      return 16'd0;
+    end
+    return {5'd0, 3'(total / BINS - 1), 2'd0, 6'(total % BINS)};
+  endfunction
+
+  // Reads words from the pointer on; each must be a value the model held
+  // while the transaction ran
+  task automatic drift_check(bit [15:0] pointer, int count);
+    bit [15:0] data[$];
+    longint lo, hi;
+    lo = clock.cycle;
+    i2c_read(pointer, count, data);
+    hi = clock.cycle;
+    foreach (data[i]) begin
+      bit [15:0] expected;
+      if (model.drift_read_ok(pointer + i, data[i], lo, hi, expected)) begin
+        drift_reads_checked++;
+        reads_checked++;
+      end else
+        fail($sformatf("register %04h read %04h, expected %04h (read in cycles %0d to %0d)", pointer + i,
+                       data[i], expected, lo, hi));
+    end
+  endtask
+
+  task automatic drift_check_status();
+    drift_check(A_DRIFT_STATUS, 8);
+  endtask
+
+  task automatic drift_check_net(int first, int count);
+    drift_check(A_DRIFT_NET + first, count);
+  endtask
+
+  task automatic drift_check_offsets(int first, int count);
+    drift_check(A_CH_CFG + first, count);
+    drift_check(A_ACTIVE | (A_CH_CFG + first), count);
+  endtask
+
+  task automatic drift_check_settings();
+    drift_check(A_DRIFT_EN, 8);
+    drift_check(A_ACTIVE | A_DRIFT_EN, 8);
+  endtask
+
+  // Position of one register bit in the active copy vector. The register
+  // is committed with the bit toggled and then restored, each at a BCR
+  // boundary, so nothing else may be pending.
+  task automatic locate_copy_bit(bit [15:0] address, int bit_no, output int position);
+    bit [4095:0] was, now;
+    bit [15:0] original;
+    original = model.cfg.shadow.get(address);
+    was = vif.cfg_copy_a;
+    fc_write(address, original ^ (16'd1 << bit_no));
+    fc_flush();
+    fc_commit_now();
+    now = vif.cfg_copy_a;
+    position = -1;
+    if ($countones(was ^ now) == 1) begin
+      for (int i = 0; i < vif.cfg_copy_width; i++) if (was[i] != now[i]) position = i;
+    end else
+      fail($sformatf("register %04h bit %0d: %0d copy bits changed", address, bit_no, $countones(was ^ now)));
+    fc_write(address, original);
+    fc_flush();
+    fc_commit_now();
+  endtask
+
   function void report();
     foreach (model.warnings[i]) fail({"stimulus in an unspecified case: ", model.warnings[i]});
     foreach (model.cfg.warnings[i]) fail({"stimulus in an unspecified case: ", model.cfg.warnings[i]});
@@ -1149,8 +1327,8 @@ class ctc_env;
     $display("SUMMARY %s cycles=%0d events=%0d busy=%0d run=%0d words=%0d primitives=%0d reads=%0d",
              test_name, clock.cycle, events_checked, busy_events_seen, run_events_seen, words_checked,
              prims_checked, reads_checked);
-    $display("SUMMARY %s test pulses=%0d ignored=%0d nonzero sample words=%0d", test_name,
-             model.tp_fired, model.tp_ignored_cnt, tp_words_checked);
+    $display("SUMMARY %s test pulses=%0d ignored=%0d nonzero sample words=%0d open words=%0d", test_name,
+             model.tp_fired, model.tp_ignored_cnt, tp_words_checked, tp_open_words);
     $display("SUMMARY %s swaps=%0d histogram words=%0d fine increments=%0d three-bunch updates=%0d loose busy=%0d strobe errors=%0d",
              test_name, model.scan.swaps, hist_words_checked, model.scan.fine_total, model.scan.l1a_total,
              loose_checked, model.strobe_err_cnt);
@@ -1164,6 +1342,12 @@ class ctc_env;
       $display("SUMMARY %s frames=%0d lost=%0d lost at cap=%0d no slot=%0d at limit=%0d lost flags=%0d max frames held=%0d",
                test_name, frames_checked, model.frames_lost, model.lost_at_cap, model.lost_at_full,
                model.lost_at_limit, lost_flags_seen, model.max_frames_held);
+    if (model.drift.enables > 0)
+      $display("SUMMARY %s drift fired=%0d skipped=%0d/%0d/%0d voided=%0d samples=%0d rejected=%0d decisions=%0d moves up/down=%0d/%0d applied=%0d refused=%0d dropped=%0d commit meets=%0d drift reads=%0d",
+               test_name, model.drift.fired, model.drift.skipped_late, model.drift.skipped_busy,
+               model.drift.skipped_waiting, model.drift.voided, model.drift.samples, model.drift.rejected,
+               model.drift.decisions, model.drift.moves_up, model.drift.moves_dn, model.drift.applied,
+               model.drift.refused, model.drift.dropped, model.drift.commit_meets, drift_reads_checked);
     if (word_rate_check)
       $display("SUMMARY %s word rate: %0d cycles with a word due, %0d drops", test_name, word_rate_cycles,
                word_rate_drops);

@@ -36,10 +36,11 @@ class ctc_hit_gen;
   bit [39:0]      vec[];
   int             active_ch[$];
 
-  // Cable and flight time per channel, in bins (65 to 116 ns), and a
-  // shift of every arrival
+  // Cable and flight time per channel, in bins (65 to 116 ns), a shift of
+  // every arrival and a drift per board
   int             cable[];
   int             shift;
+  int             drift[16];
 
   // Knobs, in parts per million per crossing unless named otherwise
   int             noise_ppm;
@@ -68,6 +69,7 @@ class ctc_hit_gen;
     enable      = 1;
     // 65 to 116 ns in 0.624 ns bins
     foreach (cable[c]) cable[c] = $urandom_range(104, 186);
+    foreach (drift[b]) drift[b] = 0;
   endfunction
 
   function void add_pulse(int c, longint start, int width);
@@ -93,22 +95,27 @@ class ctc_hit_gen;
       if (s < 0) s = 0;
       if (s >= n_strips) s = n_strips - 1;
       c = l * n_strips + s;
-      add_shaped(c, 40 * g + cable[c] + shift + int'($urandom_range(0, jitter_bins)));
+      add_shaped(c, 40 * g + delay(c) + int'($urandom_range(0, jitter_bins)));
     end
     tracks++;
+  endfunction
+
+  // Arrival delay of channel c in bins
+  function int delay(int c);
+    return cable[c] + shift + drift[c / 16];
   endfunction
 
   // A test-pulse strobe high over bins start to end - 1 of board b reaches
   // every channel of the board through its own delay
   function void add_strobe(int b, longint start, longint stop);
     for (int c = 16 * b; c < 16 * b + 16 && c < n_ch; c++)
-      spans[c].add(start + cable[c] + shift, stop + cable[c] + shift);
+      spans[c].add(start + delay(c), stop + delay(c));
   endfunction
 
   // A pulse that the calibration of aligned_ch_cfg puts at bin 20 to 23 of
   // crossing g + k0
   function void add_aligned(int c, longint g, int width);
-    add_pulse(c, 40 * g + cable[c] + shift + int'($urandom_range(0, jitter_bins)), width);
+    add_pulse(c, 40 * g + delay(c) + int'($urandom_range(0, jitter_bins)), width);
   endfunction
 
   // A straight track of bunch g: every layer of the mask hit at the strip

@@ -36,4 +36,8 @@ interface ctc_tb_if (
   logic          cfg_flip_request;
   int            cfg_flip_target;
   int            cfg_flip_bit;
+
+  // Active copy A of the configuration vector and its width
+  logic [4095:0] cfg_copy_a;
+  int            cfg_copy_width;
 endinterface

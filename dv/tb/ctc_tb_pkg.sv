@@ -9,4 +9,6 @@ package ctc_tb_pkg;
   `include "ctc_i2c_master.svh"
   `include "ctc_env.svh"
   `include "ctc_tests.svh"
+  `include "ctc_tests_drift.svh"
+  `include "ctc_tests_target.svh"
 endpackage

@@ -83,10 +83,19 @@ class ctc_tests extends ctc_env;
       "stream_lost_clear": test_stream_lost_clear();
       "stream_bcr_short": test_stream_bcr_short();
       "stream_strobe_cut": test_stream_strobe_cut();
-      default: fail($sformatf("no test named %s", test_name));
+      default: begin
+        bit found;
+        run_more(test_name, found);
+        if (!found) fail($sformatf("no test named %s", test_name));
+      end
     endcase
     finish();
     $finish;
+  endtask
+
+  // Tests of later files, selected in their own classes
+  virtual task automatic run_more(string name, output bit found);
+    found = 0;
   endtask
 
   // Settings of the drawn knobs through fast-command writes
@@ -1511,8 +1520,7 @@ class ctc_tests extends ctc_env;
   task automatic test_cfg_upset();
     int width;
     max_cycles = 900_000;
-    // Configuration vector: 106 bits of globals, then 186 bits per board
-    width = 106 + 186 * n_boards;
+    width = vif.cfg_copy_width;
     if (!this.randomize()) fail("knob randomization failed");
     hits.enable = 0;
     calibrate(k0);

@@ -68,6 +68,9 @@ module tb_ctc #(
     end
   end
 
+  assign vif.cfg_copy_a = 4096'(dut.u_cfg.u_copy_a.copy_reg);
+  initial vif.cfg_copy_width = $bits(dut.u_cfg.u_copy_a.copy_reg);
+
   // The deskew, matcher, derandomizer and scan-monitor checkers assume a
   // crossing of ten cycles, which an irregular strobe breaks
   initial begin
@@ -81,7 +84,7 @@ module tb_ctc #(
 
   initial begin
     string    name;
-    ctc_tests test;
+    ctc_tests_target test;
     vif.samples    = '0;
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     test = new(vif, N_BOARDS, name);

@@ -320,7 +320,7 @@ module tb_model;
     cycle += 1000;
     idle(2);
     void'(model.read_register(A_VERSION, value));
-    check("version", value, 16'h0110);
+    check("version", value, 16'h0120);
     void'(model.read_register(A_STREAM_SLOTS, value));
     check("stream slots at reset", value, 8);
     void'(model.read_register(A_FRAME_NUM_LO, value));
@@ -428,8 +428,210 @@ module tb_model;
     check("frames released", value, model.frames_total + model.frames_lost);
     void'(model.read_register(A_STREAM_LOST_CNT, value));
     check("lost count", value, model.frames_lost);
-    void'(model.read_register(A_READOUT_STATUS, value));
+    idle(SLOT_QUIET / PHASES + 2);
+    check("READOUT_STATUS known once the slots are quiet", model.read_register(A_READOUT_STATUS, value), 1);
     check("sticky STREAM_LOST", value[2], 1);
+
+    // -----------------------------------------------------------------------
+    // Drift tracking, worked by hand from reset with four boards
+    // -----------------------------------------------------------------------
+    model.reset();
+    model.event_queue.delete();
+    cycle += 1000;
+    idle(2);
+
+    // Reset values and ranges of the settings
+    begin
+      bit [15:0] reset_values[8] = '{0, 3500, 1, 10, 0, 2, 1, 4};
+      for (int i = 0; i < 8; i++) begin
+        void'(model.read_register(A_DRIFT_EN + i, value));
+        check($sformatf("drift setting %0d at reset", i), value, reset_values[i]);
+      end
+    end
+    fc_write(A_GAP_BCID, 16'd100);          // clamped to 3444
+    void'(model.read_register(A_GAP_BCID, value));
+    check("gap bcid low clamp", value, 3444);
+    fc_write(A_GAP_BCID, 16'hFFFF);         // 4095, clamped to 3563
+    void'(model.read_register(A_GAP_BCID, value));
+    check("gap bcid high clamp", value, 3563);
+    fc_write(A_DRIFT_PERIOD, 16'd0);        // clamped to 1
+    fc_write(A_DRIFT_TARGET, 16'd40);       // refused
+    fc_write(A_DRIFT_AVG, 16'd7);           // clamped to 4
+    fc_write(A_DRIFT_THRESHOLD, 16'd0);     // clamped to 1
+    fc_write(A_DRIFT_CAPTURE, 16'h001F);    // 15
+    fc_write(A_DRIFT_XING, 16'h003F);       // 31
+    check("drift range errors", model.cfg.range_err_cnt, 6);
+    void'(model.read_register(A_DRIFT_TARGET, value));
+    check("target refused", value, 0);
+    void'(model.read_register(A_DRIFT_AVG, value));
+    check("average clamped", value, 4);
+    void'(model.read_register(A_DRIFT_CAPTURE, value));
+    check("capture masked", value, 15);
+    void'(model.read_register(A_DRIFT_XING, value));
+    check("crossing masked", value, 31);
+
+    // Board 0 pulsed at coarse 1, fine 5, width 4; D = 2, every sample
+    // decides, threshold 1, capture 4
+    fc_write(A_TP_BOARD_MASK, 16'h0001);
+    fc_write(A_TP_DELAY, 16'h0105);
+    fc_write(A_TP_WIDTH, 16'd4);
+    fc_write(A_GAP_BCID, 16'd3500);
+    fc_write(A_DRIFT_XING, 16'd2);
+    fc_write(A_DRIFT_AVG, 16'd0);
+    fc_write(A_DRIFT_CAPTURE, 16'd4);
+    fc_write(A_DRIFT_EN, 16'd1);
+    fc_write(A_CMD, 16'h0001);
+    crossing(1, cmd_frame(0, 1, 0));
+    crossing();
+    check("enabling boundary", model.bcid(model.xing), 0);
+    check("enabling commit", model.drift.enables, 1);
+    check("gap mask latched", model.drift.gap_mask, 16'h0001);
+
+    // Later TP settings leave the gap pulse alone. Their commit comes at
+    // the boundary of the first pulse's moves.
+    fc_write(A_TP_DELAY, 16'h0000);
+    fc_write(A_TP_WIDTH, 16'd9);
+    fc_write(A_CMD, 16'h0001);
+    while (model.bcid(model.xing) != 3499) crossing();
+    begin
+      longint g;
+      g = model.xing + 1;
+      crossing();
+      check("gap pulse fired", model.drift.sent_cnt, 1);
+      check("gap busy window", model.tp_busy_until, g + 10);
+      check("gap strobe start", model.tp_start[0][$], 40 * (g + 2) + 5);
+      check("gap strobe end", model.tp_end[0][$], 40 * (g + 2) + 9);
+      check("gap strobe word", model.tp_word(0, g + 2, 1), 4'b1110);
+      check("board 1 not pulsed", model.tp_start[1].size(), 0);
+
+      // Channel 0: e = +3. Channel 1: e = -1 in G+D-1 and +40 in G+D+1.
+      // Channel 2: e = +30 only. Channel 3: -3 and +3, the earlier counts.
+      // Channel 16 lies on a board outside the mask.
+      vec[1][39] = 1;
+      vec[3][37] = 1;
+      crossing();
+      vec[0][3]  = 1;
+      vec[2][30] = 1;
+      vec[3][3]  = 1;
+      vec[16][0] = 1;
+      crossing();
+      vec[1][0] = 1;
+      crossing();
+      idle(5);
+      check("samples", model.drift.samples, 3);
+      check("rejected", model.drift.rej_cnt, 3);
+      check("decisions", model.drift.decisions, 3);
+      check("move down on channel 0", model.drift.waiting_dn[0], 1);
+      check("move up on channel 1", model.drift.waiting_up[1], 1);
+      check("no move on channel 2", model.drift.waiting_up[2] | model.drift.waiting_dn[2], 0);
+      check("move up on channel 3", model.drift.waiting_up[3], 1);
+      check("moves waiting", model.drift.pending, 1);
+      check("ready 40 cycles after (G+D+5,0)", model.drift.ready_cycle, cycle - 10 * 2 + 40);
+
+      // Channel 3 is written, so its move is dropped and the commit gives
+      // it the software value
+      fc_write(A_CH_CFG + 3, 16'h0005);
+      while (model.bcid(model.xing) != 0) crossing();
+      check("commit at the moves' boundary", model.cfg.commit_cnt, 2);
+      check("move on the committed value", model.drift.commit_meets, 1);
+      check("refused at coarse 0", model.drift.refused_cnt, 1);
+      check("applied", model.drift.applied_cnt, 1);
+      check("dropped", model.drift.dropped_cnt, 1);
+      check("channel 1 active", model.cfg.at(model.xing).get(A_CH_CFG + 1), 16'h0001);
+      check("channel 1 shadow", model.cfg.shadow.get(A_CH_CFG + 1), 16'h0001);
+      check("channel 3 active", model.cfg.at(model.xing).get(A_CH_CFG + 3), 16'h0005);
+      check("channel 3 shadow", model.cfg.shadow.get(A_CH_CFG + 3), 16'h0005);
+      check("channel 0 active", model.cfg.at(model.xing).get(A_CH_CFG), 16'h0000);
+      void'(model.read_register(A_DRIFT_NET + 1, value));
+      check("net of channel 1", value, 16'h0001);
+      void'(model.read_register(A_DRIFT_STATUS, value));
+      check("MOVE_REFUSED", value, 1);
+      check("gap width kept", model.drift.gap_width, 4);
+    end
+
+    // A TP five crossings ahead keeps the generator busy through G
+    begin
+      bit [10:0] d;
+      d = '0;
+      d[FC_TP] = 1;
+      while (model.bcid(model.xing) != 3494) crossing();
+      crossing(1, ctc_frame_code::encode(d));
+      while (model.bcid(model.xing) != 3500) crossing();
+      check("skipped while busy", model.drift.skip_cnt, 1);
+      check("busy skip", model.drift.skipped_busy, 1);
+    end
+
+    // Too late for D: 3530 + 31 + 9 passes 3563. Channel 5 at coarse 2,
+    // fine 3 for the next pulse.
+    fc_write(A_GAP_BCID, 16'd3530);
+    fc_write(A_DRIFT_XING, 16'd31);
+    fc_write(A_CH_CFG + 5, 16'h0203);
+    fc_write(A_CMD, 16'h0001);
+    while (model.bcid(model.xing) != 3530) crossing();
+    check("skipped late", model.drift.skipped_late, 1);
+    check("sent before the limit", model.drift.sent_cnt, 1);
+
+    // At the limit: 3523 + 31 + 9 = 3563 fires. Channel 5 sees e = +4, so
+    // its move meets a commit of ROAD_WIDTH and lands on the committed value
+    fc_write(A_GAP_BCID, 16'd3523);
+    fc_write(A_CMD, 16'h0001);
+    while (model.bcid(model.xing) != 3523) crossing();
+    check("fired at the limit", model.drift.sent_cnt, 2);
+    fc_write(A_ROAD_WIDTH, 16'd2);
+    fc_write(A_CMD, 16'h0001);
+    while (model.bcid(model.xing) != 3523 + 28) crossing();
+    vec[5][1] = 1;
+    crossing();
+    while (model.bcid(model.xing) != 0) crossing();
+    check("move on a commit", model.drift.commit_meets, 2);
+    check("channel 5 moved down", model.cfg.at(model.xing).get(A_CH_CFG + 5), 16'h0202);
+    check("road width committed", model.cfg.at(model.xing).road_width(), 2);
+    void'(model.read_register(A_DRIFT_NET + 5, value));
+    check("net of channel 5", value, 16'hFFFF);
+
+    // A BCR boundary in G+6 voids the next pulse
+    while (model.bcid(model.xing) != 3523 + 4) crossing();
+    crossing(1, cmd_frame(0, 1, 0));
+    crossing();
+    check("BCR boundary", model.bcid(model.xing), 0);
+    idle(40);
+    check("void by boundary", model.drift.void_cnt, 1);
+
+    // Irregular strobes: G+D-21 voids, G+D-22 does not
+    while (model.bcid(model.xing) != 3523) crossing();
+    model.note_strobe_error(model.xing + 10);
+    idle(40);
+    check("void by strobe", model.drift.void_cnt, 2);
+    while (model.bcid(model.xing) != 3523) crossing();
+    model.note_strobe_error(model.xing + 9);
+    idle(40);
+    check("strobe before the window", model.drift.void_cnt, 2);
+    check("sent in all", model.drift.sent_cnt, 5);
+
+    // A gap crossing past 3538 could put hits after the gap, whatever D
+    fc_write(A_GAP_BCID, 16'd3539);
+    fc_write(A_DRIFT_XING, 16'd0);
+    fc_write(A_CMD, 16'h0001);
+    while (model.cfg.at(model.xing).gap_bcid() != 3539) crossing();
+    while (model.bcid(model.xing) != 3539) crossing();
+    check("skipped at the hit limit", model.drift.skipped_hit_limit, 1);
+    check("skips in all", model.drift.skip_cnt, 3);
+
+    // A clear leaves DRIFT_NET, an enabling commit clears it
+    fc_write(A_CMD, 16'h0008);
+    check("cleared sent count", model.drift.sent_cnt, 0);
+    check("cleared MOVE_REFUSED", model.drift.move_refused, 0);
+    check("net kept by the clear", model.drift.net[1], 1);
+    fc_write(A_DRIFT_EN, 16'd0);
+    fc_write(A_CMD, 16'h0001);
+    crossing(1, cmd_frame(0, 1, 0));
+    idle(20);
+    fc_write(A_DRIFT_EN, 16'd1);
+    fc_write(A_CMD, 16'h0001);
+    crossing(1, cmd_frame(0, 1, 0));
+    crossing();
+    check("second enabling commit", model.drift.enables, 2);
+    check("net cleared", model.drift.net[1], 0);
 
     foreach (model.warnings[i]) $error("model warning: %s", model.warnings[i]);
     foreach (model.cfg.warnings[i]) $error("model warning: %s", model.cfg.warnings[i]);

@@ -11,4 +11,5 @@ rtl/ctc_cfg_read.v
 rtl/ctc_cfg_i2c.v
 rtl/ctc_cfg.v
 dv/sva/ctc_cfg_sva.sv
+dv/sva/ctc_cfg_move_sva.sv
 dv/unit/cfg/tb_cfg.sv

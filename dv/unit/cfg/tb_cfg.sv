@@ -11,6 +11,8 @@ module tb_cfg;
   parameter bit SHORT = 1'b0;
 
   localparam N_CH = 16 * N_BOARDS;
+  // Register number of CH_CFG[0] in the shadow word vector
+  localparam int R_CH_CFG = 27 + N_BOARDS;
   localparam int DELAY_EDGE = `CTC_CDLY_EDGE;
   localparam int DELAY_DESKEW = `CTC_CDLY_DESKEW;
   localparam int DELAY_COINC = `CTC_CDLY_COINC;
@@ -19,7 +21,7 @@ module tb_cfg;
   localparam int DELAY_MAX_12 = DELAY_EDGE > DELAY_DESKEW ? DELAY_EDGE : DELAY_DESKEW;
   localparam int DELAY_MAX_34 = DELAY_COINC > DELAY_SCAN ? DELAY_COINC : DELAY_SCAN;
   localparam int DELAY_MAX = DELAY_MAX_12 > DELAY_MAX_34 ? DELAY_MAX_12 : DELAY_MAX_34;
-  localparam int WATCHDOG = 10_000_000;
+  localparam int WATCHDOG = 12_000_000;
   // Port cycles from the first cycle with SCL low at the low-byte acknowledge
   // to the cycle the I2C write completes
   localparam int I2C_WRITE_CYCLES = 7;
@@ -81,6 +83,18 @@ module tb_cfg;
   wire  [            3:0] hist_board;
   wire                    stream_en;
   wire  [            4:0] stream_slots;
+  wire                    drift_en;
+  wire  [           11:0] gap_bcid;
+  wire  [            7:0] drift_period;
+  wire  [            4:0] drift_xing;
+  wire  [            5:0] drift_target;
+  wire  [            2:0] drift_avg;
+  wire  [            3:0] drift_thr;
+  wire  [            3:0] drift_capture;
+  logic                   move_ready = 1'b0;
+  logic [       N_CH-1:0] move_up = '0;
+  logic [       N_CH-1:0] move_dn = '0;
+  wire                    move_take;
   wire                    swap;
   wire                    release_cmd;
   wire                    clear;
@@ -133,6 +147,18 @@ module tb_cfg;
       .o_hist_board    (hist_board),
       .o_stream_en     (stream_en),
       .o_stream_slots  (stream_slots),
+      .o_drift_en      (drift_en),
+      .o_gap_bcid      (gap_bcid),
+      .o_drift_period  (drift_period),
+      .o_drift_xing    (drift_xing),
+      .o_drift_target  (drift_target),
+      .o_drift_avg     (drift_avg),
+      .o_drift_thr     (drift_thr),
+      .o_drift_capture (drift_capture),
+      .i_move_ready    (move_ready),
+      .i_move_up       (move_up),
+      .i_move_dn       (move_dn),
+      .o_move_take     (move_take),
       .o_swap          (swap),
       .o_release       (release_cmd),
       .o_clear         (clear),
@@ -202,6 +228,22 @@ module tb_cfg;
   int unsigned        commits_refused;
   int unsigned        held_writes;
 
+  // Drift moves
+  bit                 m_written       [int];
+  int                 m_net           [int];
+  int unsigned        m_applied_cnt;
+  int unsigned        m_move_ref_cnt;
+  int unsigned        m_dropped_cnt;
+  bit                 m_move_ref_flag;
+  bit                 m_move_due;
+  bit          [N_CH-1:0] m_take_up;
+  bit          [N_CH-1:0] m_take_dn;
+  bit          [N_CH-1:0] m_take_drop;
+  int                 m_move_staged   [int];
+  int unsigned        moves_applied;
+  int unsigned        moves_refused;
+  int unsigned        moves_dropped;
+
   typedef struct {
     logic [15:0] addr;
     logic [15:0] data;
@@ -213,7 +255,7 @@ module tb_cfg;
   int     i2c_sent_cycle[$];
 
   function automatic bit is_static(input int addr);
-    return (addr >= 'h10 && addr <= 'h22) || (addr >= 'h30 && addr < 'h30 + N_BOARDS) ||
+    return (addr >= 'h10 && addr <= 'h2A) || (addr >= 'h30 && addr < 'h30 + N_BOARDS) ||
         (addr >= 'h100 && addr < 'h100 + N_CH);
   endfunction
 
@@ -230,6 +272,12 @@ module tb_cfg;
       'h1E: return 16'd1;
       'h1F: return 16'd16;
       'h22: return 16'd8;
+      'h24: return 16'd3500;
+      'h25: return 16'd1;
+      'h26: return 16'd10;
+      'h28: return 16'd2;
+      'h29: return 16'd1;
+      'h2A: return 16'd4;
       default: return 16'd0;
     endcase
   endfunction
@@ -319,6 +367,43 @@ module tb_cfg;
             range_err = 1;
           end
         end
+        'h23: value = {15'd0, data[0]};
+        'h24: begin
+          value = {4'd0, data[11:0]};
+          if (data[11:0] < 3444) value = 3444;
+          if (data[11:0] > 3563) value = 3563;
+          range_err = value != {4'd0, data[11:0]};
+        end
+        'h25: begin
+          value = {8'd0, data[7:0]};
+          if (data[7:0] == 0) begin
+            value = 1;
+            range_err = 1;
+          end
+        end
+        'h26: value = {11'd0, data[4:0]};
+        'h27: begin
+          value = {10'd0, data[5:0]};
+          if (data[5:0] > 39) begin
+            accept = 0;
+            range_err = 1;
+          end
+        end
+        'h28: begin
+          value = {13'd0, data[2:0]};
+          if (data[2:0] > 4) begin
+            value = 4;
+            range_err = 1;
+          end
+        end
+        'h29: begin
+          value = {12'd0, data[3:0]};
+          if (data[3:0] == 0) begin
+            value = 1;
+            range_err = 1;
+          end
+        end
+        'h2A: value = {12'd0, data[3:0]};
         default: accept = 0;
       endcase
     end
@@ -358,19 +443,23 @@ module tb_cfg;
   function automatic void shadow_field(input int position, output int addr, output int word_bit);
     int base;
     int index;
-    int offsets[19] = '{0, 6, 12, 16, 20, 24, 28, 37, 40, 43, 59, 67, 69, 74, 80, 88, 96, 100, 101};
-    int widths[19] = '{6, 6, 4, 4, 4, 4, 9, 3, 3, 16, 8, 2, 5, 6, 8, 8, 4, 1, 5};
-    int addrs[19] = '{'h10, 'h11, 'h12, 'h13, 'h14, 'h15, 'h16, 'h17, 'h17, 'h18, 'h19, 'h1A,
-                      'h1B, 'h1D, 'h1E, 'h1F, 'h20, 'h21, 'h22};
-    int shifts[19] = '{0, 0, 0, 0, 0, 0, 0, 0, 4, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
-    for (int field = 0; field < 19; field++) begin
+    int offsets[27] = '{0, 6, 12, 16, 20, 24, 28, 37, 40, 43, 59, 67, 69, 74, 80, 88, 96, 100, 101,
+                        106, 107, 119, 127, 132, 138, 141, 145};
+    int widths[27] = '{6, 6, 4, 4, 4, 4, 9, 3, 3, 16, 8, 2, 5, 6, 8, 8, 4, 1, 5,
+                       1, 12, 8, 5, 6, 3, 4, 4};
+    int addrs[27] = '{'h10, 'h11, 'h12, 'h13, 'h14, 'h15, 'h16, 'h17, 'h17, 'h18, 'h19, 'h1A,
+                      'h1B, 'h1D, 'h1E, 'h1F, 'h20, 'h21, 'h22,
+                      'h23, 'h24, 'h25, 'h26, 'h27, 'h28, 'h29, 'h2A};
+    int shifts[27] = '{0, 0, 0, 0, 0, 0, 0, 0, 4, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+                       0, 0, 0, 0, 0, 0, 0, 0};
+    for (int field = 0; field < 27; field++) begin
       if (position >= offsets[field] && position < offsets[field] + widths[field]) begin
         addr     = addrs[field];
         word_bit = shifts[field] + position - offsets[field];
         return;
       end
     end
-    base = 106;
+    base = 149;
     if (position < base + N_BOARDS) begin
       addr     = 'h1C;
       word_bit = position - base;
@@ -427,6 +516,14 @@ module tb_cfg;
       m_group_due[group]    = 0;
       m_group_staged[group] = 0;
     end
+    m_written.delete();
+    m_move_staged.delete();
+    for (int channel = 0; channel < N_CH; channel++) m_net[channel] = 0;
+    m_applied_cnt   = 0;
+    m_move_ref_cnt  = 0;
+    m_dropped_cnt   = 0;
+    m_move_ref_flag = 0;
+    m_move_due      = 0;
     m_held.delete();
     i2c_sent.delete();
     i2c_sent_cycle.delete();
@@ -450,6 +547,7 @@ module tb_cfg;
       legalize(write.addr, write.data, accept, range_err, value);
       if (accept) begin
         m_shadow[write.addr] = value;
+        if (write.addr >= 'h100) m_written[write.addr] = 1;
         if (m_parity_bad.exists(write.addr)) m_parity_bad.delete(write.addr);
       end
       if (range_err) begin
@@ -493,6 +591,14 @@ module tb_cfg;
     if (addr[15]) return is_static(offset) ? m_active[offset] : 16'd0;
     if (addr < 16) return status_word(addr);
     if (addr < 'h200) return is_static(addr) ? m_shadow[addr] : 16'd0;
+    if (addr == `CTC_A_DRIFT_STATUS) return {15'd0, m_move_ref_flag};
+    if (addr == `CTC_A_MOVE_APPL_CNT) return m_applied_cnt;
+    if (addr == `CTC_A_MOVE_REF_CNT) return m_move_ref_cnt;
+    if (addr == `CTC_A_MOVE_DROP_CNT) return m_dropped_cnt;
+    if (addr >= `CTC_A_DRIFT_NET && addr < `CTC_A_DRIFT_NET + 'h100) begin
+      offset = addr - `CTC_A_DRIFT_NET;
+      return (offset < N_CH) ? 16'(m_net[offset]) : 16'd0;
+    end
     return remote_answers(addr) ? remote_value(addr) : 16'd0;
   endfunction
 
@@ -559,6 +665,51 @@ module tb_cfg;
     check16("HIST_BOARD", {12'd0, hist_board}, m_active['h20]);
     check16("STREAM_EN", {15'd0, stream_en}, m_active['h21]);
     check16("STREAM_SLOTS", {11'd0, stream_slots}, m_active['h22]);
+    check16("DRIFT_EN", {15'd0, drift_en}, m_active['h23]);
+    check16("GAP_BCID", {4'd0, gap_bcid}, m_active['h24]);
+    check16("DRIFT_PERIOD", {8'd0, drift_period}, m_active['h25]);
+    check16("DRIFT_XING", {11'd0, drift_xing}, m_active['h26]);
+    check16("DRIFT_TARGET", {10'd0, drift_target}, m_active['h27]);
+    check16("DRIFT_AVG", {13'd0, drift_avg}, m_active['h28]);
+    check16("DRIFT_THRESHOLD", {12'd0, drift_thr}, m_active['h29]);
+    check16("DRIFT_CAPTURE", {12'd0, drift_capture}, m_active['h2A]);
+  endtask
+
+  // Moves taken in the previous cycle, on the offsets the deskew group loads
+  // in this one
+  task automatic model_moves();
+    bit deskew_now;
+    deskew_now = m_group_staged[G_DESKEW];
+    for (int channel = 0; channel < N_CH; channel++) begin
+      int          addr;
+      logic [15:0] base;
+      int          bin;
+      bit          up;
+      addr = 'h100 + channel;
+      if (!(m_take_up[channel] || m_take_dn[channel])) continue;
+      if (m_take_drop[channel]) begin
+        m_dropped_cnt = saturate(m_dropped_cnt + 1);
+        moves_dropped++;
+        continue;
+      end
+      up   = m_take_up[channel];
+      base = deskew_now ? m_shadow[addr] : m_active[addr];
+      // Offsets as one bin count, 40 bins a crossing
+      bin  = 40 * base[11:8] + base[5:0] + (up ? 1 : -1);
+      if (bin < 0 || bin > 40 * 16 - 1) begin
+        m_move_ref_cnt  = saturate(m_move_ref_cnt + 1);
+        m_move_ref_flag = 1;
+        moves_refused++;
+        continue;
+      end
+      m_shadow[addr] = {base[15], 3'd0, 4'(bin / 40), 2'd0, 6'(bin % 40)};
+      if (m_parity_bad.exists(addr)) m_parity_bad.delete(addr);
+      m_move_staged[addr] = m_shadow[addr];
+      m_applied_cnt = saturate(m_applied_cnt + 1);
+      moves_applied++;
+      if (up && m_net[channel] < 127) m_net[channel]++;
+      if (!up && m_net[channel] > -128) m_net[channel]--;
+    end
   endtask
 
   always @(negedge clk) begin
@@ -569,6 +720,8 @@ module tb_cfg;
     end else begin
       bit     take;
       bit     hold;
+      bit     move_now;
+      bit     apply_now;
       write_t write;
       write_t i2c_write;
       write_t fc_write;
@@ -588,6 +741,11 @@ module tb_cfg;
           m_group_staged[group] = 0;
         end
       end
+      // Moved offsets of the previous cycle, over any group load
+      foreach (m_move_staged[addr]) begin
+        m_active[addr] = (m_active[addr] & ~16'h0F3F) | (16'(m_move_staged[addr]) & 16'h0F3F);
+      end
+      m_move_staged.delete();
       if (m_switching && cycle > m_take_cycle + DELAY_MAX) m_switching = 0;
 
       compare_outputs();
@@ -615,12 +773,32 @@ module tb_cfg;
         m_refused_flag = 0;
         m_load_err_cnt  = 0;
         m_load_err_flag = 0;
+        m_applied_cnt   = 0;
+        m_move_ref_cnt  = 0;
+        m_dropped_cnt   = 0;
+        m_move_ref_flag = 0;
         clear_pending  = 0;
+      end
+
+      // Moves are taken with the written bits before the commit clears them
+      move_now = dut.i_run && dut.i_orbit && move_ready;
+      checks++;
+      if (move_take !== move_now) fail($sformatf("move take %b expected %b", move_take, move_now));
+      apply_now = m_move_due;
+      m_move_due = 0;
+      if (move_now) begin
+        m_move_due = 1;
+        m_take_up  = move_up;
+        m_take_dn  = move_dn;
+        for (int channel = 0; channel < N_CH; channel++) begin
+          m_take_drop[channel] = (move_up[channel] || move_dn[channel]) &&
+              (m_written.exists('h100 + channel) || m_parity_bad.exists('h100 + channel));
+        end
       end
 
       // Boundary decision on the request state before this cycle's writes
       take = dut.i_run && dut.i_orbit && m_armed && !m_switching;
-      hold = m_switching;
+      hold = m_switching || move_now;
       if (take) begin
         m_armed = 0;
         if (m_parity_bad.size() > 0) begin
@@ -630,6 +808,9 @@ module tb_cfg;
         end else begin
           m_commit_cnt   = saturate(m_commit_cnt + 1);
           m_refused_flag = 0;
+          if (m_shadow['h23][0] && !m_active['h23][0]) begin
+            for (int channel = 0; channel < N_CH; channel++) m_net[channel] = 0;
+          end
           m_take_cycle   = cycle;
           m_switching    = DELAY_MAX > 0;
           hold           = 1;
@@ -657,10 +838,14 @@ module tb_cfg;
               if (mask != 0) m_staged[addr] = m_shadow[addr];
             end
             m_group_staged[group] = 1;
+            // Channels count as written until a deskew group loads
+            if (group == G_DESKEW) m_written.delete();
           end
           m_group_due[group] = 0;
         end
       end
+
+      if (apply_now) model_moves();
 
       // Writes of this cycle
       have_i2c = 0;
@@ -743,6 +928,27 @@ module tb_cfg;
   end
 
   // ---------------------------------------------------------------------------
+  // Drift tracker
+  // ---------------------------------------------------------------------------
+  // Moves stay offered until taken, and are cleared in the cycle after
+  always @(posedge clk) begin
+    if (!rst_n || move_take) begin
+      move_ready <= 1'b0;
+      move_up    <= '0;
+      move_dn    <= '0;
+    end
+  end
+
+  // Up and down on one channel never come together
+  task automatic offer_moves(input logic [N_CH-1:0] up, input logic [N_CH-1:0] dn);
+    @(posedge clk);
+    #1;
+    move_ready = 1'b1;
+    move_up    = up;
+    move_dn    = dn & ~up;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Remote units on the read bus
   // ---------------------------------------------------------------------------
   int          remote_wait;
@@ -760,7 +966,10 @@ module tb_cfg;
       reg_rdata <= 16'd0;
       if (reg_rd) begin
         remote_reads++;
-        if (reg_addr < 'h200 || reg_addr[15]) fail($sformatf("bus read of local 0x%04h", reg_addr));
+        if (reg_addr < 'h200 || reg_addr[15] || reg_addr == `CTC_A_DRIFT_STATUS ||
+            (reg_addr >= `CTC_A_MOVE_APPL_CNT && reg_addr <= `CTC_A_MOVE_DROP_CNT) ||
+            reg_addr[15:8] == 8'h03)
+          fail($sformatf("bus read of local 0x%04h", reg_addr));
         if (remote_answers(reg_addr)) begin
           int latency;
           latency = $urandom_range(1, `CTC_REG_TIMEOUT - 1);
@@ -1333,6 +1542,8 @@ module tb_cfg;
     $display("tb_cfg: cycle %0d: register read bus", cycle);
     read_check('h0200, 12);
     read_check('h0400, 4);
+    read_check('h023E, 12);
+    read_check('h0300 + N_CH - 2, 4);
     read_check('h1000, 3);
     read_check('h7FFE, 2);
     read_check('h4123, 5);
@@ -1358,7 +1569,13 @@ module tb_cfg;
         16'h0107,
         16'h0060,
         16'd480,
-        16'd16
+        16'd16,
+        16'd3443,
+        16'd3444,
+        16'd3563,
+        16'd3564,
+        16'h0005,
+        16'h0004
     };
     foreach (patterns[pattern]) begin
       foreach (static_addrs[index]) begin
@@ -1739,6 +1956,264 @@ module tb_cfg;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Drift moves
+  // ---------------------------------------------------------------------------
+  function automatic logic [N_CH-1:0] channels(input int list[$]);
+    logic [N_CH-1:0] bits;
+    bits = '0;
+    foreach (list[index]) bits[list[index]] = 1'b1;
+    return bits;
+  endfunction
+
+  function automatic logic [15:0] offsets(input int coarse, input int fine, input bit mask = 0);
+    return {mask, 3'd0, 4'(coarse), 2'd0, 6'(fine)};
+  endfunction
+
+  // Boundary followed by enough idle cycles for the counters and the groups
+  task automatic move_boundary();
+    boundary();
+    idle(DELAY_MAX + 10);
+  endtask
+
+  task automatic commit_boundary();
+    fc_write(`CTC_A_CMD, 16'h0001);
+    move_boundary();
+  endtask
+
+  // Counters and a few DRIFT_NET words over I2C, every channel's shadow word
+  // and net count directly, as register reads take thousands of cycles
+  task automatic check_moves();
+    read_check(`CTC_A_DRIFT_STATUS, 1);
+    read_check(`CTC_A_MOVE_APPL_CNT, 3);
+    read_check('h0300 + $urandom_range(0, 27), 2);
+    for (int channel = 0; channel < N_CH; channel++) begin
+      checks++;
+      if (dut.u_regs.o_shadow_words[16*(R_CH_CFG+channel)+:16] !== m_shadow['h100+channel])
+        fail($sformatf("CH_CFG[%0d] shadow 0x%04h expected 0x%04h", channel,
+                       dut.u_regs.o_shadow_words[16*(R_CH_CFG+channel)+:16],
+                       m_shadow['h100+channel]));
+      checks++;
+      if (dut.net_reg[8*channel+:8] !== 8'(m_net[channel]))
+        fail($sformatf("DRIFT_NET[%0d] %0d expected %0d", channel,
+                       $signed(dut.net_reg[8*channel+:8]), m_net[channel]));
+    end
+  endtask
+
+  // Inverts one bit of one copy in the current cycle
+  task automatic upset_now(input int which, input int position);
+    case (which)
+      0: dut.u_copy_a.copy_reg[position] = !dut.u_copy_a.copy_reg[position];
+      1: dut.u_copy_b.copy_reg[position] = !dut.u_copy_b.copy_reg[position];
+      default: dut.u_copy_c.copy_reg[position] = !dut.u_copy_c.copy_reg[position];
+    endcase
+    m_scrub_cnt = saturate(m_scrub_cnt + 1);
+  endtask
+
+  task automatic scenario_moves();
+    int          start_applied;
+    logic [15:0] words[$];
+    $display("tb_cfg: cycle %0d: drift moves, wraps and coarse limits", cycle);
+    start_applied = moves_applied;
+
+    // Channel offsets and an enabling commit
+    fc_write('h100, offsets(3, 39));
+    fc_write('h101, offsets(5, 0, 1));
+    fc_write('h102, offsets(15, 39));
+    fc_write('h103, offsets(0, 0, 1));
+    fc_write('h104, offsets(7, 20, 1));
+    fc_write('h105, offsets(2, 10));
+    fc_write('h109, offsets(0, 0));
+    fc_write('h10A, offsets(15, 39));
+    fc_write(`CTC_A_DRIFT_EN, 16'h0001);
+    commit_boundary();
+
+    // Moves at a boundary without a commit: wraps at fine 39 and 0, refusals
+    // at coarse 15 and 0
+    offer_moves(channels('{0, 2, 4}), channels('{1, 3, 5}));
+    idle(3);
+    move_boundary();
+    check_moves();
+    checks++;
+    if (!m_move_ref_flag || m_move_ref_cnt != 2) fail("coarse limits not refused");
+
+    // Moves at a boundary with a commit: the written channel keeps the
+    // software value, the others move from the committed value
+    fc_write('h106, offsets(4, 4));
+    fc_write('h107, offsets(1, 1));
+    fc_write(`CTC_A_CMD, 16'h0001);
+    fc_write('h106, offsets(6, 6));
+    fc_write(`CTC_A_PHASE, 16'd12);
+    offer_moves(channels('{4, 6}), channels('{7}));
+    move_boundary();
+    check_moves();
+
+    // A written channel drops its moves until a commit is accepted
+    fc_write('h108, offsets(9, 9));
+    for (int round = 0; round < 2; round++) begin
+      offer_moves(channels('{8}), '0);
+      move_boundary();
+    end
+    checks++;
+    if (m_dropped_cnt < 3) fail("moves on written channels not dropped");
+    commit_boundary();
+    offer_moves(channels('{8}), '0);
+    move_boundary();
+    check_moves();
+
+    // DRIFT_NET saturates at both ends
+    for (int round = 0; round < 131; round++) begin
+      offer_moves(channels('{9}), channels('{10}));
+      boundary();
+      idle(6);
+    end
+    idle(DELAY_MAX);
+    read_check('h0309, 2);
+    checks++;
+    if (m_net[9] != 127 || m_net[10] != -128) fail("DRIFT_NET not saturated");
+
+    // A commit that keeps DRIFT_EN at 1 leaves DRIFT_NET alone
+    fc_write('h110, offsets(1, 2));
+    offer_moves(channels('{5}), '0);
+    commit_boundary();
+    read_check('h0309, 2);
+
+    // Disabling, then an enabling commit that clears DRIFT_NET before its own
+    // boundary's moves
+    fc_write(`CTC_A_DRIFT_EN, 16'h0000);
+    commit_boundary();
+    read_check('h0309, 2);
+    fc_write(`CTC_A_DRIFT_EN, 16'h0001);
+    fc_write(`CTC_A_CMD, 16'h0001);
+    offer_moves(channels('{10}), channels('{9}));
+    move_boundary();
+    read_check('h0300, 16);
+    checks++;
+    if (m_net[9] != -1 || m_net[10] != 1 || m_net[5] != 0) fail("DRIFT_NET not cleared by the enable");
+
+    // Every channel moves at each boundary, up and down in turn, until the
+    // applied count saturates
+    for (int round = 0; round < 65536 / N_CH + 4; round++) begin
+      if (round % 2 == 0) offer_moves('1, '0);
+      else offer_moves('0, '1);
+      boundary();
+      idle(4);
+    end
+    idle(DELAY_MAX);
+    read_check(`CTC_A_MOVE_APPL_CNT, 3);
+    checks++;
+    if (m_applied_cnt != 16'hFFFF) fail("MOVE_APPLIED_CNT not saturated");
+
+    // CMD.CLEAR clears the counters and the flag, not DRIFT_NET
+    fc_write(`CTC_A_CMD, 16'h0008);
+    idle(5);
+    check_moves();
+    offer_moves(channels('{2}), '0);
+    move_boundary();
+    check_moves();
+
+    // A copy upset in the cycle that takes the moves and in the one that
+    // applies them
+    for (int round = 0; round < 6; round++) begin
+      int channel;
+      int position;
+      channel  = 11 + round % 3;
+      position = shadow_position('h100 + channel, $urandom_range(0, 1) ? 8 : 0);
+      offer_moves(channels('{channel}), channels('{channel + 3}));
+      @(posedge clk);
+      #1;
+      orbit = 1'b1;
+      if (round < 3) upset_now(round, position);
+      @(posedge clk);
+      #1;
+      orbit = 1'b0;
+      if (round >= 3) upset_now(round - 3, position);
+      @(posedge clk);
+      #2;
+      checks++;
+      if (dut.u_copy_a.copy_reg !== dut.u_copy_b.copy_reg ||
+          dut.u_copy_b.copy_reg !== dut.u_copy_c.copy_reg)
+        fail("copies differ after a move with an upset");
+      idle(DELAY_MAX + 10);
+    end
+    check_status();
+
+    // Writes landing next to a boundary with moves, with and without a
+    // commit: a write at (B, 0) drops the move, later ones come after it
+    for (int offset = -2; offset <= 3; offset++) begin
+      for (int with_commit = 0; with_commit < 2; with_commit++) begin
+        int channel;
+        channel = 16 + (offset + 2) * 2 + with_commit;
+        if (with_commit) fc_write(`CTC_A_CMD, 16'h0001);
+        offer_moves(channels('{channel}), '0);
+        idle(3);
+        fc_around_boundary(offset, 16'h100 + 16'(channel), offsets(2, 30 + offset));
+        idle(DELAY_MAX + 5);
+      end
+    end
+    commit_boundary();
+    check_moves();
+
+    // A deskew group that failed its check leaves the written channel's
+    // moves dropped at later boundaries, with or without a commit, until a
+    // deskew group loads
+    for (int with_commit = 0; with_commit < 2; with_commit++) begin
+      int          channel;
+      logic [15:0] mended;
+      channel = 30 + with_commit;
+      fc_write(16'h100 + 16'(channel), offsets((m_active['h100+channel][11:8] + 3) % 15, 20));
+      fc_write(`CTC_A_CMD, 16'h0001);
+      idle(5);
+      @(posedge clk);
+      #1;
+      orbit = 1'b1;
+      @(posedge clk);
+      #1;
+      orbit = 1'b0;
+      flip_shadow(shadow_position(`CTC_A_PHASE, 0), 1);
+      idle(DELAY_MAX + 10);
+      mended = m_shadow[`CTC_A_PHASE];
+      mended[0] = !mended[0];
+      fc_write(`CTC_A_PHASE, mended);
+      if (with_commit) fc_write(`CTC_A_CMD, 16'h0001);
+      offer_moves(channels('{channel}), '0);
+      move_boundary();
+    end
+    check_moves();
+
+    // Moves at a boundary whose commit is refused apply on the voted values,
+    // but for a channel whose shadow fails its parity check, whose upset stays
+    flip_shadow(shadow_position('h111, 3));
+    flip_shadow(shadow_position(`CTC_A_SKEW_A, 1));
+    fc_write(`CTC_A_CMD, 16'h0001);
+    offer_moves(channels('{17}), channels('{16}));
+    move_boundary();
+    check_status();
+    check_moves();
+    fc_write(`CTC_A_CMD, 16'h0001);
+    offer_moves(channels('{17}), '0);
+    flip_shadow(shadow_position(`CTC_A_SKEW_A, 1));
+    move_boundary();
+    check_status();
+    flip_shadow(shadow_position('h111, 3));
+    offer_moves(channels('{17}), '0);
+    commit_boundary();
+    check_status();
+    check_moves();
+
+    // Moves offered while reset is applied are dropped
+    offer_moves(channels('{0}), '0);
+    apply_reset(2);
+    move_boundary();
+    check_moves();
+    read_check(`CTC_A_DRIFT_EN, 8);
+
+    checks++;
+    if (moves_applied - start_applied < 250 || moves_refused < 2 || moves_dropped < 5)
+      fail($sformatf("too few moves: %0d applied, %0d refused, %0d dropped",
+                     moves_applied - start_applied, moves_refused, moves_dropped));
+  endtask
+
   // Random traffic from every source, with exact output checks each cycle
   task automatic scenario_traffic();
     int stop_cycle;
@@ -1761,6 +2236,15 @@ module tb_cfg;
           0: fc_write(`CTC_A_CMD, 16'h0001);
           1: upset_copy();
           2: boundary();
+          3: if (!move_ready) begin
+            logic [N_CH-1:0] up;
+            logic [N_CH-1:0] dn;
+            for (int channel = 0; channel < N_CH; channel++) begin
+              up[channel] = $urandom_range(0, 3) == 0;
+              dn[channel] = !up[channel] && $urandom_range(0, 3) == 0;
+            end
+            offer_moves(up, dn);
+          end
           default: fc_write(16'(random_static()), random_value(0));
         endcase
         idle($urandom_range(80, 200));
@@ -1776,7 +2260,7 @@ module tb_cfg;
   initial begin
     int seed;
     $display("TEST STARTED tb_cfg");
-    for (int addr = 'h10; addr <= 'h22; addr++) static_addrs.push_back(addr);
+    for (int addr = 'h10; addr <= 'h2A; addr++) static_addrs.push_back(addr);
     for (int board = 0; board < N_BOARDS; board++) static_addrs.push_back('h30 + board);
     for (int channel = 0; channel < N_CH; channel++) static_addrs.push_back('h100 + channel);
     foreach (group_delay[group]) group_delay[group] = 0;
@@ -1794,6 +2278,8 @@ module tb_cfg;
     scenario_first_cycle();
     read_check('h18, 1);
     read_check('h1D, 2);
+    read_check('h23, 8);
+    read_check('h8023, 8);
 
     if (!SHORT) begin
       scenario_basic();
@@ -1810,6 +2296,7 @@ module tb_cfg;
     scenario_upsets();
     scenario_commands();
     scenario_stream();
+    scenario_moves();
     if (!SHORT) scenario_reset_mid_transfer();
     scenario_reset_bus();
     scenario_traffic();
@@ -1843,6 +2330,8 @@ module tb_cfg;
     $display("tb_cfg: %0d glitches", glitches);
     $display("tb_cfg: %0d checks, %0d commits, %0d refused, %0d held writes, %0d bus reads",
              checks, commits_taken, commits_refused, held_writes, remote_reads);
+    $display("tb_cfg: %0d moves applied, %0d refused, %0d dropped", moves_applied, moves_refused,
+             moves_dropped);
     if (errors == 0) $display("TEST PASSED tb_cfg");
     else $display("TEST FAILED tb_cfg: %0d errors", errors);
     $finish;

@@ -88,6 +88,7 @@ module tb_timing;
   wire  [15:0] wr_data;
   wire         reg_ack;
   wire  [15:0] reg_rdata;
+  wire         strobe_err;
 
   always #5 clk = ~clk;
 
@@ -111,6 +112,7 @@ module tb_timing;
       .o_xing      (xing),
       .o_bcid      (bcid),
       .o_orbit     (orbit),
+      .o_strobe_err(strobe_err),
       .i_hist_xing (hist_xing),
       .o_hist_bcid (hist_bcid),
       .m_l1a_valid (l1a_valid),
@@ -155,6 +157,8 @@ module tb_timing;
   int     n_dbe = 0;
   int     n_write_err = 0;
   int     n_strobe_err = 0;
+  int     n_strobe_missing = 0;
+  int     n_strobe_wrong = 0;
   int     max_queue = 0;
   int     n_str = 0;
   int     n_str_len           [    5];
@@ -244,6 +248,8 @@ module tb_timing;
   bit            m_flag_write;
   bit            m_flag_orbit;
   bit            m_flag_strobe;
+  bit            m_strobe_err;
+  bit            m_strobe_wrong;
 
   // Frame of the current crossing, decoded in phase 0 and stamped in phase 2
   bit            m_cmd_pending;
@@ -332,6 +338,7 @@ module tb_timing;
     m_flag_write  = 1'b0;
     m_flag_orbit  = 1'b0;
     m_flag_strobe = 1'b0;
+    m_strobe_err  = 1'b0;
     m_cmd_pending = 1'b0;
     m_wr_active   = 1'b0;
     m_wr_count    = 0;
@@ -546,7 +553,8 @@ module tb_timing;
   // Time base of one port cycle, section 2
   function automatic void model_cycle();
     bit new_crossing = 1'b0;
-    m_orbit = 1'b0;
+    m_orbit      = 1'b0;
+    m_strobe_err = 1'b0;
     if (!m_run) begin
       if (bc_strobe) begin
         m_run        = 1'b1;
@@ -560,6 +568,8 @@ module tb_timing;
       if (bc_strobe != last) begin
         m_cnt_strobe  = sat_inc(m_cnt_strobe);
         m_flag_strobe = 1'b1;
+        m_strobe_err   = 1'b1;
+        m_strobe_wrong = bc_strobe;
         n_strobe_err++;
       end
       if (bc_strobe || last) begin
@@ -659,6 +669,14 @@ module tb_timing;
     checks++;
     if (run !== m_run) fail($sformatf("o_run %b expected %b", run, m_run));
     if (orbit !== m_orbit) fail($sformatf("o_orbit %b expected %b", orbit, m_orbit));
+
+    // Irregular strobe, flagged with phase 0 of the crossing it starts
+    if (strobe_err !== m_strobe_err) begin
+      fail($sformatf("o_strobe_err %b expected %b", strobe_err, m_strobe_err));
+    end else if (m_strobe_err) begin
+      if (m_strobe_wrong) n_strobe_wrong++;
+      else n_strobe_missing++;
+    end
     if (m_run) begin
       if (phase !== 4'(m_phase)) fail($sformatf("o_phase %0d expected %0d", phase, m_phase));
       if (xing !== 16'(m_xing)) fail($sformatf("o_xing %0d expected %0d", xing, 16'(m_xing)));
@@ -1524,6 +1542,8 @@ module tb_timing;
     $display("tb_timing %s: write_err=%0d orbit_err=%0d bcr_at_3563=%0d strobe_err=%0d", test_name,
              n_write_err, n_orbit_err, n_bcr_in_step, n_strobe_err);
     $display("tb_timing %s: resets=%0d max_queue=%0d", test_name, n_resets, max_queue);
+    $display("tb_timing %s: strobe flags missing=%0d wrong phase=%0d", test_name,
+             n_strobe_missing, n_strobe_wrong);
     $display("tb_timing %s: stream requests=%0d len1..4=%0d %0d %0d %0d high=%0d zero=%0d",
              test_name, n_str, n_str_len[1], n_str_len[2], n_str_len[3], n_str_len[4], n_str_high,
              n_str_zero);
@@ -1544,7 +1564,7 @@ module tb_timing;
       "bunch": return n_orbit_err >= 8 && n_bcr_in_step >= 2 && n_releases[T_BCR] >= 15;
       "evcnt": return n_releases[T_ECR] >= 3 && n_releases[T_L1A] >= 100;
       "delays": return n_releases[T_L1A] >= 1500 && max_queue >= 15;
-      "strobe": return n_strobe_err >= 65535;
+      "strobe": return n_strobe_err >= 65535 && n_strobe_missing >= 4 && n_strobe_wrong >= 4;
       "reset": return n_resets >= 25 && n_writes >= 20;
       "regs": return n_reads_foreign >= 6 && n_reads >= 30;
       "saturate":
@@ -1554,7 +1574,8 @@ module tb_timing;
       return n_str_len[1] >= 65000 && n_str_len[2] >= 20 && n_str_len[3] >= 20 &&
           n_str_high >= 400 && n_orbit_err >= 200;
       "stream_enable": return n_str_starts >= 8 && n_str_stops >= 8 && n_str >= 200;
-      "stream_strobe": return n_strobe_err >= 4000 && n_str >= 1200;
+      "stream_strobe":
+      return n_strobe_err >= 4000 && n_str >= 1200 && n_strobe_missing >= 4 && n_strobe_wrong >= 4;
       "stream_reset": return n_resets >= 24 && n_str_zero >= 12 && n_str >= 120;
       default: return n_releases[T_L1A] >= 1000 && n_writes >= 100 && n_resets >= 2;
     endcase

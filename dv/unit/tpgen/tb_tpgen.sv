@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_tpgen.sv : pulse timing, burst and status test of ctc_tpgen
+// tb_tpgen.sv : pulse, burst, gap pulse and status test of ctc_tpgen
 // =============================================================================
 `include "ctc_defs.vh"
 
@@ -11,7 +11,16 @@ module tb_tpgen #(
   localparam BINS = `CTC_BINS;
   localparam PHASES = `CTC_PHASES;
   localparam BUSY_XINGS = `CTC_TP_BUSY_XINGS;
-  localparam WATCHDOG_CYCLES = 400000;
+  localparam WATCHDOG_CYCLES = 900000;
+  localparam BCID_LAST = 3563;
+  localparam GAP_BCID_MIN = 3444;
+  localparam DRIFT_PROC = `CTC_DRIFT_PROC;
+  localparam GAP_HIT_XINGS = 1 + 7 + 15 + 2;
+
+  // The testbench jumps the bunch counter from SHORT_FROM to SHORT_TO, so
+  // that an orbit lasts about 150 crossings and many gap pulses fit in.
+  localparam SHORT_FROM = 3;
+  localparam SHORT_TO = 3420;
 
   // ---------------------------------------------------------------------------
   // Clock and device under test
@@ -34,6 +43,15 @@ module tb_tpgen #(
   logic [          15:0] reg_addr;
   logic                  reg_ack;
   logic [          15:0] reg_rdata;
+  logic [          11:0] bcid;
+  logic                  orbit;
+  logic                  drift_en;
+  logic [          11:0] gap_bcid;
+  logic [           7:0] drift_period;
+  logic [           4:0] drift_xing;
+  logic                  moves_waiting;
+  logic                  gap_fire;
+  logic [  N_BOARDS-1:0] gap_mask;
 
   always #5 clk = ~clk;
 
@@ -46,6 +64,15 @@ module tb_tpgen #(
       .i_phase        (phase),
       .i_tp           (tp),
       .i_cal          (cal),
+      .i_bcid         (bcid),
+      .i_orbit        (orbit),
+      .i_drift_en     (drift_en),
+      .i_gap_bcid     (gap_bcid),
+      .i_drift_period (drift_period),
+      .i_drift_xing   (drift_xing),
+      .i_moves_waiting(moves_waiting),
+      .o_gap_fire     (gap_fire),
+      .o_gap_mask     (gap_mask),
       .i_tp_board_mask(board_mask),
       .i_tp_fine      (fine),
       .i_tp_coarse    (coarse),
@@ -80,6 +107,21 @@ module tb_tpgen #(
   int                    word_span_seen = 0;
   int                    xing_span_seen = 0;
   logic [4*N_BOARDS-1:0] last_expected;
+  int                    gap_fired_seen = 0;
+  int                    gap_late_seen = 0;
+  int                    gap_hits_seen = 0;
+  int                    gap_both_seen = 0;
+  int                    gap_edge_fired = 0;
+  longint                skip_cycle = -10;
+  int                    skip_at_reads = 0;
+  int                    skip_after_reads = 0;
+  int                    gap_busy_seen = 0;
+  int                    gap_moves_seen = 0;
+  int                    gap_ignored_seen = 0;
+  int                    gap_period_seen = 0;
+  int                    gap_reads = 0;
+  int                    enables = 0;
+  int                    upsets = 0;
 
   // ---------------------------------------------------------------------------
   // Reference model (interface specification, test pulses)
@@ -98,12 +140,26 @@ module tb_tpgen #(
   int        ignored_count = 0;
   bit        ignored_flag = 1'b0;
 
+  // Gap pulses (interface specification, drift tracking, gap pulses)
+  logic [  N_BOARDS-1:0] gap_mask_model = '0;
+  logic [6*N_BOARDS-1:0] gap_fine_model = '0;
+  logic [3*N_BOARDS-1:0] gap_coarse_model = '0;
+  logic [           5:0] gap_width_model = '0;
+  bit                    drift_en_seen = 1'b0;
+  bit                    orbit_seen = 1'b0;
+  int                    orbit_count = 0;
+  int                    gap_sent_count = 0;
+  int                    gap_skip_count = 0;
+  bit                    gap_expected;
+  bit                    gap_in_xing = 1'b0;
+
   // Release of crossing r with the settings presented in the release cycle
   task automatic model_release(input bit is_tp, input bit is_cal, input longint xing,
                                input longint at_cycle);
     bit busy = burst_known && xing <= busy_last_xing;
     int events = 0;
 
+    if (busy && gap_in_xing) gap_ignored_seen += int'(is_tp) + int'(is_cal);
     if (is_tp) begin
       if (busy) events++;
       else model_accept(1, xing, at_cycle);
@@ -117,6 +173,15 @@ module tb_tpgen #(
   endtask
 
   task automatic model_accept(input int count, input longint xing, input longint at_cycle);
+    gap_in_xing = 1'b0;
+    model_schedule(count, xing, at_cycle, board_mask, fine, coarse, width);
+  endtask
+
+  task automatic model_schedule(input int count, input longint xing, input longint at_cycle,
+                                input logic [N_BOARDS-1:0] use_mask,
+                                input logic [6*N_BOARDS-1:0] use_fine,
+                                input logic [3*N_BOARDS-1:0] use_coarse,
+                                input logic [5:0] use_width);
     burst_known        = 1'b1;
     burst_accept_cycle = at_cycle;
     busy_last_xing     = xing + BUSY_XINGS + longint'(count - 1) * longint'(cal_spacing);
@@ -125,15 +190,15 @@ module tb_tpgen #(
     for (int n = 0; n < count; n++) begin
       longint scheduled = xing + longint'(n) * longint'(cal_spacing);
       for (int board = 0; board < N_BOARDS; board++) begin
-        if (board_mask[board]) begin
+        if (use_mask[board]) begin
           interval_t pulse;
-          pulse.first = BINS * (scheduled + 1 + longint'(coarse[3*board+:3])) +
-                        longint'(fine[6*board+:6]);
-          pulse.last = pulse.first + longint'(width);
+          pulse.first = BINS * (scheduled + 1 + longint'(use_coarse[3*board+:3])) +
+                        longint'(use_fine[6*board+:6]);
+          pulse.last = pulse.first + longint'(use_width);
           pulses[board].push_back(pulse);
           if (pulse.first % 4 + longint'(width) > 4) word_span_seen++;
           if (pulse.first % BINS + longint'(width) > BINS) xing_span_seen++;
-          coarse_seen[coarse[3*board+:3]]++;
+          coarse_seen[use_coarse[3*board+:3]]++;
         end
       end
     end
@@ -153,9 +218,66 @@ module tb_tpgen #(
 
   task automatic model_reset();
     for (int board = 0; board < N_BOARDS; board++) pulses[board].delete();
-    burst_known   = 1'b0;
-    ignored_count = 0;
-    ignored_flag  = 1'b0;
+    burst_known      = 1'b0;
+    ignored_count    = 0;
+    ignored_flag     = 1'b0;
+    gap_mask_model   = '0;
+    gap_fine_model   = '0;
+    gap_coarse_model = '0;
+    gap_width_model  = '0;
+    drift_en_seen    = 1'b0;
+    orbit_seen       = 1'b0;
+    orbit_count      = 0;
+    gap_sent_count   = 0;
+    gap_skip_count   = 0;
+    gap_in_xing      = 1'b0;
+  endtask
+
+  // Enabling commit, orbit count and the gap decision, from the inputs of
+  // one cycle in the timing view. The commit's values show in the cycle
+  // after the orbit pulse, so the count steps there with the new period.
+  task automatic model_gap(input longint xing, input longint at_cycle);
+    gap_expected = 1'b0;
+    if (drift_en && !drift_en_seen) begin
+      gap_mask_model   = board_mask;
+      gap_fine_model   = fine;
+      gap_coarse_model = coarse;
+      gap_width_model  = width;
+      orbit_count      = 0;
+      enables++;
+    end else if (orbit_seen) begin
+      orbit_count++;
+      if (orbit_count >= int'(drift_period)) orbit_count = 0;
+    end
+    drift_en_seen = drift_en;
+    orbit_seen    = orbit;
+
+    if (run && phase == 4'd1 && drift_en && bcid == gap_bcid && orbit_count == 0) begin
+      bit late = int'(bcid) + int'(drift_xing) + 5 + DRIFT_PROC > BCID_LAST;
+      bit hits_out = int'(bcid) + GAP_HIT_XINGS > BCID_LAST;
+      bit busy = burst_known && xing <= busy_last_xing;
+      if (drift_period > 1) gap_period_seen++;
+      if (late || hits_out || busy || moves_waiting) begin
+        gap_skip_count = (gap_skip_count >= 16'hFFFF) ? 16'hFFFF : gap_skip_count + 1;
+        skip_cycle     = at_cycle;
+        if (late && hits_out) gap_both_seen++;
+        if (late) gap_late_seen++;
+        else if (hits_out) gap_hits_seen++;
+        else if (busy) gap_busy_seen++;
+        else gap_moves_seen++;
+      end else begin
+        if (int'(bcid) + int'(drift_xing) + 5 + DRIFT_PROC == BCID_LAST ||
+            int'(bcid) + GAP_HIT_XINGS == BCID_LAST) begin
+          gap_edge_fired++;
+        end
+        gap_expected   = 1'b1;
+        gap_sent_count = (gap_sent_count >= 16'hFFFF) ? 16'hFFFF : gap_sent_count + 1;
+        gap_fired_seen++;
+        model_schedule(1, xing, at_cycle, gap_mask_model, gap_fine_model, gap_coarse_model,
+                       gap_width_model);
+        gap_in_xing = 1'b1;
+      end
+    end
   endtask
 
   function automatic logic [4*N_BOARDS-1:0] model_samples(input longint xing, input int k);
@@ -199,6 +321,17 @@ module tb_tpgen #(
   int            port_k;
   bit            prev_running;
   int            prev_k;
+  int            port_bcid = 0;
+  int            prev_bcid = 0;
+
+  // Drift settings of the next commit, taken at the next orbit boundary
+  bit            commit_pending = 1'b0;
+  bit            next_drift_en;
+  logic   [11:0] next_gap_bcid;
+  logic   [ 7:0] next_drift_period;
+  logic   [ 4:0] next_drift_xing;
+  bit            moves_hold = 1'b0;
+  bit            moves_random = 1'b0;
 
   bit            tp_next = 1'b0;
   bit            cal_next = 1'b0;
@@ -245,6 +378,11 @@ module tb_tpgen #(
     last_expected = want;
     if (this_running) model_retire(this_xing, this_k);
 
+    // Gap mask of the latched values, and the clear ahead of the gap counters
+    if (gap_mask !== gap_mask_model) begin
+      fail($sformatf("gap mask %h expected %h", gap_mask, gap_mask_model));
+    end
+
     // Register answer to the read of the previous cycle
     if (read_pending) begin
       reads_checked++;
@@ -263,17 +401,36 @@ module tb_tpgen #(
 
     // Model moves on by the inputs of this cycle
     if (rst_n !== 1'b1) begin
+      if (gap_fire !== 1'b0) fail("gap fire in reset");
       model_reset();
       return;
     end
     if (reg_rd) begin
       read_pending = 1'b1;
-      read_own     = (reg_addr == `CTC_A_TP_IGNORED_CNT || reg_addr == `CTC_A_TP_STATUS);
+      read_own     = (reg_addr == `CTC_A_TP_IGNORED_CNT || reg_addr == `CTC_A_TP_STATUS ||
+                      reg_addr == `CTC_A_GAP_SENT_CNT || reg_addr == `CTC_A_GAP_SKIP_CNT);
       if (reg_addr == `CTC_A_TP_IGNORED_CNT) read_expect = 16'(ignored_count);
-      else begin
+      else if (reg_addr == `CTC_A_GAP_SENT_CNT) begin
+        read_expect = 16'(gap_sent_count);
+        if (gap_sent_count > 0) gap_reads++;
+      end else if (reg_addr == `CTC_A_GAP_SKIP_CNT) begin
+        read_expect = 16'(gap_skip_count);
+        if (gap_skip_count > 0) gap_reads++;
+        if (cycle == skip_cycle + 1) skip_after_reads++;
+      end else begin
         read_expect = {14'd0, ignored_flag, model_busy(this_xing, cycle)};
         if (read_expect[0]) busy_reads++;
       end
+    end
+    if (clear) begin
+      gap_sent_count = 0;
+      gap_skip_count = 0;
+    end
+    model_gap(this_xing, cycle);
+    if (reg_rd && reg_addr == `CTC_A_GAP_SKIP_CNT && skip_cycle == cycle) skip_at_reads++;
+    if (gap_fire !== gap_expected) begin
+      fail($sformatf("gap fire %b expected %b at (%0d,%0d)", gap_fire, gap_expected, this_xing,
+                     this_k));
     end
     if (tp || cal) model_release(tp, cal, this_xing, cycle);
     else model_count(0);
@@ -289,10 +446,14 @@ module tb_tpgen #(
     end
     prev_running = base_running;
     prev_k       = port_k;
+    prev_bcid    = port_bcid;
     if (base_running) begin
       if (port_k == PHASES - 1) begin
         port_k = 0;
         port_xing++;
+        if (port_bcid == BCID_LAST) port_bcid = 0;
+        else if (port_bcid == SHORT_FROM) port_bcid = SHORT_TO;
+        else port_bcid++;
       end else begin
         port_k++;
       end
@@ -301,9 +462,29 @@ module tb_tpgen #(
       strobe_request = 1'b0;
       port_xing      = 0;
       port_k         = 0;
+      port_bcid      = 0;
     end
+
+    // A commit's values show in the cycle after the orbit pulse
+    if (rst_n !== 1'b1) begin
+      commit_pending = 1'b0;
+      drift_en       = 1'b0;
+      gap_bcid       = `CTC_RST_GAP_BCID;
+      drift_period   = `CTC_RST_DRIFT_PERIOD;
+      drift_xing     = `CTC_RST_DRIFT_XING;
+    end else if (orbit && commit_pending) begin
+      commit_pending = 1'b0;
+      drift_en       = next_drift_en;
+      gap_bcid       = next_gap_bcid;
+      drift_period   = next_drift_period;
+      drift_xing     = next_drift_xing;
+    end
+
     run   = prev_running;
     phase = prev_running ? 4'(prev_k) : 4'($urandom_range(PHASES - 1));
+    bcid  = prev_running ? 12'(prev_bcid) : 12'd0;
+    orbit = prev_running && prev_k == 0 && prev_bcid == 0;
+    moves_waiting = moves_hold || (moves_random && $urandom_range(2) == 0);
 
     tp    = 1'b0;
     cal   = 1'b0;
@@ -335,7 +516,7 @@ module tb_tpgen #(
     ))
       0, 1: return `CTC_A_TP_STATUS;
       2: return `CTC_A_TP_IGNORED_CNT;
-      3: return `CTC_A_TP_STATUS + 16'd1;
+      3: return `CTC_A_GAP_SENT_CNT + 16'($urandom_range(2));
       default: return 16'($urandom);
     endcase
   endfunction
@@ -387,6 +568,49 @@ module tb_tpgen #(
     randomize_settings();
   endtask
 
+  task automatic commit_drift(input bit enable, input int at_bcid, input int period,
+                              input int xing);
+    next_drift_en     = enable;
+    next_gap_bcid     = 12'(at_bcid);
+    next_drift_period = 8'(period);
+    next_drift_xing   = 5'(xing);
+    commit_pending    = 1'b1;
+    while (commit_pending) step();
+  endtask
+
+  task automatic wait_orbits(input int orbits);
+    repeat (orbits) begin
+      step();
+      while (!orbit) step();
+    end
+  endtask
+
+  // Stops in the cycle that drives phase k of the crossing with that BCID
+  task automatic wait_bcid(input int at_bcid, input int k);
+    while (!(base_running && port_bcid == at_bcid && port_k == k)) step();
+  endtask
+
+  // One flipped bit in one copy of the gap settings, which the next cycle
+  // must repair from the vote without any output noticing
+  task automatic upset_gap_copy();
+    localparam GAP_W = 10 * N_BOARDS + 6;
+    int bit_index;
+    int copy;
+    bit_index = $urandom_range(GAP_W - 1);
+    copy = $urandom_range(2);
+    case (copy)
+      0: dut.u_gap_copy_a.copy_reg[bit_index] = ~dut.u_gap_copy_a.copy_reg[bit_index];
+      1: dut.u_gap_copy_b.copy_reg[bit_index] = ~dut.u_gap_copy_b.copy_reg[bit_index];
+      default: dut.u_gap_copy_c.copy_reg[bit_index] = ~dut.u_gap_copy_c.copy_reg[bit_index];
+    endcase
+    upsets++;
+    step();
+    if (dut.u_gap_copy_a.copy_reg !== dut.u_gap_copy_b.copy_reg ||
+        dut.u_gap_copy_a.copy_reg !== dut.u_gap_copy_c.copy_reg) begin
+      fail($sformatf("gap copy %0d bit %0d not repaired", copy, bit_index));
+    end
+  endtask
+
   task automatic wait_xings(input int xings);
     repeat (xings * PHASES) step();
   endtask
@@ -433,6 +657,13 @@ module tb_tpgen #(
     reg_rd        = 1'b0;
     reg_addr      = '0;
     last_expected = '0;
+    bcid          = '0;
+    orbit         = 1'b0;
+    drift_en      = 1'b0;
+    gap_bcid      = `CTC_RST_GAP_BCID;
+    drift_period  = `CTC_RST_DRIFT_PERIOD;
+    drift_xing    = `CTC_RST_DRIFT_XING;
+    moves_waiting = 1'b0;
     randomize_settings();
     repeat (3) step();
     pulse_reset(1);
@@ -539,8 +770,123 @@ module tb_tpgen #(
     step();
     start_time_base();
 
+    // Gap pulses keep the values latched by the enabling commit
+    wait_idle();
+    randomize_settings();
+    board_mask = '1;
+    commit_drift(1, $urandom_range(GAP_BCID_MIN, 3520), 1, $urandom_range(0, 31));
+    repeat (4) begin
+      randomize_settings();
+      wait_bcid(gap_bcid - 2, $urandom_range(0, 9));
+      repeat (3) begin
+        upset_gap_copy();
+        repeat ($urandom_range(0, 12)) step();
+      end
+      wait_orbits(1);
+    end
+
+    // Longer periods, and period changes at any count
+    commit_drift(1, gap_bcid, 3, drift_xing);
+    randomize_settings();
+    wait_orbits(7);
+    commit_drift(1, gap_bcid, 2, drift_xing);
+    wait_orbits(5);
+    commit_drift(1, gap_bcid, 5, drift_xing);
+    wait_orbits(3);
+    commit_drift(1, gap_bcid, 1, drift_xing);
+    wait_orbits(2);
+
+    // Late gap pulses, at the limit and one crossing past it
+    begin
+      int xing;
+      xing = $urandom_range(17, 31);
+      commit_drift(1, BCID_LAST - 5 - DRIFT_PROC - xing, 1, xing);
+      wait_orbits(2);
+      commit_drift(1, BCID_LAST - 4 - DRIFT_PROC - xing, 1, xing);
+      wait_orbits(2);
+      commit_drift(1, BCID_LAST, 1, 0);
+      wait_orbits(1);
+    end
+
+    // Gap pulses whose hits could pass the last BCID, with the counters read
+    // around the decision
+    begin
+      int xing;
+      xing = $urandom_range(0, 15);
+      commit_drift(1, BCID_LAST - GAP_HIT_XINGS, 1, xing);
+      wait_orbits(2);
+      commit_drift(1, BCID_LAST - GAP_HIT_XINGS + 1, 1, xing);
+      random_reads = 1'b0;
+      for (int start = 0; start < 3; start++) begin
+        wait_bcid(gap_bcid, start);
+        repeat (6) begin
+          read_next      = 1'b1;
+          read_addr_next = `CTC_A_GAP_SKIP_CNT;
+          step();
+        end
+        wait_orbits(1);
+      end
+      random_reads = 1'b1;
+    end
+
+    // Busy from an earlier burst or TP, up to its last busy crossing
+    commit_drift(1, 3500, 1, $urandom_range(0, 31));
+    wait_bcid(3494, 1);
+    cal_count   = 8'd2;
+    cal_spacing = 8'd3;
+    release_command(0, 1);
+    wait_bcid(3490, 1);
+    release_command(1, 0);
+    wait_bcid(3489, 1);
+    release_command(1, 0);
+
+    // TP and CAL in G and in the gap busy window
+    wait_bcid(3500, 1);
+    release_command(1, 1);
+    wait_bcid(3500 + 5, 1);
+    release_command(0, 1);
+    wait_bcid(3500 + BUSY_XINGS, 1);
+    release_command(1, 0);
+    wait_bcid(3500 + BUSY_XINGS + 1, 1);
+    release_command(0, 1);
+    wait_bcid(3500, 1);
+    clear_next = 1'b1;
+    release_command(1, 0);
+
+    // Moves still waiting
+    moves_hold = 1'b1;
+    wait_orbits(2);
+    moves_hold   = 1'b0;
+    moves_random = 1'b1;
+    wait_orbits(4);
+    moves_random = 1'b0;
+
+    // Disable, then enable again with other values
+    commit_drift(0, 3450, 1, 3);
+    wait_orbits(2);
+    randomize_settings();
+    board_mask = N_BOARDS'($urandom) | 1;
+    commit_drift(1, 3450, 2, 3);
+    randomize_settings();
+    wait_orbits(4);
+
+    // Reset while drift tracking runs
+    wait_bcid(3450, 5);
+    pulse_reset($urandom_range(1, 3));
+    step();
+    start_time_base();
+    wait_orbits(1);
+    commit_drift(1, $urandom_range(GAP_BCID_MIN, 3555), $urandom_range(1, 2),
+                 $urandom_range(0, 31));
+    moves_random = 1'b1;
+
     // Random traffic, often inside the busy window
     for (int index = 0; index < N_RANDOM; index++) begin
+      if ($urandom_range(14) == 0) begin
+        moves_random = ($urandom_range(3) == 0);
+        commit_drift($urandom_range(5) != 0, $urandom_range(GAP_BCID_MIN, BCID_LAST),
+                     $urandom_range(1, 3), $urandom_range(0, 31));
+      end
       if ($urandom_range(2) == 0) wait_idle();
       if ($urandom_range(3) == 0) begin
         cal_count   = 8'($urandom_range(1, 6));
@@ -582,18 +928,38 @@ module tb_tpgen #(
 
       if (errors == 0 && checks > 0 && high_checks > 1000 && rises_missing == 0 &&
           coarse_missing == 0 && width_one_seen > 0 && width_max_seen > 0 && word_span_seen > 0 && xing_span_seen > 0 && bursts >= 8 &&
-          ignored_total >= 5 && resets >= 3 && busy_reads > 10 && reads_checked > 1000) begin
+          ignored_total >= 5 && resets >= 3 && busy_reads > 10 && reads_checked > 1000 &&
+          gap_fired_seen >= 10 && gap_late_seen >= 2 && gap_busy_seen >= 2 &&
+          gap_hits_seen >= 2 && gap_both_seen > 0 && gap_edge_fired >= 2 &&
+          skip_at_reads > 0 && skip_after_reads > 0 &&
+          gap_moves_seen > 0 && gap_ignored_seen >= 4 && gap_period_seen > 0 && gap_reads > 0 &&
+          enables >= 3 && upsets >= 12) begin
         $display("TEST PASSED tb_tpgen N_BOARDS=%0d checks=%0d high=%0d accepted=%0d bursts=%0d",
                  N_BOARDS, checks, high_checks, accepted, bursts);
         $display("  ignored=%0d reads=%0d busy reads=%0d clears=%0d resets=%0d", ignored_total,
                  reads_checked, busy_reads, clears, resets);
         $display("  pulses over a word edge=%0d, over a crossing edge=%0d", word_span_seen,
                  xing_span_seen);
+        $display("  gap fired=%0d late=%0d busy=%0d moves=%0d ignored=%0d enables=%0d",
+                 gap_fired_seen, gap_late_seen, gap_busy_seen, gap_moves_seen, gap_ignored_seen,
+                 enables);
+        $display("  gap hits past the orbit=%0d both rows=%0d fired at a limit=%0d",
+                 gap_hits_seen, gap_both_seen, gap_edge_fired);
+        $display("  skip count reads in the decision cycle=%0d in the next=%0d", skip_at_reads,
+                 skip_after_reads);
       end else begin
         $error("TEST FAILED tb_tpgen errors=%0d checks=%0d high=%0d rises missing=%0d", errors,
                checks, high_checks, rises_missing);
         $error("  coarse missing=%0d bursts=%0d ignored=%0d resets=%0d reads=%0d busy reads=%0d",
                coarse_missing, bursts, ignored_total, resets, reads_checked, busy_reads);
+        $error("  gap fired=%0d late=%0d busy=%0d moves=%0d ignored=%0d period=%0d reads=%0d",
+               gap_fired_seen, gap_late_seen, gap_busy_seen, gap_moves_seen, gap_ignored_seen,
+               gap_period_seen, gap_reads);
+        $error("  enables=%0d upsets=%0d", enables, upsets);
+        $error("  gap hits past the orbit=%0d both rows=%0d fired at a limit=%0d",
+               gap_hits_seen, gap_both_seen, gap_edge_fired);
+        $error("  skip count reads in the decision cycle=%0d in the next=%0d", skip_at_reads,
+               skip_after_reads);
       end
     end
     $finish;
