@@ -11,8 +11,9 @@ trigger chamber. It takes four samples per channel per core cycle from the
 sampler macros and one 16-bit fast-command frame per bunch crossing. It
 delivers per-channel deskew in 0.624 ns bins, bunch-crossing assignment,
 3-of-4 trigger primitives at a constant latency, level-1 events on a 32-bit
-stream, an optional triggerless stream of every crossing, test-pulse sample words
-and timing-scan histograms. The block runs on
+stream, an optional triggerless stream of every crossing, test-pulse sample words,
+timing-scan histograms and drift tracking of the channel offsets from test
+pulses in the orbit gap. The block runs on
 one 400.8 MHz clock with one synchronous active-low reset.
 
 This document is the contract for the RTL, the reference model and the
@@ -80,6 +81,10 @@ exact.
   void: MAP, SLOT, COUNT and TRUNC 0, OVERFLOW 1 and BCID(X-3). Its close adds
   nothing to the fine-time histogram.
 * Primitives of X-2 and X-1. Their timing and contents are not specified.
+* Test pulses. When X falls in the busy window of a TP, CAL or gap pulse,
+  the strobes of that pulse or burst on ``m_tp_samples`` are not specified
+  from (X-1, 0) on. The hits they cause are ordinary hits of the channel
+  inputs.
 
 An extra strobe between two regular ones is two wrong-phase strobes, at X and
 at X+1, so it voids the records of X-3 and X-2. A record read from the
@@ -799,6 +804,11 @@ and ``CAL_COUNT - 1`` for a CAL. A TP or CAL released while busy is ignored,
 and sticky ``TP_IGNORED`` is set. The busy bit of ``TP_STATUS`` reads 1 from
 the cycle after the release to the end of the last busy crossing.
 
+Gap pulses of drift tracking (section 16.1) use the same strobe outputs and
+the same busy window as a TP. A TP or CAL that reaches the generator in the
+cycle of a fired gap pulse's decision or later in its busy window is ignored
+and counted as above.
+
 12 Timing-Scan Monitor
 ======================
 
@@ -956,6 +966,8 @@ takes its shadow value, as follows.
    BUSY_THRESHOLD                    From (B, 0) + 2
    STREAM_EN                         Frames whose first crossing is B or later
    STREAM_SLOTS                      Stream decisions from (B, 0) + 2
+   DRIFT_EN, GAP_BCID, DRIFT_*       Gap pulses and pops of crossings B and later (16)
+   Drift moves                       Words (samples) of crossings B and later (16.4)
    ================================  ==================================================
 
 A shadow write completed at or before (B, 0) is part of that commit. A
@@ -1010,7 +1022,9 @@ table. Bits and registers of boards at or above N_BOARDS are reserved, so
 or above N_BOARDS selects no board, so the BCID histogram adds 0. Kind S is static, C command, R status. Counters are 16-bit saturating
 and are cleared with every sticky flag by ``CMD.CLEAR``. An event in the
 cycle of the clear is still counted. The clear leaves the lock flags, the
-event counter, the frame counter, BCID, XING and the histograms alone.
+event counter, the frame counter, BCID, XING, the histograms and
+``DRIFT_NET`` alone. Counters that can rise by more than one in a cycle add
+the whole amount and stop at 0xFFFF.
 
 .. table:: Register map
 
@@ -1018,7 +1032,7 @@ event counter, the frame counter, BCID, XING and the histograms alone.
    Address         Name                    Kind  Reset    Fields, range and out-of-range write
    ==============  ======================  ====  =======  ===============================================
    0x0000          CHIP_ID                 R     0xC7C1   Identifier
-   0x0001          VERSION                 R     0x0110   Version
+   0x0001          VERSION                 R     0x0120   Version
    0x0002          CMD                     C     0        [0] COMMIT, [1] SWAP, [2] RELEASE, [3] CLEAR
    0x0003          CFG_STATUS              R     0        [0] COMMIT_PENDING, [1] COMMIT_REFUSED
                                                           (until a commit is taken), [2] RANGE_ERR
@@ -1048,6 +1062,15 @@ event counter, the frame counter, BCID, XING and the histograms alone.
    0x0020          HIST_BOARD              S     0        [3:0] board of the BCID histogram
    0x0021          STREAM_EN               S     0        [0] 1 enables streaming (4.7)
    0x0022          STREAM_SLOTS            S     8        [4:0] slots frames may hold, 0 to 16, clamped
+   0x0023          DRIFT_EN                S     0        [0] 1 enables drift tracking (16)
+   0x0024          GAP_BCID                S     3500     [11:0] 3444 to 3563, clamped
+   0x0025          DRIFT_PERIOD            S     1        [7:0] orbits between gap pulses, 1 to 255,
+                                                          clamped
+   0x0026          DRIFT_XING              S     10       [4:0] D, 0 to 31
+   0x0027          DRIFT_TARGET            S     0        [5:0] 0 to 39, refused above
+   0x0028          DRIFT_AVG               S     2        [2:0] 0 to 4, clamped
+   0x0029          DRIFT_THRESHOLD         S     1        [3:0] bins, 1 to 15, clamped
+   0x002A          DRIFT_CAPTURE           S     4        [3:0] bins, 0 to 15
    0x0030+b        TP_DELAY[b]             S     0        [5:0] fine 0 to 39, [10:8] coarse 0 to 7;
                                                           refused when fine is above 39
    0x0100+c        CH_CFG[c]               S     0        [5:0] FINE_OFF 0 to 39, [11:8] COARSE_OFF,
@@ -1080,6 +1103,16 @@ event counter, the frame counter, BCID, XING and the histograms alone.
                                                           [2] SWAP_PENDING, [3] SWEEP_BUSY, [4] HIST_LOST
    0x0239          HIST_LOST_CNT           R     0        Fine-time increments lost
    0x023A          SWAP_XING               R     0        Crossing index S of the last swap
+   0x0240          DRIFT_STATUS            R     0        [0] MOVE_REFUSED (sticky)
+   0x0241          GAP_SENT_CNT            R     0        Gap pulses fired
+   0x0242          GAP_SKIP_CNT            R     0        Gap pulses skipped (late or busy)
+   0x0243          GAP_VOID_CNT            R     0        Gap pulses void
+   0x0244          DRIFT_REJ_CNT           R     0        Hits rejected by the tracker
+   0x0245          MOVE_APPLIED_CNT        R     0        Moves applied
+   0x0246          MOVE_REFUSED_CNT        R     0        Moves refused at the coarse limits
+   0x0247          MOVE_DROPPED_CNT        R     0        Moves dropped for a software change
+   0x0300+c        DRIFT_NET[c]            R     0        Net moves of channel c since the enable,
+                                                          8-bit signed, saturating, sign-extended
    0x0400+8b+k     TRIPLE[b][k]            R     0        Frozen three-bunch counters of board b:
                                                           k = 0/1 T-1 low/high, 2/3 T, 4/5 T+1,
                                                           6/7 L1As (high word holds bits 23:16)
@@ -1099,7 +1132,8 @@ acknowledged, and from the first clock edge with ``rst_n`` low
 (section 2.1). The first event after reset starts with a fresh header, and
 its L1ID is 0 unless an ECR preceded it. Frames in flight are abandoned like
 events, streaming is off until a commit sets ``STREAM_EN``, and the first
-frame after reset is number 0. The RAM contents are not reset and
+frame after reset is number 0. Drift tracking is off until a commit sets
+``DRIFT_EN``, with its accumulators, pending moves and ``DRIFT_NET`` at 0. The RAM contents are not reset and
 no control state depends on RAM contents written before reset. Every RAM
 enable is low while ``rst_n`` is low. An L1A in the
 first crossing after reset is served, its window records being no-data
@@ -1141,4 +1175,177 @@ resource.
    Stream request with the frame slots taken          Lost frame, counted, next frame flagged (9.4)
    Stream request with 112 requests waiting           Lost frame, counted, next frame flagged (9.4)
    ECR while streaming                                Frames and frame numbers unchanged (4.7)
+   Gap pulse and TP or CAL in one crossing            Gap pulse fires, TP or CAL ignored and
+                                                      counted (16.1)
+   Gap pulse during a TP or CAL busy window           Gap pulse skipped and counted (16.1)
+   TP or CAL during a gap pulse's busy window         Ignored and counted (11)
+   Drift move and commit at one boundary, channel     Commit first, then the move on the
+   not written since the last commit                  committed value (16.4)
+   Drift move on a channel written since the last     Move dropped and counted, software value
+   commit                                             kept (16.4)
+   Drift move past coarse 0 or 15                     Refused, counted, MOVE_REFUSED set (16.4)
+   Drift move and scrub repair of one register        The move writes all three copies from the
+                                                      vote, the repair is counted once (16.4)
+   Drift move and shadow write in (B,0) + 1 to +40    Move first, the held write after it (16.4)
+   Irregular strobe or orbit boundary during a        Pulse void for every channel, counted
+   gap pulse's measurement                            (16.2)
    =================================================  ============================================
+
+16 Drift Tracking
+=================
+
+Drift tracking holds the alignment of a calibration pass during physics.
+The test-pulse generator fires a gap pulse in the orbit gap, which holds no
+collisions. The tracker (``ctc_drift``) compares every pulsed channel's hit
+with a target time and, when a channel's mean error passes a threshold, asks
+for its offset to move by one bin. The configuration unit applies the moves
+at the next orbit boundary. The tracker never writes configuration itself.
+
+16.1 Gap pulses
+---------------
+
+A commit at boundary B whose load changes the active ``DRIFT_EN`` from 0
+to 1 is an enabling commit. It latches the active ``TP_BOARD_MASK``, every
+``TP_DELAY[b]`` and ``TP_WIDTH`` as that load leaves them (the gap mask, gap
+delays and gap width), and gap pulses
+use the latched values until the next enabling commit. Later commits of the
+TP registers never move a gap pulse. The latched values are held in three
+copies with a majority vote, each copy rewritten from the vote every cycle.
+These rewrites are not counted in ``SCRUB_CNT``.
+
+An orbit count restarts at 0 at the enabling boundary and advances at every
+later orbit boundary, returning to 0 when it would reach or pass the
+``DRIFT_PERIOD`` in force from that boundary. While ``DRIFT_EN`` is 1, a gap
+pulse is due in the crossing G whose BCID is ``GAP_BCID`` in every orbit
+whose count is 0.
+Every setting below is the one in force in crossing G. The pulse is decided
+in (G, 1), ahead of the release step of G (section 4.4). The rows of the
+following table are taken in order, and a skipped pulse adds exactly 1 to
+``GAP_SKIP_CNT`` and makes nothing busy. A crossing G that a wrong-phase
+strobe cuts short before its phase 1 has no decision, and an orbit in which
+no crossing has the BCID ``GAP_BCID`` (after a BCR at a wrong count) has no
+gap pulse. Neither counts anything.
+
+.. table:: Gap pulse decision
+
+   ========================================================  =============================
+   Condition in crossing G                                   Outcome
+   ========================================================  =============================
+   ``BCID(G) + DRIFT_XING + 5 + P > 3563``, P = 4            Skipped, ``GAP_SKIP_CNT`` + 1
+   ``BCID(G) + 25 > 3563``                                   Skipped, ``GAP_SKIP_CNT`` + 1
+   Generator busy from an earlier TP or CAL                  Skipped, ``GAP_SKIP_CNT`` + 1
+   Moves of an earlier gap pulse still waiting (16.4)        Skipped, ``GAP_SKIP_CNT`` + 1
+   Otherwise                                                 Fired, ``GAP_SENT_CNT`` + 1
+   ========================================================  =============================
+
+P is the tracker's processing time in crossings. The first condition keeps
+the measured crossings and the tracker's decision inside the gap of the same
+orbit, so the moves are ready before the next boundary. The second keeps
+every hit of the pulse inside the gap whatever the channel offsets, since a
+pulse hit is assigned at most 1 + 7 + 15 + 2 crossings after G. A fired pulse drives board b of the gap mask high from
+absolute bin ``40*(G + 1 + GAP_COARSE[b]) + GAP_FINE[b]`` for the gap width in
+bins, and makes the generator busy from G to G+10 as a TP does. A TP or CAL
+that reaches the generator in the decision cycle or later in that window is
+ignored and counted (section 11), also when an irregular strobe delayed its
+release step from an earlier crossing. The busy bit of ``TP_STATUS`` reads 1
+from (G, 2) to the end of crossing G+10. ``GAP_SENT_CNT`` and
+``GAP_SKIP_CNT`` count in the cycle after the decision.
+The hits of a gap pulse are ordinary hits: they are recorded, form
+primitives and are counted in the histograms like any others.
+
+16.2 Measurement
+----------------
+
+For a pulse fired in G, with D = ``DRIFT_XING``, the tracker takes the
+record-close pops (section 6.4) of the four crossings A = G+D-1 to G+D+2,
+which close at (A+3, 0). Four crossings hold every entry within the capture
+window whatever ``PHASE`` and ``DRIFT_TARGET`` are, because the corrected time
+of such an entry lies from 15 bins before crossing G+D to 93 bins after its
+start. It looks only at the channels of boards in the gap
+mask. The error of a popped entry of such a channel is, in signed bins,
+``e = 40*(A - G - D) + fine - PHASE - DRIFT_TARGET`` (-118 to 119), where fine is the
+entry's corrected fine time and ``PHASE`` is the value in force in G. That
+is the ``PHASE`` in force at the entry's raw crossing, because the previous
+orbit boundary lies more than 3,400 crossings before G and a boundary after
+G voids the pulse. A ``PHASE`` change or a phase scan therefore never moves
+an offset.
+
+Per channel, the entry with the smallest ``|e|`` counts, the earlier one on
+a tie. It is a sample when ``|e| <= DRIFT_CAPTURE``. Every other entry of the channel in the four crossings, and the counting entry when it is not a
+sample, adds 1 to ``DRIFT_REJ_CNT``. A channel without an entry has no
+sample.
+
+The pulse is void, for every channel, when an irregular strobe (one counted
+in ``STROBE_ERR_CNT``) falls in a crossing X with ``G+D-21 <= X <= G+D+5``,
+or when an orbit boundary falls in a crossing from G+1 to G+D+5. The first
+range holds every strobe that can make an entry of the four crossings
+unspecified by the 16-cycle rule of section 2.1, or one dead time after such
+an entry, or void their records. A void pulse adds 1 to
+``GAP_VOID_CNT`` and nothing else: it gives no samples, rejects nothing and
+leaves the accumulators alone.
+
+16.3 Accumulation
+-----------------
+
+Each channel has a signed sum S and a count N, both 0 after reset, at an
+enabling commit and at a commit that changes the active ``DRIFT_AVG``. The settings are those in force in G. A sample e of a
+non-void pulse adds e to S and 1 to N. When N reaches ``2^DRIFT_AVG`` or
+more, the channel is decided and S and N return to 0. A channel is decided
+only in a pulse that gives it a sample.
+
+.. table:: Channel decision
+
+   ======================================  =====================================
+   Sum                                     Move
+   ======================================  =====================================
+   ``S >= DRIFT_THRESHOLD * 2^DRIFT_AVG``  -1 bin (the hits are late)
+   ``S <= -DRIFT_THRESHOLD * 2^DRIFT_AVG`` +1 bin (the hits are early)
+   Otherwise                               None
+   ======================================  =====================================
+
+The tracker walks the channels after the close of G+D+2 and has every move
+of the pulse ready 40 port cycles after (G+D+5, 0). ``DRIFT_REJ_CNT`` and
+``GAP_VOID_CNT`` read the pulse's counts from 40 cycles after (G+D+5, 0). A
+commit that changes ``DRIFT_AVG`` in the cycles between the close of G+D+2
+and that point (after a BCR at a wrong count) clears S and N when the pulse
+has been added.
+
+16.4 Moves
+----------
+
+The moves of a pulse are applied at the first orbit boundary B whose cycle
+(B, 0) comes at least 40 cycles after (G+D+5, 0). Until then they are
+waiting. After a BCR at a wrong count that boundary can be an orbit later,
+and the gap pulse due in between is skipped (16.1). A move of +1 bin adds one to ``FINE_OFF``, and from 39 gives
+``FINE_OFF`` 0 with ``COARSE_OFF`` + 1. A move of -1 bin subtracts one, and
+from 0 gives 39 with ``COARSE_OFF`` - 1. Boundary B applies the waiting moves
+whether or not it takes a commit, channel by channel, in this order:
+
+1. A channel whose ``CH_CFG`` shadow took an accepted write, completed at
+   or before (B, 0), since the last commit before B whose deskew group loaded,
+   or whose ``CH_CFG`` shadow fails its parity check in (B, 0) + 1, has its
+   move dropped, and ``MOVE_DROPPED_CNT`` increments. A refused write and a
+   move's own shadow write do not count as writes. Software always wins, and
+   a shadow upset stays for the next commit to refuse.
+2. A move that would take ``COARSE_OFF`` below 0 or above 15 is refused.
+   ``MOVE_REFUSED_CNT`` increments and the sticky ``MOVE_REFUSED`` is set.
+3. Otherwise the move is applied. Its base is the channel's offsets as the
+   deskew group loads them at B (the shadow's when B takes a commit whose
+   deskew group passes its check, the voted active values otherwise). In
+   (B, 0) + 2, the deskew group's load cycle, all three active copies and the
+   shadow of ``CH_CFG[c]`` take the moved offsets with the base's
+   ``CH_MASK`` and a fresh parity. ``MOVE_APPLIED_CNT`` increments and
+   ``DRIFT_NET[c]`` moves by one toward the move, saturating at -128 and 127.
+
+The moved offsets are used by the words of crossings B and later, as a
+commit's are. A copy that disagreed with the vote in the load cycle is
+rewritten with the others and counted once in ``SCRUB_CNT``. A boundary that
+takes moves holds every shadow write completed after (B, 0), also when it
+takes no commit, and applies it after the moves, so the write wins at the
+next commit. Without a commit such a write completed in (B, 0) + 1 or
+(B, 0) + 2 is in the shadow from (B, 0) + 3, and with one the rules of
+section 13.4 hold. ``DRIFT_NET`` reads a boundary's moves from (B, 0) + 3.
+The move counters and ``MOVE_REFUSED`` count them in (B, 0) + 5, so they
+read the new values from (B, 0) + 6. At an enabling commit ``DRIFT_NET`` is
+cleared before the boundary's moves are applied. Reset drops waiting moves.
+

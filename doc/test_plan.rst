@@ -330,11 +330,26 @@ a second at 4 boards and 1,100 at 16.
    hist_swap                   9.6 M cycles, about 70 minutes
    bcr_place                   5.3 M cycles, about 40 minutes
    phase_scan                  2.9 M cycles, about 20 minutes
+   drift_target                About 2 M cycles at 16 boards, about 30 minutes
+   drift_target_off            About 2 M cycles at 16 boards, about 30 minutes
+   drift_phase_scan            About 3.7 M cycles, about 27 minutes
+   drift_random                142 s in the simulator, about 24 minutes
+   drift_random_seed2          130 s in the simulator, about 22 minutes
+   drift_reset                 98 s in the simulator, about 16 minutes
+   drift_commit_meet           106 s in the simulator, about 18 minutes
+   drift_phase_tpdelay         98 s in the simulator, about 16 minutes
+   drift_mask_noise            88 s in the simulator, about 15 minutes
+   drift_gap_late              80 s in the simulator, about 13 minutes
    smoke_random_start          The coverage build cannot start one module from a random
                                state, and smoke runs the same test from reset
    random_main_random_start    As above, random_main runs from reset
    reset_traffic_random_start  As above, reset_traffic runs from reset
    ==========================  ===========================================================
+
+The drift-tracking tests left out run long because each needs several
+orbits of 35,640 cycles. The unit tests of the tracker, the test-pulse
+generator and the configuration unit, and the shorter top-level drift tests,
+stay in the plan.
 
 ``COV_ONLY="name ..."`` runs a subset of the list to try the flow. Its figures
 are not the measured coverage and are not compared with the minimum.
@@ -758,7 +773,219 @@ following table.
                        void records and hits left open compared
    ==================  ==============================================================
 
-6 Proofs
+6 Drift Tracking
+================
+
+6.1 Environment
+---------------
+
+The model follows section 16 of the specification at the crossing and cycle
+level of the rest of the model. It decides every gap pulse in its crossing G,
+forms the gap strobes compared on ``m_tp_samples``, takes the tracker's
+samples from its own record closes, applies the void rules, accumulates and
+decides per channel, and applies the waiting moves at the boundary that
+takes them. Its channel offsets therefore move when it predicts, and every
+record, event, primitive and histogram the scoreboard compares afterwards
+is checked against the moved offsets. The drift registers are compared with
+the value history of the model, so a read passes only with a value the
+model held during the transaction.
+
+The hit generator gives every board a drift in bins on top of each
+channel's cable and flight time. A test sets it at any time, and it moves
+every later pulse of the board, physics hits and test-pulse strobes fed
+back from ``m_tp_samples`` alike. The alignment of a channel is its arrival
+time with the board drift, plus its offsets in the model, against the common
+time of the calibration (bin 20 of crossing k0 after the bunch). The gap
+delays of the tests are chosen equal on every board, so that the error the
+tracker measures equals this alignment and tracking holds the calibration.
+
+6.2 Tests
+---------
+
+The drift-tracking tests are given in the following table. Every test fails
+when the event it names is not reached, as counted by the model, and reads
+the drift registers, offsets and net moves it touches against the model.
+
+.. table:: Drift-tracking tests
+
+   ===================  ======  ===========================================================
+   Test                 Boards  Content
+   ===================  ======  ===========================================================
+   drift_random         4       Tracking for 24 orbits under 2% noise, tracks, L1As, BCRs
+                                and frame errors, with random D, target, averaging,
+                                threshold, capture, GAP_BCID and period, boards drifting
+                                a bin at a time within 6 bins, commits of the drift
+                                settings, TP_DELAY and PHASE, and GAP_BCID past its
+                                limit for two orbits (two seeds)
+   drift_reset          4       A reset with moves waiting and one during a measurement,
+                                under traffic, tracking off after each until a new
+                                enabling commit, then moves again
+   drift_reset_access   4       An I2C read of the drift registers in the first cycle
+                                after a reset that followed applied moves, then tracking
+                                set up again by I2C
+   drift_commit_meet    4       A channel written and committed at the boundary of its
+                                move (move dropped), a commit of another register at a
+                                boundary with moves, and an I2C write completing after
+                                (B, 0) of a move, which lands after the move
+   drift_sw_pending     4       A channel written without a commit while moves are due,
+                                its moves dropped at two boundaries, then moves on the
+                                committed value
+   drift_coarse_limits  4       Channels at offsets 0 and 639 with moves out of the range
+                                (refused, ``MOVE_REFUSED``), and at offsets 39 and 40 with
+                                moves across the coarse step
+   drift_phase_tpdelay  4       PHASE committed to 13 while tracking, offsets unchanged
+                                over three pulses, then a drift step tracked under it.
+                                TP_DELAY, TP_BOARD_MASK and TP_WIDTH committed while
+                                tracking: the latched mask stays, so a board outside it
+                                keeps its offsets while drifting and a board that left
+                                the new mask is still tracked. Test pulses after the
+                                change use the new values
+   drift_mask_noise     4       A board outside the latched mask with a noise pulse 2
+                                bins from the target on every channel in every pulse,
+                                which must not move it. Noise on the tracked boards in
+                                the other measured crossings, just after them and ahead
+                                of the gap hit outside the capture, so that
+                                ``DRIFT_REJ_CNT`` counts as the model does
+   drift_gap_late       4       GAP_BCID one crossing past its limit and at its limit for
+                                D = 20 (the measurement bound, with moves ready 10 cycles
+                                before the boundary that takes them), D = 31 and D = 10
+                                (the bound on the pulse's hits). A TP released in the
+                                crossing of a skipped pulse fires
+   drift_cal_meet       4       A CAL whose busy window ends in G and one ending in G-1, a
+                                TP in G-1, a CAL in G, a TP and a CAL in G, a TP in G+10
+                                and one in G+11
+   drift_strobe         4       Missing strobes in G+D-21, G+D-22, G+D+5 and G+D+6, and
+                                wrong-phase strobes making crossings G+D, G+D+6, G+D-22
+                                and G+D-23 irregular with the one after each, so pulses
+                                void at both edges of the window and clean just outside
+                                it, with a move due in each pulse. A wrong-phase strobe
+                                in (G, 1), which leaves G without a decision, and one in
+                                (G, 2), which voids the pulse just fired. The checkers
+                                that assume ten-cycle crossings are off, as in
+                                strobe_error
+   drift_upset          4       A single flip in one active copy of a channel register
+                                whose move is waiting, in (B, 0) + 2, (B, 0) + 1,
+                                (B, 0) - 3 and (B, 0) + 3, on a fine and a coarse bit,
+                                in each of the three copies. Copy A must take the move
+                                at the end of (B, 0) + 2 and not before, and the
+                                repair counts once in ``SCRUB_CNT``
+   drift_target         16      Drift target, tracking on (section 6.3)
+   drift_target_off     16      The same drift with tracking off (section 6.3)
+   drift_phase_scan     4       Phase-scan target with tracking on (section 6.3)
+   ===================  ======  ===========================================================
+
+6.3 Targets
+-----------
+
+The drift target takes one calibration pass as the alignment target does
+(section 4), at k0 = 6 and with the offsets written by fast command, and
+then enables tracking with D = 10, target 20,
+``DRIFT_AVG`` 2, threshold 1, capture 4, a gap pulse in every orbit and
+0.1% noise. Every board drifts one bin at a time to its amplitude, holds it
+for three orbits and returns halfway. A quarter of the boards go to +6 bins,
+a quarter to -6 bins and the rest to a random amplitude within 6 bins. A
+board steps at most once every four orbits, which is four tracking periods.
+Once per orbit, after the moves of the last pulse, the alignment of every
+channel is checked. From the first check with 99% of the channels within
+4 bins on, every check must hold 99% of the channels within 4 bins
+(2.5 ns). Every miss is printed as a ``DRIFT MISS`` line with the check,
+the channel and the error, and the test prints one ``DRIFT TARGET`` line
+with the checks, channels, worst error, the fraction over all checks and the
+lowest fraction of one check. An L1A reads the measured crossings of every
+pulse, and the offsets and net moves of four channels at a time are read
+back throughout the run.
+
+drift_target_off runs the same drift with tracking off and fails unless
+some check finds more than 1% of the channels outside 4 bins, so the
+target test can fail.
+
+The phase-scan target is met again with tracking on. Every board drifts 3
+bins late, which would take the scan past its target, and tracking (capture
+15) takes it out before the scan. The injected shift is the beam's own phase
+and moves the physics tracks only, not the test pulses. Each point is
+committed with its swap at a natural boundary, so that every orbit of the
+scan holds a gap pulse under a new ``PHASE``. The shift must be found within
+2 bins, as in section 4.
+
+The targets are given in the following table.
+
+.. table:: Drift targets
+
+   =================  ========================================  ================
+   Target             Figure                                    Test
+   =================  ========================================  ================
+   Drift alignment    99% of channels within 4 bins (2.5 ns)    drift_target
+                      at every check after the first
+                      convergence
+   Drift without      More than 1% of channels outside 4 bins   drift_target_off
+   tracking           at some check
+   Phase scan         Injected shift found within 2 bins        drift_phase_scan
+   =================  ========================================  ================
+
+The figures measured by ``python3 scripts/run_tests.py --only "drift_target
+drift_target_off drift_phase_scan drift_phase_tpdelay drift_mask_noise
+drift_gap_late drift_cal_meet drift_strobe drift_upset" --jobs 2`` are given
+in the following table.
+
+.. table:: Measured drift targets
+
+   ================  ==============================================  =========
+   Test              Result                                          Wall time
+   ================  ==============================================  =========
+   drift_target      53 checks of 256 channels, every check 100%     280 s
+                     within 4 bins, worst error 2 bins, 1,440 moves
+                     applied, boards drifting up to 6 bins
+                     (2.05 M cycles)
+   drift_target_off  52 checks, 85.0% within 4 bins over all         265 s
+                     checks, 37.5% at the worst check, worst error
+                     6 bins, no move
+   drift_phase_scan  Shift -4 bins injected, -3.4 found, 82 gap      149 s
+                     pulses and 5,239 samples during the scan
+   ================  ==============================================  =========
+
+The directed drift tests of the same run reached the features of the
+following table.
+
+.. table:: Drift features reached
+
+   ===================  ==========================================================
+   Test                 Result
+   ===================  ==========================================================
+   drift_phase_tpdelay  128 moves applied around a PHASE and a TP change, no
+                        offset moved by either, untracked board kept
+   drift_mask_noise     160 noise pulses near the target on the untracked board,
+                        none taken, 155 entries rejected as the model counted
+   drift_gap_late       Late pulses skipped at D = 20, 31 and 10, pulses at each
+                        limit fired, 16 moves of the pulse at the D = 20 limit
+                        applied at the next boundary
+   drift_cal_meet       2 gap pulses skipped while busy, 4 requests ignored in a
+                        gap pulse's window, 5 gap pulses fired
+   drift_upset          Six copy flips of one channel register around its move,
+                        96 moves applied
+   drift_strobe         Void and clean pulses at both edges of the strobe window.
+                        After a wrong-phase strobe in (G, 2) the gap strobe is
+                        left open, as section 2.1 of the specification states
+   ===================  ==========================================================
+
+6.4 Limits
+----------
+
+The alignment of the drift target is computed from the model's offsets.
+The block's offsets are compared with them through the L1A that reads the
+measured crossings of every pulse, which carries 32 hits of a crossing and
+the map of the others, and through the I2C reads of four channels at a
+time, which cover every channel about twice over the run. A check therefore
+does not read every channel of the block at that check.
+
+The I2C master runs at 40 core cycles per SCL half period, above the rate
+the target is specified for, as in the histogram tests. Even so, reading one
+frozen bank of the phase scan takes longer than an orbit, so each point of
+drift_phase_scan spans two orbits and holds two gap pulses.
+
+None of the tests of this section injects an upset into the latched gap
+settings. Each runs at one seed, drift_random at two.
+
+7 Proofs
 ========
 
 ``make formal`` runs the SymbiYosys proofs of ``dv/formal`` at four boards,
@@ -774,6 +1001,11 @@ The proofs are listed in the following table.
    ==================  ===============================================  ==============
    Proof               Property                                         Result
    ==================  ===============================================  ==============
+   ``cfg_move:move``   A channel's active offsets change only in the    induction k=5
+                       deskew load cycle of an accepted commit, to the
+                       loaded value or one bin from it toward a taken
+                       move, or in the move cycle of a boundary that
+                       took moves, by one bin toward the move
    ``derand:order``    Every accepted L1A leaves the descriptor queue   induction k=2
                        once, in order, including busy events and runs
    ``derand:slots``    Every slot is in exactly one place, and the      induction k=1
@@ -804,6 +1036,16 @@ The proofs are listed in the following table.
    ``stream:outcome``  Each stream request yields one frame or one      open, see below
                        lost count at the port
    ==================  ===============================================  ==============
+
+The drift move proof runs the configuration unit with every input free,
+the move vectors and their ready flag included, and follows one watched
+channel, which is free and constant, so it holds for every channel. The
+shadow parity check and the writes of the I2C target are cut to free values,
+which allows any commit outcome and any write sequence. No upset is
+injected, so the proof asserts as invariants that the three copies of the
+offsets agree and that every fine offset is legal. It also checks that moves
+are taken only in a cycle with the boundary mark, ``i_run`` and
+``i_move_ready``.
 
 The ordering and stream proofs hold in traces without ``RUN_LOST``, which
 drops L1As by design. The stream proof follows two consecutive requests of
@@ -879,7 +1121,7 @@ that drive ``m_rec_ready`` at random turn them off, and the cases
 ``match_every_w5_derand`` and ``match_every_w5_pre4_derand`` run them with
 the derandomizer and packer attached.
 
-7 Limitations
+8 Limitations
 =============
 
 The following items are not verified at the top level, or only in part:
