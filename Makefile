@@ -113,9 +113,10 @@ SYNTH_DONT_USE  = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_SDC       = syn/ctc.sdc
 SYNTH_DIR       = $(BUILD)/synth
 
-UNITS        := u_timing u_cfg u_edge u_deskew u_coinc u_l1buf u_match u_derand u_pack u_tpgen u_scanmon
+UNITS        := u_timing u_cfg u_edge u_deskew u_coinc u_l1buf u_match u_derand u_pack u_tpgen u_scanmon \
+                u_drift
 UNIT_MODULES := ctc_timing ctc_cfg ctc_edge ctc_deskew ctc_coinc ctc_l1buf ctc_match ctc_derand \
-                ctc_pack ctc_tpgen ctc_scanmon
+                ctc_pack ctc_tpgen ctc_scanmon ctc_drift
 TMR_MODULE   := ctc_cfg_tmr_copy
 TMR_COPIES   := u_cfg/u_copy_a u_cfg/u_copy_b u_cfg/u_copy_c
 
@@ -132,16 +133,19 @@ synth: $(BUILD)/design.f
 # -----------------------------------------------------------------------------
 # Each block is synthesized alone and laid out by the stock flow at the slow
 # and fast corners, then its routed netlist is proved equal to the RTL. The
-# top runs at four boards. A unit alone takes the unit port budgets of the
-# constraints. Units under 40,000 cells also run whole at full size; the
-# others are laid out only inside the four-board top. Every step records its
-# outcome, and the summary decides.
-PNR_BLOCKS ?= ctc_top ctc_timing ctc_coinc ctc_l1buf ctc_match ctc_derand ctc_pack ctc_tpgen
+# top and the configuration unit run at four boards. A unit alone takes the
+# unit port budgets of the constraints. The other units up to about 50,000
+# cells run whole at full size; edge, deskew and scan monitor are laid out
+# only inside the four-board top. Every step records its outcome, and the
+# summary decides.
+PNR_BLOCKS ?= ctc_top ctc_timing ctc_coinc ctc_l1buf ctc_match ctc_derand ctc_pack ctc_tpgen \
+              ctc_drift ctc_cfg
 PNR_DIR     = $(BUILD)/pnr
 PNR_CONFIG  = syn/pnr/config.mk
 PNR_SIGNOFF = syn/pnr/signoff.tcl
 
 PNR_PARAMS_ctc_top := N_BOARDS=4
+PNR_PARAMS_ctc_cfg := N_BOARDS=4
 PNR_KEEP_ctc_top   := $(TMR_MODULE)
 PNR_KEEP_ctc_cfg   := $(TMR_MODULE)
 PNR_FLOW_ctc_top   := CORE_UTILIZATION=40
@@ -271,7 +275,7 @@ coverage:
 # lists it as a known issue with the reason.
 FORMAL_DIR   = $(BUILD)/formal
 FORMAL_FILES = dv/formal/derand.sby dv/formal/match.sby dv/formal/pack.sby dv/formal/relq.sby \
-               dv/formal/stream.sby
+               dv/formal/stream.sby dv/formal/cfg_move.sby
 
 formal:
 	$(call formal_run,$(FORMAL_DIR),$(FORMAL_FILES))

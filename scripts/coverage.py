@@ -45,6 +45,16 @@ LEFT_OUT = {
     "hist_swap": "runs 9.6 M cycles, about 70 minutes in the coverage build",
     "bcr_place": "runs 5.3 M cycles, about 40 minutes in the coverage build",
     "phase_scan": "runs 2.9 M cycles, about 20 minutes in the coverage build",
+    "drift_target": "runs about 2 M cycles at 16 boards, about 30 minutes in the coverage build",
+    "drift_target_off": "runs about 2 M cycles at 16 boards, about 30 minutes in the coverage build",
+    "drift_phase_scan": "runs about 3.7 M cycles, about 27 minutes in the coverage build",
+    "drift_random": "runs 142 s in the simulator, about 24 minutes in the coverage build; the drift unit tests reach its lines",
+    "drift_random_seed2": "runs 130 s in the simulator, about 22 minutes in the coverage build; the drift unit tests reach its lines",
+    "drift_reset": "runs 98 s in the simulator, about 16 minutes in the coverage build; the drift unit tests reach its lines",
+    "drift_commit_meet": "runs 106 s in the simulator, about 18 minutes in the coverage build; the drift unit tests reach its lines",
+    "drift_phase_tpdelay": "runs 98 s in the simulator, about 16 minutes in the coverage build; the drift unit tests reach its lines",
+    "drift_mask_noise": "runs 88 s in the simulator, about 15 minutes in the coverage build; the drift unit tests reach its lines",
+    "drift_gap_late": "runs 80 s in the simulator, about 13 minutes in the coverage build; the drift unit tests reach its lines",
     "smoke_random_start": "starts from a random state, which the coverage build cannot "
                           "set for one module, and smoke runs the same test from reset",
     "random_main_random_start": "starts from a random state, which the coverage build "

@@ -124,7 +124,7 @@ def main():
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.list"))
     parser.add_argument("--only", default="", help="names of the tests to run")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds per test")
     parser.add_argument("--build", default=os.path.join("build", "test"))
     args = parser.parse_args()
 

@@ -4,14 +4,15 @@ Clarksdale-TTC is the digital core of a 256-channel front-end ASIC for a muon
 trigger chamber. It runs on one 400.8 MHz clock, ten core cycles per 24.95 ns
 bunch crossing, and is written in Verilog-2005 for ASAP7.
 
-This is release 1.1. It contains every unit of the block below, wired at
+This is release 1.2. It contains every unit of the block below, wired at
 the top level and tested there against one reference model: fast-command
 decoding and timing, edge extraction, deskew and crossing assignment,
 coincidence, the level-1 buffer with SECDED and crossing tags, trigger
 matching, the derandomizer and packer, the test-pulse generator, the
-timing-scan monitor and the triplicated configuration. Release 1.1 adds the
-triggerless streaming readout to release 1.0. Its version register reads
-0x0110.
+timing-scan monitor, the drift tracker and the triplicated configuration.
+Release 1.1 added the triggerless streaming readout to release 1.0, and
+release 1.2 adds continuous drift tracking. Its version register reads
+0x0120.
 
 ```
  i_samples (256 x 4 bits/cycle)                         s_fcmd_frame (16 bits/crossing)
@@ -36,6 +37,7 @@ triggerless streaming readout to release 1.0. Its version register reads
                                           | 16 slots    |   +----------+
                                           +-------------+
    ctc_tpgen --> m_tp_samples (16 board strobes)
+   ctc_drift <-- pops; moves --> ctc_cfg at the orbit boundary
 ```
 
 ## Features
@@ -61,6 +63,16 @@ triggerless streaming readout to release 1.0. Its version register reads
   queues for the L1A delay and two command skews, and addressed writes.
 - Test-pulse generator with per-board coarse and fine delay and calibration
   bursts.
+- Drift tracking (`DRIFT_EN`): a gap pulse in the orbit gap every
+  `DRIFT_PERIOD` orbits, with the mask, delays and width latched at the
+  enable. The tracker takes each pulsed channel's entry nearest
+  `DRIFT_TARGET` in four crossings from `DRIFT_XING`, with `PHASE` removed,
+  averages 2^`DRIFT_AVG` samples within `DRIFT_CAPTURE`, and moves the
+  channel's offset by one bin when the mean reaches `DRIFT_THRESHOLD`. The
+  configuration unit applies moves at the orbit boundary to the shadow and all
+  three copies, refuses moves past the coarse limits and drops those of a
+  channel that software has written. Net moves per channel and counters of
+  pulses and moves are readable.
 - Fine-time, hits-versus-BCID and three-bunch histograms, double-buffered with
   a swap at the orbit boundary.
 - I2C and fast-command configuration into shadow registers committed at the
@@ -97,10 +109,10 @@ It runs `make lint`, `make test`, `make elab`, `make mutants`,
 their versions are listed in `tools/README.rst`.
 
 `make synth` takes the full 256-channel design through synthesis at the slow
-corner. `make pnr` lays out the four-board top level and the units below
-40,000 cells at full size, each alone, from one configuration and one
-constraint file. The units above 40,000 cells (configuration, edge, deskew
-and scan monitor) are laid out only inside the four-board top level.
+corner. `make pnr` lays out the four-board top level, the configuration unit
+at four boards and the other units up to about 50,000 cells at full size,
+each alone, from one configuration and one constraint file. The edge, deskew
+and scan-monitor units are laid out only inside the four-board top level.
 
 ## Measured results
 
@@ -117,65 +129,107 @@ requirements' own.
 | Streaming with a serializer at one word per cycle, 1 MHz Poisson L1As, 2-crossing spacing, 2% occupancy, 16 boards, every frame and event matching the model | 0 lost frames, 0 busy events | 21,367 crossings, 5,342 frames and 541 events, 0 lost frames, 0 busy events | `make test T=stream_target_full` |
 | Streaming as above with a serializer at one word per two cycles | lost frames counted and flagged as the model predicts, 0 busy events | 3,379 frames and 523 events, 1,963 lost frames each counted and flagged as predicted, 0 busy events | `make test T=stream_target_half` |
 | Readout words while `m_data_ready` is high and a word is due | one per cycle | no drop in 156,917 cycles | `make test T=stream_target_full` |
-| Tests of the lists | | 174 of 174 pass, none listed as a known issue | `make test` |
-| Line coverage of the RTL by the test list | 90% | 97.1% (1,739 of 1,791 points) | `make coverage` |
-| Branch coverage of the RTL by the test list | 90% | 94.3% (3,197 of 3,390 points) | `make coverage` |
-| Cover-point bins of the test plan | reported | 96 of 96 | `make coverage` |
-| Proofs of ordering, completeness, slot ownership, frame outcome, queue bounds and bounded progress | decided | 8 of 12 proved by k-induction; the matcher's two queue bounds and the two port-level stream proofs are open, listed as known issues | `make formal` |
-| Mutants killed | 30 drawn, then the stream logic's share, at most 2 waived | 34 of 34 (two rows left with their lines) | `make mutants` |
-| Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +81.6 ps | `make synth` |
-| Cells, flops and area of the full design | | 469,737 cells, 93,348 flops, 118,008 µm² | `make synth` |
-| Flops in each configuration copy | three equal copies | 3,082, 3,082, 3,082 | `make synth` |
+| Channels within ±2.5 ns at every check after the first convergence, drift tracking on, boards drifting up to ±6 bins at most one bin per four tracking periods, 16 boards | 99% | 53 checks, 256 of 256 channels (100%) at every check, worst 2 bins, no misses | `make test T=drift_target` |
+| Channels outside ±2.5 ns with the same drift and tracking off, 16 boards | more than 1% | 62.5% at the worst check, worst 6 bins | `make test T=drift_target_off` |
+| Phase scan with drift tracking on | within 2 bins | -4 bins injected, -3.4 found | `make test T=drift_phase_scan` |
+| Tests of the lists | | 197 of 197 pass, none listed as a known issue | `make test` |
+| Line coverage of the RTL by the test list | 90% | release 1.1: 97.1% (1,739 of 1,791 points); release 1.2 not yet measured, see the known issues | `make coverage` |
+| Branch coverage of the RTL by the test list | 90% | release 1.1: 94.3% (3,197 of 3,390 points); release 1.2 not yet measured | `make coverage` |
+| Cover-point bins of the test plan | reported | release 1.1: 96 of 96 | `make coverage` |
+| Proofs of ordering, completeness, slot ownership, frame outcome, queue bounds, bounded progress and drift moves | decided | 9 of 13 proved by k-induction, among them `cfg_move:move` (a move changes an active offset only at an orbit boundary and by one bin, four boards); the matcher's two queue bounds and the two port-level stream proofs are open, listed as known issues | `make formal` |
+| Mutants killed | 30 drawn, then the stream logic's and the drift tracker's shares, at most 2 waived | 39 of 40 killed, 1 waived as equivalent (M042) | `make mutants` |
+| Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +107.4 ps | `make synth` |
+| Cells, flops and area of the full design | | 566,920 cells, 112,015 flops, 132,002 µm² | `make synth` |
+| Flops in each configuration copy | three equal copies | 3,125, 3,125, 3,125 | `make synth` |
 
 The full design of `make synth` is broken down by unit in the following
 table. Slacks are in ps with ideal clocks, before any repair.
 
 | Unit | Cells | Flops | Macros | Area µm² | Worst slack |
 |---|---|---|---|---|---|
-| u_timing | 8,519 | 2,056 | 0 | 1,182.0 | 81.6 |
-| u_cfg | 88,611 | 13,636 | 0 | 11,555.1 | 278.1 |
-| u_edge | 68,481 | 9,235 | 0 | 8,318.7 | 796.6 |
-| u_deskew | 178,791 | 42,671 | 0 | 26,722.4 | 509.8 |
-| u_coinc | 18,572 | 3,791 | 0 | 2,685.7 | 1044.2 |
-| u_l1buf | 15,670 | 3,955 | 8 | 24,390.3 | 556.4 |
-| u_match | 14,030 | 3,905 | 0 | 2,079.4 | 639.9 |
-| u_derand | 8,109 | 2,138 | 13 | 4,727.1 | 494.1 |
-| u_pack | 1,923 | 262 | 0 | 252.0 | 273.4 |
-| u_tpgen | 3,096 | 419 | 0 | 375.9 | 607.3 |
-| u_scanmon | 63,876 | 11,280 | 10 | 35,708.7 | 84.1 |
+| u_timing | 8,418 | 2,057 | 0 | 1,185.1 | 107.4 |
+| u_cfg | 142,367 | 18,136 | 0 | 18,195.7 | 163.2 |
+| u_edge | 68,496 | 9,235 | 0 | 8,308.6 | 639.8 |
+| u_deskew | 174,036 | 42,671 | 0 | 26,540.4 | 637.4 |
+| u_coinc | 18,287 | 3,791 | 0 | 2,669.8 | 971.1 |
+| u_l1buf | 15,589 | 3,955 | 8 | 24,383.3 | 500.7 |
+| u_match | 14,080 | 3,905 | 0 | 2,079.4 | 568.4 |
+| u_derand | 8,145 | 2,138 | 13 | 4,727.4 | 333.5 |
+| u_pack | 1,936 | 262 | 0 | 252.2 | 301.9 |
+| u_tpgen | 6,118 | 980 | 0 | 782.9 | 616.1 |
+| u_scanmon | 61,916 | 11,280 | 10 | 35,583.3 | 229.1 |
+| u_drift | 47,474 | 13,605 | 0 | 7,285.6 | 555.3 |
 
 The layout results of `make pnr` at the slow (WC) and fast (BC) corners are
-given in the following table. Slacks are in ps after routing. In release 1.1
-the units that changed (timing, matcher, derandomizer and packer) were laid
-out again, and the other rows are those of release 1.0. The four-board top
-and the derandomizer did not close (see the known issues), so their timing
-and equivalence were not run, and the top was not laid out again.
+given in the following table. Slacks are in ps after routing. In release 1.2
+the units that changed (timing, test-pulse generator, configuration and the
+new drift tracker) were laid out, the configuration unit alone at four boards.
+The rows of the matcher, derandomizer and packer are those of release 1.1 and
+the others those of release 1.0. The four-board top and the derandomizer did
+not close (see the known issues), so their timing and equivalence were not
+run, and the top was not laid out again.
 
 | Block | Routed cells | DRC | WC setup | WC hold | BC setup | BC hold | Equivalence |
 |---|---|---|---|---|---|---|---|
 | ctc_top, 4 boards | 164,882 synthesized | 124 | not run | not run | not run | not run | not run |
-| ctc_timing | 10,246 | 0 | 684.2 | 60.6 | 1172.1 | 6.5 | proved |
+| ctc_timing | 10,241 | 0 | 887.8 | 62.6 | 1200.2 | 7.1 | proved |
+| ctc_cfg, 4 boards | 40,153 | 0 | 819.1 | 61.0 | 1399.1 | 6.8 | proved |
 | ctc_coinc | 21,458 | 0 | 1637.7 | 59.5 | 1791.6 | 6.7 | proved |
 | ctc_l1buf | 23,193 | 0 | 872.5 | 31.6 | 1246.3 | 5.4 | proved |
 | ctc_match | 20,148 | 0 | 1238.5 | 59.6 | 1353.6 | 5.1 | proved |
 | ctc_derand | 8,015 synthesized | 1,251 | not run | not run | not run | not run | not run |
 | ctc_pack | 3,015 | 0 | 1070.9 | 62.1 | 1268.2 | 7.3 | proved |
-| ctc_tpgen | 3,305 | 0 | 1192.0 | 61.9 | 1597.8 | 7.4 | proved |
+| ctc_tpgen | 5,111 | 0 | 992.3 | 60.8 | 1227.6 | 7.8 | proved |
+| ctc_drift | 65,656 | 0 | 1242.5 | 44.4 | 1630.2 | 5.8 | proved |
 
 The gate-level runs of `make pnr` (also `make gls`) on the synthesized
 four-board netlist are given in the following table. They were run again on
-release 1.1 with `make gls`.
+release 1.2 with `make gls`.
 
 | Run | Result | Make target |
 |---|---|---|
-| Reset from X: every reset flip-flop known after reset, control outputs known for 600 cycles | pass, 10,364 flip-flops | `make gls` |
+| Reset from X: every reset flip-flop known after reset, control outputs known for 600 cycles | pass, 13,590 flip-flops | `make gls` |
 | Top-level smoke test against the reference model | pass | `make gls` |
-| Single-bit upsets in each configuration copy, repaired by the scrub with no effect at the outputs | pass, 9 flips | `make gls` |
+| Single-bit upsets in each configuration copy, repaired by the scrub with no effect at the outputs | pass, 9 flips, random bits drawn from the first 850 of the 893 bits of a copy | `make gls` |
 
 ## Known issues
 
 No test of the lists fails. The following misses, limits and weaknesses are
 known.
+
+- The drift tracker's void window covers an entry made open by an irregular
+  strobe and one dead time after it (specification, section 16.2). A chain
+  of noise hits each within the dead time of the last could carry an open
+  entry further, into a measured crossing, and a move could then differ
+  from the reference model. No test builds such a chain.
+- `GAP_BCID` takes 3444 to 3563, but a pulse at a BCID above 3538 is always
+  skipped, because its hits could reach the next orbit (section 16.1).
+- The latched gap settings are voted and rewritten every cycle. The
+  test-pulse unit test flips their copies, but no top-level test does.
+- The alignment figures of drift_target and drift_target_off are computed
+  from the reference model's offsets. The block's offsets are compared with
+  them through the L1A that reads every pulse's measured crossings (32 hits
+  and the map) and through I2C reads that cover each channel about twice a
+  run, not at every check.
+- The reference model takes every accepted commit as loaded. A commit group
+  that fails its load check (`LOAD_ERR`) is not followed by the model for
+  the base of a move or for an enabling commit. The configuration unit
+  test covers those cases against its own reference.
+- The proof `cfg_move:move` shows that an active offset never changes
+  except at a commit load or by one bin at a move, for one channel the
+  solver picks, with upsets excluded. It does not show that a move that is
+  neither dropped nor refused is always applied, which the top-level tests
+  check against the model.
+- Mutant M042 (the reset value of the tracker's per-pulse reject count)
+  survives and is waived as equivalent by reasoning, not by a proof: every
+  pulse starts with a gap pulse that clears the register before it is read.
+- The gate-level upset run quoted above drew its random bits from the
+  first 850 bits of a configuration copy, the copy's width before the drift
+  registers. Its width was corrected to 893 bits after that run, which was
+  not repeated.
+- stream_reset no longer checks `READOUT_STATUS` in its read under L1A
+  traffic, where the free-slot count races the read. Its read after the
+  queues drain is checked.
 
 - The derandomizer does not close in `make pnr`. Its two-port slot store is
   eleven register-file macros, and the router leaves violations at their pin
@@ -191,10 +245,10 @@ known.
   previous layout of the top closed at 40% with 196,008 routed cells. Every
   unit laid out alone closes with no violation, positive slack and proved
   equivalence, and the gate-level runs pass on the top's synthesized netlist.
-- The units above 40,000 cells (configuration, edge, deskew and scan
-  monitor) are laid out only inside the four-board top level. The full-size
-  design is synthesized and timed by `make synth` with ideal clocks and
-  fan-out wire loads, but not laid out.
+- The edge, deskew and scan-monitor units are laid out only inside the
+  four-board top level, and the configuration unit alone at four boards.
+  The full-size design is synthesized and timed by `make synth` with ideal
+  clocks and fan-out wire loads, but not laid out.
 - Equivalence is proved only for the routed blocks of `make pnr`, not for the
   full-size netlist. The check takes an x in the RTL as any value and lets the
   RTL start in any state.
@@ -204,9 +258,11 @@ known.
   `dv/models`, which compare their controls with x on purpose and are not
   synthesized. The elaboration check has no waiver, so they stay listed here.
 - `make coverage` leaves out the four longest tests (zero_loss, hist_swap,
-  bcr_place and phase_scan), the random-start runs and the model self-check,
-  each with its reason in the Top-Level Test Plan, section 3.1. Their cover
-  points are not counted.
+  bcr_place and phase_scan), ten of the sixteen top-level drift-tracking
+  tests, the random-start runs and the model self-check, each with its
+  reason in the Top-Level Test Plan, section 3.1. Their cover points are not
+  counted. The drift runs left out would each take 13 to 30 minutes in the
+  coverage build.
 - The coverage figures are the coverage tool's totals of points, which count
   a module once for each parameter setting and each testbench that holds it.
   A point that only another testbench reaches is therefore a miss, most of
@@ -215,8 +271,20 @@ known.
   above them changes, `make coverage` stops until
   `python3 scripts/coverage.py waivers --refresh` moves them. A waived arm is
   not built, so a test that starts to reach it is not seen.
-- CI took about 95 minutes on this 8-core machine while other runs shared
-  it, about an hour of it in `make coverage`.
+- The coverage figures above are those of release 1.1. The run of
+  `make coverage` on release 1.2, with the drift tracker's lines, did not
+  finish before this README was written, so its figures are not quoted.
+  `make ci` runs it and fails below the 90% minimum.
+- On release 1.2 the steps of `make ci` were run on a clean clone in parts,
+  partly while other runs shared the machine: lint and `make test` (about
+  30 minutes, with zero_loss stopped by the old 15-minute test limit, then
+  passed alone in 1,065 s), `make elab` and `make mutants` (3 minutes) and
+  `make formal` (5 minutes with four tasks at once). A full `make ci` is
+  expected to take about 100 minutes, most of it in `make coverage`.
+- zero_loss now takes 1,000 s or more on a loaded machine, against 238 s
+  in release 1.1, so the limit per test was raised to 30 minutes. The cause
+  of the slowdown (the larger design at 16 boards or the drift model) was
+  not measured.
 - `STREAM_SLOTS` takes 0 to 16. The zero-busy figure of the half-rate
   link holds at the default of 8, and above 8 L1As can become busy while
   frames back up, as the specification states.
