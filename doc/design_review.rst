@@ -216,7 +216,9 @@ table.
 
 The specification of drift tracking was then reviewed the same way as the
 streaming readout, for cases that the text left undecided or that a model
-and the block could read two ways. The findings and their fixes are given in
+and the block could read two ways. Its IDs start at DR-33, because DR-18 to
+DR-32 belong to the plan's review of the regional readout, the command-input
+failover and the noise monitors. The findings and their fixes are given in
 the following table.
 
 .. table:: Drift specification review
@@ -224,43 +226,43 @@ the following table.
    =====  ===============================================  ========  ==========================================  ==============================
    ID     Failing case                                     Severity  Fix                                         Covered by
    =====  ===============================================  ========  ==========================================  ==============================
-   DR-18  ``DRIFT_TARGET`` 30, ``PHASE`` 39 and a hit 12   High      Four crossings, G+D-1 to G+D+2, are         ``drift_phase_scan``,
+   DR-33  ``DRIFT_TARGET`` 30, ``PHASE`` 39 and a hit 12   High      Four crossings, G+D-1 to G+D+2, are         ``drift_phase_scan``,
           bins late put the entry in G+D+2, outside the              measured, which hold every entry within     ``drift_boards4_seed1``
           three measured crossings, so ``PHASE`` changes             the capture window for any ``PHASE`` and
           which entries are samples.                                 target. The skip, void and ready times
                                                                      move out by one crossing.
-   DR-19  A ``CH_CFG`` write completes in (B, 0) + 1 at a  High      A boundary that takes moves holds later     ``cfg_seed1``,
+   DR-34  A ``CH_CFG`` write completes in (B, 0) + 1 at a  High      A boundary that takes moves holds later     ``cfg_seed1``,
           boundary with moves and no commit, and the move            writes and applies them after the moves,    ``drift_sw_pending``
           overwrites it in (B, 0) + 2 without a count.               also without a commit.
-   DR-20  A commit is taken but its deskew group fails,    Medium    A move is dropped for a channel written     ``cfg_seed1``,
+   DR-35  A commit is taken but its deskew group fails,    Medium    A move is dropped for a channel written     ``cfg_seed1``,
           so the software value never reaches the copies             since the last deskew load or whose shadow  ``drift_upset``
           and a later move overwrites it. A move also                fails its parity check, and the move's own
           repairs a shadow upset that should refuse the              shadow write is not a write.
           next commit.
-   DR-21  ``GAP_BCID`` 3555 with D = 0 passes the skip     Medium    A pulse is also skipped when                ``drift_gap_late``,
+   DR-36  ``GAP_BCID`` 3555 with D = 0 passes the skip     Medium    A pulse is also skipped when                ``drift_gap_late``,
           rule, yet a channel at coarse 15 takes the                 ``BCID(G) + 25`` passes 3563, the latest    ``tpgen_boards4_seed1``
           pulse's hit to BCID 16 of the next orbit.                  crossing a pulse hit can be assigned to.
-   DR-22  A TP whose release step a cut delays into the    Medium    A TP or CAL that reaches the generator in   ``drift_cal_meet``,
+   DR-37  A TP whose release step a cut delays into the    Medium    A TP or CAL that reaches the generator in   ``drift_cal_meet``,
           gap decision cycle fires beside the gap pulse.             the decision cycle or later in the busy     ``tpgen_boards16_seed1``
                                                                      window is ignored and counted.
-   DR-23  A TP in the crossing of a skipped gap pulse,     Medium    A skipped pulse makes nothing busy and      ``drift_gap_late``
+   DR-38  A TP in the crossing of a skipped gap pulse,     Medium    A skipped pulse makes nothing busy and      ``drift_gap_late``
           and a pulse skipped for two reasons, have two              adds exactly one to ``GAP_SKIP_CNT``.
           readings.
-   DR-24  The cycles in which the drift counters and       Medium    Each counter's cycle is given (16.1 to      ``drift_random``,
+   DR-39  The cycles in which the drift counters and       Medium    Each counter's cycle is given (16.1 to      ``drift_random``,
           ``DRIFT_NET`` change are not given, so a clear             16.4), and the model judges reads against   ``cfg_seed1``
           during the walk has no single outcome.                     the history of its values.
-   DR-25  A commit with ``DRIFT_EN`` 1 whose load group    Medium    An enabling commit is one whose load        ``cfg_seed1``,
+   DR-40  A commit with ``DRIFT_EN`` 1 whose load group    Medium    An enabling commit is one whose load        ``cfg_seed1``,
           fails: whether it enables, and which mask it               changes the active ``DRIFT_EN`` from 0 to   ``drift_random``
           latches, is open.                                          1, and it latches the active values.
-   DR-26  A strobe 22 crossings before the measured ones   Low       Listed as a known issue. The void window    (none)
+   DR-41  A strobe 22 crossings before the measured ones   Low       Listed as a known issue. The void window    (none)
           starts a chain of noise hits each within the               covers one dead time after an unspecified
           dead time of the last, which reaches an entry.             entry.
-   DR-27  ``DRIFT_AVG`` lowered mid-block decides a        Low       S and N clear at a commit that changes the  ``drift_boards4_seed2``
+   DR-42  ``DRIFT_AVG`` lowered mid-block decides a        Low       S and N clear at a commit that changes the  ``drift_boards4_seed2``
           channel whose mean is below the threshold.                 active ``DRIFT_AVG``.
-   DR-28  A BCR removes G from an orbit, or leaves a       Low       Such an orbit has no pulse and counts       ``drift_strobe``,
+   DR-43  A BCR removes G from an orbit, or leaves a       Low       Such an orbit has no pulse and counts       ``drift_strobe``,
           pulse's moves waiting for a whole orbit.                   nothing, and waiting moves skip the next    ``drift_boards16_seed1``
                                                                      gap pulse until a boundary takes them.
-   DR-29  A wrong-phase strobe right after the gap         Low       The strobes of a pulse or burst whose busy  ``drift_strobe``
+   DR-44  A wrong-phase strobe right after the gap         Low       The strobes of a pulse or burst whose busy  ``drift_strobe``
           decision shifts the generator's crossing count,            window holds an irregular strobe are left
           so the gap strobe comes one crossing late.                 open from (X-1, 0) on (section 2.1). The
                                                                      hits they cause are ordinary hits.
