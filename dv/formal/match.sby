@@ -1,16 +1,15 @@
 # =============================================================================
 # match.sby : matcher and derandomizer proofs at four boards
 # =============================================================================
-# known-issue queue: with stream requests the k-induction fails on unreachable backlog states and PDR does not finish in 600 s; the bound of three requests is asserted in simulation by the matcher's checker
-# known-issue wait: same harness as queue; the record wait of one cycle is asserted in simulation by the matcher's checker
+# known-issue queue depth 6: k-induction at depth 4 to 8 still fails on unreachable states that meet every invariant of the harness, the bound of three requests is asserted in simulation by the matcher's checker
+# known-issue wait depth 6: same harness as queue, the record wait of one cycle is asserted in simulation by the matcher's checker
 [tasks]
 queue
 wait
 
 [options]
 mode prove
-queue: depth 18
-wait: depth 8
+depth 4
 timeout 170
 
 [engines]

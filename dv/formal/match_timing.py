@@ -8,9 +8,10 @@ The model keeps what decides when reads issue and records are taken: the
 phase, the refused phase, the crossings since the last stream request, the
 queued read plans, the read in issue, the answers on the way, the reserved
 and waiting output entries and the derandomizer's requests. Record contents,
-crossings and BCIDs are left out. The script prints the largest queue
-occupancy and record wait, and the per-phase maxima that the proof harness
-states as invariants.
+crossings and BCIDs are left out. Each held request also carries its age in
+crossings. The script prints the largest queue occupancy and record wait,
+and the limits that the proof harness states as invariants: maxima by phase,
+by phase and refused phase, and the deadlines of its best-case schedule.
 """
 
 import argparse
@@ -105,64 +106,161 @@ def step(state, l1a, frame, ready):
             next_rec_wait, next_l1a_now)
 
 
-def successors(state, plans):
-    phase, refused, gap = state[0], state[1], state[2]
-    l1as = [None] + (plans if phase == RELEASE_PHASE else [])
-    frames = list(range(1, gap + 1)) if phase == STREAM_PHASE else []
-    for ready in ([True, False] if phase == refused else [True]):
-        for l1a in l1as:
-            yield step(state, l1a, None, ready)
-        for frame in frames:
-            yield step(state, None, frame, ready)
+def accept(phase, refused, cycle):
+    """Cycle in which a read on the port in the given cycle is accepted."""
+    return cycle + 1 if (phase + cycle) % (LAST_PHASE + 1) == refused else cycle
 
 
-def figures(state):
-    (phase, _, gap, _, issue, position, _, queue, _, _, _, _, l1a_now) = state
-    reads = [plan[2] + 1 for plan in queue]
-    unissued = sum(reads) - position + (1 if issue[0] else 0)
-    new = int(l1a_now) + (1 if gap == 0 else 0)
-    older = max(len(queue) - new, 0)
-    older_reads = sum(reads[:older]) - (position if older else 0)
-    return phase, unissued + gap, older_reads, len(queue), older
+def schedule(state, extra=None):
+    """Best-case schedule of the harness: every read accepted but in the
+    refused phase, every record taken at once, and a window read loaded only
+    when the record four places ahead of it has left. Returns the completion
+    cycles of the requests whose last window read is on the way, oldest
+    first, and of the queued ones by queue place."""
+    (phase, refused, _, answers, issue, position, _, queue, out, _, _, _, _) = state
+    if extra:
+        queue = queue + (extra,)
+    items = [(place, last) for place, last in enumerate(out)]
+    for stage in (2, 1, 0):
+        if answers[stage][0] and answers[stage][1]:
+            items.append((3 - stage, answers[stage][2]))
+    load = 0
+    if issue[0]:
+        load = accept(phase, refused, 0)
+        if issue[1]:
+            items.append((load + 4, issue[2]))
+    pops = []
+    flying = []
+    for ready, last in items:
+        pops.append(max(pops[-1] + 1, ready) if pops else ready)
+        if last:
+            flying.append(pops[-1] + 1)
+    queued = []
+    for place, (first, last, read_last, _) in enumerate(queue):
+        for read in range(position if place == 0 else 0, read_last + 1):
+            window = first <= read <= last
+            cycle = load
+            if window and len(pops) >= OUT_DEPTH:
+                cycle = max(cycle, pops[len(pops) - OUT_DEPTH] + 1)
+            load = accept(phase, refused, cycle + 1)
+            if window:
+                pops.append(max(pops[-1] + 1, load + 4) if pops else load + 4)
+                if read == last:
+                    queued.append((place, pops[-1] + 1))
+    return flying, queued
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.parse_args()
+def next_frame(state):
+    """Longest frame of the next stream phase and the cycles until it."""
+    phase, gap = state[0], state[2]
+    length = min(gap + 1, FRAME_XINGS) if phase != STREAM_PHASE else gap
+    return length, (LAST_PHASE + 1 - phase) % (LAST_PHASE + 1)
+
+
+def aged(state, ages, l1a, frame, ready):
+    following = step(state, l1a, frame, ready)
+    ages = list(ages)
+    released = l1a is not None or bool(frame)
+    if len(following[9]) < len(state[9]) + released:
+        ages = ages[1:]
+    if released:
+        ages.append(0)
+    if state[0] == LAST_PHASE:
+        ages = [age + 1 for age in ages]
+    return following, tuple(ages)
+
+
+def explore():
     plans = l1a_plans()
-    start = [(phase, refused, FRAME_XINGS, (IDLE,) * 3, IDLE, 0, 0, (), (), (), 0, 0, False)
+    start = [((phase, refused, FRAME_XINGS, (IDLE,) * 3, IDLE, 0, 0, (), (), (), 0, 0, False), ())
              for phase in range(LAST_PHASE + 1) for refused in range(LAST_PHASE + 1)]
     seen = set(start)
     frontier = list(start)
     while frontier:
         following = []
-        for state in frontier:
-            for successor in successors(state, plans):
-                if successor not in seen:
-                    seen.add(successor)
-                    following.append(successor)
+        for state, ages in frontier:
+            phase, refused, gap = state[0], state[1], state[2]
+            l1as = [None] + (plans if phase == RELEASE_PHASE else [])
+            frames = list(range(1, gap + 1)) if phase == STREAM_PHASE else []
+            for ready in ([True, False] if phase == refused else [True]):
+                choices = [(l1a, None) for l1a in l1as] + [(None, frame) for frame in frames]
+                for l1a, frame in choices:
+                    successor = aged(state, ages, l1a, frame, ready)
+                    if successor not in seen:
+                        seen.add(successor)
+                        following.append(successor)
         frontier = following
+    return seen
 
-    backlog = [0] * (LAST_PHASE + 1)
-    older = [0] * (LAST_PHASE + 1)
-    count = [0] * (LAST_PHASE + 1)
-    older_count = [0] * (LAST_PHASE + 1)
-    for state in seen:
-        phase, state_backlog, state_older, state_count, state_older_count = figures(state)
-        older_count[phase] = max(older_count[phase], state_older_count)
-        backlog[phase] = max(backlog[phase], state_backlog)
-        older[phase] = max(older[phase], state_older)
-        count[phase] = max(count[phase], state_count)
-    wait = max(state[11] for state in seen)
+
+def table(title, rows):
+    print(title)
+    for name, values in rows:
+        print("  %-18s" % name + " ".join("%3d" % value for value in values))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.parse_args()
+    seen = explore()
+    phases = range(LAST_PHASE + 1)
+    by_phase = {}
+    by_refused = {}
+    deadline = {}
+
+    def high(store, key, value):
+        store[key] = max(store.get(key, value), value)
+
+    for state, ages in seen:
+        (phase, refused, gap, answers, issue, position, _, queue, out, pending, _, _, _) = state
+        reads = [plan[2] + 1 for plan in queue]
+        unissued = sum(reads) - position + (1 if issue[0] else 0)
+        new = int(state[12]) + (1 if gap == 0 else 0)
+        older = max(len(queue) - new, 0)
+        older_reads = sum(reads[:older]) - (position if older else 0)
+        frames = sum(1 for plan in queue if plan[3])
+        held_frames = sum(1 for kind in pending if kind)
+        for name, value in (("backlog", unissued + gap), ("older reads", older_reads),
+                            ("queue", len(queue)), ("older requests", older),
+                            ("held", len(pending)), ("queued frames", frames),
+                            ("queued L1As", len(queue) - frames), ("held frames", held_frames),
+                            ("held L1As", len(pending) - held_frames),
+                            ("output entries", len(out)), ("oldest age", max(ages + (0,)))):
+            high(by_phase, (name, phase), value)
+        high(by_refused, ("older reads", phase, refused), older_reads)
+        high(by_refused, ("two crossings old", phase, refused), sum(1 for age in ages if age >= 2))
+
+        flying, queued = schedule(state)
+        for place, done in enumerate(flying):
+            high(deadline, (pending[place], refused), 10 * ages[place] + phase + done)
+        for place, done in queued:
+            back = len(queue) - 1 - place
+            age = ages[len(ages) - 1 - back]
+            high(deadline, (queue[place][3], refused), 10 * age + phase + done)
+        length, wait = next_frame(state)
+        if length:
+            _, queued = schedule(state, (0, length - 1, length - 1, True))
+            for place, done in queued:
+                if place == len(queue):
+                    high(deadline, ("next frame", refused), done - wait)
 
     print("states              %d" % len(seen))
-    print("queue occupancy     %d" % max(count))
-    print("record wait         %d" % wait)
-    print("phase               " + " ".join("%3d" % p for p in range(LAST_PHASE + 1)))
-    print("backlog             " + " ".join("%3d" % v for v in backlog))
-    print("older reads         " + " ".join("%3d" % v for v in older))
-    print("queue by phase      " + " ".join("%3d" % v for v in count))
-    print("older requests      " + " ".join("%3d" % v for v in older_count))
+    print("queue occupancy     %d" % max(len(state[7]) for state, _ in seen))
+    print("record wait         %d" % max(state[11] for state, _ in seen))
+    print("oldest held request %d crossings" % max(max(ages + (0,)) for _, ages in seen))
+    names = ["backlog", "older reads", "queue", "older requests", "held", "queued frames",
+             "queued L1As", "held frames", "held L1As", "output entries", "oldest age"]
+    table("By phase            " + " ".join("%3d" % phase for phase in phases),
+          [(name, [by_phase[(name, phase)] for phase in phases]) for name in names])
+    for name in ("older reads", "two crossings old"):
+        table("%s, by phase (rows) and refused phase %s" % (
+            name.capitalize(), " ".join("%d" % refused for refused in phases)),
+              [("phase %d" % phase, [by_refused[(name, phase, refused)] for refused in phases])
+               for phase in phases])
+    table("Deadline from the start of the crossing, by refused phase",
+          [("L1A", [deadline[(False, refused)] for refused in phases]),
+           ("frame", [deadline[(True, refused)] for refused in phases]),
+           ("next frame", [deadline[("next frame", refused)] for refused in phases])])
     return 0
 
 

@@ -26,8 +26,8 @@
 # ahead counts are 40 bits wide, so they no longer wrap, but a run whose
 # count has reached its limit still drops further L1As (RUN_LOST) with
 # neither a header nor a lost count, and the checker does not exclude it.
-# known-issue order: induction undecided at depth 24 within the time-out, the property is proved in parts by derand:stream, derand:outcome and pack:events
-# known-issue outcome: induction undecided at depth 24 within the time-out, the property is proved in parts by derand:stream, derand:outcome and pack:events
+# known-issue order depth 12: induction undecided at depth 24 within the time-out, the property is proved in parts by derand:stream, derand:outcome and pack:events
+# known-issue outcome depth 12: induction undecided at depth 24 within the time-out, the property is proved in parts by derand:stream, derand:outcome and pack:events
 
 [tasks]
 order
