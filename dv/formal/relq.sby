@@ -13,7 +13,10 @@ timeout 170
 smtbmc --nomem bitwuzla
 
 [script]
-read_slang -I. ctc_defs.vh ctc_timing_relq.v ctc_fv_relq.sv --top ctc_fv_relq
+# One queue, the one with the payload. The five queues of the unit are copies
+# of one generate body that share only the step and the crossing, and every
+# other copy is this one without its payload.
+read_slang -I. ctc_defs.vh ctc_timing_relq.v ctc_fv_relq.sv --top ctc_fv_relq -G TYPES=1 -G PAYLOAD_TYPE=0
 prep -top ctc_fv_relq
 
 [files]
