@@ -6,9 +6,14 @@ package ctc_gls_pkg;
   import ctc_tb_pkg::*;
 
   class ctc_gls_tests extends ctc_tests;
+    int copy_width;
+    int map_width;
 
-    function new(virtual ctc_tb_if vif, int n_boards, string test_name);
+    // Copy width as found in the netlist, and the static bits of the register map
+    function new(virtual ctc_tb_if vif, int n_boards, string test_name, int copy_width, int map_width);
       super.new(vif, n_boards, test_name);
+      this.copy_width = copy_width;
+      this.map_width  = map_width;
     endfunction
 
     task automatic run_gls();
@@ -39,10 +44,10 @@ package ctc_gls_pkg;
     endtask
 
     task automatic test_cfg_copy_upset();
-      int width;
       max_cycles = 400_000;
-      // Configuration vector: 149 bits of globals, then 186 bits per board
-      width = 149 + 186 * n_boards;
+      if (copy_width != map_width)
+        fail($sformatf("the netlist's copies hold %0d bits, the register map %0d", copy_width, map_width));
+      $display("RUN random flips drawn from bits 0 to %0d of a copy", copy_width - 1);
       if (!this.randomize()) fail("knob randomization failed");
       hits.enable = 0;
       calibrate(k0);
@@ -68,11 +73,15 @@ package ctc_gls_pkg;
       // Then random bits of random copies
       for (int i = 0; i < 6; i++) begin
         wait_crossings($urandom_range(20, 60));
-        copy_flip($urandom_range(1, 3), $urandom_range(0, width - 1));
+        copy_flip($urandom_range(1, 3), $urandom_range(0, copy_width - 1));
       end
       wait_crossings(20);
       i2c_check(A_SCRUB_CNT, 1);
-      i2c_check(A_ACTIVE | A_PHASE, 17);
+
+      // Voted globals and test-pulse delays. The channel registers are left
+      // out because their 64 words take some 120,000 cycles on the netlist.
+      i2c_check(A_ACTIVE | A_PHASE, A_DRIFT_CAPTURE - A_PHASE + 1);
+      i2c_check(A_ACTIVE | A_TP_DELAY, n_boards);
       drain();
       final_reads();
     endtask

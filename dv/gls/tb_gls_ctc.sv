@@ -111,7 +111,7 @@ module tb_gls_ctc;
     ctc_gls_tests test;
     vif.samples = '0;
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
-    test = new(vif, N_BOARDS, name);
+    test = new(vif, N_BOARDS, name, COPY_WIDTH, MAP_WIDTH);
     test.run_gls();
   end
 endmodule
