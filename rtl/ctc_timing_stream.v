@@ -135,28 +135,33 @@ module ctc_timing_stream (
   // ---------------------------------------------------------------------------
   // Requests and frame counter
   // ---------------------------------------------------------------------------
-  reg [NUM_W-1:0] frame_num_reg;
+  // The counter takes each request one cycle after its release, so the late
+  // release strobe only selects the number and never enters the increment.
+  reg  [NUM_W-1:0] frame_base_reg;
+  wire [NUM_W-1:0] frame_num;
+
+  assign frame_num = frame_base_reg + {{(NUM_W - 1) {1'b0}}, m_str_valid};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      frame_num_reg <= {NUM_W{1'b0}};
-      m_str_valid   <= 1'b0;
-      m_str_first   <= {XING_W{1'b0}};
-      m_str_len     <= {LEN_W{1'b0}};
-      m_str_bcid    <= {BCID_W{1'b0}};
-      m_str_num     <= {NUM_W{1'b0}};
+      frame_base_reg <= {NUM_W{1'b0}};
+      m_str_valid    <= 1'b0;
+      m_str_first    <= {XING_W{1'b0}};
+      m_str_len      <= {LEN_W{1'b0}};
+      m_str_bcid     <= {BCID_W{1'b0}};
+      m_str_num      <= {NUM_W{1'b0}};
     end else begin
-      m_str_valid <= due;
+      frame_base_reg <= frame_num;
+      m_str_valid    <= due;
       if (due) begin
-        frame_num_reg <= frame_num_reg + 1'b1;
-        m_str_first   <= slot_xing - FIRST_BACK - {{(XING_W - LEN_W) {1'b0}}, len_mem[read_index]};
-        m_str_len     <= len_mem[read_index];
-        m_str_bcid    <= bcid_mem[read_index];
-        m_str_num     <= frame_num_reg;
+        m_str_first <= slot_xing - FIRST_BACK - {{(XING_W - LEN_W) {1'b0}}, len_mem[read_index]};
+        m_str_len   <= len_mem[read_index];
+        m_str_bcid  <= bcid_mem[read_index];
+        m_str_num   <= frame_num;
       end
     end
   end
 
-  assign o_frame_num = frame_num_reg;
+  assign o_frame_num = frame_num;
 
 endmodule
