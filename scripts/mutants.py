@@ -10,7 +10,6 @@ each row of a joined unit to a copy of rtl/ and runs the row's test on it.
 """
 
 import argparse
-import concurrent.futures
 import glob
 import hashlib
 import os
@@ -20,6 +19,7 @@ import subprocess
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import jobs  # noqa: E402
 import run_tests  # noqa: E402
 
 ROOT = run_tests.ROOT
@@ -310,21 +310,22 @@ def apply(row, rtl_copy):
     return None
 
 
-def run_one(row, tests, timeout):
-    base = os.path.join("build", "mutants", row["id"])
-    shutil.rmtree(os.path.join(ROOT, base), ignore_errors=True)
-    rtl_copy = os.path.join(ROOT, base, "rtl")
+def run_one(row, tests, base, timeout):
+    """Run one mutant; returns (outcome, detail, seconds)."""
+    folder = os.path.join(base, row["id"])
+    shutil.rmtree(folder, ignore_errors=True)
+    rtl_copy = os.path.join(folder, "rtl")
     shutil.copytree(os.path.join(ROOT, "rtl"), rtl_copy)
     problem = apply(row, rtl_copy)
     if problem:
-        return "stale", problem
-    outcome, detail, _, text = run_tests.run_test(
-        tests[row["test"]], os.path.join(base, "run"), os.path.join(base, "rtl"), timeout)
+        return "stale", problem, 0.0
+    outcome, detail, seconds, _ = run_tests.run_test(
+        tests[row["test"]], os.path.join(folder, "run"), rtl_copy, timeout)
     if outcome == "pass":
-        return "survived", "test passed"
+        return "survived", "test passed", seconds
     if outcome == "fail":
-        return "killed", detail
-    return outcome, detail
+        return "killed", detail, seconds
+    return outcome, detail, seconds
 
 
 def run(args):
@@ -341,30 +342,63 @@ def run(args):
     if missing:
         sys.exit(f"mutants: tests not in the list: {' '.join(missing)}")
 
-    # Every named test must pass on the clean RTL before a kill means anything
+    # Every named test must pass on the clean RTL before a kill means
+    # anything. The clean runs go side by side with the mutants, longest
+    # first, and no mutant is judged when one of them fails.
+    base = os.path.abspath(args.build)
+    cache = os.path.join(base, "sim-cache")
+    runs = [("clean", name) for name in sorted({row["test"] for row in selected})]
+    runs += [("mutant", row) for row in selected]
+    test_seconds = jobs.read_seconds("test")
+    mutant_seconds = jobs.read_seconds("mutant")
+
+    def seconds(item):
+        kind, what = item
+        return test_seconds.get(what) if kind == "clean" else mutant_seconds.get(what["id"])
+
+    def work(item):
+        kind, what = item
+        if kind == "clean":
+            outcome, detail, took, _ = run_tests.run_test(
+                tests[what], os.path.join(base, "clean", what), "rtl", args.timeout, cache)
+            return outcome, detail, took
+        return run_one(what, tests, base, args.timeout)
+
+    def report(item, result):
+        kind, what = item
+        if kind == "clean" and result[0] != "pass":
+            print(f"CLEAN FAIL {what}: {result[0]}: {result[1]}", flush=True)
+
+    runs = jobs.longest_first(runs, seconds)
+    slots = jobs.Slots(args.jobs)
+    print(f"mutants: {len(selected)} mutants and {len(runs) - len(selected)} clean runs "
+          f"on {slots.describe()}", flush=True)
+    clean = [item for item in runs if item[0] == "clean"]
+    shared = jobs.shared_builds(clean, lambda item: tests[item[1]].configuration, seconds)
+
+    def group(item):
+        return shared(item) if item[0] == "clean" else None
+
+    outcomes = jobs.run_all(runs, work, lambda item: 1, report, slots, group)
+    results = {}
     failures = 0
-    for name in sorted({row["test"] for row in selected}):
-        outcome, detail, _, _ = run_tests.run_test(
-            tests[name], os.path.join("build", "mutants", "clean", name), "rtl", args.timeout)
-        if outcome != "pass":
-            print(f"CLEAN FAIL {name}: {outcome}: {detail}")
-            failures += 1
+    for (kind, what), result in zip(runs, outcomes):
+        if kind == "clean":
+            failures += result[0] != "pass"
+        else:
+            results[what["id"]] = result
+    if args.record:
+        jobs.record_seconds("mutant", {key: value[2] for key, value in results.items()},
+                            complete=not args.only)
     if failures:
         print("mutants: named tests fail on the clean RTL, no mutant was judged")
         return 1
-
-    results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_one, row, tests, args.timeout): row for row in selected}
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            results[row["id"]] = future.result()
 
     waived = [row for row in rows if row["status"].startswith("waived:")]
     bad = 0
     counts = {}
     for row in selected:
-        outcome, detail = results[row["id"]]
+        outcome, detail, _ = results[row["id"]]
         counts[outcome] = counts.get(outcome, 0) + 1
         note = ""
         if outcome == "survived" and row["status"].startswith("waived:"):
@@ -397,7 +431,11 @@ def main():
                              help="draw half of the lines from control logic")
     run_parser = commands.add_parser("run", help="run the rows of joined units")
     run_parser.add_argument("--only", default="", help="ids to run")
-    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
+                            help="runs at once when make gives no job server")
+    run_parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
+    run_parser.add_argument("--record", action="store_true",
+                            help="write the seconds of the mutants into the seconds table")
     run_parser.add_argument("--timeout", type=int, default=900, help="seconds per mutant")
     run_parser.add_argument("--update", action="store_true",
                             help="write the outcomes into the status column")

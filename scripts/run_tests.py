@@ -3,7 +3,7 @@
 # run_tests.py : run the test list and summarize
 # =============================================================================
 """Run the tests of dv/tests.list and of every dv/*/tests.list and
-dv/unit/*/tests.list in parallel, and report each one.
+dv/unit/*/tests.list in parallel, longest first, and report each one.
 
 A test passes only when its command exits 0 and its log holds a line that
 starts with TEST PASSED and none with TEST FAILED. A crash, a time-out or a
@@ -11,19 +11,24 @@ missing tool is therefore a failure.
 """
 
 import argparse
-import concurrent.futures
 import glob
 import os
+import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
 
-ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import jobs  # noqa: E402
+
+ROOT = jobs.ROOT
 PASS_LINE = "TEST PASSED"
 FAIL_LINE = "TEST FAILED"
 START_LINE = "TEST STARTED"
 KNOWN_ISSUE = "known-issue:"
+RUN_WORDS = re.compile(r"\s(SEED|PLUSARGS)=(\"[^\"]*\"|\S+)")
 
 
 class Test:
@@ -31,6 +36,8 @@ class Test:
         self.name = name
         self.command = command
         self.known_issue = known_issue
+        # Tests that differ only in seed and plusargs share one build
+        self.configuration = RUN_WORDS.sub("", command)
 
 
 def list_files(main_list):
@@ -74,11 +81,12 @@ def read_one(path, names):
     return tests
 
 
-def run_test(test, build_dir, rtl_dir, timeout):
+def run_test(test, build_dir, rtl_dir, timeout, cache=None):
     """Run one test; returns (outcome, detail, seconds, log text).
 
     outcome is pass, fail, timeout or nobuild (failed before the testbench
-    printed its start line).
+    printed its start line). Builds of the simulator are kept in cache and
+    reused by every later test of the same configuration.
     """
     shutil.rmtree(build_dir, ignore_errors=True)
     os.makedirs(build_dir)
@@ -86,17 +94,24 @@ def run_test(test, build_dir, rtl_dir, timeout):
     env["TEST_NAME"] = test.name
     env["TEST_BUILD"] = build_dir
     env["RTL_DIR"] = rtl_dir
+    env.pop("SIM_CACHE", None)
+    if cache:
+        env["SIM_CACHE"] = os.path.abspath(cache)
     env.pop("MAKEFLAGS", None)
     env.pop("MFLAGS", None)
     log_path = os.path.join(build_dir, "log")
     start = time.monotonic()
     with open(log_path, "w") as log:
+        process = subprocess.Popen(
+            test.command, shell=True, cwd=ROOT, env=env, stdout=log,
+            stderr=subprocess.STDOUT, start_new_session=True)
         try:
-            process = subprocess.run(
-                test.command, shell=True, cwd=ROOT, env=env, stdout=log,
-                stderr=subprocess.STDOUT, timeout=timeout, start_new_session=True)
-            code = process.returncode
+            code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            # The simulator runs below make and the shell, in the session of
+            # the test, so the whole session is stopped to free its slot
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             code = None
     seconds = time.monotonic() - start
     with open(log_path, errors="replace") as log:
@@ -123,10 +138,15 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.list"))
     parser.add_argument("--only", default="", help="names of the tests to run")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
+                        help="tests at once when make gives no job server")
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per test")
     parser.add_argument("--build", default=os.path.join("build", "test"))
+    parser.add_argument("--cache", help="simulator builds, default BUILD/sim-cache")
+    parser.add_argument("--record", action="store_true",
+                        help="write the seconds of the tests run into the seconds table")
     args = parser.parse_args()
+    cache = args.cache or os.path.join(args.build, "sim-cache")
 
     tests = read_list(list_files(args.list))
     if args.only:
@@ -138,29 +158,40 @@ def main():
     if not tests:
         sys.exit("run_tests: no tests to run")
 
-    results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {
-            pool.submit(run_test, t, os.path.join(args.build, t.name), "rtl", args.timeout): t
-            for t in tests
-        }
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            outcome, detail, seconds, _ = future.result()
-            results[test.name] = (outcome, detail)
-            log = os.path.join(args.build, test.name, "log")
-            if outcome == "pass":
-                note = f"  (listed as known issue: {test.known_issue})" if test.known_issue else ""
-                print(f"PASS  {test.name:32s} {seconds:7.1f} s{note}", flush=True)
-            else:
-                print(f"FAIL  {test.name:32s} {seconds:7.1f} s  {outcome}: {detail}  log {log}",
-                      flush=True)
+    # Longest first
+    table = jobs.read_seconds("test")
+    tests = jobs.longest_first(tests, lambda test: table.get(test.name))
+    slots = jobs.Slots(args.jobs)
+    print(f"run_tests: {len(tests)} tests on {slots.describe()}", flush=True)
+    start = time.monotonic()
+
+    def work(test):
+        return run_test(test, os.path.join(args.build, test.name), "rtl", args.timeout, cache)
+
+    def report(test, result):
+        outcome, detail, seconds, _ = result
+        log = os.path.join(args.build, test.name, "log")
+        if outcome == "pass":
+            note = f"  (listed as known issue: {test.known_issue})" if test.known_issue else ""
+            print(f"PASS  {test.name:32s} {seconds:7.1f} s{note}", flush=True)
+        else:
+            print(f"FAIL  {test.name:32s} {seconds:7.1f} s  {outcome}: {detail}  log {log}",
+                  flush=True)
+
+    group = jobs.shared_builds(tests, lambda test: test.configuration,
+                               lambda test: table.get(test.name))
+    outcomes = jobs.run_all(tests, work, lambda test: 1, report, slots, group)
+    results = {test.name: result[:2] for test, result in zip(tests, outcomes)}
+    if args.record:
+        jobs.record_seconds("test", {test.name: result[2] for test, result in zip(tests, outcomes)},
+                            complete=not args.only)
 
     passed = [t for t in tests if results[t.name][0] == "pass"]
     known = [t for t in tests if results[t.name][0] != "pass" and t.known_issue]
     failed = [t for t in tests if results[t.name][0] != "pass" and not t.known_issue]
     for test in known:
         print(f"known issue, failing: {test.name}: {test.known_issue}")
+    print(f"run_tests: {time.monotonic() - start:.0f} s wall")
     print(f"{len(passed)} passed, {len(failed)} failed")
     return 1 if failed else 0
 
