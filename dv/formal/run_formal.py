@@ -15,7 +15,6 @@ time-out of that bounded check fails the run.
 """
 
 import argparse
-import concurrent.futures
 import os
 import re
 import shutil
@@ -23,6 +22,9 @@ import signal
 import subprocess
 import sys
 import time
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "scripts"))
+import jobs as slots_of_make  # noqa: E402
 
 STATUS = re.compile(r"DONE \((\w+), rc=(\d+)\)")
 SECTION = re.compile(r"^\[\w+\]\s*$")
@@ -171,12 +173,18 @@ def run_task(sby, copy, work, label, task, timeout):
 
 
 def run_all(jobs, workers, run):
-    """Run the jobs side by side and yield each with its result in list
-    order. Every parallel run of the script goes through here."""
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, workers)) as pool:
-        futures = [pool.submit(run, job) for job in jobs]
-        for job, future in zip(jobs, futures):
-            yield job, future.result()
+    """Run the jobs side by side on the job slots of make, or on workers
+    slots without a job server, and yield each with its result in list
+    order. A proof runs its base case and its induction at once, so it takes
+    two slots, and a bounded check one."""
+    def weight(job):
+        proof, _, task = job
+        return 1 if task in proof.known else 2
+
+    results = slots_of_make.run_all(jobs, run, weight, lambda job, result: None,
+                                    slots_of_make.Slots(workers))
+    for job, result in zip(jobs, results):
+        yield job, result
 
 
 # -----------------------------------------------------------------------------
@@ -187,7 +195,8 @@ def main():
     parser.add_argument("--sby", default="sby")
     parser.add_argument("--work", required=True)
     parser.add_argument("--timeout", type=int, default=540)
-    parser.add_argument("--jobs", type=int, default=4, help="tasks run at once")
+    parser.add_argument("--jobs", type=int, default=4,
+                        help="slots when make gives no job server")
     parser.add_argument("--only", default="", help="run only these file:task labels")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
