@@ -315,8 +315,8 @@ module tb_drift #(
 
   // Window crossing content: a channel biased hit near the target, extra
   // entries, outliers and exact ties between crossings
-  function automatic void window_pop(input pulse_t p, input int k, ref logic [N_CH-1:0] hit,
-                                     ref logic [6*N_CH-1:0] fine);
+  function automatic void window_pop(input pulse_t p, input int k, output logic [N_CH-1:0] hit,
+                                     output logic [6*N_CH-1:0] fine);
     int offset = p.phase + p.target;
     for (int c = 0; c < N_CH; c++) begin
       int choice = $urandom_range(99);
