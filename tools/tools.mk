@@ -13,9 +13,14 @@
 # -----------------------------------------------------------------------------
 SIM           ?= poppy sim
 SIM_FLAGS     ?=
+# A build kept in SIM_CACHE is found again by the words of its command less
+# the seed and the plusargs, so the file list path must be the same for each
+# test of a configuration. The simulator checks the sources and rebuilds when
+# one has changed.
+SIM_CACHE     ?=
 
 # $(5) seed, $(6) plusargs, $(7) random start state: "SEED MODULE" or empty
-sim_run = $(SIM) $(SIM_FLAGS) -f $(1) --top $(2) --seed $(5) \
+sim_run = $(SIM) $(SIM_FLAGS) $(if $(SIM_CACHE),--cache $(SIM_CACHE)) -f $(1) --top $(2) --seed $(5) \
   $(foreach d,$(3),+define+$(d)) $(foreach p,$(4),-G $(p)) $(6) \
   $(if $(7),--two-state=random:$(word 1,$(7)) --two-state-module $(word 2,$(7)))
 
@@ -62,7 +67,8 @@ lint_slang_run = $(SLANG) $(LINT_SLANG_FLAGS) --top $(2) -f $(1) $(6) \
 # The simulator of the tests counts no coverage, so the testbenches are built a
 # second time with Verilator. The model is compiled by a recursive make so that
 # all builds share one job limit. $(5) build folder, $(6) 1 compiles without
-# optimization, $(7) configuration file of the coverage waivers.
+# optimization, $(7) configuration file of the coverage scope, $(8) folder of
+# the shared run-time library.
 VERILATOR_COVERAGE  ?= verilator_coverage
 COV_VERILATE_FLAGS  ?= --cc --exe --main --timing --assert --coverage-line --coverage-user \
   -Wno-fatal -Wno-lint -Wno-style --output-split 20000
@@ -76,8 +82,15 @@ cov_verilate = $(VERILATOR) $(COV_VERILATE_FLAGS) --top-module $(2) -f $(1) $(7)
 cov_compile = $(MAKE) --no-print-directory -C $(5) -f V$(2).mk \
   $(if $(6),$(COV_QUICK_FLAGS),$(COV_COMPILE_FLAGS))
 
+# The run-time library is the same for every build, so it is compiled once
+# with an empty model in $(1) and copied into each build after verilation,
+# which leaves it newer than the build's make file.
+cov_runtime = mkdir -p $(1) && printf 'module runtime;\ninitial \#1;\nendmodule\n' > $(1)/runtime.v && \
+  $(VERILATOR) $(COV_VERILATE_FLAGS) --top-module runtime $(1)/runtime.v --Mdir $(1) -o sim && \
+  $(MAKE) --no-print-directory -C $(1) -f Vruntime.mk
+
 cov_build = $(call cov_verilate,$(1),$(2),$(3),$(4),$(5),,$(7)) && \
-  $(call cov_compile,$(1),$(2),$(3),$(4),$(5),$(6))
+  cp $(8)/verilated*.o $(5)/ && $(call cov_compile,$(1),$(2),$(3),$(4),$(5),$(6))
 
 # One run of a build. $(1) build folder, $(2) seed, $(3) plusargs, $(4)
 # coverage data written.
@@ -136,9 +149,10 @@ equiv_run = $(EQUIV_SCRIPT) $(1) $(2) "$(3)" "$(4)" $(5) $(6) $(7) "$(SYNTH_LIBS
 # -----------------------------------------------------------------------------
 # Proofs
 # -----------------------------------------------------------------------------
-# $(1) work folder, $(2) proof files. Each task must end in PASS.
+# $(1) work folder, $(2) proof files, $(3) tasks run at once. Each task must
+# end in PASS.
 FORMAL        ?= sby
 FORMAL_TIMEOUT ?= 200
 
 formal_run = $(PYTHON) dv/formal/run_formal.py --sby $(FORMAL) --timeout $(FORMAL_TIMEOUT) \
-  --work $(1) $(2)
+  --jobs $(3) --work $(1) $(2)
