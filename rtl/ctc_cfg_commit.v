@@ -105,10 +105,13 @@ module ctc_cfg_commit (
   wire due_coinc;
   wire due_scan;
 
+  // Constant delays, so each selection keeps one side
+  // verilator coverage_off
   assign due_edge = (DELAY_EDGE == 0) ? accept : (switching_reg && count_reg == COUNT_EDGE);
   assign due_deskew = (DELAY_DESKEW == 0) ? accept : (switching_reg && count_reg == COUNT_DESKEW);
   assign due_coinc = (DELAY_COINC == 0) ? accept : (switching_reg && count_reg == COUNT_COINC);
   assign due_scan = (DELAY_SCAN == 0) ? accept : (switching_reg && count_reg == COUNT_SCAN);
+  // verilator coverage_on
 
   // A group whose shadow fails its own check keeps its active values
   assign o_load_edge = due_edge && !i_edge_err;

@@ -62,6 +62,8 @@ module ctc_scanmon #(
   localparam [`CTC_XING_W-1:0] DRAIN_XINGS = 16'd512;
   localparam TRIPLE_MAX = {`CTC_TRIPLE_W{1'b1}};
 
+  // Elaboration only
+  // verilator coverage_off
   function integer clog2;
     input integer value;
     reg [31:0] v;
@@ -75,6 +77,7 @@ module ctc_scanmon #(
       if (clog2 == 0) clog2 = 1;
     end
   endfunction
+  // verilator coverage_on
 
   // -------------------------------------------------------------------------
   // Bank state
@@ -678,7 +681,10 @@ module ctc_scanmon #(
             rd_state_reg <= RD_IDLE;
           end
         end
+        // Only the three named states after reset
+        // verilator coverage_off
         default: rd_state_reg <= RD_IDLE;
+        // verilator coverage_on
       endcase
     end
   end

@@ -46,6 +46,8 @@ module ctc_scanmon_engine #(
   localparam LOCAL_W = clog2(N_LOCAL);
   localparam INDEX_W = clog2(N_LOCAL * `CTC_BINS);
 
+  // Elaboration only
+  // verilator coverage_off
   function integer clog2;
     input integer value;
     reg [31:0] v;
@@ -59,6 +61,7 @@ module ctc_scanmon_engine #(
       if (clog2 == 0) clog2 = 1;
     end
   endfunction
+  // verilator coverage_on
 
   // -------------------------------------------------------------------------
   // Channel slots, two per channel
