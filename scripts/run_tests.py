@@ -134,6 +134,41 @@ def run_test(test, build_dir, rtl_dir, timeout, cache=None):
     return "fail", detail, seconds, text
 
 
+# -----------------------------------------------------------------------------
+# Cover-point bins
+# -----------------------------------------------------------------------------
+# The top-level testbench prints the bins of the test plan that it missed,
+# and the scan-monitor bins with their counts. A bin counts as hit when one
+# passing test hit it.
+BINS_MISSED = re.compile(r"^BINS (?:stream )?missed (\d+) of (\d+):(.*)$")
+SCAN_LINE = re.compile(r"^COVERAGE scan=\S+((?: \w+=\d+)+)$")
+
+
+def cover_bins(logs):
+    missed = None
+    total = {}
+    for text in logs:
+        seen = set()
+        groups = {}
+        for line in text.splitlines():
+            match = BINS_MISSED.match(line)
+            if match:
+                names = set(match.group(3).split())
+                if len(names) != int(match.group(1)):
+                    sys.exit(f"run_tests: unparsed bins line {line[:60]!r}")
+                groups[line.split(" missed")[0]] = int(match.group(2))
+                seen |= names
+            match = SCAN_LINE.match(line)
+            if match:
+                counts = dict(word.split("=") for word in match.group(1).split())
+                groups["scan"] = len(counts)
+                seen |= {name for name, count in counts.items() if count == "0"}
+        if groups:
+            total.update(groups)
+            missed = seen if missed is None else missed & seen
+    return sum(total.values()), sorted(missed or [])
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.list"))
@@ -193,7 +228,18 @@ def main():
         print(f"known issue, failing: {test.name}: {test.known_issue}")
     print(f"run_tests: {time.monotonic() - start:.0f} s wall")
     print(f"{len(passed)} passed, {len(failed)} failed")
-    return 1 if failed else 0
+
+    # Bins over the whole list only
+    bins_missed = []
+    if not args.only:
+        logs = [open(os.path.join(args.build, t.name, "log"), errors="replace").read()
+                for t in passed]
+        total, bins_missed = cover_bins(logs)
+        if total == 0:
+            sys.exit("run_tests: no test printed its cover-point bins")
+        print(f"cover-point bins: {total - len(bins_missed)} of {total} hit by the passing tests"
+              + (f", missed: {' '.join(bins_missed)}" if bins_missed else ""))
+    return 1 if failed or bins_missed else 0
 
 
 if __name__ == "__main__":
