@@ -37,7 +37,31 @@ SLANG_WAIVERS     := dv/lint_waivers_slang.f
 # -----------------------------------------------------------------------------
 # Continuous integration
 # -----------------------------------------------------------------------------
-ci: lint test elab mutants formal coverage
+# The tests, coverage, proofs, mutants, lint and elaboration run side by
+# side on one job server of CI_JOBS slots, the longest parts first. A part
+# that fails is recorded in $(CI_DIR) and the others still run. Each part's
+# output is printed whole when it ends, and ci fails when any part failed.
+CI_JOBS  ?= $(shell nproc)
+CI_DIR    = $(BUILD)/ci
+CI_PARTS := test coverage formal mutants lint elab
+
+.PHONY: $(addprefix ci-,$(CI_PARTS))
+
+ci:
+	@rm -rf $(CI_DIR) && mkdir -p $(CI_DIR)
+	+@$(MAKE) --no-print-directory -k -j$(CI_JOBS) --output-sync=recurse \
+	  $(addprefix ci-,$(CI_PARTS))
+	@failed=; for part in $(CI_PARTS); do \
+	  rc=$$(cat $(CI_DIR)/$$part.rc 2>/dev/null || echo "no status"); \
+	  echo "ci: $$part exit $$rc after $$(cat $(CI_DIR)/$$part.seconds 2>/dev/null) s"; \
+	  test "$$rc" = 0 || failed="$$failed $$part"; \
+	done; \
+	test -z "$$failed" || { echo "ci: failed:$$failed" >&2; exit 1; }
+
+$(addprefix ci-,$(CI_PARTS)): ci-%:
+	@start=$$(date +%s); \
+	{ $(MAKE) --no-print-directory $*; echo $$? > $(CI_DIR)/$*.rc; } 2>&1 | tee $(CI_DIR)/$*.log; \
+	echo $$(( $$(date +%s) - start )) > $(CI_DIR)/$*.seconds
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -58,16 +82,20 @@ elab-%: $(BUILD)/design.f
 
 $(BUILD)/design.f: FORCE
 	@mkdir -p $(@D)
-	@$(PYTHON) scripts/flist.py --rtl $(RTL_DIR) $(DESIGN_F) > $@
+	@$(PYTHON) scripts/flist.py --rtl $(RTL_DIR) $(DESIGN_F) > $@.$$$$ && mv -f $@.$$$$ $@
 
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
-# make test runs the whole list, make test T="name ..." a selection.
-T ?=
+# make test runs the whole list, make test T="name ..." a selection. The
+# longest tests start first, by the seconds of dv/run_seconds.tsv, which
+# RECORD=1 writes anew from the runs of make test and make mutants.
+T      ?=
+RECORD ?=
 
 test:
-	$(PYTHON) scripts/run_tests.py --list dv/tests.list $(if $(T),--only "$(T)")
+	+$(PYTHON) scripts/run_tests.py --list dv/tests.list --build $(BUILD)/test \
+	  $(if $(T),--only "$(T)") $(if $(RECORD),--record)
 
 # One simulation, as the test list calls it. F is a file list, TOP_TB the
 # testbench, and DEFINES and PARAMS are lists of NAME=VALUE words.
@@ -80,18 +108,22 @@ PLUSARGS   ?=
 # RANDOM_INIT="SEED MODULE" starts MODULE from a random state
 RANDOM_INIT ?=
 TEST_BUILD ?= $(BUILD)/sim
+# With SIM_CACHE set, builds are kept there and shared by every test of one
+# configuration, which then must read its file list from one path.
+SIM_LIST    = $(if $(SIM_CACHE),$(SIM_CACHE)/lists/$(subst /,_,$(RTL_DIR)/$(F)),$(TEST_BUILD)/files.f)
 
 sim:
 	@test -n "$(F)" -a -n "$(TOP_TB)" || { echo "make sim needs F and TOP_TB" >&2; exit 1; }
-	@mkdir -p $(TEST_BUILD)
+	@mkdir -p $(TEST_BUILD) $(dir $(SIM_LIST))
 	@$(PYTHON) scripts/flist.py --rtl $(RTL_DIR) $(F) > $(TEST_BUILD)/files.f
-	$(call sim_run,$(TEST_BUILD)/files.f,$(TOP_TB),$(DEFINES),$(PARAMS),$(SEED),$(PLUSARGS),$(RANDOM_INIT))
+	@$(if $(SIM_CACHE),cp $(TEST_BUILD)/files.f $(SIM_LIST).$$$$ && mv -f $(SIM_LIST).$$$$ $(SIM_LIST))
+	$(call sim_run,$(SIM_LIST),$(TOP_TB),$(DEFINES),$(PARAMS),$(SEED),$(PLUSARGS),$(RANDOM_INIT))
 
 # -----------------------------------------------------------------------------
 # Mutants
 # -----------------------------------------------------------------------------
 mutants:
-	$(PYTHON) scripts/mutants.py run
+	+$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants $(if $(RECORD),--record)
 
 # -----------------------------------------------------------------------------
 # Synthesis
@@ -133,19 +165,22 @@ synth: $(BUILD)/design.f
 # -----------------------------------------------------------------------------
 # Each block is synthesized alone and laid out by the stock flow at the slow
 # and fast corners, then its routed netlist is proved equal to the RTL. The
-# top and the configuration unit run at four boards. A unit alone takes the
-# unit port budgets of the constraints. The other units up to about 50,000
-# cells run whole at full size; edge, deskew and scan monitor are laid out
-# only inside the four-board top. Every step records its outcome, and the
-# summary decides.
+# top runs at four boards. A unit alone takes the unit port budgets of the
+# constraints. Units up to about 50,000 cells run whole at full size, and the
+# larger ones at the board count that brings them below 40,000 cells. The
+# edge unit counts channels, 16 a board. Every step records its outcome, and
+# the summary decides.
 PNR_BLOCKS ?= ctc_top ctc_timing ctc_coinc ctc_l1buf ctc_match ctc_derand ctc_pack ctc_tpgen \
-              ctc_drift ctc_cfg
+              ctc_drift ctc_cfg ctc_edge ctc_deskew ctc_scanmon
 PNR_DIR     = $(BUILD)/pnr
 PNR_CONFIG  = syn/pnr/config.mk
 PNR_SIGNOFF = syn/pnr/signoff.tcl
 
-PNR_PARAMS_ctc_top := N_BOARDS=4
-PNR_PARAMS_ctc_cfg := N_BOARDS=4
+PNR_PARAMS_ctc_top     := N_BOARDS=4
+PNR_PARAMS_ctc_cfg     := N_BOARDS=4
+PNR_PARAMS_ctc_edge    := N_CH=128
+PNR_PARAMS_ctc_deskew  := N_BOARDS=2
+PNR_PARAMS_ctc_scanmon := N_BOARDS=4
 PNR_KEEP_ctc_top   := $(TMR_MODULE)
 PNR_KEEP_ctc_cfg   := $(TMR_MODULE)
 PNR_FLOW_ctc_top   := CORE_UTILIZATION=40
@@ -237,48 +272,48 @@ gls-run-%: gls-prepare
 # -----------------------------------------------------------------------------
 # Coverage
 # -----------------------------------------------------------------------------
-# The tests of the list, but for those that the run plan of
-# scripts/coverage.py leaves out, are built and run again to count line,
-# branch and cover-point coverage. The coverage tool merges the data of the
-# passing runs and prints the totals, and the summary in
-# $(COV_DIR)/summary.txt compares them with the minimum. Code that no test can
-# reach is waived in $(COV_WAIVERS). The merged counts are annotated on the
-# sources in $(COV_DIR)/annotated. COV_ONLY="name ..." runs a subset to try
-# the flow, whose figures are not the measured coverage.
-COV_DIR        ?= $(BUILD)/cov
-COV_JOBS       ?= $(shell nproc)
-COV_WAIVERS    ?= dv/coverage_waivers.vlt
-COV_MINIMUM    ?= 90
-COV_ONLY       ?=
+# The tests of COV_LIST are built and run again for line, branch and
+# cover-point coverage, their data is merged, and the summary in
+# $(COV_DIR)/summary.txt judges the totals. Unreachable RTL is waived beside
+# its lines. COV_ONLY="name ..." runs other tests of the lists instead, and
+# their figures are not judged.
+COV_DIR     ?= $(BUILD)/cov
+COV_LIST    ?= dv/coverage.list
+COV_JOBS    ?= $(shell nproc)
+COV_MINIMUM ?= 90
+COV_ONLY    ?=
 # The deskew testbench compiles to one function of some 200,000 lines, which
 # takes half an hour with optimization and half a minute without.
-COV_QUICK      ?= tb_deskew
+COV_QUICK   ?= tb_deskew
+# Under a parent make with a job server the builds and runs take its slots
+cov_jobs     = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(COV_JOBS))
 
 coverage:
-	$(PYTHON) scripts/coverage.py plan --out $(COV_DIR) --waivers $(COV_WAIVERS) \
+	$(PYTHON) scripts/coverage.py plan --out $(COV_DIR) --list $(COV_LIST) \
 	  --quick "$(COV_QUICK)" --only "$(COV_ONLY)"
-	$(MAKE) --no-print-directory -f $(COV_DIR)/plan.mk -j $(COV_JOBS) all
+	+$(MAKE) --no-print-directory -f $(COV_DIR)/plan.mk $(cov_jobs) all
 	$(PYTHON) scripts/coverage.py runs --out $(COV_DIR)
 	$(call cov_merge,$(COV_DIR)/merged.dat,$(COV_DIR)/passed.txt)
 	$(call cov_report,$(COV_DIR)/merged.dat) > $(COV_DIR)/report.txt
 	$(call cov_bins,$(COV_DIR)/merged.dat) > $(COV_DIR)/bins.txt
 	@rm -rf $(COV_DIR)/annotated
 	$(call cov_annotate,$(COV_DIR)/merged.dat,$(COV_DIR)/annotated) > $(COV_DIR)/annotate.log
-	$(PYTHON) scripts/coverage.py report --out $(COV_DIR) --waivers $(COV_WAIVERS) \
-	  --minimum $(COV_MINIMUM)
+	$(PYTHON) scripts/coverage.py report --out $(COV_DIR) --minimum $(COV_MINIMUM)
 
 # -----------------------------------------------------------------------------
 # Proofs
 # -----------------------------------------------------------------------------
-# The proofs of dv/formal run at four boards. Each prints one line, and any
-# failed, undecided or timed-out proof fails the target unless its .sby file
-# lists it as a known issue with the reason.
+# The proofs of dv/formal run at four boards, FORMAL_JOBS tasks at once. Each
+# prints one line, and any failed, undecided or timed-out proof fails the
+# target. An open proof that its .sby file lists as a known issue runs only
+# as a bounded check of the depth given there and does not fail the target.
 FORMAL_DIR   = $(BUILD)/formal
+FORMAL_JOBS ?= 4
 FORMAL_FILES = dv/formal/derand.sby dv/formal/match.sby dv/formal/pack.sby dv/formal/relq.sby \
                dv/formal/stream.sby dv/formal/cfg_move.sby
 
 formal:
-	$(call formal_run,$(FORMAL_DIR),$(FORMAL_FILES))
+	+$(call formal_run,$(FORMAL_DIR),$(FORMAL_FILES),$(FORMAL_JOBS))
 
 # -----------------------------------------------------------------------------
 # Housekeeping
