@@ -4,7 +4,8 @@
 `include "ctc_defs.vh"
 
 module ctc_derand #(
-    parameter N_BOARDS = 16
+    parameter N_BOARDS    = 16,
+    parameter BUFFER_ROWS = 16
 ) (
     input wire clk,
     input wire rst_n,
@@ -81,11 +82,13 @@ module ctc_derand #(
   localparam FREE_W = SLOT_W + 1;
   localparam REG_DW = `CTC_REG_DW;
 
-  // Slot storage, one record per word. A slot spans 8 words, so the address
-  // is the slot and position side by side and needs no adder before the RAM.
+  // Slot store, one record per row. A slot spans 8 rows, so the address is
+  // the slot and position side by side and needs no adder before the RAM.
+  // The single-record buffers take the rows after the slots.
   localparam STORE_W = REC_W + `CTC_REC_FLAG_W;
-  localparam STORE_ADDR_W = SLOT_W + 3;
-  localparam STORE_DEPTH = 1 << STORE_ADDR_W;
+  localparam SLOT_ADDR_W = SLOT_W + 3;
+  localparam SLOT_ROWS = 1 << SLOT_ADDR_W;
+  localparam STORE_ADDR_W = $clog2(SLOT_ROWS + BUFFER_ROWS);
 
   // Requests from release to their last record. The matcher holds up to 16
   // in its own queue plus those it is reading, so 32 leaves room.
@@ -303,8 +306,8 @@ module ctc_derand #(
   // ---------------------------------------------------------------------------
   // Slot store
   // ---------------------------------------------------------------------------
-  // Record writes and packer reads have ports of their own. A slot is read
-  // only after its descriptor is queued, so no read meets a write of its word.
+  // A slot is read only after its descriptor is queued, so no read meets a
+  // write of its word.
   reg                     drd_valid_reg;
 
   wire                    drd_read;
@@ -312,16 +315,25 @@ module ctc_derand #(
   wire [STORE_ADDR_W-1:0] read_addr;
   wire [     STORE_W-1:0] store_rdata;
 
-  assign drd_read   = s_drd_valid & rst_n;
-  assign write_addr = {head_slot, rec_pos_reg};
-  assign read_addr  = {s_drd_slot, s_drd_pos};
+  assign drd_read = s_drd_valid & rst_n;
 
-  ctc_ram_1r1w #(
-      .WIDTH (STORE_W),
-      .DEPTH (STORE_DEPTH),
-      .ADDR_W(STORE_ADDR_W)
+  generate
+    if (STORE_ADDR_W > SLOT_ADDR_W) begin : g_addr_pad
+      assign write_addr = {{(STORE_ADDR_W - SLOT_ADDR_W) {1'b0}}, head_slot, rec_pos_reg};
+      assign read_addr  = {{(STORE_ADDR_W - SLOT_ADDR_W) {1'b0}}, s_drd_slot, s_drd_pos};
+    end else begin : g_addr_slots
+      assign write_addr = {head_slot, rec_pos_reg};
+      assign read_addr  = {s_drd_slot, s_drd_pos};
+    end
+  endgenerate
+
+  ctc_derand_store #(
+      .WIDTH      (STORE_W),
+      .SLOT_ROWS  (SLOT_ROWS),
+      .BUFFER_ROWS(BUFFER_ROWS)
   ) u_store (
       .clk    (clk),
+      .rst_n  (rst_n),
       .i_we   (rec_write),
       .i_waddr(write_addr),
       .i_wdata({s_rec_flags, s_rec}),

@@ -60,10 +60,10 @@ module ctc_fv_pack #(
   // ---------------------------------------------------------------------------
   // Slot store
   // ---------------------------------------------------------------------------
-  // The store has a read port of its own, so with READ_HOLD at 0 every read
-  // is done at once, whatever store_busy says, and returns free data one
-  // cycle later. The data hold until the next read, as at the output of the
-  // store.
+  // The store serves every read in its own cycle, a record write taking the
+  // other bank (proved by derand:store), so with READ_HOLD at 0 every read is
+  // done at once, whatever store_busy says, and returns free data one cycle
+  // later. The data hold until the next read, as at the output of the store.
   wire                       drd_valid;
   wire [         SLOT_W-1:0] drd_slot;
   wire [                2:0] drd_pos;

@@ -122,8 +122,7 @@ module ctc_fv_pack_sva (
   // Bounded progress
   // ---------------------------------------------------------------------------
   // Cycles since header 0 of the current event entered the output queue,
-  // counted only while m_data_ready has stayed high since then, less the
-  // cycles spent waiting for a slot read held by record writes
+  // counted only while m_data_ready has stayed high since then
   bit          timing;
   int unsigned event_cycles;
 
@@ -141,9 +140,13 @@ module ctc_fv_pack_sva (
       timing <= 1'b0;
     end else begin
       timing <= timing && m_data_ready;
-      if (!read_waiting) event_cycles <= event_cycles + 1;
+      event_cycles <= event_cycles + 1;
     end
   end
+
+  a_fv_pack_no_read_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) !read_waiting)
+  else $error("ctc_pack: crossing word waits for its slot read");
 
   a_fv_pack_progress :
   assert property (@(posedge clk) disable iff (!rst_n) timing |-> event_cycles < EVENT_WORDS)

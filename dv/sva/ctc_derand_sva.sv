@@ -59,6 +59,8 @@ module ctc_derand_sva #(
     input wire [                    2:0] rec_pos_reg,
     input wire                           rec_write,
     input wire [     `CTC_SLOT_ID_W-1:0] head_slot,
+    input wire [                    1:0] store_bank_read,
+    input wire [                    1:0] store_bank_write,
     input wire                           enq_valid_reg,
     input wire                           enq_frame_reg,
     input wire                           enq_busy_reg,
@@ -244,6 +246,20 @@ module ctc_derand_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) m_drd_valid |-> $past(s_drd_valid))
   else $error("ctc_derand: slot answer without a read");
 
+  // Writes first, and the write takes the bank the read leaves, so neither
+  // ever waits
+  a_store_read_served :
+  assert property (@(posedge clk) disable iff (!rst_n) s_drd_valid |-> store_bank_read != 2'b00)
+  else $error("ctc_derand: slot read refused by the store");
+
+  a_store_write_served :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_write |-> store_bank_write != 2'b00)
+  else $error("ctc_derand: record write refused by the store");
+
+  a_store_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) (store_bank_read & store_bank_write) == 2'b00)
+  else $error("ctc_derand: store bank read and written in one cycle");
+
   a_read_not_written :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_drd_valid && rec_write |-> {s_drd_slot, s_drd_pos} != {head_slot, rec_pos_reg})
@@ -378,6 +394,8 @@ bind ctc_derand ctc_derand_sva #(
     .rec_pos_reg        (rec_pos_reg),
     .rec_write          (rec_write),
     .head_slot          (head_slot),
+    .store_bank_read    (u_store.bank_read),
+    .store_bank_write   (u_store.bank_write),
     .enq_valid_reg      (u_queue.enq_valid_reg),
     .enq_frame_reg      (u_queue.enq_frame_reg),
     .enq_busy_reg       (u_queue.enq_busy_reg),

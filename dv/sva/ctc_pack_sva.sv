@@ -85,10 +85,17 @@ module ctc_pack_sva #(
   // ---------------------------------------------------------------------------
   // Slot reads and release
   // ---------------------------------------------------------------------------
-  // The slot store has a read port of its own
+  // The slot store serves every read in its own cycle
   a_read_answered :
   assert property (@(posedge clk) disable iff (!rst_n) m_drd_valid |=> s_drd_valid)
   else $error("ctc_pack: slot read not answered in the next cycle");
+
+  // A record is read in the cycle of the word before its crossing word, so
+  // the crossing word never waits for it
+  a_record_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_reg == S_XING |-> rec_here_reg || s_drd_valid)
+  else $error("ctc_pack: crossing word due before its record");
 
   a_record_present :
   assert property (@(posedge clk) disable iff (!rst_n)
