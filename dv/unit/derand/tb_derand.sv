@@ -57,6 +57,7 @@ module tb_derand #(
   int unsigned       frame_start;
   bit                check_due;  // no gap while a descriptor waits or a word is due
   bit                hover_limit;  // after the stall, ready only while 112 requests wait
+  bit                back_to_back;  // matcher offers every record with no gap
 
   // ---------------------------------------------------------------------------
   // Clock, reset and time base
@@ -423,6 +424,9 @@ module tb_derand #(
   longint last_trailer = -100;
   int edge_offset = 0;
   int near_free[4];
+  int write_run = 0;
+  int write_run_max = 0;
+  int reads_in_write_run = 0;
 
   // Output monitor state
   l1a_item cur = null;
@@ -784,6 +788,17 @@ module tb_derand #(
   always @(posedge clk) if (rst_n && u_derand.demote) demotions++;
   always @(posedge clk) if (rst_n && drd_valid && rec_valid && rec_ready) reads_met++;
 
+  // Slot reads inside a run of record writes in consecutive cycles
+  always @(posedge clk) begin
+    if (!rst_n || !u_derand.rec_write) begin
+      write_run <= 0;
+    end else begin
+      write_run <= write_run + 1;
+      if (write_run + 1 > write_run_max) write_run_max <= write_run + 1;
+      if (write_run >= 2 && drd_valid) reads_in_write_run++;
+    end
+  end
+
   // Matcher: window records in L1A order with valid/ready
   task automatic drive_matcher();
     l1a_item it;
@@ -796,6 +811,7 @@ module tb_derand #(
       end
       rec_valid <= 1'b0;
       gap_left = $urandom_range(3) == 0 ? $urandom_range(1, 4) : 0;
+      if (back_to_back) gap_left = 0;
     end else if (rec_valid) begin
       return;
     end
@@ -1012,6 +1028,7 @@ module tb_derand #(
     frame_start = 0;
     check_due = 0;
     hover_limit = 0;
+    back_to_back = 0;
     case (mode)
       "random": ;
       "win1": begin
@@ -1083,6 +1100,19 @@ module tb_derand #(
         stall_to = 2200;
         ready_pct = 100;
         run_lost_test = 1;
+      end
+      "writerun": begin
+        // As readfirst, with every record offered back to back, so reads
+        // meet runs of record writes in consecutive cycles
+        gap_min = 1;
+        gap_max = 1;
+        win_min = 5;
+        win_max = 5;
+        ready_pct = 100;
+        pct_nodata = 100;
+        check_rate = 1;
+        back_to_back = 1;
+        n_l1a = 600;
       end
       "readfirst": begin
         // Crossing-only records, so the packer reads in most cycles while
@@ -1378,6 +1408,11 @@ module tb_derand #(
       enough = 0;
       why = {why, " few due-word checks or frames lost"};
     end
+    if (mode == "writerun" && (write_run_max < 5 || reads_in_write_run < 200)) begin
+      enough = 0;
+      why = {why, $sformatf(" longest write run %0d, %0d reads in a run", write_run_max,
+                            reads_in_write_run)};
+    end
     if (mode == "readfirst" && reads_checked < 1000) begin
       enough = 0;
       why = {why, " few slot reads"};
@@ -1394,6 +1429,8 @@ module tb_derand #(
              reg_checks, resets_done, ecr_checks, demotions);
     $display("tb_derand %s: intake_checks=%0d reads_met=%0d read_held_cycles=%0d gaps=%0d", mode,
              intake_checks, reads_met, read_held_cycles, rate_gaps);
+    $display("tb_derand %s: longest write run=%0d reads_in_write_run=%0d", mode, write_run_max,
+             reads_in_write_run);
     $display("tb_derand %s: full-slot decisions 1/2/3 cycles after a release: %0d/%0d/%0d", mode,
              near_free[1], near_free[2], near_free[3]);
     $display("tb_derand %s: frames=%0d flagged=%0d lost share/slots/limit=%0d/%0d/%0d count=%0d",
