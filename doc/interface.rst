@@ -657,12 +657,39 @@ from the cycle after its slot decision, in which one is offered. Nothing else
 holds a record back, neither the packer nor the readout stream. Records of a
 busy L1A or of a lost frame are taken and dropped.
 
-The slot store has one write port and one read port. It is written with
-every kept record of a slotted event or frame in the cycle in which the
-record is taken, and read by the packer one record at a time. A read returns
-its data in the next cycle and the data hold until the next read. A slot is
-never read while it is written, because a descriptor enters the queue only
-after its last record.
+The slot store holds one record and its three flags per row, in two banks
+of single-port RAM that each have a place for every row. Position p of slot
+s is row 8s + p, so the 16 slots take rows 0 to 127. The rows after them
+are reserved for single-record buffers and are not written in this release.
+Their number is the derandomizer parameter ``BUFFER_ROWS`` (default 16, rows
+128 to 143).
+
+The accesses of the store are given in the following table.
+
+.. table:: Slot store accesses
+
+   ======  =============  =====================================================
+   Access  From           Timing
+   ======  =============  =====================================================
+   Write   Record intake  Every kept record of a slotted event or frame, in the
+                          cycle in which the record is taken
+   Read    Packer         One record per read (``s_drd_valid``, slot and
+                          position), returned in the next cycle with
+                          ``m_drd_valid`` and held until the next read
+   ======  =============  =====================================================
+
+In every cycle the store serves up to one write and one read. A write goes to
+bank 1 when the read of the same cycle uses bank 0, and to bank 0 otherwise.
+A flag per row, cleared by reset, records the bank of the row's newest
+record, and a read uses that bank. Neither access ever waits, even with a
+record written in every cycle. A row is never read and written in the same
+cycle, because a descriptor enters the queue only after the last record of
+its slot.
+
+The packer reads a record in the cycle of the word before the record's
+crossing word. Its shortest record is one word, so it needs at most one read
+per cycle, which the store always serves. The word rate of section 10.3
+therefore holds whatever the record intake does.
 
 9.4 Frames and lost frames
 --------------------------
