@@ -33,11 +33,11 @@ count: smtbmc boolector
 store: smtbmc boolector
 
 [script]
-order: read_slang -DFV_ORDER -I. ctc_defs.vh ctc_ram_1r1w.v ctc_ram_sp.v ctc_derand_store.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
-stream: read_slang -DFV_STREAM -I. ctc_defs.vh ctc_ram_1r1w.v ctc_ram_sp.v ctc_derand_store.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
-outcome: read_slang -DFV_OUTCOME -I. ctc_defs.vh ctc_ram_1r1w.v ctc_ram_sp.v ctc_derand_store.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
-slots: read_slang -DFV_SLOTS -I. ctc_defs.vh ctc_ram_1r1w.v ctc_ram_sp.v ctc_derand_store.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
-count: read_slang -DFV_COUNT -I. ctc_defs.vh ctc_ram_1r1w.v ctc_ram_sp.v ctc_derand_store.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
+order: read_slang -DFV_ORDER -I. ctc_defs.vh ctc_ram_1r1w.v ctc_fv_ram_sp_free.v ctc_derand_store.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
+stream: read_slang -DFV_STREAM -I. ctc_defs.vh ctc_ram_1r1w.v ctc_fv_ram_sp_free.v ctc_derand_store.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
+outcome: read_slang -DFV_OUTCOME -I. ctc_defs.vh ctc_ram_1r1w.v ctc_fv_ram_sp_free.v ctc_derand_store.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
+slots: read_slang -DFV_SLOTS -I. ctc_defs.vh ctc_ram_1r1w.v ctc_fv_ram_sp_free.v ctc_derand_store.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
+count: read_slang -DFV_COUNT -I. ctc_defs.vh ctc_ram_1r1w.v ctc_fv_ram_sp_free.v ctc_derand_store.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
 # The store proof keeps the rows of the derandomizer and 8 data bits, since
 # every data bit takes the same path
 store: read_slang ctc_ram_sp.v ctc_derand_store.v ctc_fv_derand_store.sv --top ctc_fv_derand_store
@@ -45,7 +45,7 @@ store: read_slang ctc_ram_sp.v ctc_derand_store.v ctc_fv_derand_store.sv --top c
 store: hierarchy -top ctc_fv_derand_store
 proc
 # No property but the store's own depends on stored records, so the slot
-# store reads free data
+# store reads free data from banks that hold none
 ~store: cutpoint ctc_fv_derand/w:*u_store.o_rdata
 # The slot proof holds for any frame limit, so it leaves both limits free.
 # The stream proof holds for any slot decision, so it leaves free whether a
@@ -65,3 +65,4 @@ store: prep -top ctc_fv_derand_store
 ../../rtl/ctc_derand.v
 ctc_fv_derand.sv
 ctc_fv_derand_store.sv
+ctc_fv_ram_sp_free.v
