@@ -149,7 +149,7 @@ PNR_PARAMS_ctc_cfg := N_BOARDS=4
 PNR_KEEP_ctc_top   := $(TMR_MODULE)
 PNR_KEEP_ctc_cfg   := $(TMR_MODULE)
 PNR_FLOW_ctc_top   := CORE_UTILIZATION=40
-PNR_FLOW_ctc_derand := CORE_UTILIZATION=20 'MACRO_PLACE_HALO=8 8'
+PNR_FLOW_ctc_derand := 'MACRO_PLACE_HALO=5 5'
 
 pnr_unit_ports = $(if $(filter ctc_top,$(1)),,1)
 pnr_env        = CTC_UNIT_PORTS=$(call pnr_unit_ports,$(1)) CTC_SIGNOFF_TSV=$(abspath $(PNR_DIR)/$(1)/signoff.tsv)
