@@ -16,8 +16,8 @@ timeout 170
 smtbmc yices
 
 [script]
-queue: read_slang -DFV_QUEUE -I. ctc_defs.vh ctc_ram_1r1w.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand.v ctc_match.v ctc_fv_match.sv --top ctc_fv_match
-wait: read_slang -DFV_WAIT -I. ctc_defs.vh ctc_ram_1r1w.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand.v ctc_match.v ctc_fv_match.sv --top ctc_fv_match
+queue: read_slang -DFV_QUEUE -I. ctc_defs.vh ctc_ram_1r1w.v ctc_fv_ram_sp_free.v ctc_derand_store.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand.v ctc_match.v ctc_fv_match.sv --top ctc_fv_match
+wait: read_slang -DFV_WAIT -I. ctc_defs.vh ctc_ram_1r1w.v ctc_fv_ram_sp_free.v ctc_derand_store.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand.v ctc_match.v ctc_fv_match.sv --top ctc_fv_match
 hierarchy -top ctc_fv_match
 proc
 # No property depends on stored records or descriptors, so both RAMs of the
@@ -31,6 +31,8 @@ opt -fast
 [files]
 ../../rtl/ctc_defs.vh
 ../../rtl/ctc_ram_1r1w.v
+ctc_fv_ram_sp_free.v
+../../rtl/ctc_derand_store.v
 ../../rtl/ctc_derand_slots.v
 ../../rtl/ctc_derand_queue.v
 ../../rtl/ctc_derand.v
