@@ -20,7 +20,7 @@ store: depth 4
 order: timeout 170
 stream: timeout 170
 outcome: timeout 170
-slots: timeout 170
+slots: timeout 480
 count: timeout 170
 store: timeout 170
 
