@@ -31,6 +31,10 @@ package ctc_model_pkg;
   localparam int STREAM_LAG   = 13;
   localparam int FRAME_XINGS  = 4;
   localparam int WAIT_LIMIT   = 112;
+  localparam int DESC_ENTRIES = 128;
+  localparam int DESC_SINGLE  = 112;
+  localparam int PACKER_HOLD  = 1;
+  localparam int RUN_MARGIN   = 2;
   localparam int VERSION      = 16'h0120;
 
   // Drift tracking
@@ -606,8 +610,11 @@ package ctc_model_pkg;
     longint    first;
     longint    release_xing;
     bit [31:0] words[$];
-    // Header 1 of a busy event that sits in a run after its first L1ID
+    // Header 1 of a busy event that sits in a run after its first L1ID,
+    // and the forms the queue rules allow: 0 its own BCID, 1 the run form,
+    // 2 either
     bit [31:0] run_header1;
+    int        run_form;
     // Window positions whose records hold hits a strobe at a wrong phase
     // leaves open, and the first block word of every position (words 2 on)
     int        open_pos[$];
@@ -617,7 +624,8 @@ package ctc_model_pkg;
       string s;
       if (frame) s = $sformatf("frame=%06h F=%0d length=%0d lost=%0d released=%0d words=%0d:", l1id,
                                first, length, lost_flag, release_xing, words.size());
-      else s = $sformatf("l1id=%06h busy=%0d T=%0d words=%0d:", l1id, busy, trig, words.size());
+      else s = $sformatf("l1id=%06h busy=%0d run form=%0d T=%0d words=%0d:", l1id, busy, run_form, trig,
+                         words.size());
       foreach (words[i]) s = {s, $sformatf(" %08h", words[i])};
       return s;
     endfunction
@@ -1110,6 +1118,73 @@ package ctc_model_pkg;
   endclass
 
   // =========================================================================
+  // Descriptor queue
+  // =========================================================================
+  // Entries of one view of the packer's progress. Each entry holds the last
+  // request that it serves, and a run also the L1ID that would join it. The
+  // late view frees an entry two cycles after the header 0 of its last
+  // request. The early one lets the packer hold PACKER_HOLD entries ahead of
+  // the header 0 transfers, a read-ahead that the specification does not
+  // bound.
+  class ctc_descriptors;
+    longint last_seq[$];
+    bit     run[$];
+    int     run_next[$];
+    int     hold;
+
+    function new(int hold);
+      this.hold = hold;
+    endfunction
+
+    function void clear();
+      last_seq.delete();
+      run.delete();
+      run_next.delete();
+    endfunction
+
+    // Entries in use once the requests before done have sent header 0
+    function int in_use(longint done);
+      while (last_seq.size() > 0 && last_seq[0] < done) begin
+        void'(last_seq.pop_front());
+        void'(run.pop_front());
+        void'(run_next.pop_front());
+      end
+      return (last_seq.size() > hold) ? last_seq.size() - hold : 0;
+    endfunction
+
+    function void add_single(longint seq);
+      last_seq.push_back(seq);
+      run.push_back(0);
+      run_next.push_back(0);
+    endfunction
+
+    // A busy L1A with used entries in use: 0 a single or the first of a
+    // run, 1 joined the tail run, 2 joined it with no entry left (RUN_LOST)
+    function int add_busy(longint seq, int l1id, int used);
+      int tail;
+      tail = last_seq.size() - 1;
+      if (used < DESC_SINGLE) begin
+        add_single(seq);
+        return 0;
+      end
+      if (tail >= 0 && run[tail] && run_next[tail] == l1id) begin
+        last_seq[tail] = seq;
+        run_next[tail] = (l1id + 1) % L1ID_MOD;
+        return 1;
+      end
+      if (used < DESC_ENTRIES || tail < 0) begin
+        last_seq.push_back(seq);
+        run.push_back(1);
+        run_next.push_back((l1id + 1) % L1ID_MOD);
+        return 0;
+      end
+      last_seq[tail] = seq;
+      run_next[tail] = (run_next[tail] + 1) % L1ID_MOD;
+      return 2;
+    endfunction
+  endclass
+
+  // =========================================================================
   // Model
   // =========================================================================
   class ctc_model;
@@ -1211,6 +1286,15 @@ package ctc_model_pkg;
     longint       headers_counted;
     longint       header_count_cycle[$];
 
+    // Descriptor entries under the latest and the earliest packer progress,
+    // header 0 transfers counted at once, and L1As the last-two-entries rule
+    // turned busy
+    ctc_descriptors desc_late;
+    ctc_descriptors desc_early;
+    longint       headers_seen;
+    int           demoted;
+    int           run_members;
+
     // Streaming: the open frame, frames closed but not released, and
     // released requests waiting for their decision
     longint        frame_first;
@@ -1260,6 +1344,17 @@ package ctc_model_pkg;
       scan     = new(n_boards);
       drift    = new(n_boards);
       history  = new();
+      // Built with the caller's random state put back, so that the stimulus
+      // of every seed stays as it was before these views were added
+      begin
+        process self;
+        string  state;
+        self  = process::self();
+        state = self.get_randstate();
+        desc_late  = new(0);
+        desc_early = new(PACKER_HOLD);
+        self.set_randstate(state);
+      end
       channel  = new[n_ch];
       reset();
     endfunction
@@ -1320,6 +1415,9 @@ package ctc_model_pkg;
       requests_decided = 0;
       headers_counted  = 0;
       header_count_cycle.delete();
+      desc_late.clear();
+      desc_early.clear();
+      headers_seen     = 0;
       frame_first      = -1;
       frames_closed    = 0;
       stream_first_xing = -1;
@@ -2293,6 +2391,7 @@ package ctc_model_pkg;
     // Header 0 of an event or frame transferred in this cycle
     function void header_transferred(longint cycle);
       header_count_cycle.push_back(cycle + 2);
+      headers_seen++;
     endfunction
 
     function int free_slots(longint cycle);
@@ -2354,17 +2453,57 @@ package ctc_model_pkg;
       end
     endfunction
 
+    // An L1A with a free slot that would take one of the last two entries
+    // is busy. Where the two views of the packer's progress disagree on it,
+    // or on RUN_LOST, the outcome is open and reported.
     function void decide_l1a(ctc_l1a cmd);
-      bit busy;
-      busy = (slots_used >= EVENT_SLOTS);
+      ctc_event e;
+      bit busy, free, demote_late, demote_early;
+      int used_late, used_early, join_late, join_early;
+      free        = (slots_used < EVENT_SLOTS);
+      used_late   = desc_late.in_use(headers_counted);
+      used_early  = desc_early.in_use(headers_seen);
+      demote_late  = free && used_late >= DESC_ENTRIES - 2;
+      demote_early = free && used_early >= DESC_ENTRIES - 2;
+      if (demote_late != demote_early)
+        warnings.push_back($sformatf("L1ID %06h: %0d to %0d descriptor entries in use, demotion open",
+                                     cmd.l1id, used_early, used_late));
+      busy = !free || demote_late;
       if (!busy) begin
         slots_used++;
         slot_change_cycle = xing_cycle;
       end
       else if (busy_event_cnt < 65535) busy_event_cnt++;
+      if (free && busy) demoted++;
+
+      // Entries of each view
+      join_late  = 0;
+      join_early = 0;
+      if (busy) begin
+        join_late  = desc_late.add_busy(requests_decided, cmd.l1id, used_late);
+        join_early = desc_early.add_busy(requests_decided, cmd.l1id, used_early);
+      end else begin
+        desc_late.add_single(requests_decided);
+        desc_early.add_single(requests_decided);
+      end
+      if ((join_late == 2) != (join_early == 2))
+        warnings.push_back($sformatf("L1ID %06h: RUN_LOST open", cmd.l1id));
+      if (join_late == 2) run_lost = 1;
       requests_decided++;
+
       if (cmd.release_xing == last_stream_xing) stream_cover.push_back(STREAM_SAME_XING);
-      event_queue.push_back(build_event(cmd, busy));
+      // A packer whose read-ahead changes during a stall can place the run
+      // boundaries a few entries from both views, so either form is taken
+      // within RUN_MARGIN entries of the 112 single entries
+      e = build_event(cmd, busy);
+      e.run_form = 0;
+      if (busy && join_late != 0 && join_early != 0 &&
+          (used_late < used_early ? used_late : used_early) >= DESC_SINGLE + RUN_MARGIN)
+        e.run_form = 1;
+      else if (busy && (used_late > used_early ? used_late : used_early) + RUN_MARGIN >= DESC_SINGLE)
+        e.run_form = 2;
+      if (e.run_form == 1) run_members++;
+      event_queue.push_back(e);
       events_total++;
     endfunction
 
@@ -2382,6 +2521,8 @@ package ctc_model_pkg;
         slots_used++;
         slot_change_cycle = cycle;
         frames_held++;
+        desc_late.add_single(requests_decided);
+        desc_early.add_single(requests_decided);
         requests_decided++;
         if (frames_held > max_frames_held) max_frames_held = frames_held;
         event_queue.push_back(build_frame(q, lost_pending));

@@ -43,10 +43,11 @@ class ctc_env;
   // -------------------------------------------------------------------------
   // Serializer sink and reset knobs
   // -------------------------------------------------------------------------
-  typedef enum int {READY_ALTERNATE, READY_RANDOM, READY_ALWAYS, READY_STALL, READY_AIM, READY_TRAILER}
-                    ready_mode_t;
+  typedef enum int {READY_ALTERNATE, READY_RANDOM, READY_ALWAYS, READY_STALL, READY_AIM, READY_TRAILER,
+                    READY_EVENTS} ready_mode_t;
   ready_mode_t      ready_mode;
   int               ready_pct;
+  int               ready_events;
   longint           aim_cycle;
   int               aim_offset;
   longint           reset_start[$];
@@ -286,6 +287,7 @@ class ctc_env;
       READY_ALWAYS:    vif.data_ready = 1'b1;
       READY_AIM:       vif.data_ready = aimed_ready(n);
       READY_TRAILER:   vif.data_ready = aimed_ready(n);
+      READY_EVENTS:    vif.data_ready = (events_checked < ready_events);
       default:         vif.data_ready = 1'b0;
     endcase
   endfunction
@@ -587,13 +589,18 @@ class ctc_env;
     run_form = 0;
     if (ok) begin
       foreach (words[i]) begin
-        if (words[i] == e.words[i]) continue;
-        // A busy event inside a run carries no BCID
-        if (i == 1 && e.busy && prev_event_busy && words[i] == e.run_header1 &&
+        // A busy event inside a run carries no BCID, where the queue rules
+        // put it in a run
+        if (i == 1 && e.busy && e.run_form != 0 && prev_event_busy && words[i] == e.run_header1 &&
             e.l1id == (prev_event_l1id + 1) % L1ID_MOD) begin
           run_form = 1;
           continue;
         end
+        if (i == 1 && e.run_form == 1) begin
+          ok = 0;
+          continue;
+        end
+        if (words[i] == e.words[i]) continue;
         ok = 0;
       end
     end
@@ -1295,6 +1302,13 @@ class ctc_env;
     drift_check(A_ACTIVE | A_DRIFT_EN, 8);
   endtask
 
+  // Active copy A of the configuration as it stands now
+  task automatic read_copy_a(output bit [4095:0] value);
+    vif.cfg_copy_request = 1'b1;
+    wait (vif.cfg_copy_request === 1'b0);
+    value = vif.cfg_copy_a;
+  endtask
+
   // Position of one register bit in the active copy vector. The register
   // is committed with the bit toggled and then restored, each at a BCR
   // boundary, so nothing else may be pending.
@@ -1302,11 +1316,11 @@ class ctc_env;
     bit [4095:0] was, now;
     bit [15:0] original;
     original = model.cfg.shadow.get(address);
-    was = vif.cfg_copy_a;
+    read_copy_a(was);
     fc_write(address, original ^ (16'd1 << bit_no));
     fc_flush();
     fc_commit_now();
-    now = vif.cfg_copy_a;
+    read_copy_a(now);
     position = -1;
     if ($countones(was ^ now) == 1) begin
       for (int i = 0; i < vif.cfg_copy_width; i++) if (was[i] != now[i]) position = i;
@@ -1329,6 +1343,9 @@ class ctc_env;
              prims_checked, reads_checked);
     $display("SUMMARY %s test pulses=%0d ignored=%0d nonzero sample words=%0d open words=%0d", test_name,
              model.tp_fired, model.tp_ignored_cnt, tp_words_checked, tp_open_words);
+    if (model.demoted > 0 || model.run_lost)
+      $display("SUMMARY %s L1As turned busy at the last two descriptor entries=%0d run members=%0d RUN_LOST=%0d",
+               test_name, model.demoted, model.run_members, model.run_lost);
     $display("SUMMARY %s swaps=%0d histogram words=%0d fine increments=%0d three-bunch updates=%0d loose busy=%0d strobe errors=%0d",
              test_name, model.scan.swaps, hist_words_checked, model.scan.fine_total, model.scan.l1a_total,
              loose_checked, model.strobe_err_cnt);

@@ -37,7 +37,9 @@ interface ctc_tb_if (
   int            cfg_flip_target;
   int            cfg_flip_bit;
 
-  // Active copy A of the configuration vector and its width
+  // Active copy A of the configuration vector, copied on request, and its
+  // width
+  logic          cfg_copy_request = 1'b0;
   logic [4095:0] cfg_copy_a;
   int            cfg_copy_width;
 endinterface

@@ -55,6 +55,7 @@ class ctc_tests extends ctc_env;
       "bcr_place":       test_bcr_place();
       "strobe_error":    test_strobe_error();
       "run_lost":        test_run_lost();
+      "derand_last_two": test_derand_last_two();
       "write_race":      test_write_race();
       "coinc_features":  test_coinc_features();
       "trunc_windows":   test_trunc_windows();
@@ -1145,6 +1146,95 @@ class ctc_tests extends ctc_env;
   endtask
 
   // -------------------------------------------------------------------------
+  // Last two descriptor entries: L1As with a free slot turned busy
+  // -------------------------------------------------------------------------
+  task automatic send_l1a(int spacing);
+    extra_bits[FC_L1A] = 1;
+    wait_crossings(spacing);
+  endtask
+
+  // One event leaves while the serializer is otherwise stopped, and its slot
+  // and entry are free well before the next decision
+  task automatic release_one_event();
+    int seen;
+    seen = events_checked;
+    ready_events = seen + 1;
+    ready_mode = READY_EVENTS;
+    while (events_checked == seen) wait_crossings(1);
+    ready_mode = READY_STALL;
+    wait_crossings(30);
+  endtask
+
+  function void expect_demoted(int count, string what);
+    if (model.demoted != count)
+      fail($sformatf("%s: %0d L1As demoted by the model, %0d expected", what, model.demoted, count));
+  endfunction
+
+  task automatic test_derand_last_two();
+    int busy_before;
+    max_cycles = 600_000;
+    fc_write(A_L1_LATENCY, 16'd20);
+    fc_write(A_WINDOW, 16'h0001);
+    fc_flush();
+    fc_commit_now();
+    hits.noise_ppm = 20000;
+    ready_mode = READY_STALL;
+
+    // Every slot held, then a pause so that the packer has taken what it
+    // takes while the serializer is stopped. The entries then fill the same
+    // way whatever the packer holds: 112 single events and one run.
+    for (int i = 0; i < 16; i++) send_l1a(2);
+    wait_crossings(200);
+    for (int i = 0; i < 104; i++) send_l1a(2);
+
+    // Each ECR makes the next busy L1A open a run, up to all 128 entries
+    for (int i = 0; i < 15; i++) begin
+      extra_bits[FC_ECR] = 1;
+      wait_crossings(2);
+      send_l1a(2);
+    end
+    wait_crossings(60);
+    expect_demoted(0, "queue filled");
+    i2c_check(A_BUSY_EVENT_CNT, 1);
+    busy_before = model.busy_event_cnt;
+
+    // One event leaves, so a slot is free while 127 entries are in use, or
+    // 126 when the packer has read the next descriptor ahead. The next L1A
+    // is busy, gives its slot back and joins the tail run, and so does the
+    // one after it.
+    release_one_event();
+    send_l1a(40);
+    expect_demoted(1, "L1A with a free slot at the last two entries");
+    if (model.busy_event_cnt != busy_before + 1) fail("demoted L1A not counted by the model");
+    i2c_check(A_BUSY_EVENT_CNT, 1);
+    send_l1a(40);
+    expect_demoted(2, "second L1A on the same free slot");
+
+    // After an ECR the L1ID does not follow the tail run, and the demoted
+    // L1A opens a run in the last entry
+    extra_bits[FC_ECR] = 1;
+    wait_crossings(2);
+    send_l1a(40);
+    expect_demoted(3, "L1A after an ECR");
+    i2c_check(A_BUSY_EVENT_CNT, 1);
+
+    // Four more events leave, and an L1A below the last two entries keeps
+    // its slot
+    repeat (4) release_one_event();
+    send_l1a(40);
+    expect_demoted(3, "L1A below the last two entries");
+
+    // Release, every event compared in L1ID order
+    ready_mode = READY_ALTERNATE;
+    drain();
+    final_reads();
+    $display("LAST_TWO demoted=%0d busy=%0d run form=%0d events=%0d", model.demoted, busy_events_seen,
+             run_events_seen, events_checked);
+    if (model.run_members < 2 || run_events_seen < model.run_members)
+      fail($sformatf("%0d events in the run form, %0d required by the model", run_events_seen, model.run_members));
+  endtask
+
+  // -------------------------------------------------------------------------
   // I2C and fast-command writes completing in one cycle and either side
   // -------------------------------------------------------------------------
   // The fast-command write completes in phase 3 of its eighth frame's
@@ -2103,7 +2193,8 @@ class ctc_tests extends ctc_env;
 
   // L1As every spacing crossings until count are sent; a stretch stops
   // early when 100 events are queued, short of the last two descriptor
-  // entries, whose outcome depends on the packer's progress
+  // entries, where the model leaves the outcome open while the serializer
+  // runs
   task automatic dense_stretch(int spacing, int count, string what);
     int start;
     longint first;
@@ -2222,11 +2313,9 @@ class ctc_tests extends ctc_env;
       end
       $display("HOLD %0d crossings: %0d events queued, %0d busy so far", holds[round], events_queued(),
                model.busy_event_cnt);
-      // L1As wait while the queue drains, short of the last descriptor entries
-      l1a_enable = 0;
+      // The queue drains under L1As
       ready_mode = READY_ALWAYS;
       wait_queued_below(60);
-      l1a_enable = 1;
       ready_mode = READY_RANDOM;
       ready_pct = 30;
       wait_crossings(1000);

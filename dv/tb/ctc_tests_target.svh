@@ -566,8 +566,10 @@ class ctc_tests_target extends ctc_tests_drift;
       fork
         begin
           for (int k = 0; k < 3; k++) begin
+            bit [4095:0] copy;
             wait_cycle_exact(boundary_cycle + k);
-            seen[k] = vif.cfg_copy_a[fine_bit];
+            read_copy_a(copy);
+            seen[k] = copy[fine_bit];
           end
         end
         begin

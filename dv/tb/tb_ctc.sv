@@ -68,7 +68,6 @@ module tb_ctc #(
     end
   end
 
-  assign vif.cfg_copy_a = 4096'(dut.u_cfg.u_copy_a.copy_reg);
   initial vif.cfg_copy_width = $bits(dut.u_cfg.u_copy_a.copy_reg);
 
   // The deskew, matcher, derandomizer and scan-monitor checkers assume a
@@ -89,5 +88,13 @@ module tb_ctc #(
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     test = new(vif, N_BOARDS, name);
     test.run();
+  end
+
+  // Copy A is read only on request. A continuous assignment of it nearly
+  // doubled the simulator's CPU time at 16 boards. The block stands last so
+  // that the processes above keep their random seeds.
+  always @(posedge vif.cfg_copy_request) begin
+    vif.cfg_copy_a = 4096'(dut.u_cfg.u_copy_a.copy_reg);
+    vif.cfg_copy_request = 1'b0;
   end
 endmodule

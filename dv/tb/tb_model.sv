@@ -313,6 +313,64 @@ module tb_model;
     check("busy size", model.event_queue[$].words.size(), 3);
 
     // -----------------------------------------------------------------------
+    // Descriptor entries: 16 slotted L1As, 104 busy ones past the 112 single
+    // entries, then 15 runs opened after ECRs, so all 128 are in use
+    // -----------------------------------------------------------------------
+    model.reset();
+    model.event_queue.delete();
+    cycle += 1000;
+    idle(2);
+    repeat (120) decided_crossing(1, cmd_frame(1, 0, 0));
+    check("busy L1As of the fill", model.busy_event_cnt, 104);
+    check("either form near 112 entries", model.event_queue[$].run_form, 2);
+    check("single form below 110 entries", model.event_queue[100].run_form, 0);
+    repeat (15) begin
+      decided_crossing(1, cmd_frame(0, 0, 1));
+      decided_crossing(1, cmd_frame(1, 0, 0));
+    end
+    check("runs opened after ECRs", model.event_queue[$].run_form, 2);
+    check("nothing demoted with every slot held", model.demoted, 0);
+
+    // One event leaves: the next two L1As find a free slot at 126 or 127
+    // entries and join the tail run, and one after an ECR opens a run
+    send_events(1);
+    decided_idle(1);
+    decided_crossing(1, cmd_frame(1, 0, 0));
+    check("demoted at the last two entries", model.demoted, 1);
+    check("demoted L1A busy", model.event_queue[$].busy, 1);
+    check("demoted L1A in the run", model.event_queue[$].run_form, 1);
+    check("demoted L1A counted", model.busy_event_cnt, 120);
+    decided_crossing(1, cmd_frame(1, 0, 0));
+    decided_crossing(1, cmd_frame(0, 0, 1));
+    decided_crossing(1, cmd_frame(1, 0, 0));
+    check("demoted after an ECR", model.demoted, 3);
+    check("slot given back", model.slots_used, 15);
+    check("no RUN_LOST", model.run_lost, 0);
+
+    // Four more leave, and an L1A below the last two entries keeps its slot
+    send_events(4);
+    decided_idle(1);
+    decided_crossing(1, cmd_frame(1, 0, 0));
+    check("slotted below the last two entries", model.event_queue[$].busy, 0);
+    check("still three demoted", model.demoted, 3);
+
+    // The 16th run after an ECR finds no entry, which sets RUN_LOST
+    model.reset();
+    model.event_queue.delete();
+    cycle += 1000;
+    idle(2);
+    repeat (120) decided_crossing(1, cmd_frame(1, 0, 0));
+    repeat (15) begin
+      decided_crossing(1, cmd_frame(0, 0, 1));
+      decided_crossing(1, cmd_frame(1, 0, 0));
+    end
+    check("all entries without RUN_LOST", model.run_lost, 0);
+    decided_crossing(1, cmd_frame(0, 0, 1));
+    decided_crossing(1, cmd_frame(1, 0, 0));
+    check("RUN_LOST with no entry left", model.run_lost, 1);
+    check("no open outcome", model.warnings.size(), 0);
+
+    // -----------------------------------------------------------------------
     // Streaming from reset, enabled at a BCR boundary B
     // -----------------------------------------------------------------------
     model.reset();
