@@ -48,7 +48,7 @@ def jobserver():
         return None
     try:
         if auth.startswith("fifo:"):
-            fd = os.open(auth[5:], os.O_RDWR | os.O_NONBLOCK)
+            fd = os.open(auth[5:], os.O_RDWR)
             return fd, fd, total
         read_fd, write_fd = (int(text) for text in auth.split(","))
         os.fstat(read_fd)
@@ -90,14 +90,13 @@ class Slots:
                 if self.fds is None:
                     self.lock.wait()
                     continue
-            # The owned slot can come back while a token is awaited, so the
-            # wait is short
-            ready, _, _ = select.select([self.fds[0]], [], [], 0.2)
-            if not ready:
-                continue
+            # A blocking read competes with make's own readers on equal terms,
+            # where a poll loses nearly every token to them. The owned slot
+            # may come back meanwhile and then waits for the next token.
             try:
                 token = os.read(self.fds[0], 1)
             except BlockingIOError:
+                select.select([self.fds[0]], [], [], 0.2)
                 continue
             if token:
                 with self.lock:
