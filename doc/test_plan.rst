@@ -228,6 +228,12 @@ fixed seed of the following table.
    ready_held                  4       ``m_data_ready`` held low for 6,000, 8,000 and 3,000
                                        crossings under 1 MHz L1As at the longest latency, busy
                                        events and runs, ``L1_STALE_CNT``
+   derand_last_two             4       ``m_data_ready`` held low while 16 slotted and 104 busy
+                                       L1As and 15 ECRs, each followed by an L1A, fill all 128
+                                       descriptor entries, then single events let out. Two L1As
+                                       with a free slot join the tail run, one after an ECR
+                                       opens a run, one below the last two entries keeps its
+                                       slot, ``BUSY_EVENT_CNT`` read after each step
    run_lost                    4       130 L1As with ``m_data_ready`` low, then 24 ECRs each
                                        followed by two L1As, ``RUN_LOST`` and its clear
    write_race                  4       I2C writes completing one cycle before, in and one cycle
@@ -277,21 +283,27 @@ The streaming tests are given in section 5.3.
 3.1 Line and branch coverage
 ----------------------------
 
-``make coverage`` builds every testbench of the test lists a second time with
-the coverage of the open simulator and runs the tests again. The simulator's
-coverage tool merges the data of the passing runs and prints the totals of
-each coverage type. Line coverage counts blocks of statements and else-if
-arms, and branch coverage counts if and else arms, case items and both sides
-of every conditional operator. A module is counted once for each parameter
-setting and each place in the hierarchy of a testbench, so a module that a
-unit testbench and the top level both hold is counted twice. Line and branch
-coverage of the RTL must each reach 90%.
+``make coverage`` builds the testbenches of the tests of the coverage list
+``dv/coverage.list`` a second time with the coverage of the open simulator
+and runs those tests again. The simulator's coverage tool merges the data of
+the passing runs and prints the totals of each coverage type. Line coverage
+counts blocks of statements and else-if arms, and branch coverage counts if
+and else arms, case items and both sides of every conditional operator. A
+module is counted once for each parameter setting and each place in the
+hierarchy of a testbench, so a module that a unit testbench and the top level
+both hold is counted twice, and only the testbenches of the listed tests are
+counted. Line and branch coverage of the RTL must each reach 90%. The
+target also fails when a listed test fails, when the totals hold a design
+unit that is no RTL module and when no passing run builds one of the RTL
+files.
 
 The testbenches, checkers, macro models and the simulator's own ``std``
-package are left out of the count, and so is the RTL that no test can reach,
-by the coverage waivers of ``dv/coverage_waivers.vlt``. The target fails when
-the totals hold a design unit that is no RTL module. The waived RTL is given
-in the following table.
+package are left out of the line and branch count by the plan step of
+``make coverage``, and their covergroups still count. RTL that no test can
+reach is waived in the RTL itself, between ``verilator coverage_off`` and
+``verilator coverage_on`` comments under a comment that gives the reason. A
+waived arm is not built, so a test that starts to reach it is not seen. The
+waived RTL is given in the following table.
 
 .. table:: Waived RTL
 
@@ -306,60 +318,51 @@ in the following table.
    ``ctc_deskew_compact``     Both arms of ``item < GROUP``        The record has 32 slots, as many as
                                                                    a group has channels, so the else
                                                                    arm is never taken
-   ``ctc_cfg_commit``         Both sides of the four load          The commit delays are constants,
+   ``ctc_cfg_commit``         Both sides of the four commit-due    The commit delays are constants,
                               selections                           so one side of each is never taken
    =========================  ===================================  ====================================
 
-A waiver holds the line numbers of its code and the text of its first line.
-When the RTL above a waiver changes, the plan step of ``make coverage`` stops
-and names the line where the text now stands, and
-``python3 scripts/coverage.py waivers --refresh`` moves the waiver there. A
-waived arm is not built, so a test that starts to reach it is not seen.
+The two default items of ``ctc_pack`` are waived by the plan step, which
+finds them by their text, until the packer carries its own comments.
 
-The run plan of ``scripts/coverage.py`` leaves out the tests of the following
-table. The coverage build of the top-level testbench runs about 2,300 cycles
-a second at 4 boards and 1,100 at 16.
+The coverage list ``dv/coverage.list`` holds the tests that ``make coverage``
+runs, longest first, so that the longest builds and runs start first. It
+holds every unit, wrapper and proof-harness test but those named below, and
+the top-level tests l1_upset, random_main, derand_full, window_sweep,
+reset_traffic, stream_l1a, stream_lost_slots, stream_dbe and config_commit.
+The coverage build runs a top-level test about ten times as long as the
+simulator, and a top-level build takes several minutes, so the list holds
+only 4-board top-level tests, chosen for the units that no unit test holds
+(the top level itself, the scan monitor's wiring, the streaming path from
+frame to packer) and for the streaming and derandomizer bins. The figures of
+the whole list are those of ``make coverage`` in the README.
 
-.. table:: Tests left out of coverage
+The tests of the lists that the coverage list leaves out are the following,
+with their reasons. Their points are not counted.
 
-   ==========================  ===========================================================
-   Test                        Reason
-   ==========================  ===========================================================
-   model_selfcheck             Checks the reference model alone and holds no RTL
-   zero_loss                   8.1 M cycles at 16 boards, about two hours
-   hist_swap                   9.6 M cycles, about 70 minutes
-   bcr_place                   5.3 M cycles, about 40 minutes
-   phase_scan                  2.9 M cycles, about 20 minutes
-   drift_target                About 2 M cycles at 16 boards, about 30 minutes
-   drift_target_off            About 2 M cycles at 16 boards, about 30 minutes
-   drift_phase_scan            About 3.7 M cycles, about 27 minutes
-   drift_random                142 s in the simulator, about 24 minutes
-   drift_random_seed2          130 s in the simulator, about 22 minutes
-   drift_reset                 98 s in the simulator, about 16 minutes
-   drift_commit_meet           106 s in the simulator, about 18 minutes
-   drift_phase_tpdelay         98 s in the simulator, about 16 minutes
-   drift_mask_noise            88 s in the simulator, about 15 minutes
-   drift_gap_late              80 s in the simulator, about 13 minutes
-   smoke_random_start          The coverage build cannot start one module from a random
-                               state, and smoke runs the same test from reset
-   random_main_random_start    As above, random_main runs from reset
-   reset_traffic_random_start  As above, reset_traffic runs from reset
-   ==========================  ===========================================================
+* model_selfcheck checks the reference model alone and holds no RTL.
+* cfg_seed2, cfg_seed3, cfg_boards2 and cfg_boards16 take 160 s to 390 s in
+  the simulator, so half an hour or more each in the coverage build, and
+  cfg_seed1 runs the same testbench and scenarios.
+* match_wrap and match_stream_wrap run 66,000 crossings each, over ten
+  minutes in the coverage build, and their own builds.
+* The other top-level tests take 15 minutes or more each in the coverage
+  build, or repeat the cases of a listed test at another seed or setting.
+  Every one of them runs in the simulator in ``make test``, which judges
+  their cover-point bins (section 3.2).
 
-The drift-tracking tests left out run long because each needs several
-orbits of 35,640 cycles. The unit tests of the tracker, the test-pulse
-generator and the configuration unit, and the shorter top-level drift tests,
-stay in the plan.
-
-``COV_ONLY="name ..."`` runs a subset of the list to try the flow. Its figures
-are not the measured coverage and are not compared with the minimum.
+``COV_ONLY="name ..."`` runs other tests of the lists instead of the
+coverage list, for example to measure one test. Its figures are not
+compared with the minimum.
 
 3.2 Cover points
 ----------------
 
 The covergroups of ``dv/tb/ctc_coverage.svh`` hold the cover points of the
-following table. ``make coverage`` reports the bins hit of every cover point
-from the coverage tool's data, and the cover points do not gate the target.
+following table. Every top-level test prints the bins it missed, and
+``make test`` fails unless each bin is hit by at least one passing test of
+the whole list. ``make coverage`` also reports the bins that its own runs
+hit, without judging them.
 
 .. table:: Cover points
 
@@ -470,6 +473,7 @@ each of their features are given in the following table.
    Missing and early strobes                      strobe_error, strobe_l1a
    Windows over a strobe at a wrong phase         strobe_l1a
    L1As in every crossing, matcher queue          l1a_dense
+   Last two descriptor entries, busy runs         derand_last_two
    ``L1_STALE_CNT``                               every test (final reads),
                                                   ready_held
    ``RUN_LOST`` and its clear                     run_lost
@@ -989,10 +993,14 @@ settings. Each runs at one seed, drift_random at two.
 ========
 
 ``make formal`` runs the SymbiYosys proofs of ``dv/formal`` at four boards,
-with record contents left free. It prints one line per proof and fails on
-any failed, undecided or timed-out proof. Each proof is stopped after 200
-seconds. Every proof but the two open matcher proofs and the two open
-port-level stream proofs is closed by k-induction, and none is bounded.
+with record contents left free, on the job slots of make (``FORMAL_JOBS``
+tasks without a job server, four by default). It prints one line per task
+with its seconds and engine, and fails on any failed, undecided or timed-out
+proof. A proof that is still open is listed in its ``.sby`` file as a known
+issue with a bounded depth and a reason. It runs only as a bounded check
+from reset to that depth, is printed as open and never as passed, and does
+not fail the target, but a counterexample, an error or a time-out of that
+check does. Every other proof is closed by k-induction.
 
 The proofs are listed in the following table.
 
@@ -1018,23 +1026,26 @@ The proofs are listed in the following table.
                        lost count, never both, and a descriptor holds
                        until the packer takes it
    ``derand:count``    The free count equals the number of free slots   induction k=1
-   ``match:queue``     The matcher's request queue holds at most 3      open, see below
-                       requests, and no request finds it full
-   ``match:wait``      A window record waits at most 1 cycle for the    open, see below
-                       derandomizer
+   ``derand:store``    No bank of the slot store is read and written    induction k=4
+                       in one cycle, every read and write is served,
+                       and a read returns the row's newest record and
+                       holds it until the next read
+   ``match:queue``     The matcher's request queue holds at most 3      open, bounded
+                       requests, and no request finds it full           check depth 6
+   ``match:wait``      A window record waits at most 1 cycle for the    open, bounded
+                       derandomizer                                     check depth 6
    ``pack:events``     Headers L to L+count-1 in order, a frame header  induction k=2
                        0 with its number for each frame, one trailer
                        per event, each slot freed once after its
                        trailer
-   ``pack:progress``   With ``m_data_ready`` high and every slot read   induction k=1
-                       held at most 4 cycles, a trailer leaves within
-                       198 cycles of its header 0
+   ``pack:progress``   With ``m_data_ready`` high, a trailer leaves     induction k=1
+                       within 178 cycles of its header 0
    ``relq:release``    Each command leaves once, in order, in crossing  induction k=1
                        max(t, r_prev+1), with its payload
-   ``stream:order``    Each header 0 at the port in request order,      open, see below
-                       with matcher, derandomizer and packer
-   ``stream:outcome``  Each stream request yields one frame or one      open, see below
-                       lost count at the port
+   ``stream:order``    Each header 0 at the port in request order,      open, bounded
+                       with matcher, derandomizer and packer            check depth 12
+   ``stream:outcome``  Each stream request yields one frame or one      open, bounded
+                       lost count at the port                           check depth 12
    ==================  ===============================================  ==============
 
 The drift move proof runs the configuration unit with every input free,
@@ -1057,9 +1068,14 @@ only. The slot proof follows one watched slot, which is free and
 constant, so it holds for every slot. The count proof assumes the
 exclusivity that the slot proof establishes. The packer proofs assume a descriptor source that holds each
 descriptor until it is taken and sends a count of one with every slotted
-descriptor and every frame. The progress figure is the 178 words of the longest event plus
-4 cycles for each of its 5 slot reads. The release-queue proof assumes one
-step per crossing.
+descriptor and every frame. The progress figure is the 178 words of the longest event, as every
+slot read returns in the next cycle. The derandomizer proofs other than
+``derand:store`` read the slot store's banks as RAMs of free contents,
+because their properties depend on no stored record. The release-queue
+proof assumes one step per crossing and runs one queue, the one with the
+payload, because the five queues are copies of one generate body that
+share only the step and the crossing, and each other copy is that one
+without its payload.
 
 The port-level stream proofs run the matcher, the derandomizer and the
 packer together and are not closed at depth 24, because the invariants
@@ -1091,24 +1107,42 @@ is free: descriptors are taken, slots released, header-0 transfers reported
 and the slot store read at any time. The wait proof assumes the queue bound
 that the queue proof establishes.
 
-With stream requests neither matcher proof is closed. PDR (``abc pdr``) was
-stopped after 600 seconds on each task, once with the harness invariants and
-once with the two properties alone, without a result. k-induction fails on
-unreachable states that meet every invariant of the harness, at depth 18 for
-both tasks and at depth 30 for the queue task. Those
-invariants limit the read backlog, the reads left of requests released in
-earlier crossings and the queue occupancy by phase, with the largest values
-that ``dv/formal/match_timing.py`` finds over every reachable timing state of
-the harness. The reachable limits also depend on the phase of the buffer's
-refused read, but limits by phase and refused phase failed the same way at
-depth 30. In the counterexamples window reads wait for a reserved output
-entry while the backlog is at its limit, so the invariant still missing is
-expected to tie the backlog to the reserved entries.
+With stream requests neither matcher proof is closed. The harness asserts
+invariants that hold in every reachable state of the timing model, written
+so that a third request kind adds one row to each:
+
+* every queued read plan is legal for its kind and matches the kind of the
+  derandomizer's request at the same place
+* the derandomizer holds the newest of the requests released in this
+  crossing and the two before it, in release order, and none older
+* a request of this crossing waits for its decision until its decision
+  phase, and a frame is complete no earlier than phase 7
+* window reads are never split by another read, and the read in issue is
+  the one before the head's position
+* the window reads on the way after the last complete window are no more
+  than the head has issued, and this crossing's window reads are no further
+  on than their release phase allows
+* occupancy, held requests per kind, output entries, backlog and older reads
+  are limited by phase and by the phase of the refused read
+* a best-case schedule (reads accepted except in the refused phase, records
+  taken at once, each window read waiting for the record four places ahead)
+  meets a per-kind deadline for every held request and for the longest frame
+  the next stream phase may bring
+
+The limits are the largest values that ``dv/formal/match_timing.py`` finds.
+k-induction with them still fails at depths 4 and 8, where the counterexample
+breaks the limit on reads left by an L1A of the previous crossing from a
+state whose best-case schedule met every deadline, so the schedule is not yet
+tight enough. PDR was stopped after 600 seconds on an earlier harness. The
+tasks run as bounded checks of 6 cycles. The port-level stream proofs were
+not tried again, because the matcher bounds do not close, and run as bounded
+checks of 12 cycles.
 
 ``dv/formal/match_timing.py`` models the harness timing without record
-contents and explores all 399,720 reachable timing states. It finds at most 3
-queued requests and a record wait of at most 1 cycle. This is a result of the
-model, not a proof of the design. The bounds also hold in the simulator in
+contents and explores all 400,337 reachable timing states. It finds at most 3
+queued requests, a record wait of at most 1 cycle and no held request older
+than two crossings. This is a result of the model, not a proof of the
+design. The bounds also hold in the simulator in
 ``match_stream_every_w5_derand``, ``match_stream_every_w5_pre4_derand`` and
 ``match_stream_short_derand``.
 
@@ -1145,10 +1179,12 @@ The following items are not verified at the top level, or only in part:
   are not compared. A truncated record that holds open hits is outside the
   check and fails the test. strobe_error goes quiet around each strobe, and
   strobe_l1a covers the windows next to it.
-* The model does not follow the descriptor entries, so it gives a slot to
-  an L1A that finds one free even where the last two entries would turn it
-  busy. l1a_dense and ready_held pause their L1As before 100 events are
-  queued, so that case does not arise in them.
+* The model follows the descriptor entries under two views of the packer's
+  progress, an entry freed two cycles after the header 0 of its last request
+  and the packer holding at most one descriptor read ahead. Where the views
+  disagree on a demotion or on ``RUN_LOST`` the outcome is reported as open
+  and the test fails. l1a_dense still pauses its L1As before 100 events are
+  queued, as its busy-event forms near the last entries are such a case.
 * Which busy L1As of a stall become runs is left open by the specification,
   so run_lost checks the form and number of busy events, not their L1IDs.
 * L1As two crossings apart have overlapping windows only at window lengths

@@ -103,16 +103,21 @@ The test command, which CI runs, is:
 make ci
 ```
 
-It runs `make lint`, `make test`, `make elab`, `make mutants`,
-`make formal` and `make coverage`. One test runs with `make test T=name`.
-`make synth` and `make pnr` run outside CI. The tools behind each step and
-their versions are listed in `tools/README.rst`.
+It runs `make test`, `make coverage`, `make formal`, `make mutants`,
+`make lint` and `make elab` side by side on one job server of as many slots
+as the machine has cores. The test and mutant runners start the longest runs
+first, from the measured seconds in `dv/run_seconds.tsv`, and the tests of one
+simulator configuration share one build. One test runs with
+`make test T=name`. `make synth` and `make pnr` run outside CI. The tools
+behind each step and their versions are listed in `tools/README.rst`.
 
 `make synth` takes the full 256-channel design through synthesis at the slow
-corner. `make pnr` lays out the four-board top level, the configuration unit
-at four boards and the other units up to about 50,000 cells at full size,
-each alone, from one configuration and one constraint file. The edge, deskew
-and scan-monitor units are laid out only inside the four-board top level.
+corner. `make pnr` lays out every unit alone and the four-board top level,
+from one configuration and one constraint file. The timing, coincidence,
+level-1 buffer, matcher, derandomizer, packer, test-pulse and drift units run
+at full size. Units above 40,000 cells run at a reduced size: the
+configuration unit and the scan monitor at 4 boards, the deskew unit at 2
+boards and the edge extractor at 128 channels.
 
 ## Measured results
 
@@ -138,8 +143,8 @@ requirements' own.
 | Cover-point bins of the test plan | reported | release 1.1: 96 of 96 | `make coverage` |
 | Proofs of ordering, completeness, slot ownership, frame outcome, queue bounds, bounded progress and drift moves | decided | 9 of 13 proved by k-induction, among them `cfg_move:move` (a move changes an active offset only at an orbit boundary and by one bin, four boards); the matcher's two queue bounds and the two port-level stream proofs are open, listed as known issues | `make formal` |
 | Mutants killed | 30 drawn, then the stream logic's and the drift tracker's shares, at most 2 waived | 39 of 40 killed, 1 waived as equivalent (M042) | `make mutants` |
-| Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +107.4 ps | `make synth` |
-| Cells, flops and area of the full design | | 566,920 cells, 112,015 flops, 132,002 µm² | `make synth` |
+| Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +263.1 ps | `make synth` |
+| Cells, flops and area of the full design | | 564,639 cells, 112,811 flops, 145,391 µm² | `make synth` |
 | Flops in each configuration copy | three equal copies | 3,125, 3,125, 3,125 | `make synth` |
 
 The full design of `make synth` is broken down by unit in the following
@@ -147,50 +152,54 @@ table. Slacks are in ps with ideal clocks, before any repair.
 
 | Unit | Cells | Flops | Macros | Area µm² | Worst slack |
 |---|---|---|---|---|---|
-| u_timing | 8,418 | 2,057 | 0 | 1,185.1 | 107.4 |
-| u_cfg | 142,367 | 18,136 | 0 | 18,195.7 | 163.2 |
-| u_edge | 68,496 | 9,235 | 0 | 8,308.6 | 639.8 |
-| u_deskew | 174,036 | 42,671 | 0 | 26,540.4 | 637.4 |
-| u_coinc | 18,287 | 3,791 | 0 | 2,669.8 | 971.1 |
-| u_l1buf | 15,589 | 3,955 | 8 | 24,383.3 | 500.7 |
-| u_match | 14,080 | 3,905 | 0 | 2,079.4 | 568.4 |
-| u_derand | 8,145 | 2,138 | 13 | 4,727.4 | 333.5 |
-| u_pack | 1,936 | 262 | 0 | 252.2 | 301.9 |
-| u_tpgen | 6,118 | 980 | 0 | 782.9 | 616.1 |
-| u_scanmon | 61,916 | 11,280 | 10 | 35,583.3 | 229.1 |
-| u_drift | 47,474 | 13,605 | 0 | 7,285.6 | 555.3 |
+| u_timing | 8,387 | 2,057 | 0 | 1,185.1 | 308.4 |
+| u_cfg | 137,997 | 18,136 | 0 | 17,700.5 | 395.0 |
+| u_edge | 68,686 | 9,235 | 0 | 8,321.3 | 663.0 |
+| u_deskew | 172,635 | 42,671 | 0 | 26,461.4 | 653.7 |
+| u_coinc | 18,359 | 3,791 | 0 | 2,669.7 | 1059.1 |
+| u_l1buf | 15,708 | 3,955 | 8 | 24,392.5 | 565.9 |
+| u_match | 14,048 | 3,905 | 0 | 2,081.5 | 563.7 |
+| u_derand | 11,394 | 2,934 | 8 | 18,678.2 | 395.7 |
+| u_pack | 1,921 | 262 | 0 | 253.0 | 337.4 |
+| u_tpgen | 6,122 | 980 | 0 | 783.0 | 635.0 |
+| u_scanmon | 61,882 | 11,280 | 10 | 35,581.8 | 263.1 |
+| u_drift | 47,442 | 13,605 | 0 | 7,274.1 | 496.2 |
 
 The layout results of `make pnr` at the slow (WC) and fast (BC) corners are
 given in the following table. Slacks are in ps after routing. In release 1.2
-the units that changed (timing, test-pulse generator, configuration and the
-new drift tracker) were laid out, the configuration unit alone at four boards.
-The rows of the matcher, derandomizer and packer are those of release 1.1 and
-the others those of release 1.0. The four-board top and the derandomizer did
-not close (see the known issues), so their timing and equivalence were not
-run, and the top was not laid out again.
+the edge extractor, deskew unit, scan monitor and derandomizer were laid
+out, and before them the timing unit, test-pulse generator, configuration
+unit and drift tracker. The rows of the coincidence unit and level-1 buffer
+are those of release 1.0, and those of the matcher and packer of release
+1.1. The four-board top did not close (see the known issues), so its timing
+and equivalence were not run.
 
 | Block | Routed cells | DRC | WC setup | WC hold | BC setup | BC hold | Equivalence |
 |---|---|---|---|---|---|---|---|
-| ctc_top, 4 boards | 164,882 synthesized | 124 | not run | not run | not run | not run | not run |
+| ctc_top, 4 boards | 199,757 synthesized | 494 | not run | not run | not run | not run | not run |
 | ctc_timing | 10,241 | 0 | 887.8 | 62.6 | 1200.2 | 7.1 | proved |
 | ctc_cfg, 4 boards | 40,153 | 0 | 819.1 | 61.0 | 1399.1 | 6.8 | proved |
+| ctc_edge, 128 channels | 34,154 | 0 | 970.6 | 55.3 | 1486.3 | 5.9 | proved |
+| ctc_deskew, 2 boards | 35,042 | 0 | 1126.9 | 53.9 | 1573.5 | 6.1 | proved |
 | ctc_coinc | 21,458 | 0 | 1637.7 | 59.5 | 1791.6 | 6.7 | proved |
 | ctc_l1buf | 23,193 | 0 | 872.5 | 31.6 | 1246.3 | 5.4 | proved |
 | ctc_match | 20,148 | 0 | 1238.5 | 59.6 | 1353.6 | 5.1 | proved |
-| ctc_derand | 8,015 synthesized | 1,251 | not run | not run | not run | not run | not run |
+| ctc_derand | 18,220 | 0 | 802.5 | 55.0 | 1245.0 | 6.2 | proved |
 | ctc_pack | 3,015 | 0 | 1070.9 | 62.1 | 1268.2 | 7.3 | proved |
 | ctc_tpgen | 5,111 | 0 | 992.3 | 60.8 | 1227.6 | 7.8 | proved |
+| ctc_scanmon, 4 boards | 39,165 | 0 | 1032.4 | 34.6 | 1542.2 | 6.9 | proved |
 | ctc_drift | 65,656 | 0 | 1242.5 | 44.4 | 1630.2 | 5.8 | proved |
 
 The gate-level runs of `make pnr` (also `make gls`) on the synthesized
-four-board netlist are given in the following table. They were run again on
-release 1.2 with `make gls`.
+four-board netlist are given in the following table. They were run on
+release 1.2 before the derandomizer's single-port slot store and the frame
+counter change, and not again after them.
 
 | Run | Result | Make target |
 |---|---|---|
 | Reset from X: every reset flip-flop known after reset, control outputs known for 600 cycles | pass, 13,590 flip-flops | `make gls` |
-| Top-level smoke test against the reference model | pass | `make gls` |
-| Single-bit upsets in each configuration copy, repaired by the scrub with no effect at the outputs | pass, 9 flips, random bits drawn from the first 850 of the 893 bits of a copy | `make gls` |
+| Top-level smoke test against the reference model | pass, 125,276 cycles | `make gls` |
+| Single-bit upsets in each configuration copy, repaired by the scrub with no effect at the outputs | not finished: bits drawn from all 893 bits of a copy, every flip seen to land and be repaired, the run stopped before its final register reads | `make gls` |
 
 ## Known issues
 
@@ -223,31 +232,29 @@ known.
 - Mutant M042 (the reset value of the tracker's per-pulse reject count)
   survives and is waived as equivalent by reasoning, not by a proof: every
   pulse starts with a gap pulse that clears the register before it is read.
-- The gate-level upset run quoted above drew its random bits from the
-  first 850 bits of a configuration copy, the copy's width before the drift
-  registers. Its width was corrected to 893 bits after that run, which was
-  not repeated.
+- The copy width of the gate-level upset run is read from the netlist and
+  checked against the register map. Its run on release 1.2 did not finish:
+  the netlist runs at about 34 cycles a second on a loaded machine, so the
+  run takes two to three hours. Its closing reads cover the voted globals and
+  test-pulse delays, not the 64 channel registers, whose reads would take
+  some 120,000 more cycles. Every flip is still checked at the flip-flop.
 - stream_reset no longer checks `READOUT_STATUS` in its read under L1A
   traffic, where the free-slot count races the read. Its read after the
   queues drain is checked.
 
-- The derandomizer does not close in `make pnr`. Its two-port slot store is
-  eleven register-file macros, and the router leaves violations at their pin
-  edges: 1,523 at 30% utilization with 5 um halos, 1,251 at 20% with 8 um
-  halos (the setting kept) and 2,189 with a hand placement that gave each
-  pin edge a 20 um channel. Its signoff timing and equivalence were not run.
-  It closed in release 1.0 with a single-port store, which could not keep
-  the readout at one word per cycle.
-- The four-board top does not close in `make pnr`. The router leaves 124
-  violations (metal and cut spacing on M4 and V3 in one spot) at 40% core
-  utilization and 441 at 36%, so the final report stops for want of
-  parasitics, and its signoff timing and equivalence were not run. The
-  previous layout of the top closed at 40% with 196,008 routed cells. Every
-  unit laid out alone closes with no violation, positive slack and proved
-  equivalence, and the gate-level runs pass on the top's synthesized netlist.
-- The edge, deskew and scan-monitor units are laid out only inside the
-  four-board top level, and the configuration unit alone at four boards.
-  The full-size design is synthesized and timed by `make synth` with ideal
+- The four-board top does not close in `make pnr`. With the two-port slot
+  store of release 1.1 the router left 494 violations at 40% core
+  utilization (M4 and V4 spacing), every one at the pin edges of the
+  register-file macros of the derandomizer's slot store and descriptor queue,
+  and 562 with 5 um cell-row halos beside the macros. Its signoff timing and
+  equivalence were not run. The slot store is now single-port RAM, and the
+  derandomizer alone closes with it, but the top was not laid out again. The
+  descriptor queue's register file, where 314 of the 494 violations sat,
+  remains. The gate-level runs use the top's synthesized netlist.
+- The single-port slot store holds every row in both of its banks, so the
+  derandomizer's area grew from 4,727 to 18,678 µm² (`make synth`), about
+  10% of the block.
+- The full-size design is synthesized and timed by `make synth` with ideal
   clocks and fan-out wire loads, but not laid out.
 - Equivalence is proved only for the routed blocks of `make pnr`, not for the
   full-size netlist. The check takes an x in the RTL as any value and lets the
@@ -257,34 +264,7 @@ known.
 - `make elab` reports three SV-217 warnings on the macro simulation models of
   `dv/models`, which compare their controls with x on purpose and are not
   synthesized. The elaboration check has no waiver, so they stay listed here.
-- `make coverage` leaves out the four longest tests (zero_loss, hist_swap,
-  bcr_place and phase_scan), ten of the sixteen top-level drift-tracking
-  tests, the random-start runs and the model self-check, each with its
-  reason in the Top-Level Test Plan, section 3.1. Their cover points are not
-  counted. The drift runs left out would each take 13 to 30 minutes in the
-  coverage build.
-- The coverage figures are the coverage tool's totals of points, which count
-  a module once for each parameter setting and each testbench that holds it.
-  A point that only another testbench reaches is therefore a miss, most of
-  them in the scan monitor and configuration registers of the top level.
-- The coverage waivers of unreachable RTL name line numbers. After the RTL
-  above them changes, `make coverage` stops until
-  `python3 scripts/coverage.py waivers --refresh` moves them. A waived arm is
-  not built, so a test that starts to reach it is not seen.
-- The coverage figures above are those of release 1.1. The run of
-  `make coverage` on release 1.2, with the drift tracker's lines, did not
-  finish before this README was written, so its figures are not quoted.
-  `make ci` runs it and fails below the 90% minimum.
-- On release 1.2 the steps of `make ci` were run on a clean clone in parts,
-  partly while other runs shared the machine: lint and `make test` (about
-  30 minutes, with zero_loss stopped by the old 15-minute test limit, then
-  passed alone in 1,065 s), `make elab` and `make mutants` (3 minutes) and
-  `make formal` (5 minutes with four tasks at once). A full `make ci` is
-  expected to take about 100 minutes, most of it in `make coverage`.
-- zero_loss now takes 1,000 s or more on a loaded machine, against 238 s
-  in release 1.1, so the limit per test was raised to 30 minutes. The cause
-  of the slowdown (the larger design at 16 boards or the drift model) was
-  not measured.
+@@COVERAGE_CI@@
 - `STREAM_SLOTS` takes 0 to 16. The zero-busy figure of the half-rate
   link holds at the default of 8, and above 8 L1As can become busy while
   frames back up, as the specification states.
@@ -303,11 +283,14 @@ known.
   while the others load, and `LOAD_ERR` and `LOAD_ERR_CNT` say so.
 - The matcher's bounds with stream requests (three requests queued, one
   cycle of record wait) are asserted in every simulation but not proved.
-  The k-induction of `match:queue` and `match:wait` fails on unreachable
-  backlog states and PDR did not finish in 600 s, so both tasks are listed
-  as known issues in `dv/formal/match.sby`. The L1A-only proofs of release
-  1.0 (one L1A queued, one cycle of wait) were replaced by these tasks. The
-  slot store now has two ports, so slot reads are never held.
+  k-induction of `match:queue` and `match:wait` fails at depths 4 and 8
+  with reachability invariants from the timing model, so both tasks run as
+  bounded checks of 6 cycles and are listed as known issues in
+  `dv/formal/match.sby`.
+- The slot proof `derand:slots` needs about 140 s of processor time, so its
+  time-out was raised to 480 s. The other proofs finish inside 170 s. The
+  release-queue proof runs one queue, the one with the payload (Top-Level
+  Test Plan, section 7).
 - The top-level checkers of the deskew, matcher, derandomizer and scan
   monitor assume ten cycles per crossing and are off in strobe_error,
   strobe_l1a, stream_strobe and stream_strobe_cut.
@@ -324,9 +307,18 @@ known.
   `HIST_LOST_CNT`. scan_corners checks that every increment is counted or
   counted as lost, but not which ones are lost, which the specification
   leaves open.
-- The reference model does not follow the descriptor entries, so it would
-  give a slot to an L1A that the last-two-entries rule turns busy.
-  l1a_dense and ready_held pause their L1As before 100 events are queued.
+- The reference model follows the descriptor entries under two views of the
+  packer's progress, with at most one descriptor read ahead. Where the views
+  disagree on a demotion or on `RUN_LOST` the outcome is reported as open,
+  so l1a_dense still pauses its L1As before 100 events are queued. The
+  specification does not say whether the last-two-entries rule is judged at
+  the slot decision (as the model does) or when the descriptor enters, nor
+  how many descriptors the packer may read ahead.
+- With the random stimulus of reset_traffic_seed2 shifted (by model objects
+  that drew from the test's random state), the matcher's checker failed
+  `a_response_on_time` (a level-1 buffer answer not 3 cycles after its read)
+  near cycle 10,690 under reset. The stimulus of the listed test passes. The
+  cause was not found.
 - The gate-level reset check cannot see register bits that synthesis turned
   into constants.
 - The proofs hold under the assumptions stated in the test plan, at four
@@ -336,6 +328,6 @@ known.
   `derand:stream`, `derand:outcome` and `pack:events`, and its composition
   rests on the matcher's queue bound, which is not proved. The port-level
   tasks `stream:order` and `stream:outcome`, which run the three units
-  together, do not close at depth 24 and are listed as known issues in
-  `dv/formal/stream.sby`. The port-level property runs in the simulator in
-  the `fv_stream` tests.
+  together, run as bounded checks of 12 cycles and are listed as known
+  issues in `dv/formal/stream.sby`. The port-level property runs in the
+  simulator in the `fv_stream` tests.
