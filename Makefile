@@ -38,18 +38,24 @@ SLANG_WAIVERS     := dv/lint_waivers_slang.f
 # Continuous integration
 # -----------------------------------------------------------------------------
 # The tests, coverage, proofs, mutants, lint and elaboration run side by
-# side on one job server of CI_JOBS slots, the longest parts first. A part
-# that fails is recorded in $(CI_DIR) and the others still run. Each part's
-# output is printed whole when it ends, and ci fails when any part failed.
-CI_JOBS  ?= $(shell nproc)
-CI_DIR    = $(BUILD)/ci
-CI_PARTS := test coverage formal mutants lint elab
+# side, each on a fixed share of the machine's cores, the longest parts
+# first. A part that fails is recorded in $(CI_DIR) and the others still
+# run. Each part's output is printed whole when it ends, and ci fails when
+# any part failed. The parts take no slots from a shared job server, because
+# the coverage builds' make then wins nearly every slot from the runners.
+CI_CORES    ?= $(shell nproc)
+CI_DIR       = $(BUILD)/ci
+CI_PARTS    := test coverage formal mutants lint elab
+CI_ARGS_test     = TEST_JOBS=$(shell expr $(CI_CORES) \* 4 / 8)
+CI_ARGS_coverage = COV_JOBS=$(shell expr $(CI_CORES) \* 3 / 8)
+CI_ARGS_formal   = FORMAL_JOBS=1
+CI_ARGS_mutants  = MUTANT_JOBS=2
 
 .PHONY: $(addprefix ci-,$(CI_PARTS))
 
 ci:
 	@rm -rf $(CI_DIR) && mkdir -p $(CI_DIR)
-	+@$(MAKE) --no-print-directory -k -j$(CI_JOBS) --output-sync=recurse \
+	+@$(MAKE) --no-print-directory -k -j$(words $(CI_PARTS)) --output-sync=recurse \
 	  $(addprefix ci-,$(CI_PARTS))
 	@failed=; for part in $(CI_PARTS); do \
 	  rc=$$(cat $(CI_DIR)/$$part.rc 2>/dev/null || echo "no status"); \
@@ -60,7 +66,7 @@ ci:
 
 $(addprefix ci-,$(CI_PARTS)): ci-%:
 	@start=$$(date +%s); \
-	{ $(MAKE) --no-print-directory $*; echo $$? > $(CI_DIR)/$*.rc; } 2>&1 | tee $(CI_DIR)/$*.log; \
+	{ MAKEFLAGS= $(MAKE) --no-print-directory $* $(CI_ARGS_$*); echo $$? > $(CI_DIR)/$*.rc; } 2>&1 | tee $(CI_DIR)/$*.log; \
 	echo $$(( $$(date +%s) - start )) > $(CI_DIR)/$*.seconds
 
 # -----------------------------------------------------------------------------
@@ -95,7 +101,7 @@ RECORD ?=
 
 test:
 	+$(PYTHON) scripts/run_tests.py --list dv/tests.list --build $(BUILD)/test \
-	  $(if $(T),--only "$(T)") $(if $(RECORD),--record)
+	  $(if $(T),--only "$(T)") $(if $(RECORD),--record) $(if $(TEST_JOBS),--jobs $(TEST_JOBS))
 
 # One simulation, as the test list calls it. F is a file list, TOP_TB the
 # testbench, and DEFINES and PARAMS are lists of NAME=VALUE words.
@@ -123,7 +129,8 @@ sim:
 # Mutants
 # -----------------------------------------------------------------------------
 mutants:
-	+$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants $(if $(RECORD),--record)
+	+$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants $(if $(RECORD),--record) \
+	  $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
 
 # -----------------------------------------------------------------------------
 # Synthesis

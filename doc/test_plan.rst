@@ -328,8 +328,8 @@ finds them by their text, until the packer carries its own comments.
 The coverage list ``dv/coverage.list`` holds the tests that ``make coverage``
 runs, longest first, so that the longest builds and runs start first. It
 holds every unit, wrapper and proof-harness test but those named below, and
-the top-level tests l1_upset, random_main, derand_full, window_sweep,
-reset_traffic, stream_l1a, stream_lost_slots, stream_dbe and config_commit.
+the top-level tests l1_upset, random_main, derand_full, window_sweep and
+stream_lost_slots.
 The coverage build runs a top-level test about ten times as long as the
 simulator, and a top-level build takes several minutes, so the list holds
 only 4-board top-level tests, chosen for the units that no unit test holds
