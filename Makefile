@@ -39,7 +39,8 @@ SLANG_WAIVERS     := dv/lint_waivers_slang.f
 # -----------------------------------------------------------------------------
 # The tests, coverage, proofs, mutants, lint and elaboration run side by
 # side, each on a fixed share of the machine's cores, the longest parts
-# first. A part that fails is recorded in $(CI_DIR) and the others still
+# first. Coverage, which ends last, may use every core, and the tests half of
+# them. A part that fails is recorded in $(CI_DIR) and the others still
 # run. Each part's output is printed whole when it ends, and ci fails when
 # any part failed. The parts take no slots from a shared job server, because
 # the coverage builds' make then wins nearly every slot from the runners.
@@ -47,7 +48,7 @@ CI_CORES    ?= $(shell nproc)
 CI_DIR       = $(BUILD)/ci
 CI_PARTS    := test coverage formal mutants lint elab
 CI_ARGS_test     = TEST_JOBS=$(shell expr $(CI_CORES) \* 4 / 8)
-CI_ARGS_coverage = COV_JOBS=$(shell expr $(CI_CORES) \* 3 / 8)
+CI_ARGS_coverage = COV_JOBS=$(CI_CORES)
 CI_ARGS_formal   = FORMAL_JOBS=1
 CI_ARGS_mutants  = MUTANT_JOBS=2
 
