@@ -104,10 +104,11 @@ make ci
 ```
 
 It runs `make test`, `make coverage`, `make formal`, `make mutants`,
-`make lint` and `make elab` side by side on one job server of as many slots
-as the machine has cores. The test and mutant runners start the longest runs
-first, from the measured seconds in `dv/run_seconds.tsv`, and the tests of one
-simulator configuration share one build. One test runs with
+`make lint` and `make elab` side by side, each on a fixed share of the
+machine's cores (half for the tests and three eighths for coverage). The test
+and mutant runners start the longest runs first, from the measured seconds in
+`dv/run_seconds.tsv`, and the tests of one simulator configuration share one
+build. One test runs with
 `make test T=name`. `make synth` and `make pnr` run outside CI. The tools
 behind each step and their versions are listed in `tools/README.rst`.
 
