@@ -11,7 +11,8 @@ coincidence, the level-1 buffer with SECDED and crossing tags, trigger
 matching, the derandomizer and packer, the test-pulse generator, the
 timing-scan monitor, the drift tracker and the triplicated configuration.
 Release 1.1 added the triggerless streaming readout to release 1.0, and
-release 1.2 adds continuous drift tracking. Its version register reads
+release 1.2 adds continuous drift tracking and a derandomizer slot store
+of single-port RAM. Its version register reads
 0x0120.
 
 ```
@@ -129,21 +130,22 @@ requirements' own.
 |---|---|---|---|
 | Channels within ±2.5 ns after one calibration pass, 16 boards | 99% | 256 of 256 (100%), no misses | `make test T=cal_align` |
 | Trigger-primitive latency from the start of the assigned crossing | one constant, at most 30 cycles | 24 cycles for every primitive | `make test T=trig_latency` |
-| Lost or busy events at 1 MHz Poisson L1As, 2-crossing spacing, serializer at one word per two cycles, 16 boards | 0 | 20,000 events, 0 lost, 0 busy | `make test T=zero_loss` |
-| Phase scan with the three-bunch counters | within 2 bins | 2 bins injected, 2.5 found | `make test T=phase_scan` |
-| BCR placement from the hits-versus-BCID histogram | found | 2930 injected, 2930 found | `make test T=bcr_place` |
-| Streaming with a serializer at one word per cycle, 1 MHz Poisson L1As, 2-crossing spacing, 2% occupancy, 16 boards, every frame and event matching the model | 0 lost frames, 0 busy events | 21,367 crossings, 5,342 frames and 541 events, 0 lost frames, 0 busy events | `make test T=stream_target_full` |
-| Streaming as above with a serializer at one word per two cycles | lost frames counted and flagged as the model predicts, 0 busy events | 3,379 frames and 523 events, 1,963 lost frames each counted and flagged as predicted, 0 busy events | `make test T=stream_target_half` |
-| Readout words while `m_data_ready` is high and a word is due | one per cycle | no drop in 156,917 cycles | `make test T=stream_target_full` |
+| Lost or busy events at 1 MHz Poisson L1As, 2-crossing spacing, serializer at one word per two cycles, 16 boards | 0 | 20,001 events, 0 lost, 0 busy | `make test T=zero_loss` |
+| Phase scan with the three-bunch counters | within 2 bins | -8 bins injected, -7.4 found | `make test T=phase_scan` |
+| BCR placement from the hits-versus-BCID histogram | found | 69 injected, 69 found | `make test T=bcr_place` |
+| Streaming with a serializer at one word per cycle, 1 MHz Poisson L1As, 2-crossing spacing, 2% occupancy, 16 boards, every frame and event matching the model | 0 lost frames, 0 busy events | 21,367 crossings, 5,342 frames and 546 events, 0 lost frames, 0 busy events | `make test T=stream_target_full` |
+| Streaming as above with a serializer at one word per two cycles | lost frames counted and flagged as the model predicts, 0 busy events | 3,361 frames and 519 events, 1,981 lost frames each counted and flagged as predicted, 0 busy events | `make test T=stream_target_half` |
+| Readout words while `m_data_ready` is high and a word is due | one per cycle | no drop in 156,554 cycles | `make test T=stream_target_full` |
 | Channels within ±2.5 ns at every check after the first convergence, drift tracking on, boards drifting up to ±6 bins at most one bin per four tracking periods, 16 boards | 99% | 53 checks, 256 of 256 channels (100%) at every check, worst 2 bins, no misses | `make test T=drift_target` |
 | Channels outside ±2.5 ns with the same drift and tracking off, 16 boards | more than 1% | 62.5% at the worst check, worst 6 bins | `make test T=drift_target_off` |
 | Phase scan with drift tracking on | within 2 bins | -4 bins injected, -3.4 found | `make test T=drift_phase_scan` |
-| Tests of the lists | | 197 of 197 pass, none listed as a known issue | `make test` |
-| Line coverage of the RTL by the test list | 90% | release 1.1: 97.1% (1,739 of 1,791 points); release 1.2 not yet measured, see the known issues | `make coverage` |
-| Branch coverage of the RTL by the test list | 90% | release 1.1: 94.3% (3,197 of 3,390 points); release 1.2 not yet measured | `make coverage` |
-| Cover-point bins of the test plan | reported | release 1.1: 96 of 96 | `make coverage` |
-| Proofs of ordering, completeness, slot ownership, frame outcome, queue bounds, bounded progress and drift moves | decided | 9 of 13 proved by k-induction, among them `cfg_move:move` (a move changes an active offset only at an orbit boundary and by one bin, four boards); the matcher's two queue bounds and the two port-level stream proofs are open, listed as known issues | `make formal` |
-| Mutants killed | 30 drawn, then the stream logic's and the drift tracker's shares, at most 2 waived | 39 of 40 killed, 1 waived as equivalent (M042) | `make mutants` |
+| Tests of the lists | | 200 of 200 pass, none listed as a known issue | `make test` |
+| Line coverage of the RTL by the coverage list | 90% | 95.6% (1,650 of 1,726 points), 125 runs | `make coverage` |
+| Branch coverage of the RTL by the coverage list | 90% | 92.6% (2,888 of 3,118 points) | `make coverage` |
+| Cover-point bins of the test plan | the test plan's cover points | 96 of 96, each hit by a passing test of the whole list | `make test` |
+| Proofs of ordering, completeness, slot ownership, frame outcome, queue bounds, bounded progress and drift moves | decided | 10 of 14 proved by k-induction in 363 s, each task inside its time-out (longest `derand:slots`, 106 s), among them `cfg_move:move` and the slot store's `derand:store`; the matcher's two queue bounds and the two port-level stream proofs are open and run as bounded checks of 6 and 12 cycles, listed as known issues | `make formal` |
+| Mutants killed | 30 drawn, then the stream logic's and the drift tracker's shares, at most 2 waived | 39 of 40 killed, 1 waived as equivalent (M042), 169 s | `make mutants` |
+| Wall time of a clean `.ci/run` on 8 cores | about 30 minutes | 35.0 minutes (2,100 s): tests 1,197 s, coverage 2,100 s, lint 698 s, proofs 363 s, mutants 169 s, elaboration 27 s, side by side | `make ci` |
 | Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +263.1 ps | `make synth` |
 | Cells, flops and area of the full design | | 564,639 cells, 112,811 flops, 145,391 µm² | `make synth` |
 | Flops in each configuration copy | three equal copies | 3,125, 3,125, 3,125 | `make synth` |
@@ -265,7 +267,23 @@ known.
 - `make elab` reports three SV-217 warnings on the macro simulation models of
   `dv/models`, which compare their controls with x on purpose and are not
   synthesized. The elaboration check has no waiver, so they stay listed here.
-@@COVERAGE_CI@@
+- `make coverage` runs the tests of `dv/coverage.list`, every unit, wrapper
+  and proof-harness test but the long configuration and matcher wrap tests,
+  and five 4-board top-level tests. The other top-level tests are not run in
+  the coverage build (Top-Level Test Plan, section 3.1), so their points are
+  not counted and the coverage list alone hits 62 of the 96 cover-point
+  bins. Every bin is judged over the whole test list by `make test`.
+- The coverage figures are the coverage tool's totals of points, which count
+  a module once for each parameter setting and each testbench that holds it.
+  A point that only another testbench reaches is therefore a miss, most of
+  them in the scan monitor and configuration registers of the top level.
+- A waived arm of the RTL is not built in the coverage build, so a test that
+  starts to reach it is not seen.
+- The clean `.ci/run` quoted above took 35 minutes on 8 cores, against the
+  half hour aimed at. Coverage bounds it, most of it in the builds of 58
+  testbench settings (the top-level one alone 24 minutes). The parts run on
+  fixed shares of the cores, because on one shared job server the coverage
+  builds' make took nearly every slot from the test runner.
 - `STREAM_SLOTS` takes 0 to 16. The zero-busy figure of the half-rate
   link holds at the default of 8, and above 8 L1As can become busy while
   frames back up, as the specification states.
