@@ -232,8 +232,7 @@ def main():
     # Bins over the whole list only
     bins_missed = []
     if not args.only:
-        logs = [open(os.path.join(args.build, t.name, "log"), errors="replace").read()
-                for t in passed]
+        logs = [outcome[3] for outcome in outcomes if outcome[0] == "pass"]
         total, bins_missed = cover_bins(logs)
         if total == 0:
             sys.exit("run_tests: no test printed its cover-point bins")
