@@ -1155,67 +1155,320 @@ that drive ``m_rec_ready`` at random turn them off, and the cases
 ``match_every_w5_derand`` and ``match_every_w5_pre4_derand`` run them with
 the derandomizer and packer attached.
 
-8 Limitations
-=============
+8 Known Issues
+==============
 
-The following items are not verified at the top level, or only in part:
+The misses, limits and weaknesses known in release 1.2 are listed in this
+section. Every test of the lists passes in ``make test``, and none is listed
+as a known issue. Each issue carries a label that later changes cite. A
+label stays with its issue when the issue changes and is not reused once the
+issue is closed.
 
-* Only the frozen fine-time words of the BCID board and two more channels
-  are read in each bank of hist_swap, and the BCID bins up to 16 past the
-  last bin the model has filled. A full read of the fine-time histogram
-  takes 2,560 I2C reads at 4 boards and 10,240 at 16.
-* Which fine-time increments are lost under overload, and the rule that
-  the engines serve channels holding two increments first, are not checked,
-  as the specification leaves the engine timing open. scan_corners checks
-  that every increment is either counted or counted as lost.
-* ``SWAP_PENDING`` between the end of a sweep and the boundary of a swap
-  that waited for it is not compared, because the specification does not
-  say whether that request still waits.
-* ``SWAP_PENDING`` is read 1 during a sweep only when the same read shows
-  ``SWEEP_BUSY``, because the length of a sweep under traffic is open.
-* Around a strobe at a wrong phase, the hits that the specification leaves
-  open are checked only in form (channel order and field ranges), and the
-  primitives of the crossings that hold them, and of crossings X-2 to X,
-  are not compared. A truncated record that holds open hits is outside the
-  check and fails the test. strobe_error goes quiet around each strobe, and
-  strobe_l1a covers the windows next to it.
-* The model follows the descriptor entries under two views of the packer's
-  progress, an entry freed two cycles after the header 0 of its last request
-  and the packer holding at most one descriptor read ahead. Where the views
-  disagree on a demotion or on ``RUN_LOST`` the outcome is reported as open
-  and the test fails. l1a_dense still pauses its L1As before 100 events are
-  queued, as its busy-event forms near the last entries are such a case.
-* Which busy L1As of a stall become runs is left open by the specification,
-  so run_lost checks the form and number of busy events, not their L1IDs.
-* L1As two crossings apart have overlapping windows only at window lengths
-  of 3 and more. At lengths 1 and 2 window_sweep also sends pairs one
-  crossing apart, whose windows touch (length 1) or share one crossing
-  (length 2).
-* window_sweep finds WIN_PRE from the BCIDs in each event, so an event whose
-  window holds no block, or crosses a BCR, is not counted for its setting.
-* The share of bins counted by ``make coverage`` was not measured again
-  after coinc_features, trunc_windows and window_sweep were added.
-* boundary_wrap places no hit at a sum of exactly 80 bins, because the raw
-  fine time this needs is 40 or more for every channel, so its carry-2 side
-  of the boundary is reached only by random hits (window_sweep,
-  random_main).
-* The word-rate check takes (r+3, 5) as the time by which a request's last
-  record is written, a bound derived from the matcher's queue bound rather
-  than a time the specification gives. A gap before that cycle between two
-  events is not reported.
-* stream_lost_slots sends ``CMD.CLEAR`` while a LOST flag waits only with
-  streaming off, so a clear in the cycle of a stream decision is not tried.
-* The model steps the crossing that a strobe at a wrong phase inserts only
-  at the next regular strobe, so it decides a stream request released in
-  that crossing at phase 2 of the crossing after it. stream_strobe_cut
-  releases nothing there, and stream_strobe does not avoid it.
-* The model applies a fast-command ``CMD.CLEAR`` at phase 0 of the decode
-  crossing of its eighth frame rather than in phase 3, so stream_lost_clear
-  places no clear in a crossing that releases a stream request.
-* The model counts the corrected and double-error words of a lost frame's
-  records in ``L1_SBE_CNT`` and ``L1_DBE_CNT``, since its records are read
-  and dropped. No test places an upset in a record that only a lost frame
-  reads.
-* stream_lost_limit stops its L1As before the serializer frees any slot,
-  because the model does not follow the descriptor entries (see above), and
-  an L1A that finds a free slot near the last entries would be open.
+8.1 Layout and gate level
+-------------------------
+
+The known issues of synthesis, layout and the gate-level runs are listed in
+the following table.
+
+.. table:: Known issues of layout and gate level
+
+   =====  =========================================================================
+   Label  Issue
+   =====  =========================================================================
+   KI-1   The four-board top does not route in ``make pnr``, so its signoff timing
+          and equivalence were not run. With the two-port slot store of release
+          1.1 the router left 494 violations at 40% core utilization (M4 and V4
+          spacing), all at the pin edges of the register-file macros of the
+          derandomizer's slot store and descriptor queue, and 562 with 5 µm
+          cell-row halos beside the macros. The top was not laid out again after
+          the slot store became single-port RAM, with which the derandomizer alone
+          routes. The descriptor queue's register file, where 314 of the 494
+          violations sat, remains.
+   KI-2   The gate-level runs (``make gls``) use the synthesized netlist of the
+          four-board top, because the top has no routed netlist (KI-1). The runs were made on release 1.2 before the derandomizer's
+          single-port slot store and the frame counter change, and not again
+          after them.
+   KI-3   The gate-level upset run of ``make gls`` did not finish on release 1.2
+          and was stopped before its final register reads. The netlist runs at
+          about 34 cycles a second on a loaded machine, so the run takes two to
+          three hours. Its closing reads cover the voted globals and test-pulse
+          delays but not the 64 channel registers, whose reads would take some
+          120,000 more cycles. Every flip is still checked at the flip-flop, and
+          the copy width is read from the netlist and checked against the register
+          map.
+   KI-4   The gate-level reset check of ``make gls`` cannot see register bits that
+          synthesis turned into constants, because no flip-flop of the netlist
+          holds them.
+   KI-5   The full-size design is synthesized and timed by ``make synth`` with
+          ideal clocks and fan-out wire loads, but it is not laid out.
+   KI-6   Equivalence is proved only for the routed blocks of ``make pnr``, not for
+          the full-size netlist. The check takes an x in the RTL as any value and
+          lets the RTL start in any state.
+   KI-7   The fast corner (BC) of ``make pnr`` ignores the extra XOR and XNOR
+          timing arcs of the fast library, which the timer warns of, so those arcs
+          are timed with the slow library's cell (Clarksdale-TTC Tools, section 3).
+   KI-8   The single-port slot store holds every row in both of its banks, so the
+          derandomizer's area grew from 4,727 to 18,678 µm² in ``make synth``,
+          about 10% of the block.
+   =====  =========================================================================
+
+8.2 Design
+----------
+
+The limits of the block's own behaviour are listed in the following table.
+
+.. table:: Known issues of the design
+
+   =====  =========================================================================
+   Label  Issue
+   =====  =========================================================================
+   KI-9   ``GAP_BCID`` takes 3444 to 3563, but a pulse at a BCID above 3538 is
+          always skipped, because its hits could reach the next orbit
+          (specification, section 16.1).
+   KI-10  ``STREAM_SLOTS`` takes 0 to 16, but the zero-busy figure of the half-rate
+          link (``make test T=stream_target_half``) holds at the default of 8.
+          Above 8, L1As can become busy while frames back up, as section 9.4 of
+          the specification states.
+   KI-11  A commit whose shadow takes an upset inside its load window is no longer
+          taken whole. The group checked on the upset register keeps its old
+          values while the others load, and ``LOAD_ERR`` and ``LOAD_ERR_CNT``
+          report it.
+   KI-12  More than 15 ECRs within one readout stall set ``RUN_LOST``, and the
+          L1IDs of that stall's busy events are then wrong, because an L1A that
+          finds all 128 descriptor entries in use joins the tail run
+          (specification, section 9.2).
+   KI-13  Wrong-phase strobes closer than two full crossings in ten can let a
+          window record be read before it is written (specification, section
+          2.1). The record then reads as no data and is not counted in
+          ``L1_STALE_CNT``.
+   KI-14  During the switch window the configuration unit holds one write per
+          source. A second one cannot arrive there from either source at the
+          specified rates, which is asserted.
+   =====  =========================================================================
+
+8.3 Reference model and checks
+------------------------------
+
+The limits of the reference model and of the checks of the tests are listed
+in the following table.
+
+.. table:: Known issues of the model and the checks
+
+   =====  =========================================================================
+   Label  Issue
+   =====  =========================================================================
+   KI-15  The model follows the descriptor entries under two views of the packer's
+          progress, a late one that frees an entry two cycles after the header 0
+          of its last request and an early one with at most one descriptor read
+          ahead. Where the views disagree on a demotion or on ``RUN_LOST`` the
+          outcome is reported as open and the test fails, so l1a_dense pauses its
+          L1As before 100 events are queued (``make test T=l1a_dense``). The
+          specification does not say whether the last-two-entries rule is judged
+          at the slot decision, as the model does, or when the descriptor enters
+          the queue, nor how many descriptors the packer may read ahead.
+   KI-16  stream_lost_limit stops its L1As before the serializer frees any slot,
+          because an L1A that finds a free slot near the last descriptor entries
+          would be open in the model (KI-15).
+   KI-17  With the random stimulus of reset_traffic_seed2 shifted (by model
+          objects that drew from the test's random state), the matcher's checker
+          failed ``a_response_on_time`` (a level-1 buffer answer not 3 cycles
+          after its read) near cycle 10,690 under reset. The cause was not found.
+          The stimulus of the listed test passes (``make test
+          T=reset_traffic_seed2``).
+   KI-18  The drift tracker's void window covers an entry made open by an
+          irregular strobe and one dead time after it (specification, section
+          16.2). A chain of noise hits, each within the dead time of the last,
+          could carry an open entry further into a measured crossing, and a move
+          could then differ from the model. No test builds such a chain.
+   KI-19  The alignment figures of drift_target and drift_target_off (``make test
+          T=drift_target``, ``make test T=drift_target_off``) are computed from
+          the model's offsets. The block's offsets are compared with them through
+          the L1A that reads every pulse's measured crossings (32 hits and the
+          map) and through I2C reads that cover each channel about twice a run,
+          not at every check (section 6.4).
+   KI-20  The model takes every accepted commit as loaded, so it does not follow a
+          commit group that fails its load check (``LOAD_ERR``) for the base of a
+          move or for an enabling commit. The configuration unit test covers those
+          cases against its own reference.
+   KI-21  A write that completes in the parity-check cycle of a refused commit
+          lands one cycle later than at other times (specification, section
+          13.4), but the model applies it at once. No test reads the register in
+          that one cycle.
+   KI-22  stream_reset does not check ``READOUT_STATUS`` in its read under L1A
+          traffic, because the free-slot count races the read. Its read after
+          the queues drain is checked.
+   KI-23  The word-rate check (section 5.2) takes (r+3, 5) as the time by which a
+          request's last record is written, a bound derived from the matcher's
+          queue bound rather than a time the specification gives. This is about
+          20 cycles after the block sends the first word, so a late first word,
+          or a gap between two events, before that cycle is not reported. Gaps
+          after it, inside and between events and frames, are checked exactly.
+   KI-24  The top-level checkers of the deskew, matcher, derandomizer and scan
+          monitor assume ten cycles per crossing, so they are off in
+          strobe_error, strobe_l1a, stream_strobe, stream_strobe_cut and
+          drift_strobe.
+   KI-25  Around a strobe at a wrong phase, the hits that the specification leaves
+          open are checked only in form (channel order and field ranges), and the
+          primitives of the crossings that hold them, and of crossings X-2 to X,
+          are not compared. A truncated record that holds open hits is outside the
+          check and fails the test. strobe_error goes quiet around each strobe,
+          and strobe_l1a covers the windows next to it.
+   KI-26  The model steps the crossing that a strobe at a wrong phase inserts only
+          at the next regular strobe, so it decides a stream request released in
+          that crossing at phase 2 of the crossing after it. stream_strobe_cut
+          releases nothing there, and stream_strobe does not avoid it.
+   KI-27  The model applies a fast-command ``CMD.CLEAR`` at phase 0 of the decode
+          crossing of its eighth frame rather than in phase 3, so
+          stream_lost_clear places no clear in a crossing that releases a stream
+          request.
+   KI-28  The model counts the corrected and double-error words of a lost frame's
+          records in ``L1_SBE_CNT`` and ``L1_DBE_CNT``, since its records are
+          read and dropped. No test places an upset in a record that only a lost
+          frame reads.
+   KI-29  Which busy L1As of a stall become runs is left open by the
+          specification, so run_lost checks the form and number of busy events,
+          not their L1IDs.
+   KI-30  ``SWAP_PENDING`` between the end of a sweep and the boundary of a swap
+          that waited for it is not compared, because the specification does not
+          say whether that request still waits.
+   KI-31  ``SWAP_PENDING`` is read 1 during a sweep only when the same read shows
+          ``SWEEP_BUSY``, because the length of a sweep under traffic is open.
+   KI-32  The fine-time histogram holds two waiting increments per channel, and a
+          third hit on one channel before the first is counted is lost and
+          counted in ``HIST_LOST_CNT``. scan_corners (``make test
+          T=scan_corners``) checks that every increment is counted or counted as
+          lost, but not which ones are lost, nor the rule that the engines serve
+          channels holding two increments first, because the specification leaves
+          the engine timing open.
+   =====  =========================================================================
+
+8.4 Stimulus
+------------
+
+The cases that no test applies, or applies only in part, are listed in the
+following table.
+
+.. table:: Known issues of the stimulus
+
+   =====  =========================================================================
+   Label  Issue
+   =====  =========================================================================
+   KI-33  The latched gap settings are voted and rewritten every cycle. The
+          test-pulse unit test flips their copies, but no top-level test does
+          (section 6.4).
+   KI-34  The frame counter's wrap at 2^24 is not simulated.
+   KI-35  Only the frozen fine-time words of the BCID board and two more channels
+          are read in each bank of hist_swap, and the BCID bins up to 16 past the
+          last bin the model has filled, because a full read of the fine-time
+          histogram takes 2,560 I2C reads at 4 boards and 10,240 at 16.
+   KI-36  L1As two crossings apart have overlapping windows only at window lengths
+          of 3 and more. At lengths 1 and 2 window_sweep also sends pairs one
+          crossing apart, whose windows touch (length 1) or share one crossing
+          (length 2).
+   KI-37  window_sweep finds WIN_PRE from the BCIDs in each event, so an event
+          whose window holds no block, or crosses a BCR, is not counted for its
+          setting.
+   KI-38  boundary_wrap places no hit at a sum of exactly 80 bins, because the raw
+          fine time this needs is 40 or more for every channel, so its carry-2
+          side of the boundary is reached only by random hits (window_sweep,
+          random_main).
+   KI-39  stream_lost_slots sends ``CMD.CLEAR`` while a LOST flag waits only with
+          streaming off, so a clear in the cycle of a stream decision is not
+          tried.
+   =====  =========================================================================
+
+8.5 Coverage
+------------
+
+The limits of the figures of ``make coverage`` are listed in the following
+table.
+
+.. table:: Known issues of coverage
+
+   =====  =========================================================================
+   Label  Issue
+   =====  =========================================================================
+   KI-40  ``make coverage`` runs the tests of ``dv/coverage.list``, which are every
+          unit, wrapper and proof-harness test but the long configuration and
+          matcher wrap tests, and five 4-board top-level tests (section 3.1). The
+          other top-level tests are not run in the coverage build, so their points
+          are not counted, and in release 1.2 the coverage list alone hit 62 of
+          the 96 cover-point bins. Every bin is judged over the whole test list by
+          ``make test``.
+   KI-41  The coverage figures are the coverage tool's totals of points, which
+          count a module once for each parameter setting and each testbench that
+          holds it. A point that only another testbench reaches is therefore a
+          miss, most of them in the scan monitor and configuration registers of
+          the top level.
+   KI-42  A waived arm of the RTL is not built in the coverage build, so a test
+          that starts to reach it is not seen.
+   =====  =========================================================================
+
+8.6 Proofs and mutants
+----------------------
+
+The limits of ``make formal`` and ``make mutants`` are listed in the following
+table.
+
+.. table:: Known issues of the proofs and mutants
+
+   =====  =========================================================================
+   Label  Issue
+   =====  =========================================================================
+   KI-43  The proofs of ``make formal`` hold under the assumptions stated in
+          section 7, at four boards, with record contents left free, and without
+          ``RUN_LOST``.
+   KI-44  The matcher's bounds with stream requests (three requests queued, one
+          cycle of record wait) are asserted in every simulation but not proved.
+          k-induction of ``match:queue`` and ``match:wait`` fails at depths 4 and
+          8 with reachability invariants from the timing model, so both tasks run
+          in ``make formal`` as bounded checks of 6 cycles and are listed as known
+          issues in ``dv/formal/match.sby``.
+   KI-45  The frame-ordering property (every stream request yields one frame or
+          one counted loss, in order with the L1A events) is proved in parts, by
+          ``derand:stream``, ``derand:outcome`` and ``pack:events``, and its
+          composition rests on the matcher's queue bound, which is not proved
+          (KI-44). The port-level tasks ``stream:order`` and ``stream:outcome``,
+          which run the three units together, run as bounded checks of 12 cycles
+          and are listed as known issues in ``dv/formal/stream.sby``. The
+          port-level property runs in the simulator in the ``fv_stream`` tests.
+   KI-46  The proof ``cfg_move:move`` shows that an active offset never changes
+          except at a commit load or by one bin at a move, for one channel the
+          solver picks, with upsets excluded. It does not show that a move that
+          is neither dropped nor refused is always applied, which the top-level
+          tests check against the model.
+   KI-47  The slot proof ``derand:slots`` needs about 140 s of processor time in
+          ``make formal``, so its time-out was raised to 480 s, and the other
+          proofs finish inside 170 s. The release-queue proof runs one queue, the
+          one with the payload, because the five queues are copies of one
+          generate body (section 7).
+   KI-48  Mutant M042 (the reset value of the tracker's per-pulse reject count)
+          survives in ``make mutants`` and is waived as equivalent by reasoning,
+          not by a proof, although section 3 of the Clarksdale-TTC Mutant Check
+          gives a survivor a new test or a proof of equivalence before a waiver.
+          Every pulse starts with a gap pulse that clears the register before it
+          is read.
+   =====  =========================================================================
+
+8.7 Flow
+--------
+
+The known issues of the elaboration check and of CI are listed in the
+following table.
+
+.. table:: Known issues of the flow
+
+   =====  =========================================================================
+   Label  Issue
+   =====  =========================================================================
+   KI-49  ``make elab`` reports three warnings on the macro simulation models of
+          ``dv/models``, which compare their controls with x on purpose and are
+          not synthesized (Clarksdale-TTC Tools, section 3). The elaboration
+          check has no waiver, so they stay listed here.
+   KI-50  The clean CI run of release 1.2 (``make ci``) took 35 minutes on 8
+          cores, against the half hour aimed at. Coverage bounds it, most of it in
+          the builds of 58 testbench settings (the top-level one alone 24
+          minutes). The parts run on fixed shares of the cores, because on one
+          shared job server the coverage builds' make took nearly every slot from
+          the test runner.
+   =====  =========================================================================
