@@ -873,6 +873,16 @@ the drift registers, offsets and net moves it touches against the model.
                                 in each of the three copies. Copy A must take the move
                                 at the end of (B, 0) + 2 and not before, and the
                                 repair counts once in ``SCRUB_CNT``
+   drift_gap_upset      4       Tracking with one board outside the gap mask, a random
+                                gap width and L1As under noise and tracks. Six single
+                                flips per orbit over ten orbits, in a random copy of the
+                                latched gap settings, with every bit flipped at least
+                                once: far from the pulse, in the three crossings before
+                                (G, 1), in (G, 1) or (G, 2), between the decision and the
+                                rise, while the strobe is high and during the
+                                measurement. Each flip must show in its copy alone and
+                                be gone one cycle later, every output must match the
+                                model, and ``SCRUB_CNT`` must not count the repairs
    drift_target         16      Drift target, tracking on (section 6.3)
    drift_target_off     16      The same drift with tracking off (section 6.3)
    drift_phase_scan     4       Phase-scan target with tracking on (section 6.3)

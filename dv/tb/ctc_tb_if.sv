@@ -42,4 +42,15 @@ interface ctc_tb_if (
   logic          cfg_copy_request = 1'b0;
   logic [4095:0] cfg_copy_a;
   int            cfg_copy_width;
+
+  // Bit flip in one copy of the latched gap settings (0 to 2 for copies A
+  // to C), with the three copies read before it, just after it and one
+  // rising edge later
+  logic              gap_flip_request;
+  int                gap_flip_copy;
+  int                gap_flip_bit;
+  logic [2:0][255:0] gap_before;
+  logic [2:0][255:0] gap_landed;
+  logic [2:0][255:0] gap_repaired;
+  int                gap_copy_width;
 endinterface

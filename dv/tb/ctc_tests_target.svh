@@ -33,6 +33,7 @@ class ctc_tests_target extends ctc_tests_drift;
       "drift_cal_meet":      test_drift_cal_meet();
       "drift_strobe":        test_drift_strobe();
       "drift_upset":         test_drift_upset();
+      "drift_gap_upset":     test_drift_gap_upset();
       "drift_target":        test_drift_target(1);
       "drift_target_off":    test_drift_target(0);
       "drift_phase_scan":    test_drift_phase_scan();
@@ -593,6 +594,167 @@ class ctc_tests_target extends ctc_tests_drift;
     drift_disable();
     drain();
     final_reads();
+  endtask
+
+  // =========================================================================
+  // Upsets of the latched gap settings while tracking
+  // =========================================================================
+  // Ones of the gap mask, delays and width that the model latched
+  function int gap_ones();
+    int ones;
+    ones = $countones(model.drift.gap_mask & 16'((1 << n_boards) - 1)) + $countones(6'(model.drift.gap_width));
+    for (int b = 0; b < n_boards; b++)
+      ones += $countones(6'(model.drift.gap_fine[b])) + $countones(3'(model.drift.gap_coarse[b]));
+    return ones;
+  endfunction
+
+  // One flip in gap copy A, B or C (0 to 2), landing in the cycle after the
+  // call. It must show in that copy alone and be rewritten from the vote by
+  // the next rising edge. The bit layout is not known here, so the copies
+  // are held against the model by their count of ones.
+  task automatic gap_flip(int copy, int position, output bit was);
+    string name[3] = '{"A", "B", "C"};
+    vif.gap_flip_copy    = copy;
+    vif.gap_flip_bit     = position;
+    vif.gap_flip_request = 1'b1;
+    wait (vif.gap_flip_request === 1'b0);
+    was = vif.gap_before[copy][position];
+    if ($countones(vif.gap_before[0]) != gap_ones())
+      fail($sformatf("gap copy A %h holds %0d ones, the latched settings %0d", vif.gap_before[0],
+                     $countones(vif.gap_before[0]), gap_ones()));
+    for (int k = 0; k < 3; k++) begin
+      bit [255:0] flipped;
+      flipped = vif.gap_before[k];
+      if (k == copy) flipped[position] = ~flipped[position];
+      if (vif.gap_before[k] !== vif.gap_before[0])
+        fail($sformatf("gap copy %s %h differs from copy A %h before the flip", name[k], vif.gap_before[k],
+                       vif.gap_before[0]));
+      if (vif.gap_landed[k] !== flipped)
+        fail($sformatf("flip of gap copy %s bit %0d: copy %s reads %h, expected %h", name[copy], position, name[k],
+                       vif.gap_landed[k], flipped));
+      if (vif.gap_repaired[k] !== vif.gap_before[k])
+        fail($sformatf("flip of gap copy %s bit %0d: copy %s reads %h a cycle later, expected %h", name[copy],
+                       position, name[k], vif.gap_repaired[k], vif.gap_before[k]));
+    end
+  endtask
+
+  task automatic test_drift_gap_upset();
+    string kind_name[6] = '{"far from the pulse", "ahead of the decision", "at the decision",
+                            "between the decision and the rise", "while the strobe is high",
+                            "while the pulse is measured"};
+    string copy_name[3] = '{"A", "B", "C"};
+    int orbits, width, gap_width, first_board, flips, set, cleared, fired, voided, applied;
+    int per_copy[3], per_bit[];
+    int order[$];
+    bit [15:0] mask, delay;
+    max_cycles = 1_500_000;
+    i2c.half = 40;
+    ready_mode = READY_ALWAYS;
+    orbits = 10;
+
+    // One board outside the latched mask, equal gap delays of coarse 3 and
+    // fine 13 that hold the calibration, a random gap width
+    k0 = 6;
+    track_xing = 10;
+    track_target = 33;
+    first_board = -1;
+    mask = 16'((1 << n_boards) - 1) & ~(16'd1 << $urandom_range(0, n_boards - 1));
+    for (int b = n_boards - 1; b >= 0; b--) if (mask[b]) first_board = b;
+    gap_width = $urandom_range(8, 40);
+    hits.enable = 0;
+    calibrate(k0);
+    delay = drift_gap_delay(k0, track_xing, track_target);
+    for (int b = 0; b < n_boards; b++) fc_write(A_TP_DELAY + b, delay);
+    fc_write(A_TP_BOARD_MASK, mask);
+    fc_write(A_TP_WIDTH, 16'(gap_width));
+    drift_enable(track_gap_bcid, 1, track_xing, track_target, 0, 1, 4);
+    width = vif.gap_copy_width;
+    $display("DRIFT gap mask %04h, delay %04h, width %0d, %0d bits in each gap copy", mask, delay, gap_width, width);
+    if (width != 10 * n_boards + 6) begin
+      fail($sformatf("gap copies of %0d bits, expected a mask bit, fine, coarse and width", width));
+      return;
+    end
+    per_bit = new[width];
+    hits.enable    = 1;
+    hits.noise_ppm = 5000;
+    hits.track_ppm = 10000;
+    l1a_enable     = 1;
+    background_reads();
+
+    for (int orbit = 0; orbit < orbits; orbit++) begin
+      longint x, g, rise, last;
+      longint land[6];
+      int coarse, fine;
+
+      // Tracked boards one bin off in every other orbit, so each pulse moves
+      wait_bcid(100);
+      for (int b = 0; b < n_boards; b++) if (mask[b]) board_drift(b, orbit % 2 == 0 ? 1 : 0);
+      fired   = model.drift.fired;
+      voided  = model.drift.voided;
+      applied = model.drift.applied;
+
+      // Landing cycles, one of each kind, around the gap pulse of crossing G
+      x = model.xing;
+      g = x + track_gap_bcid - model.bcid(x);
+      coarse = model.drift.gap_coarse[first_board];
+      fine   = model.drift.gap_fine[first_board];
+      rise = cycle_of(g + 1 + coarse, fine / 4);
+      last = cycle_of(g + 1 + coarse, (fine + model.drift.gap_width - 1) / 4);
+      land[0] = cycle_of(x + 20, 0) + $urandom_range(0, int'(cycle_of(g - 30, 9) - cycle_of(x + 20, 0)));
+      land[1] = cycle_of(g - 3, 0) + $urandom_range(0, 30);
+      land[2] = cycle_of(g, $urandom_range(1, 2));
+      land[3] = cycle_of(g, 3) + $urandom_range(0, int'(rise - 1 - cycle_of(g, 3)));
+      land[4] = rise + $urandom_range(0, int'(last - rise));
+      land[5] = cycle_of(g + track_xing - 1, 0) + $urandom_range(0, 69);
+      read_gap_crossings(g);
+
+      for (int k = 0; k < 6; k++) begin
+        int copy, position;
+        bit was;
+        if (k > 0 && land[k] <= land[k - 1]) begin
+          fail($sformatf("orbit %0d: flip %0d placed in cycle %0d, not after %0d", orbit, k, land[k], land[k - 1]));
+          continue;
+        end
+        if (order.size() == 0) begin
+          for (int i = 0; i < width; i++) order.push_back(i);
+          order.shuffle();
+        end
+        position = order.pop_front();
+        copy = $urandom_range(0, 2);
+        wait_cycle_exact(land[k] - 1);
+        gap_flip(copy, position, was);
+        flips++;
+        per_copy[copy]++;
+        per_bit[position]++;
+        if (was) cleared++;
+        else set++;
+        $display("CORNER drift_gap_upset copy %s bit %0d flipped %0d to %0d, %0d cycles from (G,1), %s",
+                 copy_name[copy], position, was, !was, land[k] - cycle_of(g, 1), kind_name[k]);
+      end
+
+      // The pulse fires as the model has it, and its moves are taken
+      next_orbits(1);
+      if (model.drift.fired != fired + 1) fail($sformatf("orbit %0d: %0d gap pulses fired, expected one", orbit,
+                                                         model.drift.fired - fired));
+      if (model.drift.voided != voided) fail($sformatf("orbit %0d: gap pulse void", orbit));
+      if (model.drift.applied == applied) fail($sformatf("orbit %0d: no move applied", orbit));
+    end
+    stop_background_reads();
+
+    // Gap repairs leave SCRUB_CNT alone
+    drift_check_boards(16'((1 << n_boards) - 1));
+    i2c_check(A_SCRUB_CNT, 1);
+    foreach (per_bit[i]) if (per_bit[i] == 0) fail($sformatf("gap copy bit %0d never flipped", i));
+    foreach (per_copy[k]) if (per_copy[k] == 0) fail($sformatf("gap copy %s never flipped", copy_name[k]));
+    if (set == 0 || cleared == 0) fail("flips did not both set and clear a bit");
+    $display("CORNER drift_gap_upset %0d flips of %0d bits over %0d orbits, copies A/B/C %0d/%0d/%0d, %0d set and %0d cleared, %0d gap pulses, %0d moves applied",
+             flips, width, orbits, per_copy[0], per_copy[1], per_copy[2], set, cleared, model.drift.fired,
+             model.drift.applied);
+    drift_disable();
+    drain();
+    final_reads();
+    if (tp_words_checked == 0) fail("no test-pulse sample was compared");
+    if (events_checked == 0) fail("no event was compared");
   endtask
 
   // =========================================================================

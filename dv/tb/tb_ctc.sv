@@ -97,4 +97,32 @@ module tb_ctc #(
     vif.cfg_copy_a = 4096'(dut.u_cfg.u_copy_a.copy_reg);
     vif.cfg_copy_request = 1'b0;
   end
+
+  // Gap-setting upsets in the test-pulse generator. The copies are read
+  // before and just after the flip, and again one time unit after the next
+  // rising edge, by which the scrub must have repaired them. These blocks
+  // also stand last to keep the seeds of the processes above.
+  function automatic logic [2:0][255:0] gap_copies();
+    return {256'(dut.u_tpgen.u_gap_copy_c.copy_reg), 256'(dut.u_tpgen.u_gap_copy_b.copy_reg),
+            256'(dut.u_tpgen.u_gap_copy_a.copy_reg)};
+  endfunction
+
+  initial vif.gap_flip_request = 1'b0;
+  initial vif.gap_copy_width = $bits(dut.u_tpgen.u_gap_copy_a.copy_reg);
+  always @(negedge clk) begin
+    if (vif.gap_flip_request) begin
+      vif.gap_before = gap_copies();
+      case (vif.gap_flip_copy)
+        0: dut.u_tpgen.u_gap_copy_a.copy_reg[vif.gap_flip_bit] = ~dut.u_tpgen.u_gap_copy_a.copy_reg[vif.gap_flip_bit];
+        1: dut.u_tpgen.u_gap_copy_b.copy_reg[vif.gap_flip_bit] = ~dut.u_tpgen.u_gap_copy_b.copy_reg[vif.gap_flip_bit];
+        default:
+        dut.u_tpgen.u_gap_copy_c.copy_reg[vif.gap_flip_bit] = ~dut.u_tpgen.u_gap_copy_c.copy_reg[vif.gap_flip_bit];
+      endcase
+      vif.gap_landed = gap_copies();
+      @(posedge clk);
+      #1;
+      vif.gap_repaired = gap_copies();
+      vif.gap_flip_request = 1'b0;
+    end
+  end
 endmodule
