@@ -996,8 +996,10 @@ the target is specified for, as in the histogram tests. Even so, reading one
 frozen bank of the phase scan takes longer than an orbit, so each point of
 drift_phase_scan spans two orbits and holds two gap pulses.
 
-None of the tests of this section injects an upset into the latched gap
-settings. Each runs at one seed, drift_random at two.
+drift_gap_upset compares the latched gap settings with the model only by
+their count of ones before each flip, because the testbench does not know
+the bit layout of the copies. Every output is still compared with the model
+exactly. Each test runs at one seed, drift_random at two.
 
 7 Proofs
 ========
@@ -1363,9 +1365,11 @@ following table.
    =====  =========================================================================
    Label  Issue
    =====  =========================================================================
-   KI-33  The latched gap settings are voted and rewritten every cycle. The
-          test-pulse unit test flips their copies, but no top-level test does
-          (section 6.4).
+   KI-33  drift_gap_upset checks the latched gap copies against the model only by
+          their count of ones, because the testbench does not know the copies'
+          bit layout (section 6.4). No flip lands in the load cycle of the
+          enabling commit, where the specification does not say whether the
+          load or the scrub wins.
    KI-34  The frame counter's wrap at 2^24 is not simulated.
    KI-35  Only the frozen fine-time words of the BCID board and two more channels
           are read in each bank of hist_swap, and the BCID bins up to 16 past the
