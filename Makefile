@@ -176,8 +176,9 @@ synth: $(BUILD)/design.f
 # top runs at four boards. A unit alone takes the unit port budgets of the
 # constraints. Units up to about 50,000 cells run whole at full size, and the
 # larger ones at the board count that brings them below 40,000 cells. The
-# edge unit counts channels, 16 a board. Every step records its outcome, and
-# the summary decides.
+# edge unit counts channels, 16 a board. The top places its register files
+# before the other macros (syn/pnr/macro_place.tcl). Every step records its
+# outcome, and the summary decides.
 PNR_BLOCKS ?= ctc_top ctc_timing ctc_coinc ctc_l1buf ctc_match ctc_derand ctc_pack ctc_tpgen \
               ctc_drift ctc_cfg ctc_edge ctc_deskew ctc_scanmon
 PNR_DIR     = $(BUILD)/pnr
@@ -191,7 +192,7 @@ PNR_PARAMS_ctc_deskew  := N_BOARDS=2
 PNR_PARAMS_ctc_scanmon := N_BOARDS=4
 PNR_KEEP_ctc_top   := $(TMR_MODULE)
 PNR_KEEP_ctc_cfg   := $(TMR_MODULE)
-PNR_FLOW_ctc_top   := CORE_UTILIZATION=40
+PNR_FLOW_ctc_top   := CORE_UTILIZATION=40 MACRO_PLACEMENT_TCL=$(abspath syn/pnr/macro_place.tcl)
 PNR_FLOW_ctc_derand := 'MACRO_PLACE_HALO=5 5'
 
 pnr_unit_ports = $(if $(filter ctc_top,$(1)),,1)
