@@ -7,12 +7,15 @@
 # obstruction. Where that edge faced another macro across the 2 um halo, the
 # router could only reach the pins from the gap and left spacing and short
 # violations there. The register files therefore stand in one column at the
-# right edge of the core with the pins towards the core, and a channel free
-# of cells runs in front of the pins.
+# right edge of the core with the pins towards the core, and a channel that
+# global placement keeps clear runs in front of the pins.
 
-set regfile_master   fakeregfile_128x64
-set regfile_gap      4.32
-set regfile_channel  6.0
+# The channel is a soft blockage, because the end caps and taps of the cut
+# rows stand in it, and a hard or partial one fails the placement check.
+
+set regfile_master  fakeregfile_128x64
+set regfile_gap     4.32
+set regfile_channel 6.0
 
 set block [ord::get_db_block]
 set core  [$block getCoreArea]
@@ -53,5 +56,5 @@ if {[llength $regfiles] > 0} {
     set left   [expr {min($left, [ord::dbu_to_microns [$box xMin]])}]
     set bottom [expr {min($bottom, [ord::dbu_to_microns [$box yMin]])}]
   }
-  create_blockage -region [list [expr {$left - $regfile_channel}] [expr {$bottom - 2.0}] $left $core_top]
+  create_blockage -soft -region [list [expr {$left - $regfile_channel}] [expr {$bottom - 2.0}] $left $core_top]
 }
