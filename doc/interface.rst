@@ -1155,16 +1155,20 @@ Reset returns every register, configuration included, to its reset value,
 empties every queue and abandons events in flight. While ``rst_n`` is low no
 port accepts a transfer: samples and frames are ignored, I2C is not
 acknowledged, and from the first clock edge with ``rst_n`` low
-``m_data_valid``, ``m_trig_valid``, ``m_tp_samples`` and ``m_busy`` are 0. After reset the block waits for the first strobe
-(section 2.1). The first event after reset starts with a fresh header, and
-its L1ID is 0 unless an ECR preceded it. Frames in flight are abandoned like
-events, streaming is off until a commit sets ``STREAM_EN``, and the first
-frame after reset is number 0. Drift tracking is off until a commit sets
-``DRIFT_EN``, with its accumulators, pending moves and ``DRIFT_NET`` at 0. The RAM contents are not reset and
-no control state depends on RAM contents written before reset. Every RAM
-enable is low while ``rst_n`` is low. An L1A in the
-first crossing after reset is served, its window records being no-data
-records (section 8.4).
+``m_data_valid``, ``m_trig_valid``, ``m_tp_samples`` and ``m_busy`` are 0.
+After reset the block waits for the first strobe (section 2.1). The first
+event after reset starts with a fresh header, and its L1ID is 0 unless an
+ECR preceded it. Frames in flight are abandoned like events, streaming is
+off until a commit sets ``STREAM_EN``, and the first frame after reset is
+number 0. Drift tracking is off until a commit sets ``DRIFT_EN``, with its
+accumulators, pending moves and ``DRIFT_NET`` at 0. The RAM contents are not
+reset and no control state depends on RAM contents written before reset.
+Every RAM enable is low while ``rst_n`` is low. A level-1 read that the
+buffer accepted before reset is never answered, also when ``rst_n`` is low
+for fewer cycles than the read latency of 3 cycles, so the first answer
+after reset is that of a read accepted after it. An L1A in the first
+crossing after reset is served, its window records being no-data records
+(section 8.4).
 
 15 Requests That Meet
 =====================

@@ -69,11 +69,18 @@ module ctc_l1buf_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) read_accept |-> ##READ_LATENCY m_rd_valid)
   else $error("ctc_l1buf: response missing %0d cycles after a read", READ_LATENCY);
 
+  // A read accepted before reset is never answered, however short the reset
+  int unsigned run_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n) run_cycles <= 0;
+    else if (run_cycles < READ_LATENCY) run_cycles <= run_cycles + 1;
+  end
+
   a_response_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) m_rd_valid |-> $past(
-      read_accept, READ_LATENCY
-  ))
-  else $error("ctc_l1buf: response without a request");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rd_valid |-> $past(read_accept, READ_LATENCY) && run_cycles >= READ_LATENCY)
+  else $error("ctc_l1buf: response without a request since reset");
 
   // ---------------------------------------------------------------------------
   // Response contents

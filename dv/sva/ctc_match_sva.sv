@@ -106,10 +106,18 @@ module ctc_match_sva #(
   ))
   else $error("ctc_match: read request dropped or changed before acceptance");
 
+  // An answer is due only for a read with no reset after it, because reset
+  // abandons the reads in flight even when it is shorter than the latency.
+  int unsigned run_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n) run_cycles <= 0;
+    else if (run_cycles < READ_LATENCY) run_cycles <= run_cycles + 1;
+  end
+
   a_response_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n) s_rd_valid == $past(
-      m_rd_valid && m_rd_ready, READ_LATENCY
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_rd_valid == ($past(m_rd_valid && m_rd_ready, READ_LATENCY) && run_cycles >= READ_LATENCY))
   else $error("ctc_match: buffer response not %0d cycles after its read", READ_LATENCY);
 
   // ---------------------------------------------------------------------------
