@@ -108,6 +108,7 @@ module tb_l1buf #(
   logic [XING_W-1:0] slot_xing           [DEPTH];
   bit                slot_tag_alias      [DEPTH];
   int                slot_flips          [DEPTH] [WORDS];
+  int                slot_first_flip     [DEPTH] [WORDS];
   int                model_fill = 0;
   logic [XING_W-1:0] model_last = '0;
   int                model_sbe_count = 0;
@@ -216,12 +217,15 @@ module tb_l1buf #(
 
 
   // One or two flips in one word of a slot, kept within the correctable or
-  // detectable range of the code
+  // detectable range of the code. A flip added to a word that already holds
+  // one avoids that bit, which would otherwise be flipped back.
   task automatic inject(int slot, int word, int count);
     int first;
     int second;
-    first = $urandom_range(CODE_W - 1);
+    do first = $urandom_range(CODE_W - 1);
+    while (slot_flips[slot][word] == 1 && first == slot_first_flip[slot][word]);
     do second = $urandom_range(CODE_W - 1); while (second == first);
+    if (slot_flips[slot][word] == 0) slot_first_flip[slot][word] = first;
     flip_storage(slot, word * CODE_W + first);
     slot_flips[slot][word]++;
     n_flips++;
@@ -667,6 +671,7 @@ module tb_l1buf #(
       @(negedge clk);
       flip_storage(slot, (WORDS - 1) * CODE_W + code_position(REC_W % `CTC_ECC_DATA_W + i));
       slot_flips[slot][WORDS-1] = 1;
+      slot_first_flip[slot][WORDS-1] = code_position(REC_W % `CTC_ECC_DATA_W + i);
       n_flips++;
       read_one(xing, model_stale_count, $sformatf("flip in tag bit %0d", i));
     end
