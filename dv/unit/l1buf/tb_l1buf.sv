@@ -4,11 +4,12 @@
 `include "ctc_defs.vh"
 
 module tb_l1buf #(
-    parameter N_BOARDS   = 4,
-    parameter REC_LAG    = 4,
-    parameter REC_PHASE  = 5,
-    parameter TRAFFIC    = 30000,
-    parameter FLIP_PER_K = 20
+    parameter N_BOARDS     = 4,
+    parameter REC_LAG      = 4,
+    parameter REC_PHASE    = 5,
+    parameter TRAFFIC      = 30000,
+    parameter FLIP_PER_K   = 20,
+    parameter SHORT_RESETS = 0
 );
 
   // ---------------------------------------------------------------------------
@@ -27,7 +28,7 @@ module tb_l1buf #(
   localparam READ_LATENCY = 3;
   localparam WRITE_DELAY = 2;
   localparam CNT_MAX = 65535;
-  localparam WATCHDOG_CYCLES = 4 * TRAFFIC + 140000;
+  localparam WATCHDOG_CYCLES = 4 * TRAFFIC + 140000 + SHORT_RESETS * 12 * 2000;
 
   // ---------------------------------------------------------------------------
   // Device under test
@@ -129,6 +130,7 @@ module tb_l1buf #(
     int               sbe_words;
     int               dbe_words;
     bit               stale;
+    bit               first;
   } response_t;
 
   write_t    writes_pending[$];
@@ -149,6 +151,7 @@ module tb_l1buf #(
     r.sbe_words = 0;
     r.dbe_words = 0;
     r.stale = 1'b0;
+    r.first = 1'b0;
     if (!in_ring(xing)) begin
       logic [XING_W-1:0] age = model_last - xing;
       // Overwritten once the ring is full, else never written since reset
@@ -327,8 +330,29 @@ module tb_l1buf #(
   int first_cycle_after_reset = 0;
   bit was_reset = 1'b1;
 
+  // Reads in flight at reset, by cycles from acceptance to the first reset
+  // edge (1 to READ_LATENCY) and by reset length (1, 2, 3, longer)
+  int flight_offsets[$];
+  int reset_edges = 0;
+  int last_accept_cycle = -1;
+  int n_first_on_time = 0;
+  int n_short_resets = 0;
+  int short_cover[1:READ_LATENCY][4];
+
+  function automatic int length_class(int edges);
+    return (edges > 3) ? 3 : edges - 1;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
+      if (!was_reset) begin
+        flight_offsets.delete();
+        foreach (responses[i]) flight_offsets.push_back(cycle - responses[i].due + READ_LATENCY);
+        reset_edges = 0;
+      end else if (rsp_valid) begin
+        fail("response in reset");
+      end
+      reset_edges++;
       writes_pending.delete();
       responses.delete();
       model_fill = 0;
@@ -341,6 +365,12 @@ module tb_l1buf #(
       bit write_now;
       write_now = (writes_pending.size() != 0) && (writes_pending[0].due == cycle);
 
+      if (was_reset) begin
+        foreach (flight_offsets[i]) short_cover[flight_offsets[i]][length_class(reset_edges)]++;
+        flight_offsets.delete();
+        first_cycle_after_reset = cycle;
+      end
+
       // Ready is low exactly in the write cycle
       n_ready_checks++;
       if (rd_ready !== !write_now)
@@ -348,8 +378,12 @@ module tb_l1buf #(
 
       // Read requests
       if (rd_valid && rd_ready) begin
-        responses.push_back(expect_read(rd_xing));
+        response_t r;
+        r = expect_read(rd_xing);
+        r.first = was_reset;
+        responses.push_back(r);
         n_reads++;
+        last_accept_cycle = cycle;
         if (was_reset) n_first_cycle++;
       end
 
@@ -367,8 +401,12 @@ module tb_l1buf #(
       end
       if (rec_valid) writes_pending.push_back('{cycle + WRITE_DELAY, rec_xing, rec_data});
 
-      // Responses
-      if (rsp_valid) begin
+      // Responses. One within the read latency after reset belongs to a read
+      // accepted before it.
+      if (rsp_valid && cycle - first_cycle_after_reset < READ_LATENCY) begin
+        fail($sformatf("response %0d cycles after reset, for a read accepted before it",
+                       cycle - first_cycle_after_reset));
+      end else if (rsp_valid) begin
         if (responses.size() == 0) begin
           fail("response without a request");
         end else begin
@@ -376,6 +414,7 @@ module tb_l1buf #(
           r = responses.pop_front();
           checks++;
           if (r.due != cycle) fail($sformatf("response due at %0d", r.due));
+          else if (r.first) n_first_on_time++;
           if (rsp_flags !== r.flags) fail($sformatf("flags %b expected %b", rsp_flags, r.flags));
           if (rsp_rec !== r.rec) fail("record data differs from the model");
           if (r.flags[`CTC_REC_FLAG_NODATA]) n_nodata++;
@@ -728,6 +767,53 @@ module tb_l1buf #(
     repeat (cycles) @(posedge clk);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Short resets
+  // ---------------------------------------------------------------------------
+  // Reset starts offset cycles after the edge that accepted a read. A read
+  // waits through reset, so the first edge after it accepts one, and that
+  // read must be answered READ_LATENCY cycles later.
+  task automatic short_reset(int offset, int cycles);
+    int answered;
+    read_percent = 80;
+    do @(negedge clk); while (last_accept_cycle != cycle - 1);
+    repeat (offset - 1) @(negedge clk);
+    read_percent = 100;
+    rst_n = 1'b0;
+    stream_on = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+    answered = n_first_on_time;
+    n_short_resets++;
+
+    repeat (READ_LATENCY + 2) @(posedge clk);
+    read_percent = 70;
+    checks++;
+    if (n_first_on_time != answered + 1)
+      fail($sformatf("first read after a %0d-cycle reset, %0d after a read, not answered on time",
+                     cycles, offset));
+
+    repeat ($urandom_range(12)) @(posedge clk);
+    stream_on = 1'b1;
+    traffic($urandom_range(300, 1500), 70);
+  endtask
+
+  function automatic bit short_cover_done();
+    for (int offset = 1; offset <= READ_LATENCY; offset++) begin
+      for (int length = 0; length < 4; length++) begin
+        if (short_cover[offset][length] < SHORT_RESETS) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic print_short_cover();
+    $display("tb_l1buf: reads in flight at reset, by offset and reset length 1/2/3/longer");
+    for (int offset = 1; offset <= READ_LATENCY; offset++)
+      $display("tb_l1buf:   offset %0d   %6d %6d %6d %6d", offset, short_cover[offset][0],
+               short_cover[offset][1], short_cover[offset][2], short_cover[offset][3]);
+  endtask
+
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
     $error("TEST FAILED tb_l1buf: watchdog at cycle %0d", cycle);
@@ -806,17 +892,32 @@ module tb_l1buf #(
     inject_enable = 1'b0;
     check_registers();
 
+    // Short resets against reads in flight, under traffic
+    if (SHORT_RESETS > 0) begin
+      inject_enable = 1'b1;
+      for (int round = 0; round < SHORT_RESETS; round++) begin
+        for (int length = 1; length <= 4; length++) begin
+          for (int offset = 1; offset <= READ_LATENCY; offset++)
+            short_reset(offset, (length == 4) ? $urandom_range(4, 12) : length);
+        end
+      end
+      inject_enable = 1'b0;
+      check_registers();
+    end
+
     quiet(10);
+    print_short_cover();
     if (errors == 0 && checks > TRAFFIC / 2 && n_nodata > 100 && n_sbe > 20 && n_dbe > 20 &&
         n_first_cycle >= 2 && n_reg >= 20 && n_alias == 1 && n_tag_alias == 1 &&
-        n_stale > 100) begin
+        n_stale > 100 && short_cover_done() && n_first_on_time >= n_short_resets) begin
       $display(
           "TEST PASSED tb_l1buf checks=%0d reads=%0d nodata=%0d sbe=%0d dbe=%0d stale=%0d flips=%0d tags=%0d",
           checks + n_ready_checks, n_reads, n_nodata, n_sbe, n_dbe, n_stale, n_flips, n_tag_checks);
     end else begin
       $error(
-          "TEST FAILED tb_l1buf errors=%0d checks=%0d nodata=%0d sbe=%0d dbe=%0d stale=%0d first=%0d",
-          errors, checks, n_nodata, n_sbe, n_dbe, n_stale, n_first_cycle);
+          "TEST FAILED tb_l1buf errors=%0d checks=%0d nodata=%0d sbe=%0d dbe=%0d stale=%0d first=%0d short=%0d/%0d",
+          errors, checks, n_nodata, n_sbe, n_dbe, n_stale, n_first_cycle, n_first_on_time,
+          n_short_resets);
     end
     $finish;
   end

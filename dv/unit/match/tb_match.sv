@@ -20,7 +20,8 @@ module tb_match #(
     parameter DERAND        = 0,
     parameter STREAM        = 0,
     parameter SHORT_PERCENT = 0,
-    parameter FRAME_OFFSET  = 0
+    parameter FRAME_OFFSET  = 0,
+    parameter SHORT_RESETS  = 0
 );
 
   // ---------------------------------------------------------------------------
@@ -38,7 +39,8 @@ module tb_match #(
   localparam STR_PHASE = L1A_PHASE - 2;
   localparam FRAME_XINGS = `CTC_FRAME_XINGS;
   localparam STREAM_LAG = `CTC_STREAM_LAG;
-  localparam WATCHDOG_CYCLES = 3 * CROSSINGS * PHASES + 20000;
+  localparam READ_LATENCY = 3;
+  localparam WATCHDOG_CYCLES = 3 * CROSSINGS * PHASES + 20000 + SHORT_RESETS * 12 * 1500;
 
   // ---------------------------------------------------------------------------
   // Devices under test
@@ -289,6 +291,7 @@ module tb_match #(
   int n_frame_wrap = 0;
   int n_abandoned_frames = 0;
   int n_mixed_crossings = 0;
+  int n_resets = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -646,12 +649,92 @@ module tb_match #(
   end
 
   // ---------------------------------------------------------------------------
+  // Buffer reads
+  // ---------------------------------------------------------------------------
+  // Every read accepted since reset is answered exactly READ_LATENCY cycles
+  // later, and a read accepted before reset never is. Reads in flight at
+  // reset are counted by the cycles from acceptance to the first reset edge
+  // (1 to READ_LATENCY) and by reset length (1, 2, 3, longer).
+  typedef struct {
+    int due;
+    bit first;
+  } read_t;
+
+  read_t reads_pending[$];
+  int    flight_offsets[$];
+  bit    read_reset = 1'b1;
+  bit    first_read_waiting = 1'b0;
+  int    reset_edges = 0;
+  int    read_run_start = 0;
+  int    last_accept_cycle = -1;
+  int    n_first_on_time = 0;
+  int    n_short_resets = 0;
+  int    short_cover[1:READ_LATENCY][4];
+
+  function automatic int length_class(int edges);
+    return (edges > 3) ? 3 : edges - 1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (!read_reset) begin
+        flight_offsets.delete();
+        foreach (reads_pending[i])
+          flight_offsets.push_back(cycle - reads_pending[i].due + READ_LATENCY);
+        reset_edges = 0;
+      end else if (rsp_valid) begin
+        fail("buffer response in reset");
+      end
+      reset_edges++;
+      reads_pending.delete();
+      read_reset = 1'b1;
+    end else begin
+      if (read_reset) begin
+        foreach (flight_offsets[i]) short_cover[flight_offsets[i]][length_class(reset_edges)]++;
+        flight_offsets.delete();
+        read_run_start = cycle;
+        first_read_waiting = 1'b1;
+      end
+
+      if (rsp_valid && cycle - read_run_start < READ_LATENCY) begin
+        fail($sformatf("buffer response %0d cycles after reset, for a read accepted before it",
+                       cycle - read_run_start));
+      end else if (rsp_valid) begin
+        if (reads_pending.size() == 0) begin
+          fail("buffer response without a read");
+        end else begin
+          read_t r;
+          r = reads_pending.pop_front();
+          checks++;
+          if (r.due != cycle) fail($sformatf("buffer response due at %0d", r.due));
+          else if (r.first) n_first_on_time++;
+        end
+      end else if (reads_pending.size() != 0 && reads_pending[0].due <= cycle) begin
+        fail($sformatf("buffer response due at %0d missing", reads_pending[0].due));
+        void'(reads_pending.pop_front());
+      end
+
+      if (rd_valid && rd_ready) begin
+        reads_pending.push_back('{cycle + READ_LATENCY, first_read_waiting});
+        first_read_waiting = 1'b0;
+        last_accept_cycle = cycle;
+      end
+      read_reset = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   // With in_first_cycle the first L1A is presented during the last reset
   // cycle, so that the first clock edge out of reset takes it
   task automatic reset_for(int cycles, bit in_first_cycle);
     @(negedge clk);
+    reset_now(cycles, in_first_cycle);
+  endtask
+
+  task automatic reset_now(int cycles, bit in_first_cycle);
+    n_resets++;
     rst_n = 1'b0;
     running = 1'b0;
     frame_first = FRAME_OFFSET;
@@ -669,6 +752,40 @@ module tb_match #(
 
   task automatic run_crossings(int count);
     repeat (count * PHASES) @(posedge clk);
+  endtask
+
+  // Reset starts offset cycles after the edge that accepted a read. The
+  // first read after it must be answered on time, and the L1As and frames
+  // after it must match the model.
+  task automatic short_reset(int offset, int cycles);
+    int answered;
+    run_crossings($urandom_range(20, 60));
+    do @(negedge clk); while (last_accept_cycle != cycle - 1);
+    repeat (offset - 1) @(negedge clk);
+    answered = n_first_on_time;
+    n_short_resets++;
+    reset_now(cycles, L1A_PERCENT > 0 && $urandom_range(1) == 1);
+    run_crossings(4);
+    checks++;
+    if (n_first_on_time != answered + 1)
+      fail($sformatf("first read after a %0d-cycle reset, %0d after a read, not answered on time",
+                     cycles, offset));
+  endtask
+
+  function automatic bit short_cover_done();
+    for (int offset = 1; offset <= READ_LATENCY; offset++) begin
+      for (int length = 0; length < 4; length++) begin
+        if (short_cover[offset][length] < SHORT_RESETS) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic print_short_cover();
+    $display("tb_match: reads in flight at reset, by offset and reset length 1/2/3/longer");
+    for (int offset = 1; offset <= READ_LATENCY; offset++)
+      $display("tb_match:   offset %0d   %6d %6d %6d %6d", offset, short_cover[offset][0],
+               short_cover[offset][1], short_cover[offset][2], short_cover[offset][3]);
   endtask
 
   task automatic drain();
@@ -718,10 +835,20 @@ module tb_match #(
     repeat ($urandom_range(PHASES - 1)) @(posedge clk);
     reset_for(3, L1A_PERCENT > 0);
     run_crossings(CROSSINGS);
+
+    // Short resets against reads in flight
+    for (int round = 0; round < SHORT_RESETS; round++) begin
+      for (int length = 1; length <= 4; length++) begin
+        for (int offset = 1; offset <= READ_LATENCY; offset++)
+          short_reset(offset, (length == 4) ? $urandom_range(4, 12) : length);
+      end
+    end
+    if (SHORT_RESETS > 0) run_crossings(600);
     drain();
+    print_short_cover();
 
     l1a_ok = n_events == n_l1a - n_abandoned_events && n_tb == n_l1a - n_abandoned_tb &&
-        n_tb > CROSSINGS / 10 && n_first_crossing == 2 && n_nodata > 0 && n_na >= 2 &&
+        n_tb > CROSSINGS / 10 && n_first_crossing == n_resets && n_nodata > 0 && n_na >= 2 &&
         n_full_count > 0;
     stream_ok = n_frames == n_str - n_abandoned_frames && n_frames > CROSSINGS / 3 &&
         (SHORT_PERCENT == 0 || n_short_frames > CROSSINGS / 100) &&
@@ -729,7 +856,8 @@ module tb_match #(
         (L1A_PERCENT < 100 || n_mixed_crossings > CROSSINGS / 3);
     if (errors == 0 && (L1A_PERCENT > 0 ? l1a_ok : n_l1a == 0 && n_tb == 0) &&
         (STREAM ? stream_ok : n_str == 0) && n_sbe > 0 && n_dbe > 0 &&
-        (!DERAND || n_trailers > CROSSINGS / 2)) begin
+        (!DERAND || n_trailers > CROSSINGS / 2) && short_cover_done() &&
+        n_first_on_time >= n_short_resets) begin
       $display("TEST PASSED tb_match checks=%0d l1a=%0d events=%0d records=%0d worst=%0d cycles",
                checks, n_l1a, n_events, n_records, worst_event_cycles);
       if (STREAM)
@@ -738,9 +866,9 @@ module tb_match #(
       if (DERAND) $display("tb_match: %0d words and %0d trailers from the packer", n_words, n_trailers);
     end else begin
       $error(
-          "TEST FAILED tb_match errors=%0d checks=%0d l1a=%0d events=%0d tb=%0d na=%0d sbe=%0d dbe=%0d full=%0d str=%0d frames=%0d short=%0d wrap=%0d mixed=%0d",
+          "TEST FAILED tb_match errors=%0d checks=%0d l1a=%0d events=%0d tb=%0d na=%0d sbe=%0d dbe=%0d full=%0d str=%0d frames=%0d short=%0d wrap=%0d mixed=%0d resets=%0d/%0d",
           errors, checks, n_l1a, n_events, n_tb, n_na, n_sbe, n_dbe, n_full_count, n_str, n_frames,
-          n_short_frames, n_frame_wrap, n_mixed_crossings);
+          n_short_frames, n_frame_wrap, n_mixed_crossings, n_first_on_time, n_short_resets);
     end
     $finish;
   end
