@@ -346,6 +346,10 @@ with their reasons. Their points are not counted.
   cfg_seed1 runs the same testbench and scenarios.
 * match_wrap and match_stream_wrap run 66,000 crossings each, over ten
   minutes in the coverage build, and their own builds.
+* The short-reset tests of the matcher and level-1 buffer (l1buf_short_resets,
+  l1buf_short_resets_macro, match_short_resets, match_short_resets_random and
+  match_short_resets_derand) would add five builds to the coverage part,
+  which bounds the wall time of CI, so their points are not counted.
 * The other top-level tests take 15 minutes or more each in the coverage
   build, or repeat the cases of a listed test at another seed or setting.
   Every one of them runs in the simulator in ``make test``, which judges
