@@ -254,9 +254,9 @@ the following table.
    DR-40  A commit with ``DRIFT_EN`` 1 whose load group    Medium    An enabling commit is one whose load        ``cfg_seed1``,
           fails: whether it enables, and which mask it               changes the active ``DRIFT_EN`` from 0 to   ``drift_random``
           latches, is open.                                          1, and it latches the active values.
-   DR-41  A strobe 22 crossings before the measured ones   Low       Listed as a known issue. The void window    (none)
-          starts a chain of noise hits each within the               covers one dead time after an unspecified
-          dead time of the last, which reaches an entry.             entry.
+   DR-41  A strobe 22 crossings before the measured ones   Low       Known issue KI-18 of the test plan. The     (none)
+          starts a chain of noise hits each within the               void window covers one dead time after an
+          dead time of the last, which reaches an entry.             unspecified entry.
    DR-42  ``DRIFT_AVG`` lowered mid-block decides a        Low       S and N clear at a commit that changes the  ``drift_boards4_seed2``
           channel whose mean is below the threshold.                 active ``DRIFT_AVG``.
    DR-43  A BCR removes G from an orbit, or leaves a       Low       Such an orbit has no pulse and counts       ``drift_strobe``,

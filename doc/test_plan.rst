@@ -1191,17 +1191,18 @@ the following table.
    =====  =========================================================================
    Label  Issue
    =====  =========================================================================
-   KI-1   The four-board top does not route in ``make pnr``, so its signoff timing
-          and equivalence were not run. With the two-port slot store of release
-          1.1 the router left 494 violations at 40% core utilization (M4 and V4
-          spacing), all at the pin edges of the register-file macros of the
-          derandomizer's slot store and descriptor queue, and 562 with 5 µm
-          cell-row halos beside the macros. The top was not laid out again after
-          the slot store became single-port RAM, with which the derandomizer alone
-          routes. The descriptor queue's register file, where 314 of the 494
-          violations sat, remains.
+   KI-1   The four-board top places its two register files (the descriptor
+          queue's) in one column at the right core edge, pins towards the core, by
+          its own script, because the macro placer put their pin edges 2 µm from
+          other macros and the router left 96 violations there. The channel in
+          front of their pins is a soft blockage, because a hard or partial one
+          over the rows' end caps and taps fails the placement check, so cells
+          still enter it (220 in a placement check).
+   KI-51  The four-board top's fast-corner hold slack of 2.5 ps (``make
+          pnr-ctc_top``) is the thinnest of the layout table, where the units
+          alone have 5.1 to 7.8 ps. It is not negative.
    KI-2   The gate-level runs (``make gls``) use the synthesized netlist of the
-          four-board top, because the top has no routed netlist (KI-1). The runs were made on release 1.2 before the derandomizer's
+          four-board top. The runs were made on release 1.2 before the derandomizer's
           single-port slot store and the frame counter change, and not again
           after them.
    KI-3   The gate-level upset run of ``make gls`` did not finish on release 1.2
