@@ -620,34 +620,86 @@ decision is taken in the cycle after the same phase of the next crossing
 that reaches it, and every request behind it waits for its own phase after
 it.
 
+The slot decision looks at the free slots only. The descriptor entries are
+judged later, when the request enters the descriptor queue (section 9.2), and
+an L1A that took a slot can then still become busy and give the slot back.
+Such a slot is free for decisions made one cycle or more after it is given
+back.
+
 ``m_busy`` is high when the number of free slots is at most
-``BUSY_THRESHOLD`` (default 2), whether events or frames hold the others. It changes 1 cycle after a slot decision and
-2 cycles after a trailer transfer. ``CMD.CLEAR`` in the cycle of a new busy
-event clears ``BUSY_EVENT_CNT`` and then counts that event.
+``BUSY_THRESHOLD`` (default 2), whether events or frames hold the others. It
+changes 1 cycle after a slot decision or a slot given back and 2 cycles after
+a trailer transfer. ``CMD.CLEAR`` in the cycle of a new busy event clears
+``BUSY_EVENT_CNT`` and then counts that event.
 
 9.2 Descriptor queue and busy runs
 ----------------------------------
 
-Events leave in L1A order through a descriptor queue of 128 entries. 112
-entries serve single events, busy or not. When 112 entries are in use, a
-busy L1A joins a busy run held at the queue's tail. A run holds the first
-L1ID, its BCID and a 32-bit count. An L1A joins the tail run when its L1ID is
-the run's next one (first + count, modulo 2^24). Otherwise, for example after
-an ECR, it opens a new run in one of the 16 reserved entries.
+Events leave in release order through a descriptor queue of 128 entries. A
+request enters the queue in its enqueue cycle E, the cycle after its last
+window record is taken (section 9.3). A lost frame takes no entry. Every rule
+of this section is judged in cycle E, never at the slot decision, against the
+number n of entries in use at the start of E.
 
-When all 128 entries are in use and the L1ID does not follow the tail run,
-the L1A still joins it and the sticky ``RUN_LOST`` flag is set. This needs
-more than 15 ECRs within one stall. To keep a run joinable at the tail, an
-L1A with a free slot that would take one of the last two entries becomes a
-busy event and gives its slot back. It is counted in ``BUSY_EVENT_CNT``. The packer expands a run into one busy
-event per L1ID, the BCID marked unavailable after the first.
+An entry is in use from the cycle after the enqueue cycle of the request that
+wrote it until the packer takes it. The descriptor that waits at the queue's
+output for the packer is in use, and the one the packer is sending is not. An
+entry taken in cycle P counts at every judgement up to P and at none from
+P+1. Requests enter in release order, so at E every earlier request has
+entered.
 
-Which busy L1As become runs depends on the packer's progress, so the split
-between busy single events and runs is not specified beyond these rules.
-Every L1ID still appears exactly once and in order, except after
-``RUN_LOST``. The derandomizer holds up to 32 requests whose records have not
-all arrived, which covers the matcher's queue of 16 and the requests it is
-reading.
+The packer takes the descriptor of an event k in the later of the following
+two cycles. A busy run's descriptor is taken once, for its first event.
+
+* The first cycle in which the trailer of the event before k is offered on
+  ``m_data`` (``m_data_valid`` and ``m_data_last`` high). When that event
+  belongs to a run, it is the run's last event.
+* Two cycles after the enqueue cycle of k. The first event after reset has
+  no event before it, so this cycle alone applies.
+
+Header 0 of the event is placed in the packer's output buffer of two words in
+the take cycle, and transfers at the earliest in the next cycle. The packer
+reads no descriptor further ahead. Outside the queue it holds the descriptor
+it is sending, and the trailer of the event before may still wait on
+``m_data``, so at most two descriptors have left the queue with a trailer not
+yet transferred. The second rule decides only when the packer has sent every
+earlier event and waits for k, which leaves at most one entry in use. The
+count n therefore follows from the enqueue cycles and the trailers seen on
+``m_data``.
+
+A run holds the first L1ID, its BCID and a 32-bit count of up to 2^32 - 1
+L1As. A busy L1A can join the run at the queue's tail (the newest entry) when
+the tail is a run that is not full and the L1ID is the run's next one (first
++ count, modulo 2^24). The outcome of a request at E is given in the
+following table.
+
+.. table:: Descriptor entries at the enqueue cycle
+
+   =============  =====================  ==============================================
+   Request        Entries in use n       Outcome
+   =============  =====================  ==============================================
+   Frame          Always below 112       Single entry
+   Slotted L1A    0 to 126               Single entry, keeps its slot
+   Slotted L1A    127 or 128             Busy event, treated as a busy L1A below
+   Busy L1A       0 to 111               Single busy entry
+   Busy L1A       112 to 127             Joins the tail run if it can, else opens a run
+   Busy L1A       128                    Joins the tail run if it can, else joins it
+                                         anyway and sets ``RUN_LOST``
+   =============  =====================  ==============================================
+
+The busy event of a slotted L1A, a demotion, happens when the L1A would take
+the last free entry or none is left. It gives its slot back in E and is
+counted in ``BUSY_EVENT_CNT`` in E. This keeps the tail a run whenever all
+128 entries are in use, so a busy L1A can always join it. A run opened at 112
+entries or more, for example after an ECR, takes one of the 16 entries above
+112, so ``RUN_LOST`` needs more than 15 ECRs within one stall. A frame always
+finds fewer than 112 entries in use, because at most 111 requests wait ahead
+of it (section 9.4). The packer expands a run into one busy event per L1ID,
+the BCID marked unavailable after the first.
+
+Every L1ID appears exactly once and in order, except after ``RUN_LOST``. The
+derandomizer holds up to 32 requests whose records have not all arrived,
+which covers the matcher's queue of 16 and the requests it is reading.
 
 9.3 Record intake and slot store
 --------------------------------
@@ -656,6 +708,37 @@ The window records of a request are taken from the matcher in every cycle
 from the cycle after its slot decision, in which one is offered. Nothing else
 holds a record back, neither the packer nor the readout stream. Records of a
 busy L1A or of a lost frame are taken and dropped.
+
+The cycle in which the last record is taken, and with it the enqueue cycle
+of section 9.2, follows from the matcher's reads (section 8.3) with the
+timing given in the following table.
+
+.. table:: Record timing
+
+   ==================  ==========================================================
+   Step                Timing
+   ==================  ==========================================================
+   First read          Two cycles after the request reaches the matcher, or the
+                       cycle after the last read of the request before it is
+                       accepted, whichever is later
+   Read order          T-1 when outside the window, the window in crossing
+                       order, then T+1 when outside the window
+   Issue               One read per cycle, each after the one before is
+                       accepted. A read in the buffer's write cycle (section
+                       8.1) is refused and issued again in the next cycle.
+   Window read         Issued in cycle p only while fewer than 4 window records
+                       are outstanding, counting the window reads issued before
+                       p whose records were not taken before p-1
+   Offer               4 cycles after the read is accepted
+   Take                The first cycle from the offer on that follows both the
+                       slot decision and the take of the record before it
+   ==================  ==========================================================
+
+For L1As in crossings of full length, with no stream request released in the
+same or the previous crossing, the last record is taken WIN_LEN cycles after
+the slot decision (r, 9) when WIN_LEN is 1 to 4, and 7 cycles after it when
+WIN_LEN is 5, whatever ``WIN_PRE``. The enqueue cycle is then (r+1, WIN_LEN),
+or (r+1, 7) at WIN_LEN 5. At the default window it is (r+1, 3).
 
 The slot store holds one record and its three flags per row, in two banks
 of single-port RAM that each have a place for every row. Position p of slot
