@@ -13,3 +13,4 @@ dv/sva/ctc_pack_sva.sv
 dv/sva/ctc_tpgen_sva.sv
 dv/sva/ctc_scanmon_sva.sv
 dv/sva/ctc_drift_sva.sv
+dv/sva/ctc_intake_sva.sv

@@ -77,12 +77,16 @@ module ctc_derand_sva #(
     input wire                           queue_full,
     input wire                           tail_run_reg,
     input wire [         `CTC_EVF_W-1:0] tail_flags_reg,
-    input wire [     `CTC_RUN_CNT_W-1:0] tail_count_reg
+    input wire [     `CTC_RUN_CNT_W-1:0] tail_count_reg,
+    input wire                           tail_joinable,
+    input wire                           run_lost
 );
 
   localparam [`CTC_PHASE_W-1:0] L1A_PHASE = 4'd2;
   localparam [`CTC_PHASE_W-1:0] STREAM_PHASE = 4'd0;
   localparam [7:0] FRAME_ENTRIES = `CTC_DESC_SINGLE;
+  localparam [7:0] RUN_ENTRIES = `CTC_DESC_SINGLE;
+  localparam [7:0] ALL_ENTRIES = `CTC_DESC_DEPTH;
 
   // ---------------------------------------------------------------------------
   // Requests and decisions
@@ -329,6 +333,60 @@ module ctc_derand_sva #(
       tail_run_reg |-> tail_flags_reg[`CTC_EVF_BUSY] && tail_count_reg != 32'd0)
   else $error("ctc_derand: run at the tail with flags %h count %0d", tail_flags_reg, tail_count_reg);
 
+  // Outcome at the enqueue cycle, by the entries in use then
+  a_demote_at_last_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enq_valid_reg && !enq_busy_reg && !enq_frame_reg |-> demote == (desc_count_reg >= ALL_ENTRIES - 8'd1))
+  else $error("ctc_derand: demotion %0d at %0d entries in use", demote, desc_count_reg);
+
+  a_busy_single_below_runs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enq_valid_reg && event_busy |-> push_single == (desc_count_reg < RUN_ENTRIES))
+  else $error("ctc_derand: busy single entry %0d at %0d entries in use", push_single, desc_count_reg);
+
+  a_busy_run_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enq_valid_reg && event_busy && desc_count_reg >= RUN_ENTRIES |->
+      join_run == (tail_joinable || desc_count_reg == ALL_ENTRIES) && push_run == !join_run)
+  else $error("ctc_derand: run join %0d open %0d at %0d entries in use", join_run, push_run, desc_count_reg);
+
+  a_run_lost_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enq_valid_reg && event_busy && desc_count_reg == ALL_ENTRIES && !tail_joinable |=> run_lost)
+  else $error("ctc_derand: L1A joined a full queue's tail run without RUN_LOST");
+
+  // An entry reaches the packer two cycles after it enters the queue, or as
+  // soon as the packer takes the one before it
+  longint cycle_count;
+  longint enqueue_cycle[0:255];
+  int     enqueued;
+  int     taken;
+
+  always @(posedge clk) begin
+    cycle_count <= cycle_count + 1;
+    if (!rst_n) begin
+      enqueued <= 0;
+      taken    <= 0;
+    end else begin
+      if (desc_push) begin
+        enqueue_cycle[enqueued%256] <= cycle_count;
+        enqueued <= enqueued + 1;
+      end
+      if (desc_pop) taken <= taken + 1;
+    end
+  end
+
+  initial cycle_count = 0;
+
+  a_in_use_count :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_count_reg == enqueued - taken)
+  else $error("ctc_derand: %0d entries in use, %0d entered and %0d taken", desc_count_reg, enqueued, taken);
+
+  a_offer_after_enqueue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_desc_valid == (enqueued != taken && cycle_count >= enqueue_cycle[taken%256] + 2))
+  else $error("ctc_derand: descriptor offer %0d two cycles after its enqueue", m_desc_valid);
+
   // ---------------------------------------------------------------------------
   // Register bus
   // ---------------------------------------------------------------------------
@@ -412,5 +470,7 @@ bind ctc_derand ctc_derand_sva #(
     .queue_full         (u_queue.queue_full),
     .tail_run_reg       (u_queue.tail_run_reg),
     .tail_flags_reg     (u_queue.tail_flags_reg),
-    .tail_count_reg     (u_queue.tail_count_reg)
+    .tail_count_reg     (u_queue.tail_count_reg),
+    .tail_joinable      (u_queue.tail_joinable),
+    .run_lost           (u_queue.run_lost_reg)
 );

@@ -141,6 +141,41 @@ module ctc_pack_sva #(
   assert property (@(posedge clk) !rst_n |=> !m_start_valid)
   else $error("ctc_pack: start pulse after reset");
 
+  // ---------------------------------------------------------------------------
+  // Descriptor take
+  // ---------------------------------------------------------------------------
+  // A descriptor is due from the first cycle in which the trailer of the last
+  // event of the one before is offered on m_data, and from reset. It is taken
+  // in the first cycle in which it is due and waiting, and never otherwise.
+  logic                      desc_owed;
+  logic                      trailer_waiting;
+  logic [`CTC_RUN_CNT_W-1:0] events_left;
+
+  wire                       desc_take = s_desc_valid && s_desc_ready;
+  wire                       trailer_offer = m_data_valid && m_data_last && !trailer_waiting;
+  wire                       desc_due = desc_owed || (trailer_offer && events_left == '0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc_owed       <= 1'b1;
+      trailer_waiting <= 1'b0;
+      events_left     <= '0;
+    end else begin
+      trailer_waiting <= m_data_valid && m_data_last && !m_data_ready;
+      if (desc_take) begin
+        desc_owed   <= 1'b0;
+        events_left <= s_desc_count - 1'b1;
+      end else if (trailer_offer) begin
+        if (events_left == '0) desc_owed <= 1'b1;
+        else events_left <= events_left - 1'b1;
+      end
+    end
+  end
+
+  a_take_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_take == (desc_due && s_desc_valid))
+  else $error("ctc_pack: descriptor take %0d, due %0d, waiting %0d", desc_take, desc_due, s_desc_valid);
+
 endmodule
 
 bind ctc_pack ctc_pack_sva #(
