@@ -734,11 +734,14 @@ timing given in the following table.
                        slot decision and the take of the record before it
    ==================  ==========================================================
 
-For L1As in crossings of full length, with no stream request released in the
-same or the previous crossing, the last record is taken WIN_LEN cycles after
-the slot decision (r, 9) when WIN_LEN is 1 to 4, and 7 cycles after it when
+For L1As in crossings of full length, with no stream request released in
+crossings r-3 to r, the last record is taken WIN_LEN cycles after the slot
+decision (r, 9) when WIN_LEN is 1 to 4, and 7 cycles after it when
 WIN_LEN is 5, whatever ``WIN_PRE``. The enqueue cycle is then (r+1, WIN_LEN),
-or (r+1, 7) at WIN_LEN 5. At the default window it is (r+1, 3).
+or (r+1, 7) at WIN_LEN 5. At the default window it is (r+1, 3). While
+streaming runs, every 4 consecutive crossings release a stream request, so
+the table alone then gives the timing. The reads of a frame can delay the
+L1As of later crossings as well.
 
 The slot store holds one record and its three flags per row, in two banks
 of single-port RAM that each have a place for every row. Position p of slot

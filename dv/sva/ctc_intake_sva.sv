@@ -11,12 +11,19 @@ module ctc_intake_sva (
     input wire                     decide,
     input wire                     decide_frame,
     input wire                     rec_done,
-    input wire [              2:0] rec_pos_reg
+    input wire [              2:0] rec_pos_reg,
+    input wire                     s_l1a_valid,
+    input wire [              2:0] l1a_len,
+    input wire                     l1a_extra_before,
+    input wire                     l1a_extra_after,
+    input wire [              2:0] str_len,
+    input wire                     read_ready
 );
 
-  // A stream request released in r or r-1 arrives at most 18 cycles before
-  // the slot decision (r, 9) of an L1A, so at most 17 cycles pass after it
-  localparam longint STREAM_QUIET = 18;
+  // A stream request released in r-3 to r arrives at most 38 cycles before
+  // the slot decision (r, 9) of an L1A, so at most 37 cycles pass after it.
+  // Its reads can delay the L1As of the next two crossings.
+  localparam longint STREAM_QUIET = 38;
   localparam longint PHASE_QUIET = 40;
 
   longint cycle_count;
@@ -67,6 +74,126 @@ module ctc_intake_sva (
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Read schedule
+  // ---------------------------------------------------------------------------
+  // The reads of each request are issued, refused, reserved, offered and
+  // taken by the rules of the record timing table, and the last record taken
+  // must fall in the cycle of the block's own.
+  localparam int RESERVED = 4;
+
+  typedef struct {
+    longint arrive;
+    int     reads;
+    int     window_first;
+    int     window_last;
+  } request_t;
+
+  typedef struct {
+    longint offer;
+    int     request;
+    bit     last;
+  } record_t;
+
+  request_t requests[$];
+  record_t  offers[$];
+  int       arrived;
+  int       issued_request;
+  int       read_index;
+  bit       read_held;
+  longint   last_accept;
+  int       windows_issued;
+  int       records_taken;
+  int       taken_before;
+  int       decided;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      requests.delete();
+      offers.delete();
+      arrived        <= 0;
+      issued_request <= 0;
+      read_index     <= 0;
+      read_held      <= 1'b0;
+      last_accept    <= -1;
+      windows_issued <= 0;
+      records_taken  <= 0;
+      taken_before   <= 0;
+      decided        <= 0;
+    end else begin
+      bit       model_done;
+      bit       present;
+      bit       window;
+      int       index;
+      request_t head;
+      record_t  record;
+
+      // Take
+      model_done = 1'b0;
+      if (offers.size() > 0 && offers[0].offer <= cycle_count && offers[0].request < decided) begin
+        model_done = offers[0].last;
+        void'(offers.pop_front());
+        records_taken <= records_taken + 1;
+      end
+      taken_before <= records_taken;
+
+      a_last_record_schedule :
+      assert (model_done == rec_done)
+      else $error("ctc_intake: last record taken %0d, read schedule gives %0d", rec_done, model_done);
+
+      // Issue and accept
+      present = 1'b0;
+      index   = read_index;
+      if (requests.size() > 0) begin
+        head   = requests[0];
+        window = index >= head.window_first && index <= head.window_last;
+        if (read_held) begin
+          present = 1'b1;
+        end else if (cycle_count >= head.arrive + 2 && cycle_count > last_accept &&
+                     (!window || windows_issued - taken_before < RESERVED)) begin
+          present = 1'b1;
+          if (window) windows_issued <= windows_issued + 1;
+        end
+        if (present && read_ready) begin
+          read_held   <= 1'b0;
+          last_accept <= cycle_count;
+          if (window) begin
+            record.offer   = cycle_count + 4;
+            record.request = issued_request;
+            record.last    = index == head.window_last;
+            offers.push_back(record);
+          end
+          if (index == head.reads - 1) begin
+            void'(requests.pop_front());
+            issued_request <= issued_request + 1;
+            read_index     <= 0;
+          end else begin
+            read_index <= index + 1;
+          end
+        end else begin
+          read_held <= present;
+        end
+      end
+
+      // Arrivals and decisions
+      if (s_l1a_valid || s_str_valid) begin
+        head.arrive = cycle_count;
+        if (s_str_valid) begin
+          head.reads        = str_len;
+          head.window_first = 0;
+          head.window_last  = str_len - 1;
+        end else begin
+          head.reads        = l1a_extra_before + l1a_len + l1a_extra_after;
+          head.window_first = l1a_extra_before;
+          head.window_last  = l1a_extra_before + l1a_len - 1;
+        end
+        requests.push_back(head);
+        arrived <= arrived + 1;
+      end
+      if (decide) decided <= decided + 1;
+    end
+  end
+
 endmodule
 
 bind ctc_top ctc_intake_sva u_ctc_intake_sva (
@@ -77,5 +204,11 @@ bind ctc_top ctc_intake_sva u_ctc_intake_sva (
     .decide      (u_derand.decide),
     .decide_frame(u_derand.u_slots.decide_frame),
     .rec_done    (u_derand.rec_done),
-    .rec_pos_reg (u_derand.rec_pos_reg)
+    .rec_pos_reg (u_derand.rec_pos_reg),
+    .s_l1a_valid (l1a_valid),
+    .l1a_len     (l1a_len),
+    .l1a_extra_before(u_match.l1a_extra_before),
+    .l1a_extra_after (u_match.l1a_extra_after),
+    .str_len     (str_len),
+    .read_ready  (l1rd_ready)
 );
