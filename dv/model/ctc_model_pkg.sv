@@ -33,8 +33,13 @@ package ctc_model_pkg;
   localparam int WAIT_LIMIT   = 112;
   localparam int DESC_ENTRIES = 128;
   localparam int DESC_SINGLE  = 112;
-  localparam int PACKER_HOLD  = 1;
-  localparam int RUN_MARGIN   = 2;
+  localparam int WINDOW_WAIT  = 4;
+  localparam int L1_WRITE_AT  = 23;
+  localparam int OFFER_DELAY  = 4;
+  localparam int L1A_ARRIVAL  = 3;
+  localparam int FRAME_ARRIVAL = 1;
+  localparam int FIRST_READ   = 2;
+  localparam int PACKER_TAKE  = 2;
   localparam int VERSION      = 16'h0120;
 
   // Drift tracking
@@ -610,11 +615,13 @@ package ctc_model_pkg;
     longint    first;
     longint    release_xing;
     bit [31:0] words[$];
-    // Header 1 of a busy event that sits in a run after its first L1ID,
-    // and the forms the queue rules allow: 0 its own BCID, 1 the run form,
-    // 2 either
+    // Header 1 of the busy form, of a busy event in a run after its first
+    // L1ID, and the form taken at the enqueue cycle: 0 own BCID, 1 run
+    bit [31:0] busy_header1;
     bit [31:0] run_header1;
     int        run_form;
+    longint    enqueue_cycle;
+    int        entries_in_use;
     // Window positions whose records hold hits a strobe at a wrong phase
     // leaves open, and the first block word of every position (words 2 on)
     int        open_pos[$];
@@ -624,8 +631,8 @@ package ctc_model_pkg;
       string s;
       if (frame) s = $sformatf("frame=%06h F=%0d length=%0d lost=%0d released=%0d words=%0d:", l1id,
                                first, length, lost_flag, release_xing, words.size());
-      else s = $sformatf("l1id=%06h busy=%0d run form=%0d T=%0d words=%0d:", l1id, busy, run_form, trig,
-                         words.size());
+      else s = $sformatf("l1id=%06h busy=%0d run form=%0d T=%0d enqueued=%0d at %0d entries words=%0d:",
+                         l1id, busy, run_form, trig, enqueue_cycle, entries_in_use, words.size());
       foreach (words[i]) s = {s, $sformatf(" %08h", words[i])};
       return s;
     endfunction
@@ -1118,71 +1125,43 @@ package ctc_model_pkg;
   endclass
 
   // =========================================================================
-  // Descriptor queue
+  // Record intake and descriptor queue
   // =========================================================================
-  // Entries of one view of the packer's progress. Each entry holds the last
-  // request that it serves, and a run also the L1ID that would join it. The
-  // late view frees an entry two cycles after the header 0 of its last
-  // request. The early one lets the packer hold PACKER_HOLD entries ahead of
-  // the header 0 transfers, a read-ahead that the specification does not
-  // bound.
-  class ctc_descriptors;
-    longint last_seq[$];
-    bit     run[$];
-    int     run_next[$];
-    int     hold;
+  // A request from its release to its enqueue cycle: the level-1 reads it
+  // issues (T-1, window, T+1), the window records taken, and its slot
+  // decision
+  typedef struct {
+    longint   key;
+    bit       l1a;
+    longint   release_xing;
+    longint   arrive;
+    bit       late;
+    int       reads_before;
+    int       reads_window;
+    int       reads_after;
+    int       issued;
+    int       taken;
+    longint   decided;
+    longint   enqueue;
+    bit       lost;
+    ctc_event ev;
+  } ctc_request;
 
-    function new(int hold);
-      this.hold = hold;
-    endfunction
+  // A window read waiting for the derandomizer to take its record
+  typedef struct {
+    longint key;
+    longint issue;
+    longint offer;
+    longint take;
+  } ctc_window_read;
 
-    function void clear();
-      last_seq.delete();
-      run.delete();
-      run_next.delete();
-    endfunction
-
-    // Entries in use once the requests before done have sent header 0
-    function int in_use(longint done);
-      while (last_seq.size() > 0 && last_seq[0] < done) begin
-        void'(last_seq.pop_front());
-        void'(run.pop_front());
-        void'(run_next.pop_front());
-      end
-      return (last_seq.size() > hold) ? last_seq.size() - hold : 0;
-    endfunction
-
-    function void add_single(longint seq);
-      last_seq.push_back(seq);
-      run.push_back(0);
-      run_next.push_back(0);
-    endfunction
-
-    // A busy L1A with used entries in use: 0 a single or the first of a
-    // run, 1 joined the tail run, 2 joined it with no entry left (RUN_LOST)
-    function int add_busy(longint seq, int l1id, int used);
-      int tail;
-      tail = last_seq.size() - 1;
-      if (used < DESC_SINGLE) begin
-        add_single(seq);
-        return 0;
-      end
-      if (tail >= 0 && run[tail] && run_next[tail] == l1id) begin
-        last_seq[tail] = seq;
-        run_next[tail] = (l1id + 1) % L1ID_MOD;
-        return 1;
-      end
-      if (used < DESC_ENTRIES || tail < 0) begin
-        last_seq.push_back(seq);
-        run.push_back(1);
-        run_next.push_back((l1id + 1) % L1ID_MOD);
-        return 0;
-      end
-      last_seq[tail] = seq;
-      run_next[tail] = (run_next[tail] + 1) % L1ID_MOD;
-      return 2;
-    endfunction
-  endclass
+  // A descriptor entry, with the ordinal of its first event since reset
+  typedef struct {
+    longint enqueue;
+    longint first;
+    bit     run;
+    int     run_next;
+  } ctc_descriptor;
 
   // =========================================================================
   // Model
@@ -1286,14 +1265,28 @@ package ctc_model_pkg;
     longint       headers_counted;
     longint       header_count_cycle[$];
 
-    // Descriptor entries under the latest and the earliest packer progress,
-    // header 0 transfers counted at once, and L1As the last-two-entries rule
-    // turned busy
-    ctc_descriptors desc_late;
-    ctc_descriptors desc_early;
-    longint       headers_seen;
+    // Record intake: requests by release, window reads, the buffer's write
+    // cycles and the start cycle of every recent crossing
+    ctc_request   intake[$];
+    ctc_window_read window_reads[$];
+    longint       write_cycles[$];
+    longint       xing_start[longint];
+    longint       last_accept;
+    bit           read_refused;
+    bit           refused_window;
+    longint       loose_until;
+    longint       last_enqueue;
+
+    // Descriptor entries in use or not yet known to be taken, the first
+    // trailer offer of every event since reset, and L1As the last-two-entries
+    // rule turned busy
+    ctc_descriptor     entries[$];
+    longint       events_entered;
+    longint       trailers_offered;
+    longint       offer_cycle[longint];
     int           demoted;
     int           run_members;
+    int           most_entries;
 
     // Streaming: the open frame, frames closed but not released, and
     // released requests waiting for their decision
@@ -1344,17 +1337,6 @@ package ctc_model_pkg;
       scan     = new(n_boards);
       drift    = new(n_boards);
       history  = new();
-      // Built with the caller's random state put back, so that the stimulus
-      // of every seed stays as it was before these views were added
-      begin
-        process self;
-        string  state;
-        self  = process::self();
-        state = self.get_randstate();
-        desc_late  = new(0);
-        desc_early = new(PACKER_HOLD);
-        self.set_randstate(state);
-      end
       channel  = new[n_ch];
       reset();
     endfunction
@@ -1415,9 +1397,19 @@ package ctc_model_pkg;
       requests_decided = 0;
       headers_counted  = 0;
       header_count_cycle.delete();
-      desc_late.clear();
-      desc_early.clear();
-      headers_seen     = 0;
+      intake.delete();
+      window_reads.delete();
+      write_cycles.delete();
+      xing_start.delete();
+      last_accept      = -1000;
+      read_refused     = 0;
+      refused_window   = 0;
+      loose_until      = -1;
+      last_enqueue     = -1;
+      entries.delete();
+      events_entered   = 0;
+      trailers_offered = 0;
+      offer_cycle.delete();
       frame_first      = -1;
       frames_closed    = 0;
       stream_first_xing = -1;
@@ -1952,6 +1944,8 @@ package ctc_model_pkg;
             cmd.l1id = evcnt;
             evcnt = (evcnt + 1) % L1ID_MOD;
             released.push_back(cmd);
+            add_request(1, xing, (cmd.first == cmd.trig), cmd.win_len,
+                        (cmd.first + cmd.win_len - 1 == cmd.trig));
             three_bunch(cmd.trig);
           end
           default: ;
@@ -2391,7 +2385,6 @@ package ctc_model_pkg;
     // Header 0 of an event or frame transferred in this cycle
     function void header_transferred(longint cycle);
       header_count_cycle.push_back(cycle + 2);
-      headers_seen++;
     endfunction
 
     function int free_slots(longint cycle);
@@ -2448,61 +2441,26 @@ package ctc_model_pkg;
         stream_first = stream_ready &&
                        (!l1a_ready || stream_released[0].release_xing <= released[0].release_xing);
         if (stream_first && !l1a_step) decide_stream(stream_released.pop_front(), r, cycle);
-        else if (l1a_ready && !stream_first && l1a_step) decide_l1a(released.pop_front());
+        else if (l1a_ready && !stream_first && l1a_step) decide_l1a(released.pop_front(), cycle);
         else break;
       end
     endfunction
 
-    // An L1A with a free slot that would take one of the last two entries
-    // is busy. Where the two views of the packer's progress disagree on it,
-    // or on RUN_LOST, the outcome is open and reported.
-    function void decide_l1a(ctc_l1a cmd);
+    // The slot decision looks at the free slots only. The descriptor entries
+    // are judged at the enqueue cycle.
+    function void decide_l1a(ctc_l1a cmd, longint cycle);
       ctc_event e;
-      bit busy, free, demote_late, demote_early;
-      int used_late, used_early, join_late, join_early;
-      free        = (slots_used < EVENT_SLOTS);
-      used_late   = desc_late.in_use(headers_counted);
-      used_early  = desc_early.in_use(headers_seen);
-      demote_late  = free && used_late >= DESC_ENTRIES - 2;
-      demote_early = free && used_early >= DESC_ENTRIES - 2;
-      if (demote_late != demote_early)
-        warnings.push_back($sformatf("L1ID %06h: %0d to %0d descriptor entries in use, demotion open",
-                                     cmd.l1id, used_early, used_late));
-      busy = !free || demote_late;
+      bit busy;
+      busy = (slots_used >= EVENT_SLOTS);
       if (!busy) begin
         slots_used++;
-        slot_change_cycle = xing_cycle;
+        slot_change_cycle = cycle;
       end
       else if (busy_event_cnt < 65535) busy_event_cnt++;
-      if (free && busy) demoted++;
-
-      // Entries of each view
-      join_late  = 0;
-      join_early = 0;
-      if (busy) begin
-        join_late  = desc_late.add_busy(requests_decided, cmd.l1id, used_late);
-        join_early = desc_early.add_busy(requests_decided, cmd.l1id, used_early);
-      end else begin
-        desc_late.add_single(requests_decided);
-        desc_early.add_single(requests_decided);
-      end
-      if ((join_late == 2) != (join_early == 2))
-        warnings.push_back($sformatf("L1ID %06h: RUN_LOST open", cmd.l1id));
-      if (join_late == 2) run_lost = 1;
       requests_decided++;
-
       if (cmd.release_xing == last_stream_xing) stream_cover.push_back(STREAM_SAME_XING);
-      // A packer whose read-ahead changes during a stall can place the run
-      // boundaries a few entries from both views, so either form is taken
-      // within RUN_MARGIN entries of the 112 single entries
       e = build_event(cmd, busy);
-      e.run_form = 0;
-      if (busy && join_late != 0 && join_early != 0 &&
-          (used_late < used_early ? used_late : used_early) >= DESC_SINGLE + RUN_MARGIN)
-        e.run_form = 1;
-      else if (busy && (used_late > used_early ? used_late : used_early) + RUN_MARGIN >= DESC_SINGLE)
-        e.run_form = 2;
-      if (e.run_form == 1) run_members++;
+      request_decided(1, cmd.release_xing, cycle, 0, e);
       event_queue.push_back(e);
       events_total++;
     endfunction
@@ -2521,17 +2479,17 @@ package ctc_model_pkg;
         slots_used++;
         slot_change_cycle = cycle;
         frames_held++;
-        desc_late.add_single(requests_decided);
-        desc_early.add_single(requests_decided);
         requests_decided++;
         if (frames_held > max_frames_held) max_frames_held = frames_held;
         event_queue.push_back(build_frame(q, lost_pending));
+        request_decided(0, q.release_xing, cycle, 0, event_queue[$]);
         lost_pending     = 0;
         last_stream_xing = q.release_xing;
         frames_total++;
         return;
       end
       void'(build_frame(q, 1'b0));
+      request_decided(0, q.release_xing, cycle, 1, null);
       stream_lost_cnt = sat16(stream_lost_cnt + 1);
       stream_lost     = 1;
       lost_pending    = 1;
@@ -2547,6 +2505,248 @@ package ctc_model_pkg;
         stream_cover.push_back(STREAM_LOST_LIMIT);
       end
       note_history(lost_history_cycle, lost_history_value, cycle, stream_lost_cnt);
+    endfunction
+
+    // -----------------------------------------------------------------------
+    // Record intake and descriptor entries
+    // -----------------------------------------------------------------------
+    // Requests in release order, a stream request ahead of the L1A of its
+    // own crossing
+    function void add_request(bit l1a, longint r, int lead, int window, int trail);
+      ctc_request q;
+      int at;
+      q.key          = 2 * r + l1a;
+      q.l1a          = l1a;
+      q.release_xing = r;
+      q.arrive       = -1;
+      q.late         = 0;
+      q.reads_before = lead;
+      q.reads_window = window;
+      q.reads_after  = trail;
+      q.issued       = 0;
+      q.taken        = 0;
+      q.decided      = -1;
+      q.enqueue      = -1;
+      q.lost         = 0;
+      q.ev           = null;
+      at = intake.size();
+      while (at > 0 && intake[at - 1].key > q.key) at--;
+      intake.insert(at, q);
+    endfunction
+
+    function void request_decided(bit l1a, longint r, longint cycle, bit lost, ctc_event e);
+      foreach (intake[i]) begin
+        if (intake[i].key != 2 * r + l1a) continue;
+        intake[i].decided = cycle;
+        intake[i].lost    = lost;
+        intake[i].ev      = e;
+        return;
+      end
+      warnings.push_back($sformatf("decision of a request released in %0d that the intake does not hold", r));
+    endfunction
+
+    // First cycle of each trailer on m_data, events counted from reset
+    function void trailer_offered(longint cycle);
+      offer_cycle[trailers_offered] = cycle;
+      trailers_offered++;
+    endfunction
+
+    // The cycle in which the packer took an entry, -1 while not known
+    function longint take_cycle(ctc_descriptor d);
+      longint take;
+      take = d.enqueue + PACKER_TAKE;
+      if (d.first == 0) return take;
+      if (!offer_cycle.exists(d.first - 1)) return -1;
+      return (offer_cycle[d.first - 1] > take) ? offer_cycle[d.first - 1] : take;
+    endfunction
+
+    // Cycle n of the block, in phase p of crossing x: the level-1 reads of
+    // the matcher, the records taken, and the requests entering the queue
+    function void intake_cycle(longint n, longint x, int p);
+      bit write_now;
+      int outstanding;
+
+      // Buffer writes, 23 cycles after the start of every crossing from 2
+      if (p == 0) begin
+        xing_start[x] = n;
+        if (xing_start.exists(x - 64)) xing_start.delete(x - 64);
+        if (x >= 2) write_cycles.push_back(n + L1_WRITE_AT);
+      end
+      while (write_cycles.size() > 0 && write_cycles[0] < n) void'(write_cycles.pop_front());
+      write_now = (write_cycles.size() > 0 && write_cycles[0] == n);
+
+      // Requests reaching the matcher. One that the model released only
+      // after its arrival, in a crossing that a wrong-phase strobe inserted,
+      // is read late, and its enqueue cycle is not exact.
+      foreach (intake[i]) begin
+        int phase;
+        longint r;
+        if (intake[i].arrive >= 0) continue;
+        r = intake[i].release_xing;
+        phase = intake[i].l1a ? L1A_ARRIVAL : FRAME_ARRIVAL;
+        if (x < r || (x == r && p < phase)) continue;
+        intake[i].arrive = n;
+        if (xing_start.exists(r) && xing_start[r] + phase < n) begin
+          intake[i].late = 1;
+          loose_until = n + 1000;
+        end
+      end
+
+      // Requests whose last window record was taken in the cycle before
+      while (intake.size() > 0 && intake[0].enqueue >= 0 && intake[0].enqueue <= n)
+        enter_queue(intake.pop_front());
+
+      // One read per cycle, refused in the buffer's write cycle and issued
+      // again in the next
+      outstanding = 0;
+      foreach (window_reads[i])
+        if (window_reads[i].issue < n && (window_reads[i].take < 0 || window_reads[i].take >= n - 1))
+          outstanding++;
+      if (read_refused) begin
+        if (!write_now) begin
+          read_refused = 0;
+          last_accept  = n;
+          if (refused_window) window_reads[$].offer = n + OFFER_DELAY;
+        end
+      end else begin
+        foreach (intake[i]) begin
+          int reads;
+          bit window;
+          reads = intake[i].reads_before + intake[i].reads_window + intake[i].reads_after;
+          if (intake[i].issued >= reads) continue;
+          if (intake[i].arrive < 0 || n < intake[i].arrive + FIRST_READ || n <= last_accept) break;
+          window = intake[i].issued >= intake[i].reads_before &&
+                   intake[i].issued < intake[i].reads_before + intake[i].reads_window;
+          if (window && outstanding >= WINDOW_WAIT) break;
+          intake[i].issued++;
+          if (window) begin
+            ctc_window_read w;
+            w.key   = intake[i].key;
+            w.issue = n;
+            w.offer = write_now ? -1 : n + OFFER_DELAY;
+            w.take  = -1;
+            window_reads.push_back(w);
+          end
+          if (write_now) begin
+            read_refused   = 1;
+            refused_window = window;
+          end else last_accept = n;
+          break;
+        end
+      end
+
+      // The oldest waiting record is taken once offered, after the slot
+      // decision of its request
+      foreach (window_reads[i]) begin
+        if (window_reads[i].take >= 0) continue;
+        if (window_reads[i].offer < 0 || window_reads[i].offer > n) break;
+        foreach (intake[j]) begin
+          if (intake[j].key != window_reads[i].key) continue;
+          if (intake[j].decided < 0 || intake[j].decided >= n) break;
+          window_reads[i].take = n;
+          intake[j].taken++;
+          if (intake[j].taken == intake[j].reads_window) intake[j].enqueue = n + 1;
+          break;
+        end
+        break;
+      end
+      while (window_reads.size() > 0 && window_reads[0].take >= 0 && window_reads[0].take < n - 1)
+        void'(window_reads.pop_front());
+    endfunction
+
+    // The outcome of a request at its enqueue cycle E, against the entries
+    // in use at the start of E
+    function void enter_queue(ctc_request q);
+      ctc_event e;
+      int  used, tail;
+      bit  joins;
+      longint enqueue;
+      enqueue = q.enqueue;
+      last_enqueue = enqueue;
+      if (q.lost) return;
+      if (q.ev == null) begin
+        warnings.push_back($sformatf("request released in %0d enters the queue before its decision",
+                                     q.release_xing));
+        return;
+      end
+      while (entries.size() > 0) begin
+        longint take;
+        take = take_cycle(entries[0]);
+        if (take < 0 || take >= enqueue) break;
+        if (entries[0].first > 0) offer_cycle.delete(entries[0].first - 1);
+        void'(entries.pop_front());
+      end
+      used = entries.size();
+      tail = used - 1;
+      if (used > most_entries) most_entries = used;
+      e = q.ev;
+      e.enqueue_cycle  = enqueue;
+      e.entries_in_use = used;
+      if (enqueue < loose_until && used >= DESC_SINGLE - 2)
+        warnings.push_back($sformatf("%s %06h enters at %0d entries while a late request near a wrong-phase strobe leaves its enqueue cycle approximate",
+                                     e.frame ? "frame" : "L1ID", e.l1id, used));
+
+      // Frames and slotted L1As below the last two entries
+      if (e.frame || (!e.busy && used < DESC_ENTRIES - 1)) begin
+        if (e.frame && used >= DESC_SINGLE)
+          warnings.push_back($sformatf("frame %06h enters at %0d entries in use", e.l1id, used));
+        add_entry(enqueue, 0, 0);
+        return;
+      end
+
+      // A demoted L1A gives its slot back in E
+      if (!e.busy) begin
+        int at;
+        e.busy = 1;
+        e.open_pos.delete();
+        e.words.delete();
+        e.words.push_back({WT_HDR0, 4'h0, 24'(e.l1id)});
+        e.words.push_back(e.busy_header1);
+        e.words.push_back({WT_TRAILER, 12'(e.l1id), 16'd3});
+        at = slot_free_cycle.size();
+        while (at > 0 && slot_free_cycle[at - 1] > enqueue + 1) at--;
+        slot_free_cycle.insert(at, enqueue + 1);
+        slot_change_cycle = enqueue;
+        if (busy_event_cnt < 65535) busy_event_cnt++;
+        demoted++;
+      end
+
+      // Busy L1As
+      joins = used >= DESC_SINGLE && tail >= 0 && entries[tail].run && entries[tail].run_next == e.l1id;
+      if (used < DESC_SINGLE) begin
+        add_entry(enqueue, 0, 0);
+      end else if (joins) begin
+        join_tail(e);
+      end else if (used < DESC_ENTRIES) begin
+        add_entry(enqueue, 1, (e.l1id + 1) % L1ID_MOD);
+      end else if (tail >= 0 && entries[tail].run) begin
+        // No entry left: the L1A joins the tail run with the run's next L1ID
+        e.l1id = entries[tail].run_next;
+        e.words[0] = {WT_HDR0, 4'h0, 24'(e.l1id)};
+        e.words[2] = {WT_TRAILER, 12'(e.l1id), 16'd3};
+        join_tail(e);
+        run_lost = 1;
+      end else begin
+        warnings.push_back($sformatf("L1ID %06h finds %0d entries in use and no run at the tail", e.l1id, used));
+        add_entry(enqueue, 0, 0);
+      end
+    endfunction
+
+    function void add_entry(longint enqueue, bit run, int run_next);
+      ctc_descriptor d;
+      d.enqueue  = enqueue;
+      d.first    = events_entered++;
+      d.run      = run;
+      d.run_next = run_next;
+      entries.push_back(d);
+    endfunction
+
+    function void join_tail(ctc_event e);
+      e.words[1] = e.run_header1;
+      e.run_form = 1;
+      entries[$].run_next = (e.l1id + 1) % L1ID_MOD;
+      events_entered++;
+      run_members++;
     endfunction
 
     // -----------------------------------------------------------------------
@@ -2591,6 +2791,7 @@ package ctc_model_pkg;
         q.number = frame_counter;
         frame_counter = (frame_counter + 1) % L1ID_MOD;
         stream_released.push_back(q);
+        add_request(0, q.release_xing, 0, q.length, 0);
         note_history(number_history_cycle, number_history_value, xing_cycle, frame_counter);
       end
     endfunction
@@ -2615,6 +2816,7 @@ package ctc_model_pkg;
       bit [31:0] blocks[$];
       e = new();
       e.frame        = 1;
+      e.enqueue_cycle = -1;
       e.l1id         = q.number;
       e.length       = q.length;
       e.lost_flag    = lost;
@@ -2755,10 +2957,12 @@ package ctc_model_pkg;
       rt = level1_read(cmd.trig, cmd.release_xing, 0);
       bcid_na = rt.nodata || rt.dbe;
       bcid_t  = bcid_na ? 0 : rt.bcid;
+      e.enqueue_cycle = -1;
+      e.busy_header1  = {WT_HDR1, 1'b1, bcid_na, 13'd0, 1'b0, 12'(bcid_t)};
+      e.run_header1   = {WT_HDR1, 1'b1, 1'b1, 13'd0, 1'b0, 12'd0};
       e.words.push_back({WT_HDR0, 4'h0, cmd.l1id[23:0]});
       if (busy) begin
-        e.words.push_back({WT_HDR1, 1'b1, bcid_na, 13'd0, 1'b0, 12'(bcid_t)});
-        e.run_header1 = {WT_HDR1, 1'b1, 1'b1, 13'd0, 1'b0, 12'd0};
+        e.words.push_back(e.busy_header1);
       end else begin
         read_blocks(e, cmd.first, cmd.win_len, cmd.release_xing, blocks, nodata, dbe, sbe, trunc, ovf);
         e.words.push_back({WT_HDR1, 1'b0, bcid_na, nodata, dbe, sbe, trunc, ovf, 6'd0,

@@ -99,8 +99,7 @@ class ctc_env;
   bit [BINS-1:0]    zero_vec[];
   bit               keep_events;
   word_list_t       seen_events[$];
-  bit               loose_busy;
-  int               loose_checked;
+  bit               trailer_open;
   int               hist_words_checked;
   int               open_events_checked;
   int               open_blocks_checked;
@@ -207,6 +206,7 @@ class ctc_env;
       words.delete();
       busy_hist.delete();
       prev_event_busy = 0;
+      trailer_open = 0;
       last_trailer_cycle = -1000;
       released_from_reset = 0;
       resets_done++;
@@ -477,6 +477,14 @@ class ctc_env;
       if (decide_phase == 8) model.decide_slots(decide_xing, n);
       decide_xing  = x;
       decide_phase = p;
+
+      // Trailer offers, then the reads, record takes and queue entries
+      if (vif.data_valid === 1'b1 && vif.data_last === 1'b1 && !trailer_open) begin
+        model.trailer_offered(n);
+        trailer_open = 1;
+      end
+      if (vif.data_valid === 1'b1 && vif.data_ready === 1'b1 && vif.data_last === 1'b1) trailer_open = 0;
+      model.intake_cycle(n, x, p);
     end else begin
       decide_phase = -1;
     end
@@ -575,35 +583,24 @@ class ctc_env;
       return;
     end
     e = model.event_queue.pop_front();
+    if (e.enqueue_cycle < 0 || n < e.enqueue_cycle + PACKER_TAKE + 1)
+      fail($sformatf("%s %06h ends in cycle %0d, before it can leave the queue (enqueue cycle %0d)",
+                     e.frame ? "frame" : "event", e.l1id, n, e.enqueue_cycle));
     if (!e.busy) model.trailer_transferred(n, e.frame);
     if (keep_events) seen_events.push_back(words);
-    if (loose_busy && e.busy) begin
-      check_busy_form(e);
-      return;
-    end
     if (e.open_pos.size() > 0) begin
       check_open_event(e);
       return;
     end
+
+    // A run member follows a busy event of the previous L1ID in the model
+    // too, so the run form is never taken on the model's word alone
+    run_form = (e.run_form == 1);
+    if (run_form && !(prev_event_busy && e.l1id == (prev_event_l1id + 1) % L1ID_MOD))
+      fail($sformatf("model puts L1ID %06h in a run after %s %06h", e.l1id,
+                     prev_event_busy ? "busy event" : "event", prev_event_l1id));
     ok = (words.size() == e.words.size());
-    run_form = 0;
-    if (ok) begin
-      foreach (words[i]) begin
-        // A busy event inside a run carries no BCID, where the queue rules
-        // put it in a run
-        if (i == 1 && e.busy && e.run_form != 0 && prev_event_busy && words[i] == e.run_header1 &&
-            e.l1id == (prev_event_l1id + 1) % L1ID_MOD) begin
-          run_form = 1;
-          continue;
-        end
-        if (i == 1 && e.run_form == 1) begin
-          ok = 0;
-          continue;
-        end
-        if (words[i] == e.words[i]) continue;
-        ok = 0;
-      end
-    end
+    if (ok) foreach (words[i]) if (words[i] != e.words[i]) ok = 0;
     if (!ok) begin
       string seen;
       seen = "";
@@ -636,21 +633,6 @@ class ctc_env;
     end
     prev_event_busy = 0;
     stream_cov.sample_frame(e);
-  endfunction
-
-  // Form of a busy event whose L1ID the stall rules leave open
-  function void check_busy_form(ctc_event e);
-    bit ok;
-    ok = words.size() == 3 && words[0][31:24] == 8'hA0 && words[1][31:27] == 5'b10111 &&
-         words[1][24:12] == 0 && words[2][31:28] == WT_TRAILER && words[2][27:16] == words[0][11:0] &&
-         words[2][15:0] == 3;
-    if (!ok) fail($sformatf("busy event form: %08h %08h %08h (%0d words)", words[0],
-                            (words.size() > 1) ? words[1] : 0, words[words.size() - 1], words.size()));
-    events_checked++;
-    busy_events_seen++;
-    loose_checked++;
-    prev_event_busy = 1;
-    prev_event_l1id = words[0][23:0];
   endfunction
 
   // -------------------------------------------------------------------------
@@ -1343,12 +1325,11 @@ class ctc_env;
              prims_checked, reads_checked);
     $display("SUMMARY %s test pulses=%0d ignored=%0d nonzero sample words=%0d open words=%0d", test_name,
              model.tp_fired, model.tp_ignored_cnt, tp_words_checked, tp_open_words);
-    if (model.demoted > 0 || model.run_lost)
-      $display("SUMMARY %s L1As turned busy at the last two descriptor entries=%0d run members=%0d RUN_LOST=%0d",
-               test_name, model.demoted, model.run_members, model.run_lost);
-    $display("SUMMARY %s swaps=%0d histogram words=%0d fine increments=%0d three-bunch updates=%0d loose busy=%0d strobe errors=%0d",
+    $display("SUMMARY %s most descriptor entries in use=%0d L1As turned busy at the last two=%0d run members=%0d RUN_LOST=%0d",
+             test_name, model.most_entries, model.demoted, model.run_members, model.run_lost);
+    $display("SUMMARY %s swaps=%0d histogram words=%0d fine increments=%0d three-bunch updates=%0d strobe errors=%0d",
              test_name, model.scan.swaps, hist_words_checked, model.scan.fine_total, model.scan.l1a_total,
-             loose_checked, model.strobe_err_cnt);
+             model.strobe_err_cnt);
     $display("SUMMARY %s hits pushed=%0d merged=%0d dropped=%0d tracks=%0d noise=%0d l1a=%0d frames=%0d sbe=%0d dbe=%0d resets=%0d",
              test_name, model.hits_pushed, model.hits_merged, model.hits_dropped, hits.tracks,
              hits.noise_pulses, l1a_sent, frames_sent, sbe_injected, dbe_injected, resets_done);

@@ -1119,7 +1119,6 @@ class ctc_tests extends ctc_env;
       extra_bits[FC_L1A] = 1;
       wait_crossings(2);
     end
-    loose_busy = 1;
     // Each ECR makes the next busy L1A open a run; the 17th has no entry
     for (int i = 0; i < 24; i++) begin
       extra_bits[FC_ECR] = 1;
@@ -1136,7 +1135,7 @@ class ctc_tests extends ctc_env;
       if (data[0][0] !== 1'b1) fail($sformatf("RUN_LOST not set after the stall: READOUT_STATUS %04h", data[0]));
       else reads_checked++;
     end
-    model.run_lost = 1;
+    if (!model.run_lost) fail("RUN_LOST not predicted by the model after the stall");
     ready_mode = READY_ALTERNATE;
     drain();
     final_reads();
@@ -2191,10 +2190,7 @@ class ctc_tests extends ctc_env;
     return model.event_queue.size() + model.released.size() + model.cmd_queue[CMD_L1A].size();
   endfunction
 
-  // L1As every spacing crossings until count are sent; a stretch stops
-  // early when 100 events are queued, short of the last two descriptor
-  // entries, where the model leaves the outcome open while the serializer
-  // runs
+  // L1As every spacing crossings until count are sent
   task automatic dense_stretch(int spacing, int count, string what);
     int start;
     longint first;
@@ -2203,7 +2199,7 @@ class ctc_tests extends ctc_env;
     l1a_min_spacing = spacing;
     l1a_mean = spacing;
     l1a_enable = 1;
-    while (l1a_sent - start < count && events_queued() < 100) wait_crossings(1);
+    while (l1a_sent - start < count) wait_crossings(1);
     l1a_enable = 0;
     $display("STRETCH %s: %0d L1As every %0d crossings over %0d crossings, %0d queued", what,
              l1a_sent - start, spacing, (clock.cycle - first) / 10, events_queued());

@@ -46,13 +46,17 @@ module tb_model;
     repeat (n) crossing();
   endtask
 
-  // One crossing with the stream decision at phase 2 and the L1A one at 9
+  // One crossing with the stream decision at phase 2, the L1A one at 9,
+  // and the record intake in every cycle
   task automatic decided_crossing(bit valid = 0, bit [15:0] f = 16'h0);
     longint start;
     start = cycle;
     crossing(valid, f);
-    model.decide_streams(model.xing, start + 2);
-    model.decide_slots(model.xing, start + 9);
+    for (int p = 0; p < PHASES; p++) begin
+      if (p == 2) model.decide_streams(model.xing, start + 2);
+      if (p == 9) model.decide_slots(model.xing, start + 9);
+      model.intake_cycle(start + p, model.xing, p);
+    end
   endtask
 
   task automatic decided_idle(int n);
@@ -66,6 +70,7 @@ module tb_model;
       ctc_event sent;
       sent = model.event_queue.pop_front();
       model.header_transferred(cycle - 2);
+      model.trailer_offered(cycle - 1);
       if (!sent.busy) model.trailer_transferred(cycle - 1, sent.frame);
     end
   endtask
@@ -314,47 +319,79 @@ module tb_model;
 
     // -----------------------------------------------------------------------
     // Descriptor entries: 16 slotted L1As, 104 busy ones past the 112 single
-    // entries, then 15 runs opened after ECRs, so all 128 are in use
+    // entries, then 15 runs opened after ECRs, so all 128 are in use. The
+    // first event's entry is taken two cycles after its enqueue cycle, and
+    // no trailer is offered, so L1A i finds i-1 entries in use.
     // -----------------------------------------------------------------------
     model.reset();
     model.event_queue.delete();
     cycle += 1000;
     idle(2);
-    repeat (120) decided_crossing(1, cmd_frame(1, 0, 0));
-    check("busy L1As of the fill", model.busy_event_cnt, 104);
-    check("either form near 112 entries", model.event_queue[$].run_form, 2);
-    check("single form below 110 entries", model.event_queue[100].run_form, 0);
-    repeat (15) begin
+    begin
+      longint start;
+      repeat (120) decided_crossing(1, cmd_frame(1, 0, 0));
+      start = cycle - PHASES;
+      decided_idle(1);
+      check("busy L1As of the fill", model.busy_event_cnt, 104);
+      check("enqueue cycle at the default window", model.event_queue[$].enqueue_cycle, start + 13);
+      check("entries in use for the first event", model.event_queue[0].entries_in_use, 0);
+      check("entries in use for L1A 112", model.event_queue[112].entries_in_use, 111);
+      check("single busy entry at 111 entries", model.event_queue[112].run_form, 0);
+      check("run opened at 112 entries", model.event_queue[113].entries_in_use, 112);
+      check("first of the run with its BCID", model.event_queue[113].run_form, 0);
+      check("second of the run", model.event_queue[114].run_form, 1);
+      check("second of the run without BCID", model.event_queue[114].words[1], 32'hBC00_0000);
+      check("last of the fill in the run", model.event_queue[$].run_form, 1);
+      check("entries after the fill", model.entries.size(), 113);
+      repeat (15) begin
+        decided_crossing(1, cmd_frame(0, 0, 1));
+        decided_crossing(1, cmd_frame(1, 0, 0));
+      end
+      decided_idle(1);
+      check("run opened after an ECR", model.event_queue[$].run_form, 0);
+      check("all entries in use", model.entries.size(), 128);
+      check("nothing demoted with every slot held", model.demoted, 0);
+
+      // Event 0's trailer lets the packer take event 1's entry: a slot is
+      // free at 127 entries, so the next two L1As join the tail run and
+      // one after an ECR opens a run
+      send_events(1);
+      decided_idle(1);
+      decided_crossing(1, cmd_frame(1, 0, 0));
+      decided_idle(1);
+      check("demoted at 127 entries", model.demoted, 1);
+      check("demoted L1A found 127 entries", model.event_queue[$].entries_in_use, 127);
+      check("demoted L1A busy", model.event_queue[$].busy, 1);
+      check("demoted L1A in the run", model.event_queue[$].run_form, 1);
+      check("demoted L1A size", model.event_queue[$].words.size(), 3);
+      check("demoted L1A counted", model.busy_event_cnt, 120);
+      decided_crossing(1, cmd_frame(1, 0, 0));
       decided_crossing(1, cmd_frame(0, 0, 1));
       decided_crossing(1, cmd_frame(1, 0, 0));
+      decided_idle(1);
+      check("demoted after an ECR", model.demoted, 3);
+      check("run opened in the last entry", model.event_queue[$].run_form, 0);
+      check("slot given back", model.slots_used, 15);
+      check("no RUN_LOST", model.run_lost, 0);
+
+      // Two more leave: an L1A at 126 entries keeps its slot, and the next
+      // one at 127 is demoted and opens a run behind the single entry
+      send_events(2);
+      decided_idle(1);
+      decided_crossing(1, cmd_frame(1, 0, 0));
+      decided_idle(1);
+      check("slotted at 126 entries", model.event_queue[$].busy, 0);
+      check("slotted L1A found 126 entries", model.event_queue[$].entries_in_use, 126);
+      check("still three demoted", model.demoted, 3);
+      decided_crossing(1, cmd_frame(1, 0, 0));
+      decided_idle(1);
+      check("demoted behind a single entry", model.demoted, 4);
+      check("run opened behind a single entry", model.event_queue[$].run_form, 0);
+      check("entries full again", model.entries.size(), 128);
     end
-    check("runs opened after ECRs", model.event_queue[$].run_form, 2);
-    check("nothing demoted with every slot held", model.demoted, 0);
 
-    // One event leaves: the next two L1As find a free slot at 126 or 127
-    // entries and join the tail run, and one after an ECR opens a run
-    send_events(1);
-    decided_idle(1);
-    decided_crossing(1, cmd_frame(1, 0, 0));
-    check("demoted at the last two entries", model.demoted, 1);
-    check("demoted L1A busy", model.event_queue[$].busy, 1);
-    check("demoted L1A in the run", model.event_queue[$].run_form, 1);
-    check("demoted L1A counted", model.busy_event_cnt, 120);
-    decided_crossing(1, cmd_frame(1, 0, 0));
-    decided_crossing(1, cmd_frame(0, 0, 1));
-    decided_crossing(1, cmd_frame(1, 0, 0));
-    check("demoted after an ECR", model.demoted, 3);
-    check("slot given back", model.slots_used, 15);
-    check("no RUN_LOST", model.run_lost, 0);
-
-    // Four more leave, and an L1A below the last two entries keeps its slot
-    send_events(4);
-    decided_idle(1);
-    decided_crossing(1, cmd_frame(1, 0, 0));
-    check("slotted below the last two entries", model.event_queue[$].busy, 0);
-    check("still three demoted", model.demoted, 3);
-
-    // The 16th run after an ECR finds no entry, which sets RUN_LOST
+    // The 16th run after an ECR finds no entry: the L1A joins the tail run
+    // with the run's next L1ID, 1, and sets RUN_LOST
     model.reset();
     model.event_queue.delete();
     cycle += 1000;
@@ -364,10 +401,15 @@ module tb_model;
       decided_crossing(1, cmd_frame(0, 0, 1));
       decided_crossing(1, cmd_frame(1, 0, 0));
     end
+    decided_idle(1);
     check("all entries without RUN_LOST", model.run_lost, 0);
     decided_crossing(1, cmd_frame(0, 0, 1));
     decided_crossing(1, cmd_frame(1, 0, 0));
+    decided_idle(1);
     check("RUN_LOST with no entry left", model.run_lost, 1);
+    check("lost L1A header 0", model.event_queue[$].words[0], 32'hA000_0001);
+    check("lost L1A header 1", model.event_queue[$].words[1], 32'hBC00_0000);
+    check("lost L1A trailer", model.event_queue[$].words[2], 32'hE001_0003);
     check("no open outcome", model.warnings.size(), 0);
 
     // -----------------------------------------------------------------------
