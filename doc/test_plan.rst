@@ -21,7 +21,8 @@ simulator on fixed seeds.
 The model (``dv/model/ctc_model_pkg.sv``) is one package with one class
 hierarchy, used by every top-level test. It is stepped once per crossing of
 the input stream with the 40 bins of every channel and the frame sampled in
-phase 0, so it sees exactly the stimulus the block sees. From these it
+phase 0, so it sees exactly the stimulus the block sees. Its record intake
+is stepped in every cycle with the block's crossing and phase. From these it
 computes the following:
 
 * the frame check, addressed-write assembly, command stamping and in-order
@@ -33,6 +34,14 @@ computes the following:
 * the window of every L1A, the no-data records, zero suppression and every
   event word, with the slot decision at (r, 9) made from the trailer
   transfers that the monitor has seen;
+* the matcher's level-1 reads of every request in every cycle, refused in
+  the buffer's write cycles, the window records taken by the derandomizer,
+  and so the enqueue cycle of every request;
+* the descriptor entries judged at each enqueue cycle against the entries in
+  use, which follow from the enqueue cycles and from the first cycle of each
+  trailer that the monitor sees on ``m_data``, and so every demotion, busy
+  single event, busy run and its members, and ``RUN_LOST`` with the L1ID
+  that an L1A joining the run anyway takes from it;
 * the frames of the streaming readout, their stream requests and numbers,
   the stream decisions at (r, 2), lost frames and every frame word
   (section 5);
@@ -71,6 +80,13 @@ model counted and every word of two more channels. No word may exceed the
 model's count, and the counts missing must add up exactly to the change of
 ``HIST_LOST_CNT``, so an increment counted in a wrong bin also fails. From
 then on the model holds the count read.
+
+The model learns of a request released in a crossing that a strobe at a
+wrong phase inserts only at the next regular strobe, so it starts that
+request's reads late. A descriptor judgement at 110 entries or more within
+1,000 cycles of such a request is reported as a stimulus error and fails the
+test, because its enqueue cycle is then not exact. Every other busy event
+is compared word for word, its L1ID and header 1 included.
 
 The model has its own directed self-check (``tb_model``), whose expected
 values were worked out by hand from the specification.
