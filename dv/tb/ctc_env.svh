@@ -593,14 +593,13 @@ class ctc_env;
       return;
     end
 
-    // A run member follows a busy event of the previous L1ID in the model
-    // too, so the run form is never taken on the model's word alone
+    // The model's run member must follow a busy event of the previous L1ID
     run_form = (e.run_form == 1);
     if (run_form && !(prev_event_busy && e.l1id == (prev_event_l1id + 1) % L1ID_MOD))
       fail($sformatf("model puts L1ID %06h in a run after %s %06h", e.l1id,
                      prev_event_busy ? "busy event" : "event", prev_event_l1id));
     ok = (words.size() == e.words.size());
-    if (ok) foreach (words[i]) if (words[i] != e.words[i]) ok = 0;
+    if (ok) foreach (words[i]) if (words[i] !== e.words[i]) ok = 0;
     if (!ok) begin
       string seen;
       seen = "";
