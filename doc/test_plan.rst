@@ -1290,24 +1290,17 @@ in the following table.
    =====  =========================================================================
    Label  Issue
    =====  =========================================================================
-   KI-15  The model follows the descriptor entries under two views of the packer's
-          progress, a late one that frees an entry two cycles after the header 0
-          of its last request and an early one with at most one descriptor read
-          ahead. Where the views disagree on a demotion or on ``RUN_LOST`` the
-          outcome is reported as open and the test fails, so l1a_dense pauses its
-          L1As before 100 events are queued (``make test T=l1a_dense``). The
-          specification does not say whether the last-two-entries rule is judged
-          at the slot decision, as the model does, or when the descriptor enters
-          the queue, nor how many descriptors the packer may read ahead.
    KI-16  stream_lost_limit stops its L1As before the serializer frees any slot,
           because an L1A that finds a free slot near the last descriptor entries
           would be open in the model (KI-15).
-   KI-17  With the random stimulus of reset_traffic_seed2 shifted (by model
-          objects that drew from the test's random state), the matcher's checker
-          failed ``a_response_on_time`` (a level-1 buffer answer not 3 cycles
-          after its read) near cycle 10,690 under reset. The cause was not found.
-          The stimulus of the listed test passes (``make test
-          T=reset_traffic_seed2``).
+   KI-52  The record-timing check of the top-level testbench takes the level-1
+          buffer's write cycles from its ready signal, so the position of the
+          write cycle (specification, section 8.1) is not checked there.
+   KI-53  The model learns of a request released in a crossing that a wrong-phase
+          strobe inserts only at the next regular strobe, so its enqueue cycle is
+          approximate, and a descriptor judgement at 110 or more entries within
+          1,000 cycles of it fails the test. No listed test stalls the readout
+          near such a strobe.
    KI-18  The drift tracker's void window covers an entry made open by an
           irregular strobe and one dead time after it (specification, section
           16.2). A chain of noise hits, each within the dead time of the last,
