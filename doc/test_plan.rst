@@ -247,9 +247,10 @@ fixed seed of the following table.
    derand_last_two             4       ``m_data_ready`` held low while 16 slotted and 104 busy
                                        L1As and 15 ECRs, each followed by an L1A, fill all 128
                                        descriptor entries, then single events let out. Two L1As
-                                       with a free slot join the tail run, one after an ECR
-                                       opens a run, one below the last two entries keeps its
-                                       slot, ``BUSY_EVENT_CNT`` read after each step
+                                       with a free slot are demoted at 127 entries in use and
+                                       join the tail run, one after an ECR is demoted at 127 and
+                                       opens a run in the last entry, one at 124 keeps its slot,
+                                       ``BUSY_EVENT_CNT`` read after each step
    run_lost                    4       130 L1As with ``m_data_ready`` low, then 24 ECRs each
                                        followed by two L1As, ``RUN_LOST`` and its clear
    write_race                  4       I2C writes completing one cycle before, in and one cycle
@@ -493,7 +494,8 @@ each of their features are given in the following table.
    Missing and early strobes                      strobe_error, strobe_l1a
    Windows over a strobe at a wrong phase         strobe_l1a
    L1As in every crossing, matcher queue          l1a_dense
-   Last two descriptor entries, busy runs         derand_last_two
+   Demotion at 127 or 128 entries, busy runs      derand_last_two,
+                                                  stream_lost_limit
    ``L1_STALE_CNT``                               every test (final reads),
                                                   ready_held
    ``RUN_LOST`` and its clear                     run_lost
@@ -683,9 +685,13 @@ counters read in a quiet state.
                                 with streaming off while a LOST flag waits, which the
                                 first frame after it must still carry
    stream_lost_limit    4       ``STREAM_SLOTS`` 16, L1As every second crossing with
-                                ready held low until 200 requests wait and busy runs
-                                form, then three times four events taken, so frames are
-                                lost at the 112-request limit with slots free
+                                ready held low until 200 requests wait and a busy run
+                                forms, then 8 ECRs that each open a run. Events are then
+                                let out one at a time while L1As go on at random gaps,
+                                so each freed slot takes an L1A that enters as a single
+                                event or is demoted at 127 or 128 entries in use, and
+                                frames are lost at the 112-request limit with slots
+                                free. All 128 entries and a demotion must be reached.
    stream_word_rate     16      Word-rate check over 6,000 crossings of streaming and
                                 1 MHz L1As, ready always high
    stream_target_full   16      Target, serializer at one word per cycle (section 5.5)
@@ -789,8 +795,8 @@ following table.
                        double-error blocks at positions 0 to 3: 13, 9, 9 and 9
    stream_lost_slots   2,417 frames lost (2,132 at the cap, 285 with no slot free),
                        670 frames carrying LOST, 74 busy events at 16 frame slots
-   stream_lost_limit   387 frames lost at the 112-request limit, 185 busy events, 87
-                       of them in runs
+   stream_lost_limit   71 frames lost at the 112-request limit, 268 busy events, 18
+                       L1As demoted, 151 run members, 128 entries in use at most
    stream_word_rate    2,509 frames and 256 events, 73,165 cycles with a word due, no
                        drop
    stream_strobe       Four missing and four wrong-phase strobes, frames holding

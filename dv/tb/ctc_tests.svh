@@ -1165,6 +1165,12 @@ class ctc_tests extends ctc_env;
   endtask
 
   function void expect_demoted(int count, string what);
+    ctc_event last;
+    if (model.event_queue.size() > 0) begin
+      last = model.event_queue[$];
+      $display("DEMOTION %s: L1ID %06h entered at %0d entries in use, %0d demoted so far", what, last.l1id,
+               last.entries_in_use, model.demoted);
+    end
     if (model.demoted != count)
       fail($sformatf("%s: %0d L1As demoted by the model, %0d expected", what, model.demoted, count));
   endfunction
@@ -1179,9 +1185,8 @@ class ctc_tests extends ctc_env;
     hits.noise_ppm = 20000;
     ready_mode = READY_STALL;
 
-    // Every slot held, then a pause so that the packer has taken what it
-    // takes while the serializer is stopped. The entries then fill the same
-    // way whatever the packer holds: 112 single events and one run.
+    // Every slot held, then a pause so that the packer has taken the first
+    // descriptor. The entries then fill with 112 single events and one run.
     for (int i = 0; i < 16; i++) send_l1a(2);
     wait_crossings(200);
     for (int i = 0; i < 104; i++) send_l1a(2);
@@ -1197,13 +1202,12 @@ class ctc_tests extends ctc_env;
     i2c_check(A_BUSY_EVENT_CNT, 1);
     busy_before = model.busy_event_cnt;
 
-    // One event leaves, so a slot is free while 127 entries are in use, or
-    // 126 when the packer has read the next descriptor ahead. The next L1A
-    // is busy, gives its slot back and joins the tail run, and so does the
-    // one after it.
+    // One event leaves, which frees a slot and leaves 127 entries in use.
+    // The next L1A takes the slot, is demoted when it enters and joins the
+    // tail run, and the one after it does the same on the slot given back.
     release_one_event();
     send_l1a(40);
-    expect_demoted(1, "L1A with a free slot at the last two entries");
+    expect_demoted(1, "L1A with a free slot at 127 entries");
     if (model.busy_event_cnt != busy_before + 1) fail("demoted L1A not counted by the model");
     i2c_check(A_BUSY_EVENT_CNT, 1);
     send_l1a(40);
@@ -1217,17 +1221,16 @@ class ctc_tests extends ctc_env;
     expect_demoted(3, "L1A after an ECR");
     i2c_check(A_BUSY_EVENT_CNT, 1);
 
-    // Four more events leave, and an L1A below the last two entries keeps
-    // its slot
+    // Four more events leave, and an L1A at 124 entries keeps its slot
     repeat (4) release_one_event();
     send_l1a(40);
-    expect_demoted(3, "L1A below the last two entries");
+    expect_demoted(3, "L1A below 127 entries");
 
     // Release, every event compared in L1ID order
     ready_mode = READY_ALTERNATE;
     drain();
     final_reads();
-    $display("LAST_TWO demoted=%0d busy=%0d run form=%0d events=%0d", model.demoted, busy_events_seen,
+    $display("DEMOTION total demoted=%0d busy=%0d run form=%0d events=%0d", model.demoted, busy_events_seen,
              run_events_seen, events_checked);
     if (model.run_members < 2 || run_events_seen < model.run_members)
       fail($sformatf("%0d events in the run form, %0d required by the model", run_events_seen, model.run_members));
@@ -2710,11 +2713,12 @@ class ctc_tests extends ctc_env;
   // -------------------------------------------------------------------------
   // Lost frames at the limit of 112 waiting requests with a slot free
   // -------------------------------------------------------------------------
-  // The serializer stalls until busy runs build, then takes a few events and
-  // stalls again. L1As stop before that, so no L1A meets a free slot near
-  // the last descriptor entries.
+  // The serializer stalls until a busy run builds, then lets out one event
+  // at a time while L1As go on. An L1A on the freed slot enters as a single
+  // event and the busy L1A after it opens a run, so the entries in use climb
+  // by one a round until L1As with a free slot are demoted.
   task automatic test_stream_lost_limit();
-    int taken;
+    int taken, rounds, demoting_rounds;
     max_cycles = 1_500_000;
     hits.noise_ppm = 20000;
     fc_write(A_L1_LATENCY, 16'd30);
@@ -2723,29 +2727,47 @@ class ctc_tests extends ctc_env;
     l1a_enable = 1;
     l1a_mean = 2;
     wait_crossings(200);
+
+    // Stall until the busy run is long. Each ECR then makes the next busy
+    // L1A open a run, which brings the entries in use close to 128.
     ready_mode = READY_STALL;
     while (model.requests_waiting() < 200) wait_crossings(1);
-    l1a_enable = 0;
-    wait_crossings(20);
-    check_stream_counters();
-    for (int round = 0; round < 3; round++) begin
+    repeat (8) begin
+      extra_bits[FC_ECR] = 1;
+      wait_crossings(12);
+    end
+
+    // One event or frame a round. L1As come at random gaps from here, so a
+    // stream decision often meets the freed slot before an L1A takes it.
+    l1a_mean = 8;
+    demoting_rounds = 0;
+    for (rounds = 0; rounds < 40 && demoting_rounds < 8; rounds++) begin
       taken = events_checked + frames_checked;
       ready_mode = READY_ALWAYS;
-      while (events_checked + frames_checked < taken + 4) @(posedge vif.clk);
+      while (events_checked + frames_checked == taken) @(posedge vif.clk);
       ready_mode = READY_STALL;
-      wait_crossings(60);
-      $display("STALL round %0d: %0d requests waiting, %0d free slots, %0d frames lost at the limit", round,
-               model.requests_waiting(), model.free_slots(clock.cycle), model.lost_at_limit);
+      wait_crossings(24);
+      if (model.demoted > 0) demoting_rounds++;
+      $display("STALL round %0d: %0d requests waiting, %0d entries at the last enqueue, %0d free slots, %0d demoted, %0d frames lost at the limit",
+               rounds, model.requests_waiting(), model.entries.size(), model.free_slots(clock.cycle),
+               model.demoted, model.lost_at_limit);
     end
-    check_stream_counters();
+
+    // Release with streaming on until a frame carries LOST
+    l1a_enable = 0;
     ready_mode = READY_ALWAYS;
+    for (int i = 0; i < 2000 && lost_flags_seen == 0; i++) wait_crossings(1);
+    check_stream_counters();
     drain();
     final_reads();
-    $display("FEATURE stream limit: %0d frames lost at the limit, %0d at the cap, %0d with no slot, %0d busy events, %0d in runs",
-             model.lost_at_limit, model.lost_at_cap, model.lost_at_full, busy_events_seen, run_events_seen);
+    $display("FEATURE stream limit: %0d frames lost at the limit, %0d at the cap, %0d with no slot, %0d busy events, %0d demoted, %0d run members, at most %0d entries in use, %0d rounds",
+             model.lost_at_limit, model.lost_at_cap, model.lost_at_full, busy_events_seen, model.demoted,
+             model.run_members, model.most_entries, rounds);
     require(stream_cov.count(ctc_stream_coverage::LOST_LIMIT) > 0, "a frame lost at the waiting-request limit");
     require(run_events_seen > 0, "a busy run");
     require(lost_flags_seen > 0, "a frame with LOST");
+    require(model.demoted > 0, "a demoted L1A");
+    require(model.most_entries == 128, "an enqueue at 128 entries in use");
   endtask
 
   // -------------------------------------------------------------------------
