@@ -772,13 +772,13 @@ dv/tb/tests.list``, two tests at a time, are given in the following table.
    ==================  ===========================================================  =========
    Test                Result                                                       Wall time
    ==================  ===========================================================  =========
-   stream_target_full  21,367 crossings, 5,342 frames and 541 events compared, 0    45 s
+   stream_target_full  21,367 crossings, 5,342 frames and 546 events compared, 0    45 s
                        frames lost, 0 busy events, at most 3 slots held by frames,
-                       no drop of ``m_data_valid`` in 156,917 cycles with a word
+                       no drop of ``m_data_valid`` in 156,554 cycles with a word
                        due
-   stream_target_half  21,367 crossings, 3,379 frames and 523 events compared,      50 s
-                       1,963 frames lost (all at the frame-slot cap) and counted,
-                       1,677 frames carrying LOST, 0 busy events, at most 8 slots
+   stream_target_half  21,367 crossings, 3,361 frames and 519 events compared,      50 s
+                       1,981 frames lost (all at the frame-slot cap) and counted,
+                       1,682 frames carrying LOST, 0 busy events, at most 8 slots
                        held by frames
    ==================  ===========================================================  =========
 
@@ -1296,17 +1296,6 @@ in the following table.
    =====  =========================================================================
    Label  Issue
    =====  =========================================================================
-   KI-16  stream_lost_limit stops its L1As before the serializer frees any slot,
-          because an L1A that finds a free slot near the last descriptor entries
-          would be open in the model (KI-15).
-   KI-52  The record-timing check of the top-level testbench takes the level-1
-          buffer's write cycles from its ready signal, so the position of the
-          write cycle (specification, section 8.1) is not checked there.
-   KI-53  The model learns of a request released in a crossing that a wrong-phase
-          strobe inserts only at the next regular strobe, so its enqueue cycle is
-          approximate, and a descriptor judgement at 110 or more entries within
-          1,000 cycles of it fails the test. No listed test stalls the readout
-          near such a strobe.
    KI-18  The drift tracker's void window covers an entry made open by an
           irregular strobe and one dead time after it (specification, section
           16.2). A chain of noise hits, each within the dead time of the last,

@@ -1278,8 +1278,8 @@ package ctc_model_pkg;
     longint       last_enqueue;
 
     // Descriptor entries in use or not yet known to be taken, the first
-    // trailer offer of every event since reset, and L1As the last-two-entries
-    // rule turned busy
+    // trailer offer of every event since reset, and L1As demoted at the
+    // last free entry
     ctc_descriptor     entries[$];
     longint       events_entered;
     longint       trailers_offered;
@@ -2686,7 +2686,7 @@ package ctc_model_pkg;
         warnings.push_back($sformatf("%s %06h enters at %0d entries while a late request near a wrong-phase strobe leaves its enqueue cycle approximate",
                                      e.frame ? "frame" : "L1ID", e.l1id, used));
 
-      // Frames and slotted L1As below the last two entries
+      // Frames, and slotted L1As that leave a free entry
       if (e.frame || (!e.busy && used < DESC_ENTRIES - 1)) begin
         if (e.frame && used >= DESC_SINGLE)
           warnings.push_back($sformatf("frame %06h enters at %0d entries in use", e.l1id, used));

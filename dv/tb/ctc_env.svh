@@ -1324,7 +1324,7 @@ class ctc_env;
              prims_checked, reads_checked);
     $display("SUMMARY %s test pulses=%0d ignored=%0d nonzero sample words=%0d open words=%0d", test_name,
              model.tp_fired, model.tp_ignored_cnt, tp_words_checked, tp_open_words);
-    $display("SUMMARY %s most descriptor entries in use=%0d L1As turned busy at the last two=%0d run members=%0d RUN_LOST=%0d",
+    $display("SUMMARY %s most descriptor entries in use=%0d L1As demoted=%0d run members=%0d RUN_LOST=%0d",
              test_name, model.most_entries, model.demoted, model.run_members, model.run_lost);
     $display("SUMMARY %s swaps=%0d histogram words=%0d fine increments=%0d three-bunch updates=%0d strobe errors=%0d",
              test_name, model.scan.swaps, hist_words_checked, model.scan.fine_total, model.scan.l1a_total,

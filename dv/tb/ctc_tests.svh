@@ -1145,7 +1145,7 @@ class ctc_tests extends ctc_env;
   endtask
 
   // -------------------------------------------------------------------------
-  // Last two descriptor entries: L1As with a free slot turned busy
+  // Demotion at the last free entry: L1As with a free slot turned busy
   // -------------------------------------------------------------------------
   task automatic send_l1a(int spacing);
     extra_bits[FC_L1A] = 1;
