@@ -43,11 +43,24 @@ package ctc_gls_pkg;
       model.cfg.scrub_cnt++;
     endtask
 
+    // After three fixed flips, every copy bit is flipped once in a random
+    // order, each in a copy drawn at random, which makes 896 flips at four
+    // boards. +FLIPS=N stops after the first N bits of that order. The run
+    // closes by reading the voted value of every static register, and then
+    // the final reads.
     task automatic test_cfg_copy_upset();
-      max_cycles = 400_000;
+      int flips;
+      int order[$];
+      int requested;
+      max_cycles = 800_000;
       if (copy_width != map_width)
         fail($sformatf("the netlist's copies hold %0d bits, the register map %0d", copy_width, map_width));
-      $display("RUN random flips drawn from bits 0 to %0d of a copy", copy_width - 1);
+      if (!$value$plusargs("FLIPS=%d", flips)) flips = copy_width;
+      if (flips < 1 || flips > copy_width) begin
+        fail($sformatf("+FLIPS=%0d is outside 1 to %0d", flips, copy_width));
+        flips = copy_width;
+      end
+      $display("RUN %0d random flips drawn from bits 0 to %0d of a copy", flips, copy_width - 1);
       if (!this.randomize()) fail("knob randomization failed");
       hits.enable = 0;
       calibrate(k0);
@@ -58,6 +71,7 @@ package ctc_gls_pkg;
       hits.noise_ppm = 20000;
       hits.track_ppm = 30000;
       l1a_enable     = 1;
+      requested      = 0;
 
       // Bits of PHASE, DEAD_TIME and L1_LATENCY, one in each copy
       wait_crossings(40);
@@ -66,22 +80,27 @@ package ctc_gls_pkg;
       copy_flip(2, 7);
       wait_crossings(40);
       copy_flip(3, 30);
+      requested += 3;
       wait_crossings(20);
       i2c_check(A_SCRUB_CNT, 1);
       i2c_check(A_ACTIVE | A_PHASE, 7);
 
-      // Then random bits of random copies
-      for (int i = 0; i < 6; i++) begin
-        wait_crossings($urandom_range(20, 60));
-        copy_flip($urandom_range(1, 3), $urandom_range(0, copy_width - 1));
+      // Then each bit once in a random copy
+      for (int i = 0; i < copy_width; i++) order.push_back(i);
+      order.shuffle();
+      for (int i = 0; i < flips; i++) begin
+        wait_crossings($urandom_range(10, 30));
+        copy_flip($urandom_range(1, 3), order[i]);
+        requested++;
+        if (i % 100 == 99) i2c_check(A_SCRUB_CNT, 1);
       end
       wait_crossings(20);
-      i2c_check(A_SCRUB_CNT, 1);
+      $display("RUN %0d copy flips requested", requested);
 
-      // Voted globals and test-pulse delays. The channel registers are left
-      // out because their 64 words take some 120,000 cycles on the netlist.
+      // Voted value of every static register
       i2c_check(A_ACTIVE | A_PHASE, A_DRIFT_CAPTURE - A_PHASE + 1);
       i2c_check(A_ACTIVE | A_TP_DELAY, n_boards);
+      i2c_check(A_ACTIVE | A_CH_CFG, 16 * n_boards);
       drain();
       final_reads();
     endtask

@@ -5,8 +5,9 @@
 """Write the summary of the gate-level runs and decide.
 
 A run passes only if the simulator ended with 0, its log holds the line
-TEST PASSED for its test and no TEST FAILED line. A missing or unreadable
-outcome fails the run. A run named in the known-issue file still fails, and
+TEST PASSED for its test and no TEST FAILED line. A run that flips copy
+bits must also show as many flips landed and repaired as it requested. A
+missing or unreadable outcome fails the run. A run named in the known-issue file still fails, and
 its reason is printed beside it.
 """
 
@@ -17,6 +18,7 @@ import re
 import sys
 
 ERROR_LINE = re.compile(r"^ERROR:\s*(?:\S+:\d+:\s*)?(.*)$")
+REQUESTED_LINE = re.compile(r"^RUN (\d+) copy flips requested$")
 SHOWN_LINES = ("START ", "RESET ", "RUN ", "SUMMARY ")
 
 
@@ -71,8 +73,14 @@ def judge(run_dir, test):
             errors[match.group(1)] += 1
     shown = [line for line in lines if line.startswith(SHOWN_LINES)]
     flips = sum(1 for line in lines if line.startswith("FLIP "))
+    requested = [int(match.group(1)) for match in map(REQUESTED_LINE.match, lines) if match]
     if flips:
         shown.append(f"FLIP {flips} copy bits flipped, each seen to flip and to be repaired")
+    if flips and not requested:
+        problems.append("copy flips without a count of those requested")
+    for count in requested:
+        if count != flips:
+            problems.append(f"{count} copy flips requested, {flips} seen to flip and to be repaired")
     return problems, errors, shown, seconds
 
 
