@@ -2,17 +2,19 @@
 # =============================================================================
 # gls_flops.py : testbench views of the netlist's flip-flops
 # =============================================================================
-"""Write the netlist testbenches' includes from a synthesized ctc_top.
+"""Write the netlist testbenches' includes from a ctc_top netlist.
 
 reset_flops.svh gathers the output of every flip-flop that synthesis built
 with a synchronous reset into one vector, with the names beside it.
 copy_flips.svh reads, forces and releases the captured data of each bit of
 the three configuration copies, by copy (1 to 3) and bit. A missing module,
 copy or copy bit stops the script, so a netlist that no longer keeps the
-copies apart cannot pass unseen. The copy width is taken from the netlist,
-and beside it goes the width of the static fields of the register map in
-the specification, at the netlist's board count, for the testbench to
-compare.
+copies apart cannot pass unseen. The copies may be modules of their own, as
+synthesis writes them, or cells of a flat netlist named by the copy's
+instance path, a slash and the register, as the layout writes them. The
+copy width is taken from the netlist, and beside it goes the width of the
+static fields of the register map in the specification, at the netlist's
+board count, for the testbench to compare.
 """
 
 import argparse
@@ -29,8 +31,9 @@ SPEC = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "doc
 SAMPLE_PORT = "i_samples"
 SAMPLE_BITS_PER_BOARD = 4 * 16
 
-# Instance lines: cell or module, instance name, open parenthesis.
-INSTANCE = re.compile(r"^\s+(\S+)\s+(\\\S+|[A-Za-z_][A-Za-z0-9_$]*)\s*\(\s*$")
+# Instance lines: cell or module, instance name, open parenthesis, and in a
+# flat netlist the first connection on the same line.
+INSTANCE = re.compile(r"^\s+([A-Za-z_][A-Za-z0-9_$]*)\s+(\\\S+|[A-Za-z_][A-Za-z0-9_$]*)\s*\(")
 MODULE = re.compile(r"^module\s+(\\\S+|[A-Za-z_][A-Za-z0-9_$]*)\s*\(")
 
 
@@ -98,17 +101,23 @@ def write_reset_flops(path, modules):
 def copy_bits(modules):
     """Hierarchical reference of each copy bit, by copy and bit."""
     instances = {name: cell for cell, name in modules[TOP]}
+    top_flops = flops_of(modules, TOP)
     bits = []
     for copy in COPIES:
-        if copy not in instances or instances[copy] not in modules:
-            sys.exit(f"gls_flops: the copy {copy} is not kept whole in the netlist")
         found = {}
-        for flop in flops_of(modules, instances[copy]):
-            match = COPY_BIT.match(flop)
-            if match:
-                found[int(match.group(1))] = "dut." + ref(copy) + "." + ref(flop)
+        if copy in instances and instances[copy] in modules:
+            for flop in flops_of(modules, instances[copy]):
+                match = COPY_BIT.match(flop)
+                if match:
+                    found[int(match.group(1))] = "dut." + ref(copy) + "." + ref(flop)
+        else:
+            prefix = copy + "/"
+            for flop in top_flops:
+                match = COPY_BIT.match(flop[len(prefix):]) if flop.startswith(prefix) else None
+                if match:
+                    found[int(match.group(1))] = "dut." + ref(flop)
         if not found:
-            sys.exit(f"gls_flops: no copy_reg flip-flop in {copy}")
+            sys.exit(f"gls_flops: the copy {copy} is neither kept whole nor named in the flat netlist")
         width = max(found) + 1
         missing = [index for index in range(width) if index not in found]
         if missing:
