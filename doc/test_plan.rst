@@ -1223,21 +1223,19 @@ the following table.
    KI-51  The four-board top's fast-corner hold slack of 2.5 ps (``make
           pnr-ctc_top``) is the thinnest of the layout table, where the units
           alone have 5.1 to 7.8 ps. It is not negative.
-   KI-2   The gate-level runs (``make gls``) use the synthesized netlist of the
-          four-board top. The runs were made on release 1.2 before the derandomizer's
-          single-port slot store and the frame counter change, and not again
-          after them.
-   KI-3   The gate-level upset run of ``make gls`` did not finish on release 1.2
-          and was stopped before its final register reads. The netlist runs at
-          about 34 cycles a second on a loaded machine, so the run takes two to
-          three hours. Its closing reads cover the voted globals and test-pulse
-          delays but not the 64 channel registers, whose reads would take some
-          120,000 more cycles. Every flip is still checked at the flip-flop, and
-          the copy width is read from the netlist and checked against the register
-          map.
+   KI-2   ``make pnr`` runs the gate-level checks on the netlist of the layout's
+          own synthesis, not on the routed netlist. The routed netlist passes the
+          same runs with ``make gls GLS_NETLIST=`` its ``6_final.v``. The runs
+          check function only, because the cells' timing is not simulated.
+   KI-3   The gate-level upset run takes 2,089 s on the synthesized netlist but
+          4,257 s on the routed one, over the hour it is sized for, because the
+          routed netlist with its hold buffers and clock tree simulates at about
+          130 cycles a second against about 270. About 334,000 of its 559,606
+          cycles are set-up, drain and the register read-back, so fewer flips
+          alone cannot bring it under the hour.
    KI-4   The gate-level reset check of ``make gls`` cannot see register bits that
-          synthesis turned into constants, because no flip-flop of the netlist
-          holds them.
+          synthesis turned into constants (193 bits in the four-board top),
+          because no flip-flop of the netlist holds them.
    KI-5   The full-size design is synthesized and timed by ``make synth`` with
           ideal clocks and fan-out wire loads, but it is not laid out.
    KI-6   Equivalence is proved only for the routed blocks of ``make pnr``, not for

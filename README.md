@@ -176,13 +176,14 @@ router (`make pnr-ctc_top`).
 | ctc_scanmon, 4 boards | 39,165 | 0 | 1032.4 | 34.6 | 1542.2 | 6.9 | proved |
 | ctc_drift | 65,656 | 0 | 1242.5 | 44.4 | 1630.2 | 5.8 | proved |
 
-The gate-level runs of `make pnr` (also `make gls`) on the synthesized
-four-board netlist are given in the following table. They were run on
-release 1.2 before the derandomizer's single-port slot store and the frame
-counter change, and not again after them (KI-2 and KI-3).
+The gate-level runs of `make gls` on the four-board top are given in the
+following table, on the synthesized netlist of the current RTL and on the
+routed netlist of `make pnr-ctc_top` (`make gls GLS_NETLIST=` its
+`6_final.v`). `make pnr` runs them on the netlist of the layout's own
+synthesis. The cells' timing is not simulated.
 
-| Run | Result | Make target |
-|---|---|---|
-| Reset from X: every reset flip-flop known after reset, control outputs known for 600 cycles | pass, 13,590 flip-flops | `make gls` |
-| Top-level smoke test against the reference model | pass, 125,276 cycles | `make gls` |
-| Single-bit upsets in each configuration copy, repaired by the scrub with no effect at the outputs | not finished: bits drawn from all 893 bits of a copy, every flip seen to land and be repaired, the run stopped before its final register reads | `make gls` |
+| Run | Synthesized netlist | Routed netlist | Make target |
+|---|---|---|---|
+| Reset from X: every reset flip-flop known after reset, control outputs known for 600 cycles | pass, 13,672 flip-flops, 2 s | pass, 13,672 flip-flops, 3 s | `make gls` |
+| Top-level smoke test against the reference model | pass, 125,276 cycles, 732 s | pass, 125,276 cycles, 974 s | `make gls` |
+| Single-bit upsets in the configuration copies, each of the 893 bits of a copy flipped once in a random copy plus 3 fixed flips, each seen to land and be repaired by the scrub with no effect at the outputs, then every static register read back (27 global words, 4 `TP_DELAY` and 64 `CH_CFG` words) | pass, 896 flips, 559,606 cycles, 2,089 s | pass, 896 flips, 559,606 cycles, 4,257 s (KI-3) | `make gls` |
