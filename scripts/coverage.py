@@ -95,10 +95,13 @@ def plan(args):
         builds.setdefault(build, settings)
         runs.append((name, build, settings))
 
-    # The list holds the longest runs first, and make starts each build when
-    # the first run that needs it comes up, so the longest builds start first
+    # The list holds the longest runs first, and the builds start in the
+    # order of their first runs. Make walks on through its list while a
+    # target waits for a slot, and comes back to a run whose build is done
+    # only after it has started every build. Each build therefore starts its
+    # own runs, on the shared slots, as soon as it is done.
     lines = ["include tools/tools.mk", "", ".PHONY: all FORCE", "FORCE:", "",
-             "all: " + " ".join(f"{out}/runs/{name}/done" for name, _, _ in runs), "",
+             "all: " + " ".join(f"{out}/builds/{build}/done" for build in builds), "",
              f"{runtime}/done: FORCE",
              f"\t+@echo build runtime && {{ $(call cov_runtime,{runtime}); }} "
              f"> {out}/runtime.log 2>&1 || {{ tail -n 20 {out}/runtime.log; exit 1; }}",
@@ -120,13 +123,16 @@ def plan(args):
         lines += [f"{folder}/done: {runtime}/done", f"\t@rm -f {folder}/rc; echo build {build}",
                   f"\t@test \"$$(cat {folder}/flags 2>/dev/null)\" = \"{flags}\" || "
                   f"rm -rf {folder}/obj; echo \"{flags}\" > {folder}/flags",
-                  f"\t+@{timed(folder, 'build.log', f'$(call cov_build,{call})')}", "\t@touch $@", ""]
+                  f"\t+@{timed(folder, 'build.log', f'$(call cov_build,{call})')}",
+                  f"\t+@$(MAKE) --no-print-directory -f {out}/plan.mk "
+                  + " ".join(f"{out}/runs/{name}/done" for name, used, _ in runs if used == build),
+                  "\t@touch $@", ""]
 
     for name, build, settings in runs:
         folder, obj = f"{out}/runs/{name}", f"{out}/builds/{build}"
         call = f"{obj}/obj,{settings.get('SEED', '1')},{settings.get('PLUSARGS', '')}," \
                f"{folder}/coverage.dat"
-        lines += [f"{folder}/done: {obj}/done", f"\t@rm -rf {folder} && mkdir -p {folder}",
+        lines += [f"{folder}/done: FORCE", f"\t@rm -rf {folder} && mkdir -p {folder}",
                   f"\t@if test \"$$(cat {obj}/rc)\" = 0; then echo run {name}; "
                   f"{timed(folder, 'log', f'$(call cov_run,{call})')}; "
                   f"else echo nobuild > {folder}/rc; fi", "\t@touch $@", ""]
