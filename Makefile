@@ -291,9 +291,12 @@ COV_LIST    ?= dv/coverage.list
 COV_JOBS    ?= $(shell nproc)
 COV_MINIMUM ?= 90
 COV_ONLY    ?=
-# The deskew testbench compiles to one function of some 200,000 lines, which
-# takes half an hour with optimization and half a minute without.
-COV_QUICK   ?= tb_deskew
+# Testbenches compiled without optimization. The deskew testbench compiles
+# to one function of some 200,000 lines, which takes half an hour with
+# optimization and half a minute without. The test-pulse runs take a second
+# or two either way, and its two builds compile in 780 processor seconds with
+# optimization and in 290 without.
+COV_QUICK   ?= tb_deskew tb_tpgen
 # Under a parent make with a job server the builds and runs take its slots
 cov_jobs     = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(COV_JOBS))
 
