@@ -99,7 +99,10 @@ def plan(args):
     # order of their first runs. Make walks on through its list while a
     # target waits for a slot, and comes back to a run whose build is done
     # only after it has started every build. Each build therefore starts its
-    # own runs, on the shared slots, as soon as it is done.
+    # own runs, on the shared slots, as soon as it is done. Every build under
+    # way holds a slot, so the first builds, those of the longest runs, are
+    # compiled before any other starts and then have the slots to themselves.
+    first = list(builds)[:args.first]
     lines = ["include tools/tools.mk", "", ".PHONY: all FORCE", "FORCE:", "",
              "all: " + " ".join(f"{out}/builds/{build}/done" for build in builds), "",
              f"{runtime}/done: FORCE",
@@ -120,13 +123,19 @@ def plan(args):
         call = ",".join([f"{folder}/files.f", settings["TOP_TB"], settings.get("DEFINES", ""),
                          settings.get("PARAMS", ""), f"{folder}/obj", quick,
                          f"{out}/waivers.vlt", runtime])
-        lines += [f"{folder}/done: {runtime}/done", f"\t@rm -f {folder}/rc; echo build {build}",
-                  f"\t@test \"$$(cat {folder}/flags 2>/dev/null)\" = \"{flags}\" || "
-                  f"rm -rf {folder}/obj; echo \"{flags}\" > {folder}/flags",
-                  f"\t+@{timed(folder, 'build.log', f'$(call cov_build,{call})')}",
-                  f"\t+@$(MAKE) --no-print-directory -f {out}/plan.mk "
-                  + " ".join(f"{out}/runs/{name}/done" for name, used, _ in runs if used == build),
-                  "\t@touch $@", ""]
+        compile = [f"\t@rm -f {folder}/rc; echo build {build}",
+                   f"\t@test \"$$(cat {folder}/flags 2>/dev/null)\" = \"{flags}\" || "
+                   f"rm -rf {folder}/obj; echo \"{flags}\" > {folder}/flags",
+                   f"\t+@{timed(folder, 'build.log', f'$(call cov_build,{call})')}"]
+        start = [f"\t+@$(MAKE) --no-print-directory -f {out}/plan.mk "
+                 + " ".join(f"{out}/runs/{name}/done" for name, used, _ in runs if used == build),
+                 "\t@touch $@", ""]
+        if build in first:
+            lines += [f"{folder}/compiled: {runtime}/done"] + compile + ["\t@touch $@", "",
+                      f"{folder}/done: {folder}/compiled"] + start
+        else:
+            lines += [f"{folder}/done: {runtime}/done | "
+                      + " ".join(f"{out}/builds/{name}/compiled" for name in first)] + compile + start
 
     for name, build, settings in runs:
         folder, obj = f"{out}/runs/{name}", f"{out}/builds/{build}"
@@ -290,6 +299,7 @@ def main():
     parser.add_argument("--out", default="build/cov")
     parser.add_argument("--minimum", type=float, default=90.0, help="percent of each")
     parser.add_argument("--quick", default="", help="testbenches compiled without optimization")
+    parser.add_argument("--first", type=int, default=2, help="builds compiled before the others")
     parser.add_argument("--only", default="", help="tests run instead of the list, not judged")
     args = parser.parse_args()
     args.out = os.path.abspath(args.out)
