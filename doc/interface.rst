@@ -1412,13 +1412,13 @@ only in a pulse that gives it a sample.
 
 .. table:: Channel decision
 
-   ======================================  =====================================
-   Sum                                     Move
-   ======================================  =====================================
-   ``S >= DRIFT_THRESHOLD * 2^DRIFT_AVG``  -1 bin (the hits are late)
-   ``S <= -DRIFT_THRESHOLD * 2^DRIFT_AVG`` +1 bin (the hits are early)
-   Otherwise                               None
-   ======================================  =====================================
+   =======================================  =====================================
+   Sum                                      Move
+   =======================================  =====================================
+   ``S >= DRIFT_THRESHOLD * 2^DRIFT_AVG``   -1 bin (the hits are late)
+   ``S <= -DRIFT_THRESHOLD * 2^DRIFT_AVG``  +1 bin (the hits are early)
+   Otherwise                                None
+   =======================================  =====================================
 
 The tracker walks the channels after the close of G+D+2 and has every move
 of the pulse ready 40 port cycles after (G+D+5, 0). ``DRIFT_REJ_CNT`` and

@@ -343,7 +343,11 @@ The two default items of ``ctc_pack`` are waived by the plan step, which
 finds them by their text, until the packer carries its own comments.
 
 The coverage list ``dv/coverage.list`` holds the tests that ``make coverage``
-runs, longest first, so that the longest builds and runs start first. It
+runs, longest first, and the builds start in the order of their first runs.
+The two builds of the longest runs are compiled before any other starts, so
+they have every job slot, and each build starts its own runs as soon as it is
+done. The deskew and test-pulse testbenches are compiled without
+optimization, because their builds take far longer than their runs. The list
 holds every unit, wrapper and proof-harness test but those named below, and
 the top-level tests l1_upset, random_main, derand_full, window_sweep and
 stream_lost_slots.
@@ -1247,6 +1251,11 @@ the following table.
    KI-8   The single-port slot store holds every row in both of its banks, so the
           derandomizer's area grew from 4,727 to 18,678 µm² in ``make synth``,
           about 10% of the block.
+   KI-54  A unit laid out alone in ``make pnr`` has its ports timed against the
+          real clock with no insertion delay, so hold repair pads every path from
+          an input port by the clock tree's latency (Clarksdale-TTC Tools, section
+          3). The units' cell counts therefore hold buffers that the same unit
+          inside the top would not need.
    =====  =========================================================================
 
 8.2 Design
@@ -1413,8 +1422,8 @@ table.
           unit, wrapper and proof-harness test but the long configuration and
           matcher wrap tests, and five 4-board top-level tests (section 3.1). The
           other top-level tests are not run in the coverage build, so their points
-          are not counted, and in release 1.2 the coverage list alone hit 62 of
-          the 96 cover-point bins. Every bin is judged over the whole test list by
+          are not counted, and the coverage list alone hits 57 of the 96
+          cover-point bins (``make coverage``). Every bin is judged over the whole test list by
           ``make test``.
    KI-41  The coverage figures are the coverage tool's totals of points, which
           count a module once for each parameter setting and each testbench that
@@ -1486,10 +1495,4 @@ following table.
           ``dv/models``, which compare their controls with x on purpose and are
           not synthesized (Clarksdale-TTC Tools, section 3). The elaboration
           check has no waiver, so they stay listed here.
-   KI-50  The clean CI run of release 1.2 (``make ci``) took 35 minutes on 8
-          cores, against the half hour aimed at. Coverage bounds it, most of it in
-          the builds of 58 testbench settings (the top-level one alone 24
-          minutes). The parts run on fixed shares of the cores, because on one
-          shared job server the coverage builds' make took nearly every slot from
-          the test runner.
    =====  =========================================================================

@@ -83,8 +83,8 @@ and software takes the register map from `sw/ctc_regs.h`.
 
 CI runs `make ci`, which runs `make test`, `make coverage`, `make formal`,
 `make mutants`, `make lint` and `make elab` side by side, each on a fixed
-share of the machine's cores (half for the tests and three eighths for
-coverage). The test and mutant runners start the longest runs first, from
+share of the machine's cores (half for the tests, and every core for
+coverage, which ends last). The test and mutant runners start the longest runs first, from
 the measured seconds in `dv/run_seconds.tsv`, and the tests of one simulator
 configuration share one build. One test runs with `make test T=name`.
 
@@ -121,13 +121,13 @@ under a KI label, in the Clarksdale-TTC Top-Level Test Plan, section 8
 | Channels within ±2.5 ns at every check after the first convergence, drift tracking on, boards drifting up to ±6 bins at most one bin per four tracking periods, 16 boards | 99% | 53 checks, 256 of 256 channels (100%) at every check, worst 2 bins, no misses | `make test T=drift_target` |
 | Channels outside ±2.5 ns with the same drift and tracking off, 16 boards | more than 1% | 62.5% at the worst check, worst 6 bins | `make test T=drift_target_off` |
 | Phase scan with drift tracking on | within 2 bins | -4 bins injected, -3.4 found | `make test T=drift_phase_scan` |
-| Tests of the lists | | 200 of 200 pass, none listed as a known issue | `make test` |
+| Tests of the lists | | 207 of 207 pass, none listed as a known issue | `make test` |
 | Line coverage of the RTL by the coverage list | 90% | 95.6% (1,650 of 1,726 points), 125 runs | `make coverage` |
 | Branch coverage of the RTL by the coverage list | 90% | 92.6% (2,888 of 3,118 points) | `make coverage` |
 | Cover-point bins of the test plan | the test plan's cover points | 96 of 96, each hit by a passing test of the whole list | `make test` |
-| Proofs of ordering, completeness, slot ownership, frame outcome, queue bounds, bounded progress and drift moves | decided | 10 of 14 proved by k-induction in 363 s, each task inside its time-out (longest `derand:slots`, 106 s), among them `cfg_move:move` and the slot store's `derand:store`; the matcher's two queue bounds and the two port-level stream proofs are open and run as bounded checks of 6 and 12 cycles, listed as known issues | `make formal` |
-| Mutants killed | 30 drawn, then the stream logic's and the drift tracker's shares, at most 2 waived | 39 of 40 killed, 1 waived as equivalent (M042), 169 s | `make mutants` |
-| Wall time of a clean `.ci/run` on 8 cores | about 30 minutes | 35.0 minutes (2,100 s): tests 1,197 s, coverage 2,100 s, lint 698 s, proofs 363 s, mutants 169 s, elaboration 27 s, side by side | `make ci` |
+| Proofs of ordering, completeness, slot ownership, frame outcome, queue bounds, bounded progress and drift moves | decided | 10 of 14 proved by k-induction in 219 s, each task inside its time-out (longest `derand:slots`, 66 s), among them `cfg_move:move` and the slot store's `derand:store`; the matcher's two queue bounds and the two port-level stream proofs are open and run as bounded checks of 6 and 12 cycles, listed as known issues | `make formal` |
+| Mutants killed | 30 drawn, then the stream logic's and the drift tracker's shares, at most 2 waived | 39 of 40 killed, 1 waived as equivalent (M042), 95 s | `make mutants` |
+| Wall time of a clean `.ci/run` on 8 cores | about 30 minutes | 16.6 minutes (996 s): tests 615 s, coverage 996 s, lint 370 s, proofs 219 s, mutants 95 s, elaboration 13 s, side by side | `make ci` |
 | Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +263.1 ps | `make synth` |
 | Cells, flops and area of the full design | | 564,639 cells, 112,811 flops, 145,391 µm² | `make synth` |
 | Flops in each configuration copy | three equal copies | 3,125, 3,125, 3,125 | `make synth` |
