@@ -2699,10 +2699,7 @@ package ctc_model_pkg;
         int at;
         e.busy = 1;
         e.open_pos.delete();
-        e.words.delete();
-        e.words.push_back({WT_HDR0, 4'h0, 24'(e.l1id)});
-        e.words.push_back(e.busy_header1);
-        e.words.push_back({WT_TRAILER, 12'(e.l1id), 16'd3});
+        busy_words(e);
         at = slot_free_cycle.size();
         while (at > 0 && slot_free_cycle[at - 1] > enqueue + 1) at--;
         slot_free_cycle.insert(at, enqueue + 1);
@@ -2722,14 +2719,22 @@ package ctc_model_pkg;
       end else if (tail >= 0 && entries[tail].run) begin
         // No entry left: the L1A joins the tail run with the run's next L1ID
         e.l1id = entries[tail].run_next;
-        e.words[0] = {WT_HDR0, 4'h0, 24'(e.l1id)};
-        e.words[2] = {WT_TRAILER, 12'(e.l1id), 16'd3};
+        busy_words(e);
         join_tail(e);
         run_lost = 1;
       end else begin
         warnings.push_back($sformatf("L1ID %06h finds %0d entries in use and no run at the tail", e.l1id, used));
         add_entry(enqueue, 0, 0);
       end
+    endfunction
+
+    // Header-only words of a busy event: header 0, header 1 of the busy
+    // form and the trailer
+    function void busy_words(ctc_event e);
+      e.words.delete();
+      e.words.push_back({WT_HDR0, 4'h0, 24'(e.l1id)});
+      e.words.push_back(e.busy_header1);
+      e.words.push_back({WT_TRAILER, 12'(e.l1id), 16'd3});
     endfunction
 
     function void add_entry(longint enqueue, bit run, int run_next);

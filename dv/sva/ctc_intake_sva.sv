@@ -97,7 +97,6 @@ module ctc_intake_sva (
 
   request_t requests[$];
   record_t  offers[$];
-  int       arrived;
   int       issued_request;
   int       read_index;
   bit       read_held;
@@ -111,7 +110,6 @@ module ctc_intake_sva (
     if (!rst_n) begin
       requests.delete();
       offers.delete();
-      arrived        <= 0;
       issued_request <= 0;
       read_index     <= 0;
       read_held      <= 1'b0;
@@ -188,7 +186,6 @@ module ctc_intake_sva (
           head.window_last  = l1a_extra_before + l1a_len - 1;
         end
         requests.push_back(head);
-        arrived <= arrived + 1;
       end
       if (decide) decided <= decided + 1;
     end
