@@ -330,29 +330,23 @@ module tb_l1buf #(
   int first_cycle_after_reset = 0;
   bit was_reset = 1'b1;
 
-  // Reads in flight at reset, by cycles from acceptance to the first reset
-  // edge (1 to READ_LATENCY) and by reset length (1, 2, 3, longer)
-  int flight_offsets[$];
-  int reset_edges = 0;
   int last_accept_cycle = -1;
   int n_first_on_time = 0;
   int n_short_resets = 0;
-  int short_cover[1:READ_LATENCY][4];
 
-  function automatic int length_class(int edges);
-    return (edges > 3) ? 3 : edges - 1;
-  endfunction
+  tb_read_reset_cover #(
+      .NAME        ("tb_l1buf"),
+      .READ_LATENCY(READ_LATENCY),
+      .MINIMUM     (SHORT_RESETS)
+  ) u_read_cover (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .read_accept(rd_valid && rd_ready)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      if (!was_reset) begin
-        flight_offsets.delete();
-        foreach (responses[i]) flight_offsets.push_back(cycle - responses[i].due + READ_LATENCY);
-        reset_edges = 0;
-      end else if (rsp_valid) begin
-        fail("response in reset");
-      end
-      reset_edges++;
+      if (was_reset && rsp_valid) fail("response in reset");
       writes_pending.delete();
       responses.delete();
       model_fill = 0;
@@ -365,11 +359,7 @@ module tb_l1buf #(
       bit write_now;
       write_now = (writes_pending.size() != 0) && (writes_pending[0].due == cycle);
 
-      if (was_reset) begin
-        foreach (flight_offsets[i]) short_cover[flight_offsets[i]][length_class(reset_edges)]++;
-        flight_offsets.delete();
-        first_cycle_after_reset = cycle;
-      end
+      if (was_reset) first_cycle_after_reset = cycle;
 
       // Ready is low exactly in the write cycle
       n_ready_checks++;
@@ -798,22 +788,6 @@ module tb_l1buf #(
     traffic($urandom_range(300, 1500), 70);
   endtask
 
-  function automatic bit short_cover_done();
-    for (int offset = 1; offset <= READ_LATENCY; offset++) begin
-      for (int length = 0; length < 4; length++) begin
-        if (short_cover[offset][length] < SHORT_RESETS) return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
-  task automatic print_short_cover();
-    $display("tb_l1buf: reads in flight at reset, by offset and reset length 1/2/3/longer");
-    for (int offset = 1; offset <= READ_LATENCY; offset++)
-      $display("tb_l1buf:   offset %0d   %6d %6d %6d %6d", offset, short_cover[offset][0],
-               short_cover[offset][1], short_cover[offset][2], short_cover[offset][3]);
-  endtask
-
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
     $error("TEST FAILED tb_l1buf: watchdog at cycle %0d", cycle);
@@ -906,10 +880,10 @@ module tb_l1buf #(
     end
 
     quiet(10);
-    print_short_cover();
+    u_read_cover.print();
     if (errors == 0 && checks > TRAFFIC / 2 && n_nodata > 100 && n_sbe > 20 && n_dbe > 20 &&
         n_first_cycle >= 2 && n_reg >= 20 && n_alias == 1 && n_tag_alias == 1 &&
-        n_stale > 100 && short_cover_done() && n_first_on_time >= n_short_resets) begin
+        n_stale > 100 && u_read_cover.done() && n_first_on_time >= n_short_resets) begin
       $display(
           "TEST PASSED tb_l1buf checks=%0d reads=%0d nodata=%0d sbe=%0d dbe=%0d stale=%0d flips=%0d tags=%0d",
           checks + n_ready_checks, n_reads, n_nodata, n_sbe, n_dbe, n_stale, n_flips, n_tag_checks);

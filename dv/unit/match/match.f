@@ -16,4 +16,5 @@ dv/sva/ctc_l1buf_sva.sv
 dv/sva/ctc_match_sva.sv
 dv/sva/ctc_derand_sva.sv
 dv/sva/ctc_pack_sva.sv
+dv/unit/common/tb_read_reset_cover.sv
 dv/unit/match/tb_match.sv

@@ -661,37 +661,30 @@ module tb_match #(
   } read_t;
 
   read_t reads_pending[$];
-  int    flight_offsets[$];
   bit    read_reset = 1'b1;
   bit    first_read_waiting = 1'b0;
-  int    reset_edges = 0;
   int    read_run_start = 0;
   int    last_accept_cycle = -1;
   int    n_first_on_time = 0;
   int    n_short_resets = 0;
-  int    short_cover[1:READ_LATENCY][4];
 
-  function automatic int length_class(int edges);
-    return (edges > 3) ? 3 : edges - 1;
-  endfunction
+  tb_read_reset_cover #(
+      .NAME        ("tb_match"),
+      .READ_LATENCY(READ_LATENCY),
+      .MINIMUM     (SHORT_RESETS)
+  ) u_read_cover (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .read_accept(rd_valid && rd_ready)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      if (!read_reset) begin
-        flight_offsets.delete();
-        foreach (reads_pending[i])
-          flight_offsets.push_back(cycle - reads_pending[i].due + READ_LATENCY);
-        reset_edges = 0;
-      end else if (rsp_valid) begin
-        fail("buffer response in reset");
-      end
-      reset_edges++;
+      if (read_reset && rsp_valid) fail("buffer response in reset");
       reads_pending.delete();
       read_reset = 1'b1;
     end else begin
       if (read_reset) begin
-        foreach (flight_offsets[i]) short_cover[flight_offsets[i]][length_class(reset_edges)]++;
-        flight_offsets.delete();
         read_run_start = cycle;
         first_read_waiting = 1'b1;
       end
@@ -772,22 +765,6 @@ module tb_match #(
                      cycles, offset));
   endtask
 
-  function automatic bit short_cover_done();
-    for (int offset = 1; offset <= READ_LATENCY; offset++) begin
-      for (int length = 0; length < 4; length++) begin
-        if (short_cover[offset][length] < SHORT_RESETS) return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
-  task automatic print_short_cover();
-    $display("tb_match: reads in flight at reset, by offset and reset length 1/2/3/longer");
-    for (int offset = 1; offset <= READ_LATENCY; offset++)
-      $display("tb_match:   offset %0d   %6d %6d %6d %6d", offset, short_cover[offset][0],
-               short_cover[offset][1], short_cover[offset][2], short_cover[offset][3]);
-  endtask
-
   task automatic drain();
     l1a_enable = 1'b0;
     str_enable = 1'b0;
@@ -845,7 +822,7 @@ module tb_match #(
     end
     if (SHORT_RESETS > 0) run_crossings(600);
     drain();
-    print_short_cover();
+    u_read_cover.print();
 
     l1a_ok = n_events == n_l1a - n_abandoned_events && n_tb == n_l1a - n_abandoned_tb &&
         n_tb > CROSSINGS / 10 && n_first_crossing == n_resets && n_nodata > 0 && n_na >= 2 &&
@@ -856,7 +833,7 @@ module tb_match #(
         (L1A_PERCENT < 100 || n_mixed_crossings > CROSSINGS / 3);
     if (errors == 0 && (L1A_PERCENT > 0 ? l1a_ok : n_l1a == 0 && n_tb == 0) &&
         (STREAM ? stream_ok : n_str == 0) && n_sbe > 0 && n_dbe > 0 &&
-        (!DERAND || n_trailers > CROSSINGS / 2) && short_cover_done() &&
+        (!DERAND || n_trailers > CROSSINGS / 2) && u_read_cover.done() &&
         n_first_on_time >= n_short_resets) begin
       $display("TEST PASSED tb_match checks=%0d l1a=%0d events=%0d records=%0d worst=%0d cycles",
                checks, n_l1a, n_events, n_records, worst_event_cycles);
