@@ -125,9 +125,9 @@ under a KI label, in the Clarksdale-TTC Top-Level Test Plan, section 8
 | Line coverage of the RTL by the coverage list | 90% | 95.6% (1,650 of 1,726 points), 125 runs | `make coverage` |
 | Branch coverage of the RTL by the coverage list | 90% | 92.6% (2,888 of 3,118 points) | `make coverage` |
 | Cover-point bins of the test plan | the test plan's cover points | 96 of 96, each hit by a passing test of the whole list | `make test` |
-| Proofs of ordering, completeness, slot ownership, frame outcome, queue bounds, bounded progress and drift moves | decided | 10 of 14 proved by k-induction in 219 s, each task inside its time-out (longest `derand:slots`, 66 s), among them `cfg_move:move` and the slot store's `derand:store`; the matcher's two queue bounds and the two port-level stream proofs are open and run as bounded checks of 6 and 12 cycles, listed as known issues | `make formal` |
-| Mutants killed | 30 drawn, then the stream logic's and the drift tracker's shares, at most 2 waived | 39 of 40 killed, 1 waived as equivalent (M042), 95 s | `make mutants` |
-| Wall time of a clean `.ci/run` on 8 cores | about 30 minutes | 16.6 minutes (996 s): tests 615 s, coverage 996 s, lint 370 s, proofs 219 s, mutants 95 s, elaboration 13 s, side by side | `make ci` |
+| Proofs of ordering, completeness, slot ownership, frame outcome, queue bounds, bounded progress and drift moves | decided | 10 of 14 proved by k-induction in 195 s, each task inside its time-out (longest `derand:slots`, 59 s), among them `cfg_move:move` and the slot store's `derand:store`; the matcher's two queue bounds and the two port-level stream proofs are open and run as bounded checks of 6 and 12 cycles, listed as known issues | `make formal` |
+| Mutants killed | 30 drawn, then the stream logic's and the drift tracker's shares, at most 2 waived | 39 of 40 killed, 1 waived as equivalent (M042), 87 s | `make mutants` |
+| Wall time of a clean `.ci/run` on 8 cores | about 30 minutes | 17.2 minutes (1,033 s): tests 611 s, coverage 1,033 s, lint 354 s, proofs 195 s, mutants 87 s, elaboration 14 s, side by side | `make ci` |
 | Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +263.1 ps | `make synth` |
 | Cells, flops and area of the full design | | 564,639 cells, 112,811 flops, 145,391 µm² | `make synth` |
 | Flops in each configuration copy | three equal copies | 3,125, 3,125, 3,125 | `make synth` |
