@@ -89,8 +89,12 @@ cov_runtime = mkdir -p $(1) && printf 'module runtime;\ninitial \#1;\nendmodule\
   $(VERILATOR) $(COV_VERILATE_FLAGS) --top-module runtime $(1)/runtime.v --Mdir $(1) -o sim && \
   $(MAKE) --no-print-directory -C $(1) -f Vruntime.mk
 
+# Once linked, a build keeps its executable alone: the sources, objects and
+# precompiled headers of a testbench take some 300 MB, and the plan holds
+# some 60 builds.
 cov_build = $(call cov_verilate,$(1),$(2),$(3),$(4),$(5),,$(7)) && \
-  cp $(8)/verilated*.o $(5)/ && $(call cov_compile,$(1),$(2),$(3),$(4),$(5),$(6))
+  cp $(8)/verilated*.o $(5)/ && $(call cov_compile,$(1),$(2),$(3),$(4),$(5),$(6)) && \
+  find $(5) -type f ! -name sim -delete
 
 # One run of a build. $(1) build folder, $(2) seed, $(3) plusargs, $(4)
 # coverage data written.
