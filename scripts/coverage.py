@@ -116,16 +116,12 @@ def plan(args):
         with open(f"{folder}/files.f", "w") as handle:
             handle.write("\n".join(words) + "\n")
 
-        # The simulator skips an unchanged model and make an unchanged
-        # object, but new compiler flags rebuild the objects
+        # A build keeps its executable alone, so each one compiles whole
         quick = "1" if settings["TOP_TB"] in args.quick.split() else ""
-        flags = "$(COV_QUICK_FLAGS)" if quick else "$(COV_COMPILE_FLAGS)"
         call = ",".join([f"{folder}/files.f", settings["TOP_TB"], settings.get("DEFINES", ""),
                          settings.get("PARAMS", ""), f"{folder}/obj", quick,
                          f"{out}/waivers.vlt", runtime])
-        compile = [f"\t@rm -f {folder}/rc; echo build {build}",
-                   f"\t@test \"$$(cat {folder}/flags 2>/dev/null)\" = \"{flags}\" || "
-                   f"rm -rf {folder}/obj; echo \"{flags}\" > {folder}/flags",
+        compile = [f"\t@rm -rf {folder}/rc {folder}/obj; echo build {build}",
                    f"\t+@{timed(folder, 'build.log', f'$(call cov_build,{call})')}"]
         start = [f"\t+@$(MAKE) --no-print-directory -f {out}/plan.mk "
                  + " ".join(f"{out}/runs/{name}/done" for name, used, _ in runs if used == build),
