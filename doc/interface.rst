@@ -148,8 +148,10 @@ table. Widths use the parameters of section 1.
    rst_n              in     1               Synchronous reset, active low
    i_bc_strobe        in     1               High in phase 0 of every crossing
    i_samples          in     4*N_CH          Channel sample words, channel c at [4c+3:4c]
-   s_fcmd_valid       in     1               Frame present, sampled in phase 0 only
-   s_fcmd_frame       in     16              Fast-command frame (section 4)
+   s_fcmd_valid       in     1               Input A frame present, sampled in phase 0 only
+   s_fcmd_frame       in     16              Input A fast-command frame (section 4)
+   s_fcmd_b_valid     in     1               Input B frame present, sampled in phase 0 only
+   s_fcmd_b_frame     in     16              Input B fast-command frame (sections 4, 4.8)
    i_i2c_addr         in     7               I2C target address, static pins
    i_scl              in     1               I2C clock, asynchronous
    i_sda              in     1               I2C data in, asynchronous
@@ -181,21 +183,34 @@ no backpressure.
 4.1 Frame code
 --------------
 
-The deserializer presents one frame per crossing. ``s_fcmd_valid`` and
-``s_fcmd_frame`` are sampled in phase 0 only. The crossing in which a frame is
-sampled is its decode crossing. A crossing with ``s_fcmd_valid`` low in phase
-0 has no frame.
+Two deserializers carry the same frame stream on inputs A
+(``s_fcmd_valid``, ``s_fcmd_frame``) and B (``s_fcmd_b_valid``,
+``s_fcmd_b_frame``). Each presents one frame per crossing. Both inputs are
+sampled in phase 0 only, of the same crossing. The crossing in which a frame
+is sampled is its decode crossing. An input with its valid low in phase 0 has
+no frame in that crossing (a missing frame). Section 4.8 chooses, in every
+crossing, the one frame whose commands act, and the rest of section 4 speaks
+of that used frame. A block wired with input B held at valid low behaves as
+the single-input block did.
 
-The frame is an extended Hamming code of 11 data bits and 5 check bits.
-Frame bit ``i`` is code position ``i``. Position 0 holds the overall parity,
+The frame is an extended Hamming code of 11 data bits and 5 check bits,
+sent XORed with the fixed pattern ``FRAME_XOR = 0x5A35``. The receiver XORs
+the sampled frame with the pattern and checks the result. Code position
+``i`` is bit ``i`` of the result. Position 0 holds the overall parity,
 positions 1, 2, 4 and 8 hold the Hamming check bits, and the data bits d0 to
 d10 sit at positions 3, 5, 6, 7, 9, 10, 11, 12, 13, 14 and 15 in that
 order. The check bit at position 2^j is the XOR of every other position whose
 index has bit j set. The overall parity makes the XOR of all 16 bits zero.
 
-The decoder forms the syndrome (the XOR of the indices of all set positions
-1 to 15) and the XOR of all 16 bits. The outcomes are given in the following
-table.
+The pattern has 8 set bits and syndrome 3, so it is not a codeword. A link
+stuck at 0x0000 with its valid high therefore checks as 0x5A35 and one stuck
+at 0xFFFF as 0xA5CA, both of even weight with syndrome 3: a double error on
+either input, never a clean idle frame or a frame with every command.
+
+The decoder of each input forms the syndrome (the XOR of the indices of all
+set positions 1 to 15) and the XOR of all 16 bits. The outcomes are given in
+the following table. The counters of the table count the used frame
+(section 4.8.3).
 
 .. table:: Frame check outcomes
 
@@ -204,9 +219,12 @@ table.
    ========  ===========  ==================================================
    0         0            Clean frame
    any       1            Single error at position "syndrome" (0 is the
-                          overall parity bit), corrected, ``FRAME_SBE_CNT`` +1
-   nonzero   0            Double error. The frame is dropped whole,
-                          ``FRAME_DBE_CNT`` +1 and sticky ``FRAME_DBE`` set
+                          overall parity bit), corrected. A used corrected
+                          frame counts ``FRAME_SBE_CNT`` +1
+   nonzero   0            Double error. The frame is dropped whole. A
+                          crossing without a used frame in which an input
+                          had a double error counts ``FRAME_DBE_CNT`` +1 and
+                          sets sticky ``FRAME_DBE``
    ========  ===========  ==================================================
 
 4.2 Data bits
@@ -240,8 +258,10 @@ bits 15:12, 11:8, 7:4, 3:0 and then the data bits 15:12, 11:8, 7:4, 3:0. The
 write is applied to the register space in the decode crossing of the eighth
 frame, before phase 9, exactly as an I2C write (section 13).
 
-A sequence is broken by a crossing without a frame, a dropped frame, a frame
-without WR_VALID, or a new WR_FIRST before eight frames. A broken sequence is
+A sequence is broken by a crossing without a used frame (section 4.8), a
+used frame without WR_VALID, or a new WR_FIRST before eight frames. The used
+frames form one stream whichever input gave them, so a write continues across
+substitutions and switches of the active input. A broken sequence is
 discarded, ``WRITE_ERR_CNT`` increments once and sticky ``WRITE_ERR`` is set.
 A WR_FIRST frame always starts a new sequence. A WR_VALID frame without
 WR_FIRST outside a sequence is discarded and counted the same way. WR_FIRST
@@ -323,6 +343,155 @@ order, so a frame released in r leaves before the event of an L1A released in
 r. A wrong-phase strobe changes neither the tiling nor the numbering, because
 crossing index and BCID still advance once per crossing. The records it voids
 (section 2.1) are read into frames as into events.
+
+4.8 Redundant inputs and failover
+---------------------------------
+
+In every crossing each input's frame falls in one class: missing (valid low),
+clean, corrected, or double (a double error, dropped). A clean or corrected
+frame is usable, and its data are the 11 data bits after correction. A
+command frame is a usable frame whose data are not all zero.
+
+4.8.1 State
+~~~~~~~~~~~
+
+The failover state is the following. One input is active and the other is
+the standby.
+
+.. table:: Failover state
+
+   ==============  ============================================  ==================
+   State           Meaning                                       After reset
+   ==============  ============================================  ==================
+   ACTIVE          The active input, 0 for A, 1 for B            0 (A)
+   UP[i]           Input i is up (1) or down (0)                 1 for both
+   CLEAN_RUN[i]    Consecutive crossings with a clean frame of   0
+                   input i, 0 to 255, saturating
+   BAD_RUN[i]      Consecutive crossings without a clean frame   0
+                   of input i, 0 to 255, saturating
+   TRUSTED         The standby may be used                       0
+   OFFSET          The inputs were seen one crossing apart       0
+   PREV[i]         Input i's usable frame of the previous        none
+                   crossing, or none
+   ==============  ============================================  ==================
+
+The state is judged and updated once per crossing, in the step of its decode
+crossing X (section 4.8.5). The choice of X uses the state in force in X,
+and every update made in the step of X is in force from crossing X+1.
+
+4.8.2 Frame choice
+~~~~~~~~~~~~~~~~~~
+
+The used frame of crossing X is the first of the following that exists:
+
+1. a clean frame of the active input;
+2. a clean frame of the standby, while the standby is UP and TRUSTED;
+3. a corrected frame of the active input;
+4. a corrected frame of the standby, while the standby is UP and TRUSTED.
+
+A crossing with none of them has no used frame. The active input's frames are
+used whether it is up or down. A used frame of the standby is a substitution
+and counts ``SUBST_CNT`` +1. At most one frame is used per crossing, so every
+command acts at most once per crossing and from one input.
+
+4.8.3 Counters
+~~~~~~~~~~~~~~
+
+In the step of X:
+
+* ``FRAME_SBE_CNT`` +1 when the used frame is corrected.
+* ``FRAME_DBE_CNT`` +1 and sticky ``FRAME_DBE`` set when X has no used
+  frame and at least one input's frame is double.
+* For each input, ``A_MISS_CNT``, ``A_SBE_CNT`` or ``A_DBE_CNT`` (``B_...``
+  for input B) +1 when its frame is missing, corrected or double, whether or
+  not it is used.
+* ``MISMATCH_CNT`` +1 at a mismatch (4.8.4), ``SWITCH_CNT`` +1 at every
+  change of the active input (4.8.6).
+
+A crossing without a used frame has no commands and breaks an active write
+sequence (4.3).
+
+4.8.4 Agreement and trust
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* A mismatch is a crossing in which both inputs' frames are usable and their
+  data differ. It clears TRUSTED. If one input's frame is a command frame
+  equal to the other input's PREV, it also sets OFFSET.
+* An agreement is a crossing in which both inputs' frames are clean with the
+  same data, that frame is a command frame, and both inputs' PREV are usable
+  frames whose data differ from it. It sets TRUSTED and clears OFFSET.
+* PREV[i] takes input i's frame of X when it is usable, and none otherwise.
+
+A crossing that is neither leaves TRUSTED and OFFSET. The agreement asks
+for a command that differs from the previous crossing on both inputs: two
+inputs one crossing apart carry equal frames in one crossing only where the
+stream repeats a frame, so they never agree and the late or early input is
+never used. Two aligned inputs agree at the first command frame that follows
+a different frame.
+
+4.8.5 Health
+~~~~~~~~~~~~
+
+For each input in the step of X:
+
+* A clean frame sets BAD_RUN to 0 and adds 1 to CLEAN_RUN. The input is UP
+  from X+1 when the new CLEAN_RUN is at or above ``FAILOVER_LIMIT``.
+* A missing, corrected or double frame sets CLEAN_RUN to 0 and adds 1 to
+  BAD_RUN. The input is down from X+1 when the new BAD_RUN is at or above
+  ``FAILOVER_LIMIT``.
+
+The counts run whether or not ``FAILOVER_EN`` is set. At every change of the
+active input both inputs' runs restart at 0 from X+1, and UP keeps its new
+value. ``FAILOVER_LIMIT`` is that in force in X, so a smaller limit acts in the
+first crossing after its commit.
+
+4.8.6 Active input
+~~~~~~~~~~~~~~~~~~
+
+After the health update of X, with UP as it is in force from X+1:
+
+1. Commit. When X is the boundary B of a commit that changed ``FCMD_PRIMARY``
+   or cleared ``FAILOVER_EN`` (section 13.4), the active input becomes
+   ``FCMD_PRIMARY`` if that input is UP, and is otherwise unchanged. Rule 2
+   is not applied in X: the commit wins over a switch.
+2. Switch. Otherwise, when ``FAILOVER_EN`` is 1, the active input is down and
+   the standby is UP, the standby becomes the active input.
+
+The new active input is in force from X+1, and the active input changes by
+no other means. A commit that writes ``FCMD_PRIMARY`` with its old value, or
+sets ``FAILOVER_EN``, moves nothing, and a commit that leaves them alone
+neither. After reset the active input is A, ``FCMD_PRIMARY``'s reset value.
+
+When input A goes down in a crossing with B UP and ``FAILOVER_EN`` set, the
+switch is in force from the next crossing. A stream that gives A no clean
+frame from crossing X on therefore runs on B as the active input from
+crossing X + ``FAILOVER_LIMIT`` at the latest, and while B is UP and TRUSTED
+every crossing in between already uses B's frame where A has no clean one.
+
+4.8.7 Timing
+~~~~~~~~~~~~
+
+Each input's frame is sampled in (X, 0) and checked and corrected in (X, 1).
+The choice, the counters, trust, health and the active input are decided in
+the step in (X, 2), the cycle in which the released block decoded its one
+frame, so the stamps, the release before phase 5 of section 4.4 and the write
+completion in phase 3 of section 13.4 stand unchanged. The step of X sees
+the static values committed at a boundary B = X. The status registers show the
+state and counts after the step of X from (X, 3) on.
+
+4.8.8 Invariants
+~~~~~~~~~~~~~~~~
+
+* In every crossing at most one frame is used, and it is a usable frame of
+  the input it is taken from.
+* A crossing in which the active input's frame is usable, or the standby's
+  is usable while the standby is UP and TRUSTED, always has a used frame.
+* The active input changes only by rule 1 or rule 2 of section 4.8.6.
+
+A link that slips by one crossing while TRUSTED stays trusted until the first
+crossing in which the two frames differ. If the active input's frame is not
+clean in that crossing, the standby's frame is used, which repeats or drops a
+command once. Aligned links do not meet this.
 
 5 Edge Extraction
 =================
@@ -1080,6 +1249,8 @@ takes its shadow value, as follows.
    STREAM_EN                         Frames whose first crossing is B or later
    STREAM_SLOTS                      Stream decisions from (B, 0) + 2
    DRIFT_EN, GAP_BCID, DRIFT_*       Gap pulses and pops of crossings B and later (16)
+   FAILOVER_EN, FCMD_PRIMARY,        Frame choice and failover steps of crossings B
+   FAILOVER_LIMIT                    and later (4.8)
    Drift moves                       Words (samples) of crossings B and later (16.4)
    ================================  ==================================================
 
@@ -1135,8 +1306,8 @@ table. Bits and registers of boards at or above N_BOARDS are reserved, so
 or above N_BOARDS selects no board, so the BCID histogram adds 0. Kind S is static, C command, R status. Counters are 16-bit saturating
 and are cleared with every sticky flag by ``CMD.CLEAR``. An event in the
 cycle of the clear is still counted. The clear leaves the lock flags, the
-event counter, the frame counter, BCID, XING, the histograms and
-``DRIFT_NET`` alone. Counters that can rise by more than one in a cycle add
+event counter, the frame counter, BCID, XING, the histograms,
+``DRIFT_NET`` and the failover state of section 4.8 alone. Counters that can rise by more than one in a cycle add
 the whole amount and stop at 0xFFFF.
 
 .. table:: Register map
@@ -1145,7 +1316,7 @@ the whole amount and stop at 0xFFFF.
    Address         Name                    Kind  Reset    Fields, range and out-of-range write
    ==============  ======================  ====  =======  ===============================================
    0x0000          CHIP_ID                 R     0xC7C1   Identifier
-   0x0001          VERSION                 R     0x0120   Version
+   0x0001          VERSION                 R     0x0130   Version
    0x0002          CMD                     C     0        [0] COMMIT, [1] SWAP, [2] RELEASE, [3] CLEAR
    0x0003          CFG_STATUS              R     0        [0] COMMIT_PENDING, [1] COMMIT_REFUSED
                                                           (until a commit is taken), [2] RANGE_ERR
@@ -1184,14 +1355,18 @@ the whole amount and stop at 0xFFFF.
    0x0028          DRIFT_AVG               S     2        [2:0] 0 to 4, clamped
    0x0029          DRIFT_THRESHOLD         S     1        [3:0] bins, 1 to 15, clamped
    0x002A          DRIFT_CAPTURE           S     4        [3:0] bins, 0 to 15
+   0x002B          FAILOVER_EN             S     1        [0] 1 lets a down active input switch (4.8.6)
+   0x002C          FCMD_PRIMARY            S     0        [0] preferred input, 0 for A, 1 for B (4.8.6)
+   0x002D          FAILOVER_LIMIT          S     16       [7:0] crossings, 1 to 255, clamped (4.8.5)
    0x0030+b        TP_DELAY[b]             S     0        [5:0] fine 0 to 39, [10:8] coarse 0 to 7;
                                                           refused when fine is above 39
    0x0100+c        CH_CFG[c]               S     0        [5:0] FINE_OFF 0 to 39, [11:8] COARSE_OFF,
                                                           [15] CH_MASK; refused when FINE_OFF > 39
    0x0200          TIMING_STATUS           R     0        [0] RUNNING, [1] BC_LOCKED, [2] STROBE_ERR,
                                                           [3] ORBIT_ERR, [4] FRAME_DBE, [5] WRITE_ERR
-   0x0201          FRAME_SBE_CNT           R     0        Corrected frames
-   0x0202          FRAME_DBE_CNT           R     0        Dropped frames
+   0x0201          FRAME_SBE_CNT           R     0        Used frames that were corrected (4.8.3)
+   0x0202          FRAME_DBE_CNT           R     0        Crossings without a used frame and with a
+                                                          double error (4.8.3)
    0x0203          WRITE_ERR_CNT           R     0        Broken write sequences
    0x0204          ORBIT_ERR_CNT           R     0        BCRs at a wrong count
    0x0205          STROBE_ERR_CNT          R     0        Irregular strobes
@@ -1224,6 +1399,18 @@ the whole amount and stop at 0xFFFF.
    0x0245          MOVE_APPLIED_CNT        R     0        Moves applied
    0x0246          MOVE_REFUSED_CNT        R     0        Moves refused at the coarse limits
    0x0247          MOVE_DROPPED_CNT        R     0        Moves dropped for a software change
+   0x0250          FAILOVER_STATUS         R     0x000E   [0] ACTIVE (1 for B), [1] A up, [2] B up,
+                                                          [3] A trusted, [4] B trusted, [5] OFFSET;
+                                                          the active input reads trusted (4.8)
+   0x0251          A_MISS_CNT              R     0        Crossings without a frame on input A
+   0x0252          A_SBE_CNT               R     0        Corrected frames on input A
+   0x0253          A_DBE_CNT               R     0        Double-error frames on input A
+   0x0254          B_MISS_CNT              R     0        Crossings without a frame on input B
+   0x0255          B_SBE_CNT               R     0        Corrected frames on input B
+   0x0256          B_DBE_CNT               R     0        Double-error frames on input B
+   0x0257          SWITCH_CNT              R     0        Changes of the active input (4.8.6)
+   0x0258          SUBST_CNT               R     0        Frames used from the standby (4.8.2)
+   0x0259          MISMATCH_CNT            R     0        Crossings with differing usable frames
    0x0300+c        DRIFT_NET[c]            R     0        Net moves of channel c since the enable,
                                                           8-bit signed, saturating, sign-extended
    0x0400+8b+k     TRIPLE[b][k]            R     0        Frozen three-bunch counters of board b:
@@ -1246,7 +1433,10 @@ After reset the block waits for the first strobe (section 2.1). The first
 event after reset starts with a fresh header, and its L1ID is 0 unless an
 ECR preceded it. Frames in flight are abandoned like events, streaming is
 off until a commit sets ``STREAM_EN``, and the first frame after reset is
-number 0. Drift tracking is off until a commit sets ``DRIFT_EN``, with its
+number 0. The failover state takes the reset values of section 4.8.1:
+input A active, both inputs up, the standby untrusted, the runs at 0 and
+no previous frames, whatever state each input was in before reset. Frames
+sampled while ``rst_n`` is low are not counted. Drift tracking is off until a commit sets ``DRIFT_EN``, with its
 accumulators, pending moves and ``DRIFT_NET`` at 0. The RAM contents are not
 reset and no control state depends on RAM contents written before reset.
 Every RAM enable is low while ``rst_n`` is low. A level-1 read that the
@@ -1306,6 +1496,20 @@ resource.
    Drift move and shadow write in (B,0) + 1 to +40    Move first, the held write after it (16.4)
    Irregular strobe or orbit boundary during a        Pulse void for every channel, counted
    gap pulse's measurement                            (16.2)
+   Frames on both inputs in one crossing              One used, by the order of 4.8.2
+   Switch of the active input in the crossing of a    The crossing's frame is chosen with the
+   BCR, ECR, L1A, TP, CAL or eighth write frame       active input in force in it; the switch
+                                                      acts from the next crossing, so the
+                                                      command acts once (4.8.6)
+   Commit that changes ``FCMD_PRIMARY`` or clears     The commit wins; no switch in that
+   ``FAILOVER_EN`` and a switch in one crossing       crossing (4.8.6)
+   Commit moving the active input onto a down input   Not moved (4.8.6)
+   Neither input usable, or only an untrusted or      No used frame: no commands, a write
+   down standby usable                                breaks, counted as in 4.8.3
+   Mismatch in a crossing that substitutes            The substitute is used; the standby is
+                                                      untrusted from the next crossing (4.8.4)
+   Input flapping between clean and bad frames        Up and down by the runs of 4.8.5 only
+   Reset with either input in any state               Reset values of 4.8.1 (14)
    =================================================  ============================================
 
 16 Drift Tracking

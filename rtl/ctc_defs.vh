@@ -33,6 +33,10 @@
 `define CTC_FC_NIBBLE_W       4
 `define CTC_WR_FRAMES         8
 `define CTC_CMD_QUEUE_DEPTH   16
+// Frames travel XORed with this non-codeword pattern (interface 4.1)
+`define CTC_FRAME_XOR         16'h5A35
+// Failover run counts saturate at 255 (interface 4.8.5)
+`define CTC_RUN_W             8
 
 // ---------------------------------------------------------------------------
 // Channel fields
@@ -197,7 +201,7 @@
 `define CTC_REG_DW            16
 `define CTC_REG_TIMEOUT       64
 `define CTC_CHIP_ID           16'hC7C1
-`define CTC_VERSION           16'h0120
+`define CTC_VERSION           16'h0130
 
 // ---------------------------------------------------------------------------
 // Register map
@@ -238,6 +242,9 @@
 `define CTC_A_DRIFT_AVG       16'h0028
 `define CTC_A_DRIFT_THRESHOLD 16'h0029
 `define CTC_A_DRIFT_CAPTURE   16'h002A
+`define CTC_A_FAILOVER_EN     16'h002B
+`define CTC_A_FCMD_PRIMARY    16'h002C
+`define CTC_A_FAILOVER_LIMIT  16'h002D
 `define CTC_A_TP_DELAY        16'h0030
 `define CTC_A_CH_CFG          16'h0100
 
@@ -273,6 +280,16 @@
 `define CTC_A_MOVE_APPL_CNT   16'h0245
 `define CTC_A_MOVE_REF_CNT    16'h0246
 `define CTC_A_MOVE_DROP_CNT   16'h0247
+`define CTC_A_FAILOVER_STATUS 16'h0250
+`define CTC_A_A_MISS_CNT      16'h0251
+`define CTC_A_A_SBE_CNT       16'h0252
+`define CTC_A_A_DBE_CNT       16'h0253
+`define CTC_A_B_MISS_CNT      16'h0254
+`define CTC_A_B_SBE_CNT       16'h0255
+`define CTC_A_B_DBE_CNT       16'h0256
+`define CTC_A_SWITCH_CNT      16'h0257
+`define CTC_A_SUBST_CNT       16'h0258
+`define CTC_A_MISMATCH_CNT    16'h0259
 `define CTC_A_DRIFT_NET       16'h0300
 `define CTC_A_TRIPLE          16'h0400
 `define CTC_A_BCID_HIST       16'h1000
@@ -303,5 +320,8 @@
 `define CTC_RST_DRIFT_AVG     3'd2
 `define CTC_RST_DRIFT_THR     4'd1
 `define CTC_RST_DRIFT_CAPTURE 4'd4
+`define CTC_RST_FAILOVER_EN   1'b1
+`define CTC_RST_FCMD_PRIMARY  1'b0
+`define CTC_RST_FAILOVER_LIM  8'd16
 
 `endif

@@ -18,7 +18,7 @@
 #define CTC_LOAD_ERR_CNT            0x0008u
 
 #define CTC_CHIP_ID_VALUE           0xC7C1u
-#define CTC_VERSION_VALUE           0x0120u
+#define CTC_VERSION_VALUE           0x0130u
 
 #define CTC_CMD_COMMIT              (1u << 0)
 #define CTC_CMD_SWAP                (1u << 1)
@@ -60,6 +60,9 @@
 #define CTC_DRIFT_AVG               0x0028u
 #define CTC_DRIFT_THRESHOLD         0x0029u
 #define CTC_DRIFT_CAPTURE           0x002Au
+#define CTC_FAILOVER_EN             0x002Bu
+#define CTC_FCMD_PRIMARY            0x002Cu
+#define CTC_FAILOVER_LIMIT          0x002Du
 #define CTC_TP_DELAY(b)             (0x0030u + (unsigned)(b))
 #define CTC_CH_CFG(c)               (0x0100u + (unsigned)(c))
 #define CTC_ACTIVE(a)               (0x8000u | (unsigned)(a))
@@ -126,6 +129,16 @@
 #define CTC_MOVE_APPLIED_CNT        0x0245u
 #define CTC_MOVE_REFUSED_CNT        0x0246u
 #define CTC_MOVE_DROPPED_CNT        0x0247u
+#define CTC_FAILOVER_STATUS         0x0250u
+#define CTC_A_MISS_CNT              0x0251u
+#define CTC_A_SBE_CNT               0x0252u
+#define CTC_A_DBE_CNT               0x0253u
+#define CTC_B_MISS_CNT              0x0254u
+#define CTC_B_SBE_CNT               0x0255u
+#define CTC_B_DBE_CNT               0x0256u
+#define CTC_SWITCH_CNT              0x0257u
+#define CTC_SUBST_CNT               0x0258u
+#define CTC_MISMATCH_CNT            0x0259u
 #define CTC_DRIFT_NET(c)            (0x0300u + (unsigned)(c))
 
 #define CTC_TIMING_STATUS_RUNNING     (1u << 0)
@@ -145,6 +158,16 @@
 #define CTC_TP_STATUS_IGNORED         (1u << 1)
 
 #define CTC_DRIFT_STATUS_MOVE_REFUSED (1u << 0)
+
+#define CTC_FAILOVER_STATUS_ACTIVE_B  (1u << 0)
+#define CTC_FAILOVER_STATUS_A_UP      (1u << 1)
+#define CTC_FAILOVER_STATUS_B_UP      (1u << 2)
+#define CTC_FAILOVER_STATUS_A_TRUSTED (1u << 3)
+#define CTC_FAILOVER_STATUS_B_TRUSTED (1u << 4)
+#define CTC_FAILOVER_STATUS_OFFSET    (1u << 5)
+
+/* Frames are sent XORed with this pattern (interface 4.1) */
+#define CTC_FRAME_XOR               0x5A35u
 
 #define CTC_SCAN_STATUS_HIST_READY    (1u << 0)
 #define CTC_SCAN_STATUS_FROZEN_VALID  (1u << 1)
