@@ -267,3 +267,46 @@ the following table.
           so the gap strobe comes one crossing late.                 open from (X-1, 0) on (section 2.1). The
                                                                      hits they cause are ordinary hits.
    =====  ===============================================  ========  ==========================================  ==============================
+
+7 Failover Review
+=================
+
+The plan's review of the command-input failover found the cases below. The
+fixes are in section 4.8 of the specification. DR-45 came from working the
+DR-23 fix through a link one crossing late that repeats a command frame. The
+findings, their fixes and the runs that cover them are given in the
+following table.
+
+.. table:: Failover review
+
+   =====  ===============================================  ========  ==========================================  ==============================
+   ID     Failing case                                     Severity  Fix                                         Covered by
+   =====  ===============================================  ========  ==========================================  ==============================
+   DR-23  Input B one crossing late, and A has a double    High      A mismatch (both usable, data differ)       ``failover_b_late``,
+          error in the crossing after an L1A. B's clean              makes the standby untrusted until an        ``failover_b_early``,
+          copy of the previous L1A is used, and the L1A              agreement. ``OFFSET`` shows the inputs one  ``failover_write``
+          is released twice. A write across a dying                  crossing apart.
+          input gets a repeated nibble.
+   DR-24  A 3-bit burst turns the active input's idle      High      Frame choice: clean active, clean standby,  ``failover_a_faults``,
+          frame into a corrected L1A while the standby's             corrected active, corrected standby.        ``failover_target``,
+          frame is clean, and the corrected frame wins.                                                          ``fsel:choice``
+   DR-25  A link stuck at 0x0000 with valid high checks    High      Frames travel XORed with 0x5A35, so both    ``failover_stuck``,
+          as a clean idle frame forever, and 0xFFFF as a             stuck values check as double errors. An     ``failover_dead``,
+          frame with every command.                                  input is down after ``FAILOVER_LIMIT``      ``failover_target``
+                                                                     crossings without a clean frame.
+   DR-26  What a commit does to the active input while     Medium    The active input moves to                   ``failover_commits``,
+          failed over, whether the health runs count with            ``FCMD_PRIMARY`` only at a commit that      ``fsel:active``
+          ``FAILOVER_EN`` off, and which of a switch and             changes it or clears ``FAILOVER_EN``,
+          a commit wins in one crossing, were undefined.             never onto a down input. Runs always
+                                                                     count. The commit wins.
+   DR-27  ``FRAME_DBE_CNT`` with two inputs: a double      Medium    The released counters count the used frame  ``failover_both_faults``,
+          error on A covered by B, double errors on both,            and the crossings without one. Per-input    ``failover_a_faults``
+          and a missing A with a double-error B had no               counts are new registers.
+          defined count.
+   DR-45  B one crossing late, and the stream repeats a    High      An agreement also needs both inputs'        ``failover_b_late``,
+          command frame in two crossings. Both inputs                previous frames usable and different from   ``failover_b_early``
+          then carry equal clean command frames in one               the agreed frame, which a link one
+          crossing, trust returns, and the next crossing             crossing apart never meets.
+          with a corrected active frame uses B's stale
+          copy.
+   =====  ===============================================  ========  ==========================================  ==============================
