@@ -454,16 +454,20 @@ After the health update of X, with UP as it is in force from X+1:
    or cleared ``FAILOVER_EN`` (section 13.4), the active input becomes
    ``FCMD_PRIMARY`` if that input is UP, and is otherwise unchanged. Rule 2
    is not applied in X: the commit wins over a switch.
-2. Switch. Otherwise, when ``FAILOVER_EN`` is 1, the active input is down and
-   the standby is UP, the standby becomes the active input.
+2. Switch. Otherwise, when ``FAILOVER_EN`` is 1, the active input is down,
+   the standby is UP and OFFSET is 0, the standby becomes the active input.
 
 The new active input is in force from X+1, and the active input changes by
 no other means. A commit that writes ``FCMD_PRIMARY`` with its old value, or
 sets ``FAILOVER_EN``, moves nothing, and a commit that leaves them alone
 neither. After reset the active input is A, ``FCMD_PRIMARY``'s reset value.
 
-When input A goes down in a crossing with B UP and ``FAILOVER_EN`` set, the
-switch is in force from the next crossing. A stream that gives A no clean
+While OFFSET is set no switch is made, because the standby was seen one
+crossing apart and would repeat or drop the commands of the switch crossing
+and then act every command one crossing early or late. A commit (rule 1)
+can still make it active. When input A goes down in a crossing with B UP,
+OFFSET 0 and ``FAILOVER_EN`` set, the switch is in force from the next
+crossing. A stream that gives A no clean
 frame from crossing X on therefore runs on B as the active input from
 crossing X + ``FAILOVER_LIMIT`` at the latest, and while B is UP and TRUSTED
 every crossing in between already uses B's frame where A has no clean one.
