@@ -33,7 +33,7 @@ DEPTH = re.compile(r"^(?:(\w+):\s*)?depth\s+(\d+)")
 ENGINE = re.compile(r"^(?:(\w+):\s*)?(\S.*)$")
 KNOWN = re.compile(r"^#\s*known-issue\s+(\w+)\s+depth\s+(\d+):\s*(\S.*)$")
 KNOWN_ANY = re.compile(r"^#\s*known-issue\b")
-ENGINE_PASS = re.compile(r"summary: engine_\d+ \(([^)]*)\) returned pass(?: for (\w+))?")
+ENGINE_PASS = re.compile(r"summary: engine_\d+ \(([^)]*)\) returned pass(?: for (\w+))?", re.IGNORECASE)
 
 
 # -----------------------------------------------------------------------------
