@@ -448,7 +448,7 @@ first crossing after its commit.
 4.8.6 Active input
 ~~~~~~~~~~~~~~~~~~
 
-After the health update of X, with UP as it is in force from X+1:
+After the updates of X, with UP and OFFSET as they are in force from X+1:
 
 1. Commit. When X is the boundary B of a commit that changed ``FCMD_PRIMARY``
    or cleared ``FAILOVER_EN`` (section 13.4), the active input becomes
