@@ -58,6 +58,9 @@ module ctc_cfg #(
     output wire [   `CTC_DRIFT_AVG_W-1:0] o_drift_avg,
     output wire [   `CTC_DRIFT_THR_W-1:0] o_drift_thr,
     output wire [   `CTC_DRIFT_CAP_W-1:0] o_drift_capture,
+    output wire                           o_failover_en,
+    output wire                           o_fcmd_primary,
+    output wire [                    7:0] o_failover_limit,
 
     // Drift moves
     input  wire                   i_move_ready,
@@ -245,6 +248,9 @@ module ctc_cfg #(
   assign load[F_DRIFT_AVG+:3]          = {3{load_now}};
   assign load[F_DRIFT_THR+:4]          = {4{load_now}};
   assign load[F_DRIFT_CAP+:4]          = {4{load_now}};
+  assign load[F_FAILOVER_EN]           = load_now;
+  assign load[F_FCMD_PRIMARY]          = load_now;
+  assign load[F_FAILOVER_LIMIT+:8]     = {8{load_now}};
   assign load[F_TP_MASK+:N_BOARDS]     = {N_BOARDS{load_now}};
   assign load[F_TP_FINE+:6*N_BOARDS]   = {6 * N_BOARDS{load_now}};
   assign load[F_TP_COARSE+:3*N_BOARDS] = {3 * N_BOARDS{load_now}};
@@ -632,5 +638,8 @@ module ctc_cfg #(
   assign o_drift_avg      = active[F_DRIFT_AVG+:3];
   assign o_drift_thr      = active[F_DRIFT_THR+:4];
   assign o_drift_capture  = active[F_DRIFT_CAP+:4];
+  assign o_failover_en    = active[F_FAILOVER_EN];
+  assign o_fcmd_primary   = active[F_FCMD_PRIMARY];
+  assign o_failover_limit = active[F_FAILOVER_LIMIT+:8];
 
 endmodule

@@ -37,7 +37,10 @@ localparam F_DRIFT_TARGET = 132;
 localparam F_DRIFT_AVG = 138;
 localparam F_DRIFT_THR = 141;
 localparam F_DRIFT_CAP = 145;
-localparam F_TP_MASK = 149;
+localparam F_FAILOVER_EN = 149;
+localparam F_FCMD_PRIMARY = 150;
+localparam F_FAILOVER_LIMIT = 151;
+localparam F_TP_MASK = 159;
 localparam F_TP_FINE = F_TP_MASK + N_BOARDS;
 localparam F_TP_COARSE = F_TP_FINE + 6 * N_BOARDS;
 localparam F_CH_MASK = F_TP_COARSE + 3 * N_BOARDS;
@@ -76,7 +79,10 @@ localparam R_DRIFT_TARGET = 23;
 localparam R_DRIFT_AVG = 24;
 localparam R_DRIFT_THR = 25;
 localparam R_DRIFT_CAP = 26;
-localparam R_GLOBALS = 27;
+localparam R_FAILOVER_EN = 27;
+localparam R_FCMD_PRIMARY = 28;
+localparam R_FAILOVER_LIMIT = 29;
+localparam R_GLOBALS = 30;
 localparam R_TP_DELAY = R_GLOBALS;
 localparam R_CH_CFG = R_TP_DELAY + N_BOARDS;
 localparam N_REGS = R_CH_CFG + N_CH;
@@ -102,6 +108,9 @@ localparam [CFG_W-1:0] CFG_RESET =
     ({{(CFG_W - 3) {1'b0}}, `CTC_RST_DRIFT_AVG} << F_DRIFT_AVG) |
     ({{(CFG_W - 4) {1'b0}}, `CTC_RST_DRIFT_THR} << F_DRIFT_THR) |
     ({{(CFG_W - 4) {1'b0}}, `CTC_RST_DRIFT_CAPTURE} << F_DRIFT_CAP) |
+    ({{(CFG_W - 1) {1'b0}}, `CTC_RST_FAILOVER_EN} << F_FAILOVER_EN) |
+    ({{(CFG_W - 1) {1'b0}}, `CTC_RST_FCMD_PRIMARY} << F_FCMD_PRIMARY) |
+    ({{(CFG_W - 8) {1'b0}}, `CTC_RST_FAILOVER_LIM} << F_FAILOVER_LIMIT) |
     ({{(CFG_W - N_BOARDS) {1'b0}}, {N_BOARDS{1'b1}}} << F_TP_MASK);
 `pragma diagnostic pop
 /* verilator lint_on UNUSEDPARAM */

@@ -40,7 +40,7 @@ module ctc_cfg_legal #(
   wire        [ 4:0] global_index;
   wire signed [31:0] global_number;
 
-  assign is_global = (i_addr >= `CTC_A_PHASE) && (i_addr <= `CTC_A_DRIFT_CAPTURE);
+  assign is_global = (i_addr >= `CTC_A_PHASE) && (i_addr <= `CTC_A_FAILOVER_LIMIT);
   assign is_tp_delay = (i_addr[15:4] == A_TP_DELAY[15:4]) && ({1'b0, i_addr[3:0]} < BOARD_COUNT);
   assign is_ch_cfg = (i_addr[15:8] == A_CH_CFG[15:8]) && ({1'b0, i_addr[7:0]} < CHANNEL_COUNT);
   assign global_index = i_addr[4:0] - 5'h10;
@@ -158,6 +158,11 @@ module ctc_cfg_legal #(
           clamp = i_data[3:0] == 4'd0;
         end
         R_DRIFT_CAP: value = {12'd0, i_data[3:0]};
+        R_FAILOVER_EN, R_FCMD_PRIMARY: value = {15'd0, i_data[0]};
+        R_FAILOVER_LIMIT: begin
+          value = {8'd0, (i_data[7:0] == 8'd0) ? 8'd1 : i_data[7:0]};
+          clamp = i_data[7:0] == 8'd0;
+        end
         default: value = 16'd0;
       endcase
     end

@@ -57,7 +57,7 @@ module ctc_cfg_regs #(
   function automatic is_static;
     input [15:0] addr;
     begin
-      is_static = ((addr >= `CTC_A_PHASE) && (addr <= `CTC_A_DRIFT_CAPTURE)) ||
+      is_static = ((addr >= `CTC_A_PHASE) && (addr <= `CTC_A_FAILOVER_LIMIT)) ||
                   ((addr[15:4] == A_TP_DELAY[15:4]) && ({1'b0, addr[3:0]} < BOARD_COUNT)) ||
                   ((addr[15:8] == A_CH_CFG[15:8]) && ({1'b0, addr[7:0]} < CHANNEL_COUNT));
     end
@@ -319,6 +319,15 @@ module ctc_cfg_regs #(
     end
     if (write_enable[R_DRIFT_CAP]) begin
       shadow_next[F_DRIFT_CAP+:4] = write_words[16*R_DRIFT_CAP+:4];
+    end
+    if (write_enable[R_FAILOVER_EN]) begin
+      shadow_next[F_FAILOVER_EN] = write_words[16*R_FAILOVER_EN];
+    end
+    if (write_enable[R_FCMD_PRIMARY]) begin
+      shadow_next[F_FCMD_PRIMARY] = write_words[16*R_FCMD_PRIMARY];
+    end
+    if (write_enable[R_FAILOVER_LIMIT]) begin
+      shadow_next[F_FAILOVER_LIMIT+:8] = write_words[16*R_FAILOVER_LIMIT+:8];
     end
 
     for (board = 0; board < N_BOARDS; board = board + 1) begin

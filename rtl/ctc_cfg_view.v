@@ -17,32 +17,35 @@ module ctc_cfg_view #(
   // -------------------------------------------------------------------------
   // Global registers
   // -------------------------------------------------------------------------
-  assign o_words[16*R_PHASE+:16]        = {10'd0, i_cfg[F_PHASE+:6]};
-  assign o_words[16*R_DEAD_TIME+:16]    = {10'd0, i_cfg[F_DEAD_TIME+:6]};
-  assign o_words[16*R_L1A_DELAY+:16]    = {12'd0, i_cfg[F_L1A_DELAY+:4]};
-  assign o_words[16*R_SKEW_A+:16]       = {12'd0, i_cfg[F_SKEW_A+:4]};
-  assign o_words[16*R_SKEW_B+:16]       = {12'd0, i_cfg[F_SKEW_B+:4]};
-  assign o_words[16*R_SKEW_SEL+:16]     = {12'd0, i_cfg[F_SKEW_SEL+:4]};
-  assign o_words[16*R_L1_LATENCY+:16]   = {7'd0, i_cfg[F_L1_LATENCY+:9]};
-  assign o_words[16*R_WINDOW+:16]       = {9'd0, i_cfg[F_WIN_PRE+:3], 1'b0, i_cfg[F_WIN_LEN+:3]};
-  assign o_words[16*R_ECR_LO+:16]       = i_cfg[F_ECR_LO+:16];
-  assign o_words[16*R_ECR_HI+:16]       = {8'd0, i_cfg[F_ECR_HI+:8]};
-  assign o_words[16*R_ROAD_WIDTH+:16]   = {14'd0, i_cfg[F_ROAD_WIDTH+:2]};
-  assign o_words[16*R_BUSY_THR+:16]     = {11'd0, i_cfg[F_BUSY_THR+:5]};
-  assign o_words[16*R_TP_WIDTH+:16]     = {10'd0, i_cfg[F_TP_WIDTH+:6]};
-  assign o_words[16*R_CAL_COUNT+:16]    = {8'd0, i_cfg[F_CAL_COUNT+:8]};
-  assign o_words[16*R_CAL_SPACING+:16]  = {8'd0, i_cfg[F_CAL_SPACING+:8]};
-  assign o_words[16*R_HIST_BOARD+:16]   = {12'd0, i_cfg[F_HIST_BOARD+:4]};
-  assign o_words[16*R_STREAM_EN+:16]    = {15'd0, i_cfg[F_STREAM_EN]};
-  assign o_words[16*R_STREAM_SLOTS+:16] = {11'd0, i_cfg[F_STREAM_SLOTS+:5]};
-  assign o_words[16*R_DRIFT_EN+:16]     = {15'd0, i_cfg[F_DRIFT_EN]};
-  assign o_words[16*R_GAP_BCID+:16]     = {4'd0, i_cfg[F_GAP_BCID+:12]};
-  assign o_words[16*R_DRIFT_PERIOD+:16] = {8'd0, i_cfg[F_DRIFT_PERIOD+:8]};
-  assign o_words[16*R_DRIFT_XING+:16]   = {11'd0, i_cfg[F_DRIFT_XING+:5]};
-  assign o_words[16*R_DRIFT_TARGET+:16] = {10'd0, i_cfg[F_DRIFT_TARGET+:6]};
-  assign o_words[16*R_DRIFT_AVG+:16]    = {13'd0, i_cfg[F_DRIFT_AVG+:3]};
-  assign o_words[16*R_DRIFT_THR+:16]    = {12'd0, i_cfg[F_DRIFT_THR+:4]};
-  assign o_words[16*R_DRIFT_CAP+:16]    = {12'd0, i_cfg[F_DRIFT_CAP+:4]};
+  assign o_words[16*R_PHASE+:16]          = {10'd0, i_cfg[F_PHASE+:6]};
+  assign o_words[16*R_DEAD_TIME+:16]      = {10'd0, i_cfg[F_DEAD_TIME+:6]};
+  assign o_words[16*R_L1A_DELAY+:16]      = {12'd0, i_cfg[F_L1A_DELAY+:4]};
+  assign o_words[16*R_SKEW_A+:16]         = {12'd0, i_cfg[F_SKEW_A+:4]};
+  assign o_words[16*R_SKEW_B+:16]         = {12'd0, i_cfg[F_SKEW_B+:4]};
+  assign o_words[16*R_SKEW_SEL+:16]       = {12'd0, i_cfg[F_SKEW_SEL+:4]};
+  assign o_words[16*R_L1_LATENCY+:16]     = {7'd0, i_cfg[F_L1_LATENCY+:9]};
+  assign o_words[16*R_WINDOW+:16]         = {9'd0, i_cfg[F_WIN_PRE+:3], 1'b0, i_cfg[F_WIN_LEN+:3]};
+  assign o_words[16*R_ECR_LO+:16]         = i_cfg[F_ECR_LO+:16];
+  assign o_words[16*R_ECR_HI+:16]         = {8'd0, i_cfg[F_ECR_HI+:8]};
+  assign o_words[16*R_ROAD_WIDTH+:16]     = {14'd0, i_cfg[F_ROAD_WIDTH+:2]};
+  assign o_words[16*R_BUSY_THR+:16]       = {11'd0, i_cfg[F_BUSY_THR+:5]};
+  assign o_words[16*R_TP_WIDTH+:16]       = {10'd0, i_cfg[F_TP_WIDTH+:6]};
+  assign o_words[16*R_CAL_COUNT+:16]      = {8'd0, i_cfg[F_CAL_COUNT+:8]};
+  assign o_words[16*R_CAL_SPACING+:16]    = {8'd0, i_cfg[F_CAL_SPACING+:8]};
+  assign o_words[16*R_HIST_BOARD+:16]     = {12'd0, i_cfg[F_HIST_BOARD+:4]};
+  assign o_words[16*R_STREAM_EN+:16]      = {15'd0, i_cfg[F_STREAM_EN]};
+  assign o_words[16*R_STREAM_SLOTS+:16]   = {11'd0, i_cfg[F_STREAM_SLOTS+:5]};
+  assign o_words[16*R_DRIFT_EN+:16]       = {15'd0, i_cfg[F_DRIFT_EN]};
+  assign o_words[16*R_GAP_BCID+:16]       = {4'd0, i_cfg[F_GAP_BCID+:12]};
+  assign o_words[16*R_DRIFT_PERIOD+:16]   = {8'd0, i_cfg[F_DRIFT_PERIOD+:8]};
+  assign o_words[16*R_DRIFT_XING+:16]     = {11'd0, i_cfg[F_DRIFT_XING+:5]};
+  assign o_words[16*R_DRIFT_TARGET+:16]   = {10'd0, i_cfg[F_DRIFT_TARGET+:6]};
+  assign o_words[16*R_DRIFT_AVG+:16]      = {13'd0, i_cfg[F_DRIFT_AVG+:3]};
+  assign o_words[16*R_DRIFT_THR+:16]      = {12'd0, i_cfg[F_DRIFT_THR+:4]};
+  assign o_words[16*R_DRIFT_CAP+:16]      = {12'd0, i_cfg[F_DRIFT_CAP+:4]};
+  assign o_words[16*R_FAILOVER_EN+:16]    = {15'd0, i_cfg[F_FAILOVER_EN]};
+  assign o_words[16*R_FCMD_PRIMARY+:16]   = {15'd0, i_cfg[F_FCMD_PRIMARY]};
+  assign o_words[16*R_FAILOVER_LIMIT+:16] = {8'd0, i_cfg[F_FAILOVER_LIMIT+:8]};
 
   generate
     if (N_BOARDS < 16) begin : g_mask_pad

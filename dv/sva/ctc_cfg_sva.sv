@@ -44,6 +44,9 @@ module ctc_cfg_sva #(
     input wire [         `CTC_BIN_W-1:0] o_drift_target,
     input wire [   `CTC_DRIFT_AVG_W-1:0] o_drift_avg,
     input wire [   `CTC_DRIFT_THR_W-1:0] o_drift_thr,
+    input wire                           o_failover_en,
+    input wire                           o_fcmd_primary,
+    input wire [                    7:0] o_failover_limit,
     input wire                           o_move_take,
     input wire                           o_swap,
     input wire                           o_release,
@@ -167,7 +170,10 @@ module ctc_cfg_sva #(
         o_drift_period,
         o_drift_target,
         o_drift_avg,
-        o_drift_thr
+        o_drift_thr,
+        o_failover_en,
+        o_fcmd_primary,
+        o_failover_limit
       }
   ) |-> orbit_history[0] || $past(
       !rst_n
@@ -220,7 +226,7 @@ module ctc_cfg_sva #(
       o_tp_width != 6'd0 && o_cal_count != 8'd0 && o_cal_spacing != 8'd0 &&
       o_stream_slots <= `CTC_SLOTS && o_gap_bcid >= `CTC_GAP_BCID_MIN &&
       o_gap_bcid <= `CTC_BCID_LAST && o_drift_period != 8'd0 && o_drift_target <= `CTC_FINE_LAST &&
-      o_drift_avg <= `CTC_DRIFT_AVG_MAX && o_drift_thr != 4'd0)
+      o_drift_avg <= `CTC_DRIFT_AVG_MAX && o_drift_thr != 4'd0 && o_failover_limit != 8'd0)
   else $error("ctc_cfg: illegal active value");
 
   a_legal_fine :
@@ -342,6 +348,9 @@ bind ctc_cfg ctc_cfg_sva #(
     .o_drift_target(o_drift_target),
     .o_drift_avg(o_drift_avg),
     .o_drift_thr(o_drift_thr),
+    .o_failover_en(o_failover_en),
+    .o_fcmd_primary(o_fcmd_primary),
+    .o_failover_limit(o_failover_limit),
     .o_move_take(o_move_take),
     .o_swap(o_swap),
     .o_release(o_release),

@@ -12,7 +12,7 @@ module tb_cfg;
 
   localparam N_CH = 16 * N_BOARDS;
   // Register number of CH_CFG[0] in the shadow word vector
-  localparam int R_CH_CFG = 27 + N_BOARDS;
+  localparam int R_CH_CFG = 30 + N_BOARDS;
   localparam int DELAY_EDGE = `CTC_CDLY_EDGE;
   localparam int DELAY_DESKEW = `CTC_CDLY_DESKEW;
   localparam int DELAY_COINC = `CTC_CDLY_COINC;
@@ -91,6 +91,9 @@ module tb_cfg;
   wire  [            2:0] drift_avg;
   wire  [            3:0] drift_thr;
   wire  [            3:0] drift_capture;
+  wire                    failover_en;
+  wire                    fcmd_primary;
+  wire  [            7:0] failover_limit;
   logic                   move_ready = 1'b0;
   logic [       N_CH-1:0] move_up = '0;
   logic [       N_CH-1:0] move_dn = '0;
@@ -155,6 +158,9 @@ module tb_cfg;
       .o_drift_avg     (drift_avg),
       .o_drift_thr     (drift_thr),
       .o_drift_capture (drift_capture),
+      .o_failover_en   (failover_en),
+      .o_fcmd_primary  (fcmd_primary),
+      .o_failover_limit(failover_limit),
       .i_move_ready    (move_ready),
       .i_move_up       (move_up),
       .i_move_dn       (move_dn),
@@ -255,7 +261,7 @@ module tb_cfg;
   int     i2c_sent_cycle[$];
 
   function automatic bit is_static(input int addr);
-    return (addr >= 'h10 && addr <= 'h2A) || (addr >= 'h30 && addr < 'h30 + N_BOARDS) ||
+    return (addr >= 'h10 && addr <= 'h2D) || (addr >= 'h30 && addr < 'h30 + N_BOARDS) ||
         (addr >= 'h100 && addr < 'h100 + N_CH);
   endfunction
 
@@ -278,6 +284,8 @@ module tb_cfg;
       'h28: return 16'd2;
       'h29: return 16'd1;
       'h2A: return 16'd4;
+      'h2B: return 16'd1;
+      'h2D: return 16'd16;
       default: return 16'd0;
     endcase
   endfunction
@@ -404,6 +412,14 @@ module tb_cfg;
           end
         end
         'h2A: value = {12'd0, data[3:0]};
+        'h2B, 'h2C: value = {15'd0, data[0]};
+        'h2D: begin
+          value = {8'd0, data[7:0]};
+          if (data[7:0] == 0) begin
+            value = 1;
+            range_err = 1;
+          end
+        end
         default: accept = 0;
       endcase
     end
@@ -443,23 +459,23 @@ module tb_cfg;
   function automatic void shadow_field(input int position, output int addr, output int word_bit);
     int base;
     int index;
-    int offsets[27] = '{0, 6, 12, 16, 20, 24, 28, 37, 40, 43, 59, 67, 69, 74, 80, 88, 96, 100, 101,
-                        106, 107, 119, 127, 132, 138, 141, 145};
-    int widths[27] = '{6, 6, 4, 4, 4, 4, 9, 3, 3, 16, 8, 2, 5, 6, 8, 8, 4, 1, 5,
-                       1, 12, 8, 5, 6, 3, 4, 4};
-    int addrs[27] = '{'h10, 'h11, 'h12, 'h13, 'h14, 'h15, 'h16, 'h17, 'h17, 'h18, 'h19, 'h1A,
+    int offsets[30] = '{0, 6, 12, 16, 20, 24, 28, 37, 40, 43, 59, 67, 69, 74, 80, 88, 96, 100, 101,
+                        106, 107, 119, 127, 132, 138, 141, 145, 149, 150, 151};
+    int widths[30] = '{6, 6, 4, 4, 4, 4, 9, 3, 3, 16, 8, 2, 5, 6, 8, 8, 4, 1, 5,
+                       1, 12, 8, 5, 6, 3, 4, 4, 1, 1, 8};
+    int addrs[30] = '{'h10, 'h11, 'h12, 'h13, 'h14, 'h15, 'h16, 'h17, 'h17, 'h18, 'h19, 'h1A,
                       'h1B, 'h1D, 'h1E, 'h1F, 'h20, 'h21, 'h22,
-                      'h23, 'h24, 'h25, 'h26, 'h27, 'h28, 'h29, 'h2A};
-    int shifts[27] = '{0, 0, 0, 0, 0, 0, 0, 0, 4, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
-                       0, 0, 0, 0, 0, 0, 0, 0};
-    for (int field = 0; field < 27; field++) begin
+                      'h23, 'h24, 'h25, 'h26, 'h27, 'h28, 'h29, 'h2A, 'h2B, 'h2C, 'h2D};
+    int shifts[30] = '{0, 0, 0, 0, 0, 0, 0, 0, 4, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+                       0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+    for (int field = 0; field < 30; field++) begin
       if (position >= offsets[field] && position < offsets[field] + widths[field]) begin
         addr     = addrs[field];
         word_bit = shifts[field] + position - offsets[field];
         return;
       end
     end
-    base = 149;
+    base = 159;
     if (position < base + N_BOARDS) begin
       addr     = 'h1C;
       word_bit = position - base;
@@ -673,6 +689,9 @@ module tb_cfg;
     check16("DRIFT_AVG", {13'd0, drift_avg}, m_active['h28]);
     check16("DRIFT_THRESHOLD", {12'd0, drift_thr}, m_active['h29]);
     check16("DRIFT_CAPTURE", {12'd0, drift_capture}, m_active['h2A]);
+    check16("FAILOVER_EN", {15'd0, failover_en}, m_active['h2B]);
+    check16("FCMD_PRIMARY", {15'd0, fcmd_primary}, m_active['h2C]);
+    check16("FAILOVER_LIMIT", {8'd0, failover_limit}, m_active['h2D]);
   endtask
 
   // Moves taken in the previous cycle, on the offsets the deskew group loads
@@ -1924,6 +1943,180 @@ module tb_cfg;
     stream_read_check("after the upsets", en_shadow, slots_shadow, en_active, slots_active);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Failover registers
+  // ---------------------------------------------------------------------------
+  typedef logic [15:0] failover_words_t[3];
+
+  // Outputs as register words, in address order from FAILOVER_EN
+  function automatic failover_words_t failover_outputs();
+    failover_words_t words;
+    words[0] = {15'd0, failover_en};
+    words[1] = {15'd0, fcmd_primary};
+    words[2] = {8'd0, failover_limit};
+    return words;
+  endfunction
+
+  task automatic failover_output_check(input string what, input failover_words_t want);
+    failover_words_t got;
+    got = failover_outputs();
+    check16({"FAILOVER_EN output ", what}, got[0], want[0]);
+    check16({"FCMD_PRIMARY output ", what}, got[1], want[1]);
+    check16({"FAILOVER_LIMIT output ", what}, got[2], want[2]);
+  endtask
+
+  // Shadow and voted words of the three registers, the voted ones only when
+  // asked, as every I2C word takes some 8,000 cycles
+  task automatic failover_read_check(input string what, input failover_words_t shadow,
+                                     input failover_words_t active, input bit voted = 1);
+    logic [15:0] words[$];
+    i2c_read(`CTC_A_FAILOVER_EN, 3, words);
+    for (int index = 0; index < 3; index++)
+      check16($sformatf("shadow 0x%04h %s", `CTC_A_FAILOVER_EN + index, what), words[index],
+              shadow[index]);
+    if (!voted) return;
+    i2c_read('h8000 | `CTC_A_FAILOVER_EN, 3, words);
+    for (int index = 0; index < 3; index++)
+      check16($sformatf("active 0x%04h %s", `CTC_A_FAILOVER_EN + index, what), words[index],
+              active[index]);
+  endtask
+
+  // Boundary with the outputs checked in (B, 0) and (B, 0) + 1
+  task automatic failover_boundary(input failover_words_t old_words,
+                                   input failover_words_t new_words);
+    @(posedge clk);
+    #1;
+    orbit = 1'b1;
+    #1;
+    failover_output_check("in (B, 0)", old_words);
+    @(posedge clk);
+    #1;
+    orbit = 1'b0;
+    failover_output_check("in (B, 0) + 1", new_words);
+    idle(DELAY_MAX + 5);
+  endtask
+
+  // Writes three values, legalized by the register reference
+  task automatic failover_write(input logic [15:0] data[3], inout failover_words_t shadow,
+                                inout int range_errors);
+    bit          accept;
+    bit          range_err;
+    logic [15:0] value;
+    for (int index = 0; index < 3; index++) begin
+      legalize(`CTC_A_FAILOVER_EN + index, data[index], accept, range_err, value);
+      if (accept) shadow[index] = value;
+      range_errors += range_err;
+      fc_write(16'(`CTC_A_FAILOVER_EN + index), data[index]);
+    end
+  endtask
+
+  task automatic scenario_failover();
+    logic [15:0]     words  [$];
+    logic [15:0]     data   [3];
+    logic [15:0]     patterns[7][3] = '{
+        '{16'hFFFE, 16'h0001, 16'h0000},
+        '{16'h0001, 16'hFFFE, 16'h00FF},
+        '{16'hFFFF, 16'h0003, 16'hFF00},
+        '{16'h8000, 16'h8001, 16'h0001},
+        '{16'h0001, 16'h0000, 16'h1234},
+        '{16'h0000, 16'h0001, 16'h0100},
+        '{16'h0001, 16'h0000, 16'h0080}
+    };
+    failover_words_t shadow;
+    failover_words_t active;
+    logic [15:0]     count_before;
+    int              range_errors;
+    $display("tb_cfg: cycle %0d: failover registers", cycle);
+
+    // Reset values
+    apply_reset(3);
+    idle(10);
+    for (int index = 0; index < 3; index++) begin
+      shadow[index] = reset_value(`CTC_A_FAILOVER_EN + index);
+      active[index] = shadow[index];
+    end
+    failover_output_check("after reset", active);
+    failover_read_check("after reset", shadow, active);
+
+    // Reserved bits, and FAILOVER_LIMIT 0 clamped to 1
+    i2c_read(`CTC_A_RANGE_ERR_CNT, 1, words);
+    count_before = words[0];
+    range_errors = 0;
+    foreach (patterns[round]) begin
+      data = patterns[round];
+      failover_write(data, shadow, range_errors);
+      failover_read_check($sformatf("after writing pattern %0d", round), shadow, active,
+                          round == $size(patterns) - 1);
+    end
+    i2c_read(`CTC_A_RANGE_ERR_CNT, 1, words);
+    check16("RANGE_ERR_CNT after the failover writes", words[0], 16'(count_before + range_errors));
+    checks++;
+    if (range_errors < 3) fail($sformatf("only %0d clamped failover writes", range_errors));
+
+    // Commit, loaded with the other groups without delay
+    data = '{16'h0000, 16'h0001, 16'h0003};
+    failover_write(data, shadow, range_errors);
+    fc_write(`CTC_A_CMD, 16'h0001);
+    idle(3);
+    failover_boundary(active, shadow);
+    active = shadow;
+    failover_read_check("after a commit", shadow, active);
+
+    // A clamped write in the cycle after the boundary is held for the next
+    // commit
+    fc_write(`CTC_A_CMD, 16'h0001);
+    idle(3);
+    fc_around_boundary(1, `CTC_A_FAILOVER_LIMIT, 16'h0000);
+    idle(DELAY_MAX + 5);
+    begin
+      bit accept;
+      bit range_err;
+      legalize(`CTC_A_FAILOVER_LIMIT, 16'h0000, accept, range_err, shadow[2]);
+    end
+    failover_read_check("after a held write", shadow, active);
+    fc_write(`CTC_A_CMD, 16'h0001);
+    idle(3);
+    failover_boundary(active, shadow);
+    active = shadow;
+
+    // A shadow upset in FAILOVER_LIMIT refuses the commit whole, until the
+    // register is written again
+    data = '{16'h0001, 16'h0000, 16'h00C8};
+    failover_write(data, shadow, range_errors);
+    i2c_read(`CTC_A_COMMIT_REF_CNT, 1, words);
+    count_before = words[0];
+    flip_shadow(shadow_position(`CTC_A_FAILOVER_LIMIT, 6));
+    shadow[2][6] = !shadow[2][6];
+    fc_write(`CTC_A_CMD, 16'h0001);
+    idle(3);
+    failover_boundary(active, active);
+    i2c_read(`CTC_A_COMMIT_REF_CNT, 1, words);
+    check16("COMMIT_REFUSED_CNT after a FAILOVER_LIMIT upset", words[0], 16'(count_before + 1));
+    failover_read_check("after a refused commit", shadow, active);
+    data = '{16'h0001, 16'h0000, 16'h00C8};
+    failover_write(data, shadow, range_errors);
+    fc_write(`CTC_A_CMD, 16'h0001);
+    idle(3);
+    failover_boundary(active, shadow);
+    active = shadow;
+
+    // Every bit of the three registers upset in a random copy, each repaired
+    // in one cycle without reaching the outputs
+    i2c_read(`CTC_A_SCRUB_CNT, 1, words);
+    count_before = words[0];
+    for (int index = 0; index < 3; index++) begin
+      for (int word_bit = 0; word_bit < (index == 2 ? 8 : 1); word_bit++) begin
+        upset_copy_bit($urandom_range(0, 2), shadow_position(`CTC_A_FAILOVER_EN + index, word_bit));
+        failover_output_check("after an upset", active);
+        idle(2);
+      end
+    end
+    idle(10);
+    i2c_read(`CTC_A_SCRUB_CNT, 1, words);
+    check16("SCRUB_CNT after ten upsets", words[0], 16'(count_before + 10));
+    failover_read_check("after the upsets", shadow, active);
+  endtask
+
   task automatic scenario_reset_mid_transfer();
     logic [15:0] words[$];
     $display("tb_cfg: cycle %0d: reset in the middle of transfers", cycle);
@@ -2260,7 +2453,7 @@ module tb_cfg;
   initial begin
     int seed;
     $display("TEST STARTED tb_cfg");
-    for (int addr = 'h10; addr <= 'h2A; addr++) static_addrs.push_back(addr);
+    for (int addr = 'h10; addr <= 'h2D; addr++) static_addrs.push_back(addr);
     for (int board = 0; board < N_BOARDS; board++) static_addrs.push_back('h30 + board);
     for (int channel = 0; channel < N_CH; channel++) static_addrs.push_back('h100 + channel);
     foreach (group_delay[group]) group_delay[group] = 0;
@@ -2278,8 +2471,8 @@ module tb_cfg;
     scenario_first_cycle();
     read_check('h18, 1);
     read_check('h1D, 2);
-    read_check('h23, 8);
-    read_check('h8023, 8);
+    read_check('h23, 11);
+    read_check('h8023, 11);
 
     if (!SHORT) begin
       scenario_basic();
@@ -2296,6 +2489,7 @@ module tb_cfg;
     scenario_upsets();
     scenario_commands();
     scenario_stream();
+    scenario_failover();
     scenario_moves();
     if (!SHORT) scenario_reset_mid_transfer();
     scenario_reset_bus();
