@@ -44,7 +44,7 @@ package ctc_gls_pkg;
     endtask
 
     // After three fixed flips, every copy bit is flipped once in a random
-    // order, each in a copy drawn at random, which makes 896 flips at four
+    // order, each in a copy drawn at random, which makes 906 flips at four
     // boards. +FLIPS=N stops after the first N bits of that order. The run
     // closes by reading the voted value of every static register, and then
     // the final reads.
@@ -98,7 +98,7 @@ package ctc_gls_pkg;
       $display("RUN %0d copy flips requested", requested);
 
       // Voted value of every static register
-      i2c_check(A_ACTIVE | A_PHASE, A_DRIFT_CAPTURE - A_PHASE + 1);
+      i2c_check(A_ACTIVE | A_PHASE, A_FAILOVER_LIMIT - A_PHASE + 1);
       i2c_check(A_ACTIVE | A_TP_DELAY, n_boards);
       i2c_check(A_ACTIVE | A_CH_CFG, 16 * n_boards);
       drain();

@@ -27,6 +27,8 @@ module tb_gls_reset;
   logic [    4*N_CH-1:0] samples;
   logic                  fcmd_valid;
   logic [          15:0] fcmd_frame;
+  logic                  fcmd_b_valid;
+  logic [          15:0] fcmd_b_frame;
   logic                  scl;
   logic                  sda_drive_low;
   logic                  data_ready;
@@ -53,6 +55,8 @@ module tb_gls_reset;
       .i_samples      (samples),
       .s_fcmd_valid   (fcmd_valid),
       .s_fcmd_frame   (fcmd_frame),
+      .s_fcmd_b_valid (fcmd_b_valid),
+      .s_fcmd_b_frame (fcmd_b_frame),
       .i_i2c_addr     (7'h3A),
       .i_scl          (scl),
       .i_sda          (sda),
@@ -150,6 +154,8 @@ module tb_gls_reset;
     samples             = '0;
     fcmd_valid          = 1'b0;
     fcmd_frame          = '0;
+    fcmd_b_valid        = 1'b0;
+    fcmd_b_frame        = '0;
     scl                 = 1'b1;
     sda_drive_low       = 1'b0;
     data_ready          = 1'b1;
