@@ -6,6 +6,7 @@ rtl/ctc_secded_dec.v
 rtl/ctc_ram_sp.v
 rtl/ctc_ram_1r1w.v
 // Timing
+rtl/ctc_timing_fcheck.v
 rtl/ctc_timing_fsel.v
 rtl/ctc_timing_fcdec.v
 rtl/ctc_timing_relq.v

@@ -11,6 +11,8 @@ module ctc_timing (
     input wire                    i_bc_strobe,
     input wire                    s_fcmd_valid,
     input wire [`CTC_FRAME_W-1:0] s_fcmd_frame,
+    input wire                    s_fcmd_b_valid,
+    input wire [`CTC_FRAME_W-1:0] s_fcmd_b_frame,
 
     // Active configuration
     input wire [            3:0] i_l1a_delay,
@@ -22,6 +24,9 @@ module ctc_timing (
     input wire [            2:0] i_win_pre,
     input wire [`CTC_L1ID_W-1:0] i_ecr_reset,
     input wire                   i_stream_en,
+    input wire                   i_failover_en,
+    input wire                   i_fcmd_primary,
+    input wire [            7:0] i_failover_limit,
 
     // Time base
     output wire                    o_run,
@@ -83,6 +88,7 @@ module ctc_timing (
 
   localparam [PHASE_W-1:0] PHASE_LAST = `CTC_PHASES - 1;
   localparam [`CTC_REG_AW-1:0] REG_BASE = `CTC_A_TIMING_STATUS;
+  localparam [`CTC_REG_AW-1:0] FAILOVER_BASE = `CTC_A_FAILOVER_STATUS;
   localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
 
   // Release queue types, in the order they act within one crossing
@@ -113,6 +119,18 @@ module ctc_timing (
   localparam [3:0] REG_XING = 4'h9;
   localparam [3:0] REG_FRAME_NUM_LO = 4'hA;
   localparam [3:0] REG_FRAME_NUM_HI = 4'hB;
+
+  // Failover register offsets from FAILOVER_STATUS
+  localparam [3:0] REG_FAILOVER_STATUS = 4'h0;
+  localparam [3:0] REG_A_MISS_CNT = 4'h1;
+  localparam [3:0] REG_A_SBE_CNT = 4'h2;
+  localparam [3:0] REG_A_DBE_CNT = 4'h3;
+  localparam [3:0] REG_B_MISS_CNT = 4'h4;
+  localparam [3:0] REG_B_SBE_CNT = 4'h5;
+  localparam [3:0] REG_B_DBE_CNT = 4'h6;
+  localparam [3:0] REG_SWITCH_CNT = 4'h7;
+  localparam [3:0] REG_SUBST_CNT = 4'h8;
+  localparam [3:0] REG_MISMATCH_CNT = 4'h9;
 
   // Saturating counter step, applied after a clear in the same cycle
   function [CNT_W-1:0] count_next;
@@ -220,27 +238,52 @@ module ctc_timing (
   wire              frame_sbe;
   wire              frame_dbe;
   wire              write_err;
+  wire [       1:0] in_miss;
+  wire [       1:0] in_sbe;
+  wire [       1:0] in_dbe;
+  wire              subst;
+  wire              mismatch;
+  wire              switch_active;
+  wire              active;
+  wire [       1:0] up;
+  wire              trusted;
+  wire              offset;
 
   ctc_timing_fcdec u_fcdec (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .i_slot      (slot),
-      .s_fcmd_valid(s_fcmd_valid),
-      .s_fcmd_frame(s_fcmd_frame),
-      .i_xing      (xing_reg),
-      .o_step      (step),
-      .o_step_xing (step_xing),
-      .o_l1a       (cmd_l1a),
-      .o_bcr       (cmd_bcr),
-      .o_ecr       (cmd_ecr),
-      .o_tp        (cmd_tp),
-      .o_cal       (cmd_cal),
-      .o_sbe       (frame_sbe),
-      .o_dbe       (frame_dbe),
-      .o_write_err (write_err),
-      .m_wr_valid  (m_wr_valid),
-      .m_wr_addr   (m_wr_addr),
-      .m_wr_data   (m_wr_data)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .i_slot          (slot),
+      .s_fcmd_valid    (s_fcmd_valid),
+      .s_fcmd_frame    (s_fcmd_frame),
+      .s_fcmd_b_valid  (s_fcmd_b_valid),
+      .s_fcmd_b_frame  (s_fcmd_b_frame),
+      .i_xing          (xing_reg),
+      .i_failover_en   (i_failover_en),
+      .i_fcmd_primary  (i_fcmd_primary),
+      .i_failover_limit(i_failover_limit),
+      .o_step          (step),
+      .o_step_xing     (step_xing),
+      .o_l1a           (cmd_l1a),
+      .o_bcr           (cmd_bcr),
+      .o_ecr           (cmd_ecr),
+      .o_tp            (cmd_tp),
+      .o_cal           (cmd_cal),
+      .o_sbe           (frame_sbe),
+      .o_dbe           (frame_dbe),
+      .o_write_err     (write_err),
+      .o_in_miss       (in_miss),
+      .o_in_sbe        (in_sbe),
+      .o_in_dbe        (in_dbe),
+      .o_subst         (subst),
+      .o_mismatch      (mismatch),
+      .o_switch        (switch_active),
+      .o_active        (active),
+      .o_up            (up),
+      .o_trusted       (trusted),
+      .o_offset        (offset),
+      .m_wr_valid      (m_wr_valid),
+      .m_wr_addr       (m_wr_addr),
+      .m_wr_data       (m_wr_data)
   );
 
   // ---------------------------------------------------------------------------
@@ -405,18 +448,92 @@ module ctc_timing (
   end
 
   // ---------------------------------------------------------------------------
+  // Failover counters
+  // ---------------------------------------------------------------------------
+  // The events are qualified by the step inside the decoder, so nothing is
+  // counted before the time base runs.
+  reg [CNT_W-1:0] a_miss_cnt_reg;
+  reg [CNT_W-1:0] a_sbe_cnt_reg;
+  reg [CNT_W-1:0] a_dbe_cnt_reg;
+  reg [CNT_W-1:0] b_miss_cnt_reg;
+  reg [CNT_W-1:0] b_sbe_cnt_reg;
+  reg [CNT_W-1:0] b_dbe_cnt_reg;
+  reg [CNT_W-1:0] switch_cnt_reg;
+  reg [CNT_W-1:0] subst_cnt_reg;
+  reg [CNT_W-1:0] mismatch_cnt_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_miss_cnt_reg   <= {CNT_W{1'b0}};
+      a_sbe_cnt_reg    <= {CNT_W{1'b0}};
+      a_dbe_cnt_reg    <= {CNT_W{1'b0}};
+      b_miss_cnt_reg   <= {CNT_W{1'b0}};
+      b_sbe_cnt_reg    <= {CNT_W{1'b0}};
+      b_dbe_cnt_reg    <= {CNT_W{1'b0}};
+      switch_cnt_reg   <= {CNT_W{1'b0}};
+      subst_cnt_reg    <= {CNT_W{1'b0}};
+      mismatch_cnt_reg <= {CNT_W{1'b0}};
+    end else begin
+      a_miss_cnt_reg   <= count_next(a_miss_cnt_reg, i_clear, in_miss[0]);
+      a_sbe_cnt_reg    <= count_next(a_sbe_cnt_reg, i_clear, in_sbe[0]);
+      a_dbe_cnt_reg    <= count_next(a_dbe_cnt_reg, i_clear, in_dbe[0]);
+      b_miss_cnt_reg   <= count_next(b_miss_cnt_reg, i_clear, in_miss[1]);
+      b_sbe_cnt_reg    <= count_next(b_sbe_cnt_reg, i_clear, in_sbe[1]);
+      b_dbe_cnt_reg    <= count_next(b_dbe_cnt_reg, i_clear, in_dbe[1]);
+      switch_cnt_reg   <= count_next(switch_cnt_reg, i_clear, step & switch_active);
+      subst_cnt_reg    <= count_next(subst_cnt_reg, i_clear, subst);
+      mismatch_cnt_reg <= count_next(mismatch_cnt_reg, i_clear, step & mismatch);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Status register reads
   // ---------------------------------------------------------------------------
+  // Two blocks answer: TIMING_STATUS to FRAME_NUM_HI and FAILOVER_STATUS to
+  // MISMATCH_CNT. The active input always reads trusted.
+  wire             timing_hit;
+  wire             failover_hit;
   wire             reg_hit;
-  reg  [CNT_W-1:0] reg_value;
+  reg  [CNT_W-1:0] timing_value;
+  reg  [CNT_W-1:0] failover_value;
+  wire [CNT_W-1:0] reg_value;
 
-  assign reg_hit = (i_reg_addr[`CTC_REG_AW-1:4] == REG_BASE[`CTC_REG_AW-1:4]) &&
-                   (i_reg_addr[3:0] <= REG_FRAME_NUM_HI);
+  assign timing_hit   = (i_reg_addr[`CTC_REG_AW-1:4] == REG_BASE[`CTC_REG_AW-1:4]) &&
+                        (i_reg_addr[3:0] <= REG_FRAME_NUM_HI);
+  assign failover_hit = (i_reg_addr[`CTC_REG_AW-1:4] == FAILOVER_BASE[`CTC_REG_AW-1:4]) &&
+                        (i_reg_addr[3:0] <= REG_MISMATCH_CNT);
+  assign reg_hit      = timing_hit | failover_hit;
+  assign reg_value    = failover_hit ? failover_value : timing_value;
+
+  always @(*) begin
+    case (i_reg_addr[3:0])
+      REG_FAILOVER_STATUS: begin
+        failover_value = {
+          {(CNT_W - 6) {1'b0}},
+          offset,
+          trusted | active,
+          trusted | !active,
+          up,
+          active
+        };
+      end
+      REG_A_MISS_CNT:   failover_value = a_miss_cnt_reg;
+      REG_A_SBE_CNT:    failover_value = a_sbe_cnt_reg;
+      REG_A_DBE_CNT:    failover_value = a_dbe_cnt_reg;
+      REG_B_MISS_CNT:   failover_value = b_miss_cnt_reg;
+      REG_B_SBE_CNT:    failover_value = b_sbe_cnt_reg;
+      REG_B_DBE_CNT:    failover_value = b_dbe_cnt_reg;
+      REG_SWITCH_CNT:   failover_value = switch_cnt_reg;
+      REG_SUBST_CNT:    failover_value = subst_cnt_reg;
+      REG_MISMATCH_CNT: failover_value = mismatch_cnt_reg;
+      default:          failover_value = {CNT_W{1'b0}};
+    endcase
+  end
 
   always @(*) begin
     case (i_reg_addr[3:0])
       REG_STATUS: begin
-        reg_value = {
+        timing_value = {
           {(CNT_W - 6) {1'b0}},
           write_err_flag_reg,
           frame_dbe_flag_reg,
@@ -426,18 +543,18 @@ module ctc_timing (
           run_reg
         };
       end
-      REG_SBE_CNT:        reg_value = sbe_cnt_reg;
-      REG_DBE_CNT:        reg_value = dbe_cnt_reg;
-      REG_WRITE_ERR_CNT:  reg_value = write_err_cnt_reg;
-      REG_ORBIT_ERR_CNT:  reg_value = orbit_err_cnt_reg;
-      REG_STROBE_ERR_CNT: reg_value = strobe_err_cnt_reg;
-      REG_BCID:           reg_value = {{(CNT_W - BCID_W) {1'b0}}, bcid_reg};
-      REG_EVCNT_LO:       reg_value = evcnt_reg[CNT_W-1:0];
-      REG_EVCNT_HI:       reg_value = {{(2 * CNT_W - L1ID_W) {1'b0}}, evcnt_reg[L1ID_W-1:CNT_W]};
-      REG_XING:           reg_value = xing_reg;
-      REG_FRAME_NUM_LO:   reg_value = frame_num[CNT_W-1:0];
-      REG_FRAME_NUM_HI:   reg_value = {{(2 * CNT_W - NUM_W) {1'b0}}, frame_num[NUM_W-1:CNT_W]};
-      default:            reg_value = {CNT_W{1'b0}};
+      REG_SBE_CNT:        timing_value = sbe_cnt_reg;
+      REG_DBE_CNT:        timing_value = dbe_cnt_reg;
+      REG_WRITE_ERR_CNT:  timing_value = write_err_cnt_reg;
+      REG_ORBIT_ERR_CNT:  timing_value = orbit_err_cnt_reg;
+      REG_STROBE_ERR_CNT: timing_value = strobe_err_cnt_reg;
+      REG_BCID:           timing_value = {{(CNT_W - BCID_W) {1'b0}}, bcid_reg};
+      REG_EVCNT_LO:       timing_value = evcnt_reg[CNT_W-1:0];
+      REG_EVCNT_HI:       timing_value = {{(2 * CNT_W - L1ID_W) {1'b0}}, evcnt_reg[L1ID_W-1:CNT_W]};
+      REG_XING:           timing_value = xing_reg;
+      REG_FRAME_NUM_LO:   timing_value = frame_num[CNT_W-1:0];
+      REG_FRAME_NUM_HI:   timing_value = {{(2 * CNT_W - NUM_W) {1'b0}}, frame_num[NUM_W-1:CNT_W]};
+      default:            timing_value = {CNT_W{1'b0}};
     endcase
   end
 

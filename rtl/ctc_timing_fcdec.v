@@ -1,5 +1,5 @@
 // =============================================================================
-// ctc_timing_fcdec.v : fast-command frame check, decode and write assembly
+// ctc_timing_fcdec.v : redundant fast-command decode and write assembly
 // =============================================================================
 `include "ctc_defs.vh"
 
@@ -7,11 +7,18 @@ module ctc_timing_fcdec (
     input wire clk,
     input wire rst_n,
 
-    // Frame slot, one per crossing
+    // Frame slot, one per crossing, on both inputs
     input wire                    i_slot,
     input wire                    s_fcmd_valid,
     input wire [`CTC_FRAME_W-1:0] s_fcmd_frame,
+    input wire                    s_fcmd_b_valid,
+    input wire [`CTC_FRAME_W-1:0] s_fcmd_b_frame,
     input wire [ `CTC_XING_W-1:0] i_xing,
+
+    // Failover settings
+    input wire       i_failover_en,
+    input wire       i_fcmd_primary,
+    input wire [7:0] i_failover_limit,
 
     // Decoded slot
     output wire                   o_step,
@@ -25,6 +32,18 @@ module ctc_timing_fcdec (
     output wire                   o_dbe,
     output wire                   o_write_err,
 
+    // Input events and failover state of the step
+    output wire [1:0] o_in_miss,
+    output wire [1:0] o_in_sbe,
+    output wire [1:0] o_in_dbe,
+    output wire       o_subst,
+    output wire       o_mismatch,
+    output wire       o_switch,
+    output wire       o_active,
+    output wire [1:0] o_up,
+    output wire       o_trusted,
+    output wire       o_offset,
+
     // Completed addressed write
     output reg                   m_wr_valid,
     output reg [`CTC_REG_AW-1:0] m_wr_addr,
@@ -32,122 +51,124 @@ module ctc_timing_fcdec (
 );
 
   // ---------------------------------------------------------------------------
-  // Code geometry
+  // Sizes
   // ---------------------------------------------------------------------------
-  localparam FRAME_W = `CTC_FRAME_W;
   localparam DATA_W = `CTC_FC_DATA_W;
-  localparam SYNDROME_W = 4;
   localparam NIBBLE_W = `CTC_FC_NIBBLE_W;
   localparam WR_FRAMES = `CTC_WR_FRAMES;
   localparam WR_COUNT_W = 3;
   localparam SHIFT_W = (WR_FRAMES - 1) * NIBBLE_W;
 
-  // Positions covered by each syndrome bit
-  localparam [FRAME_W-1:0] SYNDROME_MASK_0 = 16'hAAAA;
-  localparam [FRAME_W-1:0] SYNDROME_MASK_1 = 16'hCCCC;
-  localparam [FRAME_W-1:0] SYNDROME_MASK_2 = 16'hF0F0;
-  localparam [FRAME_W-1:0] SYNDROME_MASK_3 = 16'hFF00;
-
-  // Code positions of data bits d0 to d10
-  localparam [4*DATA_W-1:0] DATA_POSITIONS = {
-    4'd15, 4'd14, 4'd13, 4'd12, 4'd11, 4'd10, 4'd9, 4'd7, 4'd6, 4'd5, 4'd3
-  };
-
   // ---------------------------------------------------------------------------
-  // Capture in phase 0
+  // Step timing
   // ---------------------------------------------------------------------------
-  reg               slot1_reg;
-  reg               valid1_reg;
-  reg [FRAME_W-1:0] frame1_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      slot1_reg  <= 1'b0;
-      valid1_reg <= 1'b0;
-      frame1_reg <= {FRAME_W{1'b0}};
-    end else begin
-      slot1_reg  <= i_slot;
-      valid1_reg <= i_slot & s_fcmd_valid;
-      if (i_slot) frame1_reg <= s_fcmd_frame;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Syndrome and overall parity
-  // ---------------------------------------------------------------------------
-  wire [SYNDROME_W-1:0] syndrome;
-  wire                  parity;
-
-  assign syndrome[0] = ^(frame1_reg & SYNDROME_MASK_0);
-  assign syndrome[1] = ^(frame1_reg & SYNDROME_MASK_1);
-  assign syndrome[2] = ^(frame1_reg & SYNDROME_MASK_2);
-  assign syndrome[3] = ^(frame1_reg & SYNDROME_MASK_3);
-  assign parity      = ^frame1_reg;
-
+  reg                   slot1_reg;
   reg                   slot2_reg;
-  reg                   valid2_reg;
-  reg [    FRAME_W-1:0] frame2_reg;
-  reg [ SYNDROME_W-1:0] syndrome2_reg;
-  reg                   parity2_reg;
   reg [`CTC_XING_W-1:0] xing2_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      slot2_reg     <= 1'b0;
-      valid2_reg    <= 1'b0;
-      frame2_reg    <= {FRAME_W{1'b0}};
-      syndrome2_reg <= {SYNDROME_W{1'b0}};
-      parity2_reg   <= 1'b0;
-      xing2_reg     <= {`CTC_XING_W{1'b0}};
+      slot1_reg <= 1'b0;
+      slot2_reg <= 1'b0;
+      xing2_reg <= {`CTC_XING_W{1'b0}};
     end else begin
-      slot2_reg  <= slot1_reg;
-      valid2_reg <= valid1_reg;
-      if (slot1_reg) begin
-        frame2_reg    <= frame1_reg;
-        syndrome2_reg <= syndrome;
-        parity2_reg   <= parity;
-        xing2_reg     <= i_xing;
-      end
+      slot1_reg <= i_slot;
+      slot2_reg <= slot1_reg;
+      if (slot1_reg) xing2_reg <= i_xing;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Correction and classification
+  // Frame check per input
   // ---------------------------------------------------------------------------
-  // Odd overall parity is a single error at the syndrome position (position 0
-  // when the syndrome is zero), so only data positions need a flip.
-  wire              frame_sbe;
-  wire              frame_dbe;
-  wire              frame_good;
+  wire [         1:0] clean;
+  wire [         1:0] corr;
+  wire [         1:0] dbe;
+  wire [         1:0] miss;
+  wire [2*DATA_W-1:0] checked;
+
+  ctc_timing_fcheck u_check_a (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_slot (i_slot),
+      .i_check(slot1_reg),
+      .s_valid(s_fcmd_valid),
+      .s_frame(s_fcmd_frame),
+      .o_clean(clean[0]),
+      .o_corr (corr[0]),
+      .o_dbe  (dbe[0]),
+      .o_miss (miss[0]),
+      .o_data (checked[0+:DATA_W])
+  );
+
+  ctc_timing_fcheck u_check_b (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_slot (i_slot),
+      .i_check(slot1_reg),
+      .s_valid(s_fcmd_b_valid),
+      .s_frame(s_fcmd_b_frame),
+      .o_clean(clean[1]),
+      .o_corr (corr[1]),
+      .o_dbe  (dbe[1]),
+      .o_miss (miss[1]),
+      .o_data (checked[DATA_W+:DATA_W])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Frame choice
+  // ---------------------------------------------------------------------------
+  wire              used;
+  wire              used_corr;
   wire [DATA_W-1:0] data;
 
-  assign frame_sbe  = valid2_reg & parity2_reg;
-  assign frame_dbe  = valid2_reg & !parity2_reg & (syndrome2_reg != {SYNDROME_W{1'b0}});
-  assign frame_good = valid2_reg & !frame_dbe;
+  /* verilator lint_off PINCONNECTEMPTY */
+  ctc_timing_fsel u_fsel (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_step       (slot2_reg),
+      .i_clean      (clean),
+      .i_corr       (corr),
+      .i_dbe        (dbe),
+      .i_data       (checked),
+      .i_failover_en(i_failover_en),
+      .i_primary    (i_fcmd_primary),
+      .i_limit      (i_failover_limit),
+      .o_used       (used),
+      .o_used_b     (),
+      .o_used_corr  (used_corr),
+      .o_data       (data),
+      .o_none_dbe   (o_dbe),
+      .o_subst      (o_subst),
+      .o_mismatch   (o_mismatch),
+      .o_change     (o_switch),
+      .o_active     (o_active),
+      .o_up         (o_up),
+      .o_trusted    (o_trusted),
+      .o_offset     (o_offset)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  genvar bit_index;
-  generate
-    for (bit_index = 0; bit_index < DATA_W; bit_index = bit_index + 1) begin : g_data
-      localparam [SYNDROME_W-1:0] POSITION = DATA_POSITIONS[4*bit_index+:4];
-      assign data[bit_index] = frame2_reg[POSITION] ^ (parity2_reg & (syndrome2_reg == POSITION));
-    end
-  endgenerate
-
+  // The checker classes are high in the step cycle only, so the commands
+  // need no further gating by the step.
   assign o_step      = slot2_reg;
   assign o_step_xing = xing2_reg;
-  assign o_l1a       = frame_good & data[`CTC_FC_L1A];
-  assign o_bcr       = frame_good & data[`CTC_FC_BCR];
-  assign o_ecr       = frame_good & data[`CTC_FC_ECR];
-  assign o_tp        = frame_good & data[`CTC_FC_TP];
-  assign o_cal       = frame_good & data[`CTC_FC_CAL];
-  assign o_sbe       = frame_sbe;
-  assign o_dbe       = frame_dbe;
+  assign o_l1a       = used & data[`CTC_FC_L1A];
+  assign o_bcr       = used & data[`CTC_FC_BCR];
+  assign o_ecr       = used & data[`CTC_FC_ECR];
+  assign o_tp        = used & data[`CTC_FC_TP];
+  assign o_cal       = used & data[`CTC_FC_CAL];
+  assign o_sbe       = used & used_corr;
+  assign o_in_miss   = miss;
+  assign o_in_sbe    = corr;
+  assign o_in_dbe    = dbe;
 
   // ---------------------------------------------------------------------------
   // Addressed write assembly
   // ---------------------------------------------------------------------------
-  // A frame that carries no nibble ends any sequence in progress, so a missing
-  // frame, a dropped frame and a frame without WR_VALID all break it alike.
+  // The used frames form one stream whichever input gave them. A crossing
+  // without a used frame carries no nibble, so it breaks a sequence like a
+  // frame without WR_VALID.
   reg                   wr_active_reg;
   reg  [WR_COUNT_W-1:0] wr_count_reg;
   reg  [   SHIFT_W-1:0] wr_shift_reg;
@@ -161,7 +182,7 @@ module ctc_timing_fcdec (
   wire [  NIBBLE_W-1:0] nibble;
 
   assign nibble = data[`CTC_FC_NIBBLE_LSB+:NIBBLE_W];
-  assign wr_frame = frame_good & data[`CTC_FC_WR_VALID];
+  assign wr_frame = used & data[`CTC_FC_WR_VALID];
   assign wr_first = wr_frame & data[`CTC_FC_WR_FIRST];
   assign wr_next = wr_frame & !data[`CTC_FC_WR_FIRST];
   assign wr_last = wr_active_reg & wr_next & (wr_count_reg == WR_FRAMES[WR_COUNT_W-1:0] - 1'b1);

@@ -311,7 +311,8 @@ module ctc_timing_sva #(
   // ---------------------------------------------------------------------------
   // Register bus
   // ---------------------------------------------------------------------------
-  wire owned = (i_reg_addr >= `CTC_A_TIMING_STATUS) && (i_reg_addr <= `CTC_A_FRAME_NUM_HI);
+  wire owned = ((i_reg_addr >= `CTC_A_TIMING_STATUS) && (i_reg_addr <= `CTC_A_FRAME_NUM_HI)) ||
+               ((i_reg_addr >= `CTC_A_FAILOVER_STATUS) && (i_reg_addr <= `CTC_A_MISMATCH_CNT));
 
   a_rdata_zero :
   assert property (@(posedge clk) disable iff (!rst_n) !o_reg_ack |-> o_reg_rdata == 0)
