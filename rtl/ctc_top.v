@@ -13,9 +13,11 @@ module ctc_top #(
     input wire                     i_bc_strobe,
     input wire [4*16*N_BOARDS-1:0] i_samples,
 
-    // Fast commands
+    // Fast commands, inputs A and B
     input wire        s_fcmd_valid,
     input wire [15:0] s_fcmd_frame,
+    input wire        s_fcmd_b_valid,
+    input wire [15:0] s_fcmd_b_frame,
 
     // I2C target
     input  wire [6:0] i_i2c_addr,
@@ -92,6 +94,9 @@ module ctc_top #(
   wire [   `CTC_DRIFT_AVG_W-1:0] cfg_drift_avg;
   wire [   `CTC_DRIFT_THR_W-1:0] cfg_drift_threshold;
   wire [   `CTC_DRIFT_CAP_W-1:0] cfg_drift_capture;
+  wire                           cfg_failover_en;
+  wire                           cfg_fcmd_primary;
+  wire [                    7:0] cfg_failover_limit;
   wire                           cmd_swap;
   wire                           cmd_release;
   wire                           cmd_clear;
@@ -217,48 +222,53 @@ module ctc_top #(
   // Fast commands and timing
   // -------------------------------------------------------------------------
   ctc_timing u_timing (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .i_bc_strobe (i_bc_strobe),
-      .s_fcmd_valid(s_fcmd_valid),
-      .s_fcmd_frame(s_fcmd_frame),
-      .i_l1a_delay (cfg_l1a_delay),
-      .i_skew_a    (cfg_skew_a),
-      .i_skew_b    (cfg_skew_b),
-      .i_skew_sel  (cfg_skew_sel),
-      .i_l1_latency(cfg_l1_latency),
-      .i_win_len   (cfg_win_len),
-      .i_win_pre   (cfg_win_pre),
-      .i_ecr_reset (cfg_ecr_reset),
-      .i_stream_en (cfg_stream_en),
-      .o_run       (tb_run),
-      .o_phase     (tb_phase),
-      .o_xing      (tb_xing),
-      .o_bcid      (tb_bcid),
-      .o_orbit     (tb_orbit),
-      .o_strobe_err(tb_strobe_err),
-      .i_hist_xing (hist_xing),
-      .o_hist_bcid (hist_bcid),
-      .m_l1a_valid (l1a_valid),
-      .m_l1a_l1id  (l1a_l1id),
-      .m_l1a_trig  (l1a_trig),
-      .m_l1a_first (l1a_first),
-      .m_l1a_len   (l1a_len),
-      .m_str_valid (str_valid),
-      .m_str_first (str_first),
-      .m_str_len   (str_len),
-      .m_str_bcid  (str_bcid),
-      .m_str_num   (str_num),
-      .o_tp        (tp_fire),
-      .o_cal       (cal_fire),
-      .m_wr_valid  (wr_valid),
-      .m_wr_addr   (wr_addr),
-      .m_wr_data   (wr_data),
-      .i_clear     (cmd_clear),
-      .i_reg_rd    (reg_rd),
-      .i_reg_addr  (reg_addr),
-      .o_reg_ack   (timing_reg_ack),
-      .o_reg_rdata (timing_reg_rdata)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .i_bc_strobe     (i_bc_strobe),
+      .s_fcmd_valid    (s_fcmd_valid),
+      .s_fcmd_frame    (s_fcmd_frame),
+      .s_fcmd_b_valid  (s_fcmd_b_valid),
+      .s_fcmd_b_frame  (s_fcmd_b_frame),
+      .i_failover_en   (cfg_failover_en),
+      .i_fcmd_primary  (cfg_fcmd_primary),
+      .i_failover_limit(cfg_failover_limit),
+      .i_l1a_delay     (cfg_l1a_delay),
+      .i_skew_a        (cfg_skew_a),
+      .i_skew_b        (cfg_skew_b),
+      .i_skew_sel      (cfg_skew_sel),
+      .i_l1_latency    (cfg_l1_latency),
+      .i_win_len       (cfg_win_len),
+      .i_win_pre       (cfg_win_pre),
+      .i_ecr_reset     (cfg_ecr_reset),
+      .i_stream_en     (cfg_stream_en),
+      .o_run           (tb_run),
+      .o_phase         (tb_phase),
+      .o_xing          (tb_xing),
+      .o_bcid          (tb_bcid),
+      .o_orbit         (tb_orbit),
+      .o_strobe_err    (tb_strobe_err),
+      .i_hist_xing     (hist_xing),
+      .o_hist_bcid     (hist_bcid),
+      .m_l1a_valid     (l1a_valid),
+      .m_l1a_l1id      (l1a_l1id),
+      .m_l1a_trig      (l1a_trig),
+      .m_l1a_first     (l1a_first),
+      .m_l1a_len       (l1a_len),
+      .m_str_valid     (str_valid),
+      .m_str_first     (str_first),
+      .m_str_len       (str_len),
+      .m_str_bcid      (str_bcid),
+      .m_str_num       (str_num),
+      .o_tp            (tp_fire),
+      .o_cal           (cal_fire),
+      .m_wr_valid      (wr_valid),
+      .m_wr_addr       (wr_addr),
+      .m_wr_data       (wr_data),
+      .i_clear         (cmd_clear),
+      .i_reg_rd        (reg_rd),
+      .i_reg_addr      (reg_addr),
+      .o_reg_ack       (timing_reg_ack),
+      .o_reg_rdata     (timing_reg_rdata)
   );
 
   // -------------------------------------------------------------------------
@@ -310,6 +320,9 @@ module ctc_top #(
       .o_drift_avg     (cfg_drift_avg),
       .o_drift_thr     (cfg_drift_threshold),
       .o_drift_capture (cfg_drift_capture),
+      .o_failover_en   (cfg_failover_en),
+      .o_fcmd_primary  (cfg_fcmd_primary),
+      .o_failover_limit(cfg_failover_limit),
       .i_move_ready    (move_ready),
       .i_move_up       (move_up),
       .i_move_dn       (move_dn),
