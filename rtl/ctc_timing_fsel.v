@@ -46,24 +46,24 @@ module ctc_timing_fsel (
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  reg              active_reg;
-  reg  [      1:0] up_reg;
-  reg  [RUN_W-1:0] clean_run_reg   [0:1];
-  reg  [RUN_W-1:0] bad_run_reg     [0:1];
-  reg              trusted_reg;
-  reg              offset_reg;
-  reg  [      1:0] prev_valid_reg;
-  reg  [DATA_W-1:0] prev_data_reg  [0:1];
-  reg              primary_seen_reg;
-  reg              enable_seen_reg;
+  reg               active_reg;
+  reg  [       1:0] up_reg;
+  reg  [ RUN_W-1:0] clean_run_reg    [0:1];
+  reg  [ RUN_W-1:0] bad_run_reg      [0:1];
+  reg               trusted_reg;
+  reg               offset_reg;
+  reg  [       1:0] prev_valid_reg;
+  reg  [DATA_W-1:0] prev_data_reg    [0:1];
+  reg               primary_seen_reg;
+  reg               enable_seen_reg;
 
   // ---------------------------------------------------------------------------
   // Frame classes
   // ---------------------------------------------------------------------------
   wire [DATA_W-1:0] data_a;
   wire [DATA_W-1:0] data_b;
-  wire [      1:0] usable;
-  wire [      1:0] command;
+  wire [       1:0] usable;
+  wire [       1:0] command;
 
   assign data_a  = i_data[DATA_W-1:0];
   assign data_b  = i_data[2*DATA_W-1:DATA_W];
@@ -88,8 +88,8 @@ module ctc_timing_fsel (
   assign pick_corr_standby  = !pick_clean_active & !pick_clean_standby & !pick_corr_active &
                               standby_ok & i_corr[standby];
 
-  assign o_used      = pick_clean_active | pick_clean_standby | pick_corr_active | pick_corr_standby;
   assign o_subst     = pick_clean_standby | pick_corr_standby;
+  assign o_used      = pick_clean_active | pick_corr_active | o_subst;
   assign o_used_b    = o_subst ? standby : active_reg;
   assign o_used_corr = pick_corr_active | pick_corr_standby;
   assign o_data      = o_used_b ? data_b : data_a;
@@ -133,8 +133,8 @@ module ctc_timing_fsel (
   // ---------------------------------------------------------------------------
   // Health runs
   // ---------------------------------------------------------------------------
-  wire [RUN_W-1:0] clean_run_next [0:1];
-  wire [RUN_W-1:0] bad_run_next   [0:1];
+  wire [RUN_W-1:0] clean_run_next[0:1];
+  wire [RUN_W-1:0] bad_run_next  [0:1];
   wire [      1:0] up_next;
 
   genvar input_index;
@@ -151,9 +151,9 @@ module ctc_timing_fsel (
       assign bad_run_next[input_index]   = i_clean[input_index] ? {RUN_W{1'b0}} :
                                            (bad_run == RUN_MAX) ? RUN_MAX : bad_run + 1'b1;
 
-      assign up_next[input_index] = i_clean[input_index] ?
-                                    (up_reg[input_index] | (clean_run_next[input_index] >= i_limit)) :
-                                    (up_reg[input_index] & (bad_run_next[input_index] < i_limit));
+      assign up_next[input_index] =
+          i_clean[input_index] ? (up_reg[input_index] | (clean_run_next[input_index] >= i_limit)) :
+                                 (up_reg[input_index] & (bad_run_next[input_index] < i_limit));
     end
   endgenerate
 

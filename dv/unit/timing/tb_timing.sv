@@ -21,11 +21,15 @@ module tb_timing;
   localparam int STREAM_LAG = `CTC_STREAM_LAG;
   localparam int FRAME_XINGS = `CTC_FRAME_XINGS;
   localparam int REG_LAST = 16'h020B;
+  localparam int FO_FIRST = 16'h0250;
+  localparam int FO_LAST = 16'h0259;
+  localparam logic [15:0] FRAME_XOR = `CTC_FRAME_XOR;
 
   // Frame classes of the reference decoder
   localparam byte CLASS_CLEAN = 0;
   localparam byte CLASS_SBE = 1;
   localparam byte CLASS_DBE = 2;
+  localparam byte CLASS_MISS = 3;
 
   typedef struct packed {
     logic [3:0]  l1a_delay;
@@ -37,6 +41,9 @@ module tb_timing;
     logic [2:0]  win_pre;
     logic [23:0] ecr_reset;
     logic        stream_en;
+    logic        failover_en;
+    logic        primary;
+    logic [7:0]  limit;
   } cfg_t;
 
   localparam cfg_t CFG_RESET = '{
@@ -48,7 +55,10 @@ module tb_timing;
       win_len: 3'd3,
       win_pre: 3'd1,
       ecr_reset: 24'd0,
-      stream_en: 1'b0
+      stream_en: 1'b0,
+      failover_en: 1'b1,
+      primary: 1'b0,
+      limit: 8'd16
   };
 
   // ---------------------------------------------------------------------------
@@ -59,6 +69,8 @@ module tb_timing;
   logic        bc_strobe = 1'b0;
   logic        fcmd_valid = 1'b0;
   logic [15:0] fcmd_frame = '0;
+  logic        fcmd_b_valid = 1'b0;
+  logic [15:0] fcmd_b_frame = '0;
   cfg_t        cfg = CFG_RESET;
   logic [15:0] hist_xing = '0;
   logic        clear = 1'b0;
@@ -98,6 +110,8 @@ module tb_timing;
       .i_bc_strobe (bc_strobe),
       .s_fcmd_valid(fcmd_valid),
       .s_fcmd_frame(fcmd_frame),
+      .s_fcmd_b_valid(fcmd_b_valid),
+      .s_fcmd_b_frame(fcmd_b_frame),
       .i_l1a_delay (cfg.l1a_delay),
       .i_skew_a    (cfg.skew_a),
       .i_skew_b    (cfg.skew_b),
@@ -107,6 +121,9 @@ module tb_timing;
       .i_win_pre   (cfg.win_pre),
       .i_ecr_reset (cfg.ecr_reset),
       .i_stream_en (cfg.stream_en),
+      .i_failover_en(cfg.failover_en),
+      .i_fcmd_primary(cfg.primary),
+      .i_failover_limit(cfg.limit),
       .o_run       (run),
       .o_phase     (phase),
       .o_xing      (xing),
@@ -196,6 +213,11 @@ module tb_timing;
     return code;
   endfunction
 
+  // Frame as it travels, with the pattern applied
+  function automatic logic [15:0] wire_code(input logic [10:0] data);
+    return encode(data) ^ FRAME_XOR;
+  endfunction
+
   function automatic void build_code_table();
     for (int w = 0; w < 65536; w++) frame_class[w] = CLASS_DBE;
     for (int d = 0; d < 2048; d++) begin
@@ -259,6 +281,54 @@ module tb_timing;
   entry_t        m_queue           [TYPES] [$];
   int            m_last_release    [TYPES];
   bit            m_last_valid      [TYPES];
+
+  // Failover state and counters, section 4.8, and the frames waiting for
+  // their step two cycles after phase 0
+  typedef struct {
+    bit          valid[2];
+    logic [15:0] frame[2];
+    int          xing;
+    longint      due;
+  } step_t;
+
+  step_t         f_steps           [$];
+  int            f_active;
+  bit            f_up              [2];
+  int            f_clean_run       [2];
+  int            f_bad_run         [2];
+  bit            f_trusted;
+  bit            f_offset;
+  bit            f_prev_ok         [2];
+  logic   [10:0] f_prev            [2];
+  bit            f_seen_primary;
+  bit            f_seen_enable;
+  int            m_cnt_miss        [2];
+  int            m_cnt_in_sbe      [2];
+  int            m_cnt_in_dbe      [2];
+  int            m_cnt_switch;
+  int            m_cnt_subst;
+  int            m_cnt_mismatch;
+
+  // Event tallies and logs for the failover scenarios
+  int            n_steps = 0;
+  int            n_switch = 0;
+  int            n_subst = 0;
+  int            n_mismatch = 0;
+  int            n_agree = 0;
+  int            n_offset_set = 0;
+  int            n_commit = 0;
+  int            n_commit_move = 0;
+  int            n_commit_kept = 0;
+  int            n_commit_blocks_switch = 0;
+  int            n_up_rise = 0;
+  int            n_up_fall = 0;
+  int            n_none = 0;
+  int            n_used_class      [2] [2];
+  int            f_switch_log      [$];
+  bit            f_last_used;
+  int            f_last_input;
+  bit            f_last_corrected;
+  int            f_subst_log       [$];
 
   // Write assembly
   bit            m_wr_active;
@@ -340,6 +410,17 @@ module tb_timing;
     m_flag_strobe = 1'b0;
     m_strobe_err  = 1'b0;
     m_cmd_pending = 1'b0;
+    f_steps.delete();
+    f_active       = 0;
+    f_up           = '{1'b1, 1'b1};
+    f_clean_run    = '{0, 0};
+    f_bad_run      = '{0, 0};
+    f_trusted      = 1'b0;
+    f_offset       = 1'b0;
+    f_prev_ok      = '{1'b0, 1'b0};
+    f_seen_primary = CFG_RESET.primary;
+    f_seen_enable  = CFG_RESET.failover_en;
+    clear_failover_counters();
     m_wr_active   = 1'b0;
     m_wr_count    = 0;
     for (int t = 0; t < TYPES; t++) begin
@@ -374,43 +455,189 @@ module tb_timing;
       16'h0209: return m_xing[15:0];
       16'h020A: return m_frame_num[15:0];
       16'h020B: return {8'd0, m_frame_num[23:16]};
+      16'h0250:
+      return {
+        10'd0,
+        f_offset,
+        f_trusted || f_active == 1,
+        f_trusted || f_active == 0,
+        f_up[1],
+        f_up[0],
+        f_active == 1
+      };
+      16'h0251: return m_cnt_miss[0][15:0];
+      16'h0252: return m_cnt_in_sbe[0][15:0];
+      16'h0253: return m_cnt_in_dbe[0][15:0];
+      16'h0254: return m_cnt_miss[1][15:0];
+      16'h0255: return m_cnt_in_sbe[1][15:0];
+      16'h0256: return m_cnt_in_dbe[1][15:0];
+      16'h0257: return m_cnt_switch[15:0];
+      16'h0258: return m_cnt_subst[15:0];
+      16'h0259: return m_cnt_mismatch[15:0];
       default: return 16'h0;
     endcase
   endfunction
 
   function automatic bit owned(input logic [15:0] addr);
-    return addr >= 16'h0200 && addr <= 16'(REG_LAST);
+    return (addr >= 16'h0200 && addr <= 16'(REG_LAST)) ||
+        (addr >= 16'(FO_FIRST) && addr <= 16'(FO_LAST));
   endfunction
 
-  // Frame of one crossing, section 4.1 to 4.3
-  function automatic void model_frame(input bit valid, input logic [15:0] frame);
-    bit          good = 1'b0;
-    logic [10:0] data = '0;
-    bit          nibble_frame;
-    m_cmd_pending = 1'b0;
-    if (valid) begin
-      case (frame_class[frame])
-        CLASS_CLEAN: good = 1'b1;
-        CLASS_SBE: begin
-          good = 1'b1;
-          m_cnt_sbe = sat_inc(m_cnt_sbe);
-          n_sbe++;
-        end
-        default: begin
-          m_cnt_dbe  = sat_inc(m_cnt_dbe);
-          m_flag_dbe = 1'b1;
-          n_dbe++;
-        end
-      endcase
-      if (good) data = frame_data[frame][10:0];
-    end
-    if (good) begin
-      m_cmd_pending = 1'b1;
-      m_cmd_data    = data;
+  function automatic void clear_failover_counters();
+    m_cnt_miss     = '{0, 0};
+    m_cnt_in_sbe   = '{0, 0};
+    m_cnt_in_dbe   = '{0, 0};
+    m_cnt_switch   = 0;
+    m_cnt_subst    = 0;
+    m_cnt_mismatch = 0;
+  endfunction
+
+  // Step of one crossing, section 4.8: choice, counters, trust, health and
+  // the active input, with the settings in force in the step
+  function automatic void failover_step(input step_t step);
+    byte         kind        [2];
+    logic [10:0] data        [2];
+    bit          usable      [2];
+    int          standby = 1 - f_active;
+    int          order_input [4];
+    byte         order_kind  [4];
+    bit          used = 1'b0;
+    int          used_input = 0;
+    bit          used_corrected = 1'b0;
+    bit          mismatch;
+    bit          agreement;
+    bit          commit;
+    int          next_active;
+
+    n_steps++;
+    for (int i = 0; i < 2; i++) begin
+      kind[i] = step.valid[i] ? frame_class[step.frame[i] ^ FRAME_XOR] : CLASS_MISS;
+      usable[i] = (kind[i] == CLASS_CLEAN || kind[i] == CLASS_SBE);
+      data[i] = usable[i] ? frame_data[step.frame[i] ^ FRAME_XOR][10:0] : 11'h0;
     end
 
+    // Frame choice, first candidate that exists
+    order_input = '{f_active, standby, f_active, standby};
+    order_kind  = '{CLASS_CLEAN, CLASS_CLEAN, CLASS_SBE, CLASS_SBE};
+    for (int k = 0; k < 4; k++) begin
+      int i = order_input[k];
+      if (!used && kind[i] == order_kind[k] && (i == f_active || (f_up[i] && f_trusted))) begin
+        used           = 1'b1;
+        used_input     = i;
+        used_corrected = (order_kind[k] == CLASS_SBE);
+      end
+    end
+
+    f_last_used      = used;
+    f_last_input     = used_input;
+    f_last_corrected = used_corrected;
+
+    // Counters
+    if (used) begin
+      n_used_class[used_input][used_corrected]++;
+      if (used_corrected) begin
+        m_cnt_sbe = sat_inc(m_cnt_sbe);
+        n_sbe++;
+      end
+      if (used_input != f_active) begin
+        m_cnt_subst = sat_inc(m_cnt_subst);
+        n_subst++;
+        f_subst_log.push_back(step.xing);
+      end
+    end else begin
+      n_none++;
+      if (kind[0] == CLASS_DBE || kind[1] == CLASS_DBE) begin
+        m_cnt_dbe  = sat_inc(m_cnt_dbe);
+        m_flag_dbe = 1'b1;
+        n_dbe++;
+      end
+    end
+    for (int i = 0; i < 2; i++) begin
+      if (kind[i] == CLASS_MISS) m_cnt_miss[i] = sat_inc(m_cnt_miss[i]);
+      if (kind[i] == CLASS_SBE) m_cnt_in_sbe[i] = sat_inc(m_cnt_in_sbe[i]);
+      if (kind[i] == CLASS_DBE) m_cnt_in_dbe[i] = sat_inc(m_cnt_in_dbe[i]);
+    end
+
+    // Agreement and trust
+    mismatch  = usable[0] && usable[1] && data[0] != data[1];
+    agreement = kind[0] == CLASS_CLEAN && kind[1] == CLASS_CLEAN && data[0] == data[1] &&
+        data[0] != 11'h0 && f_prev_ok[0] && f_prev_ok[1] && f_prev[0] != data[0] &&
+        f_prev[1] != data[0];
+    if (mismatch) begin
+      m_cnt_mismatch = sat_inc(m_cnt_mismatch);
+      n_mismatch++;
+      f_trusted = 1'b0;
+      for (int i = 0; i < 2; i++) begin
+        if (data[i] != 11'h0 && f_prev_ok[1-i] && data[i] == f_prev[1-i]) begin
+          if (!f_offset) n_offset_set++;
+          f_offset = 1'b1;
+        end
+      end
+    end else if (agreement) begin
+      n_agree++;
+      f_trusted = 1'b1;
+      f_offset  = 1'b0;
+    end
+    for (int i = 0; i < 2; i++) begin
+      f_prev_ok[i] = usable[i];
+      f_prev[i]    = data[i];
+    end
+
+    // Health
+    for (int i = 0; i < 2; i++) begin
+      bit was_up = f_up[i];
+      if (kind[i] == CLASS_CLEAN) begin
+        f_bad_run[i] = 0;
+        if (f_clean_run[i] < 255) f_clean_run[i]++;
+        if (f_clean_run[i] >= cfg.limit) f_up[i] = 1'b1;
+      end else begin
+        f_clean_run[i] = 0;
+        if (f_bad_run[i] < 255) f_bad_run[i]++;
+        if (f_bad_run[i] >= cfg.limit) f_up[i] = 1'b0;
+      end
+      if (!was_up && f_up[i]) n_up_rise++;
+      if (was_up && !f_up[i]) n_up_fall++;
+    end
+
+    // Active input: a commit of this boundary wins over a switch
+    commit = (cfg.primary != f_seen_primary) || (f_seen_enable && !cfg.failover_en);
+    next_active = f_active;
+    if (commit) begin
+      n_commit++;
+      if (f_up[cfg.primary]) next_active = cfg.primary;
+      if (next_active != f_active) n_commit_move++;
+      else if (cfg.primary != f_active) n_commit_kept++;
+      if (cfg.failover_en && !f_up[f_active] && f_up[standby] && next_active == f_active)
+        n_commit_blocks_switch++;
+    end else if (cfg.failover_en && !f_up[f_active] && f_up[standby]) begin
+      next_active = standby;
+    end
+    if (next_active != f_active) begin
+      m_cnt_switch = sat_inc(m_cnt_switch);
+      n_switch++;
+      f_switch_log.push_back(step.xing);
+      f_clean_run = '{0, 0};
+      f_bad_run   = '{0, 0};
+    end
+    f_active       = next_active;
+    f_seen_primary = cfg.primary;
+    f_seen_enable  = cfg.failover_en;
+
+    if (verbose)
+      $display("[%0d] model step %0d kinds %0d %0d used %b from %0d active %0d up %b%b trusted %b",
+               cycle, step.xing, kind[0], kind[1], used, used_input, f_active, f_up[1], f_up[0],
+               f_trusted);
+    model_frame(used, data[used_input], step.xing);
+  endfunction
+
+  // Commands and write assembly of the used frame, sections 4.2 and 4.3
+  function automatic void model_frame(input bit used, input logic [10:0] data, input int step_xing);
+    bit nibble_frame;
+    m_cmd_pending = used;
+    m_cmd_data    = data;
+
     // Addressed write assembly
-    nibble_frame = good && data[`CTC_FC_WR_VALID];
+    nibble_frame = used && data[`CTC_FC_WR_VALID];
     if (nibble_frame && data[`CTC_FC_WR_FIRST]) begin
       if (m_wr_active) write_error();
       m_wr_active = 1'b1;
@@ -425,7 +652,7 @@ module tb_timing;
           if (check_cmds) begin
             if (exp_wr_pending) fail("write completes while another is pending");
             exp_wr_pending = 1'b1;
-            exp_wr_xing    = m_xing;
+            exp_wr_xing    = step_xing;
             exp_wr_addr    = m_wr_word[31:16];
             exp_wr_data    = m_wr_word[15:0];
           end
@@ -445,9 +672,9 @@ module tb_timing;
     n_write_err++;
   endfunction
 
-  // Stamps and releases of the current crossing, sections 4.4 to 4.6, with
-  // the settings in force in this crossing
-  function automatic void model_release();
+  // Stamps and releases of one step, sections 4.4 to 4.6, with the settings
+  // in force in the step
+  function automatic void model_release(input int step_xing);
     int delay[TYPES];
     delay[T_BCR] = cfg.skew_sel[0] ? cfg.skew_b : cfg.skew_a;
     delay[T_ECR] = cfg.skew_sel[1] ? cfg.skew_b : cfg.skew_a;
@@ -459,7 +686,7 @@ module tb_timing;
       for (int t = 0; t < TYPES; t++) begin
         if (m_cmd_data[type_bit(t)]) begin
           entry_t entry;
-          int     target = m_xing + delay[t];
+          int     target = step_xing + delay[t];
           entry.release_xing = target;
           if (m_last_valid[t] && m_last_release[t] + 1 > target)
             entry.release_xing = m_last_release[t] + 1;
@@ -477,9 +704,9 @@ module tb_timing;
     for (int t = 0; t < TYPES; t++) begin
       exp_pulse[t] = 1'b0;
       if (m_queue[t].size() != 0) begin
-        if (m_queue[t][0].release_xing < m_xing && check_cmds)
+        if (m_queue[t][0].release_xing < step_xing && check_cmds)
           fail($sformatf("model: type %0d missed its crossing", t));
-        if (m_queue[t][0].release_xing == m_xing) exp_pulse[t] = 1'b1;
+        if (m_queue[t][0].release_xing == step_xing) exp_pulse[t] = 1'b1;
       end
     end
 
@@ -586,12 +813,14 @@ module tb_timing;
     if (new_crossing) begin
       if (verbose)
         $display(
-            "[%0d] model crossing %0d bcid %0d frame %b %h",
+            "[%0d] model crossing %0d bcid %0d frames %b %h %b %h",
             cycle,
             m_xing,
             m_bcid,
             fcmd_valid,
-            fcmd_frame
+            fcmd_frame,
+            fcmd_b_valid,
+            fcmd_b_frame
         );
       m_orbit = (m_bcid == 0);
       m_hist[m_xing] = m_bcid;
@@ -601,9 +830,21 @@ module tb_timing;
       stream_release();
       if (exp_wr_pending && check_cmds) fail("write not applied in its decode crossing");
       exp_wr_pending = 1'b0;
-      model_frame(fcmd_valid, fcmd_frame);
+      begin
+        step_t step;
+        step.valid = '{fcmd_valid, fcmd_b_valid};
+        step.frame = '{fcmd_frame, fcmd_b_frame};
+        step.xing  = m_xing;
+        step.due   = cycle + 2;
+        f_steps.push_back(step);
+      end
     end
-    if (m_run && m_phase == 2) model_release();
+    // Every crossing gets one step, also one cut short by a strobe
+    while (f_steps.size() != 0 && f_steps[0].due == cycle) begin
+      step_t step = f_steps.pop_front();
+      failover_step(step);
+      model_release(step.xing);
+    end
     while (s_step_cycle.size() != 0 && s_step_cycle[0] == cycle) begin
       void'(s_step_cycle.pop_front());
       stream_step(s_step_xing.pop_front(), s_step_bcid.pop_front());
@@ -638,8 +879,9 @@ module tb_timing;
         exp_read_value    = model_register(reg_addr);
         exp_read_deadline = cycle + REG_TIMEOUT - 1;
       end
-      model_cycle();
+      // An event in the cycle of the clear is still counted
       if (clear) begin
+        clear_failover_counters();
         m_cnt_sbe     = 0;
         m_cnt_dbe     = 0;
         m_cnt_write   = 0;
@@ -650,6 +892,7 @@ module tb_timing;
         m_flag_orbit  = 1'b0;
         m_flag_strobe = 1'b0;
       end
+      model_cycle();
     end
 
     // Next history request, within the 32 crossings the ring keeps
@@ -804,12 +1047,18 @@ module tb_timing;
   bit            cfg_at_orbit = 1'b0;
   cfg_t          cfg_next;
   int            drive_phase = 0;
+  int            clear_phase = 9;
+  bit            watch_status = 1'b0;
 
-  task automatic drive_cycle(input bit strobe, input bit fvalid, input logic [15:0] frame);
+  // Input B stays at valid low unless a frame is given for it
+  task automatic drive_cycle(input bit strobe, input bit fvalid, input logic [15:0] frame,
+                             input bit bvalid = 1'b0, input logic [15:0] bframe = 16'h0);
     @(posedge clk);
-    bc_strobe  <= strobe;
-    fcmd_valid <= fvalid;
-    fcmd_frame <= frame;
+    bc_strobe    <= strobe;
+    fcmd_valid   <= fvalid;
+    fcmd_frame   <= frame;
+    fcmd_b_valid <= bvalid;
+    fcmd_b_frame <= bvalid ? bframe : 16'($urandom);
     reg_rd     <= 1'b0;
     reg_addr   <= 16'($urandom);
     clear      <= 1'b0;
@@ -826,7 +1075,8 @@ module tb_timing;
       in_reset = 1'b0;
       if (read_after_reset) begin
         reg_rd   <= 1'b1;
-        reg_addr <= 16'h0200 + 16'($urandom_range(REG_LAST - 16'h0200));
+        reg_addr <= $urandom_range(1) ? 16'h0200 + 16'($urandom_range(REG_LAST - 16'h0200)) :
+            16'(FO_FIRST + $urandom_range(FO_LAST - FO_FIRST));
         read_free_at = cycle + 2;
       end
       return;
@@ -836,7 +1086,11 @@ module tb_timing;
       cfg <= cfg_next;
       cfg_request = 1'b0;
     end
-    if (drive_phase >= 5 && drive_phase <= 8 && read_queue.size() != 0 &&
+    if (watch_status && drive_phase == 5 && cycle >= read_free_at) begin
+      reg_rd   <= 1'b1;
+      reg_addr <= 16'(FO_FIRST);
+      read_free_at = cycle + 3;
+    end else if (drive_phase >= 5 && drive_phase <= 8 && read_queue.size() != 0 &&
         cycle >= read_free_at && $urandom_range(
             3
         ) == 0) begin
@@ -844,7 +1098,7 @@ module tb_timing;
       reg_rd   <= 1'b1;
       reg_addr <= addr;
       read_free_at = cycle + (owned(addr) ? 3 : REG_TIMEOUT + 2);
-    end else if (drive_phase == 9 && clear_request && cycle >= read_free_at) begin
+    end else if (drive_phase == clear_phase && clear_request && cycle >= read_free_at) begin
       clear <= 1'b1;
       clear_request = 1'b0;
     end
@@ -852,15 +1106,20 @@ module tb_timing;
 
   // One regular crossing; other phases carry noise on the frame port
   task automatic crossing(input bit fvalid, input logic [15:0] frame);
+    crossing2(fvalid, frame, 1'b0, 16'h0);
+  endtask
+
+  task automatic crossing2(input bit avalid, input logic [15:0] aframe, input bit bvalid,
+                           input logic [15:0] bframe);
     for (int k = 0; k < PHASES; k++) begin
       drive_phase = k;
-      if (k == 0) drive_cycle(1'b1, fvalid, frame);
-      else drive_cycle(1'b0, 1'($urandom), 16'($urandom));
+      if (k == 0) drive_cycle(1'b1, avalid, aframe, bvalid, bframe);
+      else drive_cycle(1'b0, 1'($urandom), 16'($urandom), 1'($urandom), 16'($urandom));
     end
   endtask
 
   task automatic send(input logic [10:0] data, input logic [15:0] error_mask = 16'h0);
-    crossing(1'b1, encode(data) ^ error_mask);
+    crossing(1'b1, wire_code(data) ^ error_mask);
   endtask
 
   task automatic idle(input int crossings);
@@ -869,6 +1128,7 @@ module tb_timing;
 
   task automatic read_all_status();
     for (int a = 16'h0200; a <= REG_LAST; a++) read_queue.push_back(16'(a));
+    for (int a = FO_FIRST; a <= FO_LAST; a++) read_queue.push_back(16'(a));
   endtask
 
   // Crossings until every queued read has gone out and been answered
@@ -903,6 +1163,9 @@ module tb_timing;
     value.win_pre   = 3'($urandom_range(value.win_len - 1));
     value.ecr_reset = 24'($urandom);
     value.stream_en = 1'($urandom);
+    value.failover_en = CFG_RESET.failover_en;
+    value.primary = CFG_RESET.primary;
+    value.limit = CFG_RESET.limit;
     return value;
   endfunction
 
@@ -934,7 +1197,7 @@ module tb_timing;
     apply_reset(3, 1'b0);
     for (int k = 0; k < 4; k++) drive_cycle(1'b0, 1'b0, 16'h0);
     // Frames before the first strobe are ignored
-    for (int k = 0; k < 7; k++) drive_cycle(1'b0, 1'b1, encode(11'h01F));
+    for (int k = 0; k < 7; k++) drive_cycle(1'b0, 1'b1, wire_code(11'h01F));
   endtask
 
   // Every single and double error over many data words
@@ -1183,7 +1446,7 @@ module tb_timing;
     check_cmds = 1'b0;
     for (int c = 0; c < 3000; c++) begin
       logic [10:0] data = random_cmds(50) & ~11'h002;
-      drive_cycle($urandom_range(5) == 0, 1'b1, encode(data) ^ 16'($urandom_range(3) == 0));
+      drive_cycle($urandom_range(5) == 0, 1'b1, wire_code(data) ^ 16'($urandom_range(3) == 0));
     end
     apply_reset(2);
     idle(1);
@@ -1214,13 +1477,13 @@ module tb_timing;
         send(data, ($urandom_range(9) == 0) ? 16'(1 << $urandom_range(15)) : 16'h0);
       end
       // Reset lands at a random phase of a crossing with traffic
-      for (int c = 0; c < lead_cycles; c++) drive_cycle(c == 0, 1'b1, encode(11'h01F));
+      for (int c = 0; c < lead_cycles; c++) drive_cycle(c == 0, 1'b1, wire_code(11'h01F));
       apply_reset($urandom_range(3, 1));
-      while (reset_hold > 0) drive_cycle(1'b0, 1'b1, encode(11'h01F));
+      while (reset_hold > 0) drive_cycle(1'b0, 1'b1, wire_code(11'h01F));
       // The first strobe after reset carries a frame, sometimes in the
       // first cycle out of reset
       if (r % 2 == 0) begin
-        drive_cycle(1'b0, 1'b1, encode(11'h01F));
+        drive_cycle(1'b0, 1'b1, wire_code(11'h01F));
         drive_cycle(1'b0, 1'b0, 16'h0);
       end
       send(11'h01F);
@@ -1241,7 +1504,10 @@ module tb_timing;
     read_queue.push_back(16'h020F);
     read_queue.push_back(16'h01FF);
     read_queue.push_back(16'h0210);
-    read_queue.push_back(16'h8200);
+    read_queue.push_back(16'h024F);
+    read_queue.push_back(16'h025A);
+    read_queue.push_back(16'h025F);
+    read_queue.push_back(16'h8250);
     read_queue.push_back(16'h0000);
     drain_reads();
     for (int i = 0; i < 30; i++) begin
@@ -1415,7 +1681,7 @@ module tb_timing;
   task automatic short_crossing(input int length, input logic [10:0] data = 11'h000);
     for (int c = 0; c < length; c++) begin
       drive_phase = c;
-      drive_cycle(c == 0, c == 0, (c == 0) ? encode(data) : 16'($urandom));
+      drive_cycle(c == 0, c == 0, (c == 0) ? wire_code(data) : 16'($urandom));
     end
   endtask
 
@@ -1461,7 +1727,7 @@ module tb_timing;
     check_cmds = 1'b0;
     for (int c = 0; c < 20000; c++) begin
       logic [10:0] data = random_cmds(40) & ~CMD_BCR;
-      drive_cycle($urandom_range(4) == 0, 1'b1, encode(data));
+      drive_cycle($urandom_range(4) == 0, 1'b1, wire_code(data));
       if (c % 1000 == 0) read_frame_num();
     end
     idle(STREAM_LAG + 4);
@@ -1479,7 +1745,7 @@ module tb_timing;
       if (!cfg.stream_en) stream_at_bcr(1'b1);
       for (int n = $urandom_range(40, 8); n > 0; n--) send(random_cmds(30) & ~CMD_BCR);
       read_frame_num();
-      for (int c = 0; c < lead_cycles; c++) drive_cycle(c == 0, 1'b1, encode(11'h001));
+      for (int c = 0; c < lead_cycles; c++) drive_cycle(c == 0, 1'b1, wire_code(11'h001));
       apply_reset($urandom_range(3, 1));
       while (reset_hold > 0) drive_cycle(1'b0, 1'b0, 16'h0);
       if (r % 2 == 1) cfg.stream_en <= 1'b1;
@@ -1488,6 +1754,644 @@ module tb_timing;
       drain_reads();
     end
     idle(STREAM_LAG + 4);
+    read_all_status();
+    drain_reads();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Failover scenarios
+  // ---------------------------------------------------------------------------
+  localparam int K_CLEAN = 0;
+  localparam int K_CORR = 1;
+  localparam int K_DBE = 2;
+  localparam int K_MISS = 3;
+  localparam int K_STUCK0 = 4;
+  localparam int K_STUCK1 = 5;
+
+  // Command frames that release nothing: a nibble without WR_VALID, never the
+  // same twice in a row
+  int marker_count = 0;
+
+  function automatic logic [10:0] marker();
+    marker_count++;
+    return {4'(marker_count % 15 + 1), 7'h00};
+  endfunction
+
+  // Frame of one input in the given class
+  function automatic logic [15:0] class_frame(input logic [10:0] data, input int kind);
+    int first_bit = $urandom_range(15);
+    int second_bit = (first_bit + 1 + $urandom_range(14)) % 16;
+    case (kind)
+      K_CLEAN:  return wire_code(data);
+      K_CORR:   return wire_code(data) ^ 16'(1 << first_bit);
+      K_DBE:    return wire_code(data) ^ 16'((1 << first_bit) | (1 << second_bit));
+      K_STUCK0: return 16'h0000;
+      K_STUCK1: return 16'hFFFF;
+      default:  return 16'($urandom);
+    endcase
+  endfunction
+
+  // Any class but clean
+  function automatic int bad_kind();
+    case ($urandom_range(4))
+      0:       return K_CORR;
+      1:       return K_DBE;
+      2:       return K_MISS;
+      3:       return K_STUCK0;
+      default: return K_STUCK1;
+    endcase
+  endfunction
+
+  // Any class but clean or corrected
+  function automatic int dead_kind();
+    case ($urandom_range(3))
+      0:       return K_DBE;
+      1:       return K_MISS;
+      2:       return K_STUCK0;
+      default: return K_STUCK1;
+    endcase
+  endfunction
+
+  task automatic send2(input logic [10:0] data_a, input int kind_a, input logic [10:0] data_b,
+                       input int kind_b);
+    crossing2(kind_a != K_MISS, class_frame(data_a, kind_a), kind_b != K_MISS,
+              class_frame(data_b, kind_b));
+  endtask
+
+  task automatic send_both(input logic [10:0] data);
+    send2(data, K_CLEAN, data, K_CLEAN);
+  endtask
+
+  // The settings change in the step of the next crossing sent, as at a
+  // commit boundary
+  task automatic set_failover(input bit enable, input bit primary, input int limit);
+    cfg_t value = cfg_request ? cfg_next : cfg;
+    value.failover_en = enable;
+    value.primary     = primary;
+    value.limit       = 8'(limit);
+    set_cfg(value);
+  endtask
+
+  task automatic expect_model(input bit condition, input string what);
+    checks++;
+    if (!condition) fail($sformatf("scenario: %s", what));
+  endtask
+
+  // Two aligned clean crossings, the second a fresh command frame: an
+  // agreement
+  task automatic gain_trust();
+    send_both(11'h000);
+    send_both(marker());
+  endtask
+
+  // Both inputs up, A active, standby untrusted, with the given limit
+  task automatic fresh_state(input int limit);
+    set_failover(1'b0, 1'b1, limit);
+    repeat (limit + 1) send_both(11'h000);
+    set_failover(1'b0, 1'b0, limit);
+    send_both(11'h000);
+    send2(marker(), K_CLEAN, marker(), K_CLEAN);
+    set_failover(1'b1, 1'b0, limit);
+    send_both(11'h000);
+    expect_model(f_active == 0 && f_up[0] && f_up[1] && !f_trusted, "fresh state reached");
+  endtask
+
+  task automatic start_run2();
+    apply_reset(3, 1'b0);
+    for (int k = 0; k < 4; k++) drive_cycle(1'b0, 1'b0, 16'h0);
+    // Frames of both inputs before the first strobe are neither used nor
+    // counted
+    for (int k = 0; k < 7; k++)
+    drive_cycle(1'b0, 1'b1, class_frame(11'h01F, K_DBE), 1'b1, class_frame(11'h01F, K_CORR));
+    watch_status = 1'b1;
+  endtask
+
+  // Every pair of frame classes under each active input, trust and standby
+  // health, against the order of 4.8.2
+  task automatic test_fo_choice();
+    start_run2();
+    for (int active = 0; active < 2; active++)
+    for (int trusted = 0; trusted < 2; trusted++)
+    for (int standby_up = 0; standby_up < 2; standby_up++)
+    for (int kind_a = 0; kind_a < 4; kind_a++)
+    for (int kind_b = 0; kind_b < 4; kind_b++) begin
+      int kinds  [2];
+      int standby = 1 - active;
+      bit expect_used = 1'b0;
+      int expect_input = active;
+      bit expect_corrected = 1'b0;
+      bit standby_ok = trusted && standby_up;
+      kinds = '{kind_a, kind_b};
+
+      // Both up, then the active input by a commit, with FAILOVER_EN 0
+      set_failover(1'b0, 1 - active, 2);
+      repeat (3) send_both(11'h000);
+      set_failover(1'b0, active, 2);
+      send_both(11'h000);
+      gain_trust();
+      if (!trusted) send2(marker(), K_CLEAN, marker(), K_CLEAN);
+      if (!standby_up) begin
+        repeat (2) begin
+          if (active == 0) send2(11'h000, K_CLEAN, 11'h000, dead_kind());
+          else send2(11'h000, dead_kind(), 11'h000, K_CLEAN);
+        end
+      end
+      expect_model(f_active == active && f_trusted == trusted && f_up[standby] == standby_up,
+                   "state before the choice");
+
+      if (kinds[active] == K_CLEAN) begin
+        expect_used = 1'b1;
+      end else if (kinds[standby] == K_CLEAN && standby_ok) begin
+        expect_used  = 1'b1;
+        expect_input = standby;
+      end else if (kinds[active] == K_CORR) begin
+        expect_used      = 1'b1;
+        expect_corrected = 1'b1;
+      end else if (kinds[standby] == K_CORR && standby_ok) begin
+        expect_used      = 1'b1;
+        expect_input     = standby;
+        expect_corrected = 1'b1;
+      end
+
+      // L1A from A, TP from B, so the releases show the input used
+      send2(11'h001, kind_a, 11'h008, kind_b);
+      expect_model(f_last_used == expect_used && (!expect_used || (f_last_input == expect_input &&
+                   f_last_corrected == expect_corrected)), $sformatf(
+                   "choice active %0d trusted %0d up %0d kinds %0d %0d", active, trusted,
+                   standby_up, kind_a, kind_b));
+      if (kind_a == K_DBE || kind_b == K_DBE) read_queue.push_back(16'h0202);
+      read_queue.push_back(16'h0258);
+    end
+    read_all_status();
+    drain_reads();
+    idle(20);
+  endtask
+
+  // Up and down by the runs of 4.8.5 under several limits
+  task automatic test_fo_health();
+    int limits[$] = '{1, 2, 3, 7, 16, 255};
+    start_run2();
+    foreach (limits[n]) begin
+      int limit = limits[n];
+      set_failover(1'b0, 1'b0, limit);
+      repeat (limit) send_both(11'h000);
+      expect_model(f_up[0] && f_up[1] && f_active == 0, "clean runs bring both inputs up");
+
+      // Bad runs one short of the limit on the standby
+      repeat (3) begin
+        repeat (limit - 1) send2(11'h000, K_CLEAN, 11'h000, bad_kind());
+        expect_model(f_up[1], "a bad run one short of the limit keeps the input up");
+        send_both(11'h000);
+      end
+
+      // A bad run of the limit takes it down, clean runs one short keep it so
+      repeat (limit) send2(11'h000, K_CLEAN, 11'h000, bad_kind());
+      expect_model(!f_up[1], "a bad run of the limit takes the input down");
+      repeat (2) begin
+        repeat (limit - 1) send_both(11'h000);
+        if (limit > 1) expect_model(!f_up[1], "a clean run one short keeps the input down");
+        send2(11'h000, K_CLEAN, 11'h000, bad_kind());
+      end
+      repeat (limit) send_both(11'h000);
+      expect_model(f_up[1], "a clean run of the limit brings the input up");
+
+      // The active input goes down alike, and stays active with FAILOVER_EN 0
+      repeat (limit) send2(11'h000, bad_kind(), 11'h000, K_CLEAN);
+      expect_model(!f_up[0] && f_active == 0, "active input down, not switched");
+      repeat (limit) send_both(11'h000);
+      expect_model(f_up[0], "active input up again");
+
+      // Runs saturate at 255
+      if (limit == 255) begin
+        repeat (300) send2(11'h000, K_CLEAN, 11'h000, bad_kind());
+        repeat (254) send_both(11'h000);
+        expect_model(!f_up[1], "saturated bad run, clean run one short");
+        send_both(11'h000);
+        expect_model(f_up[1], "clean run of 255");
+        repeat (300) send_both(11'h000);
+        repeat (254) send2(11'h000, K_CLEAN, 11'h000, bad_kind());
+        expect_model(f_up[1], "saturated clean run, bad run one short");
+        send2(11'h000, K_CLEAN, 11'h000, bad_kind());
+        expect_model(!f_up[1], "bad run of 255");
+        repeat (255) send_both(11'h000);
+      end
+      read_all_status();
+    end
+
+    // A smaller limit acts in the first step after its commit
+    set_failover(1'b0, 1'b0, 16);
+    repeat (16) send_both(11'h000);
+    repeat (10) send2(11'h000, K_CLEAN, 11'h000, bad_kind());
+    expect_model(f_up[1], "ten bad frames under a limit of 16");
+    set_failover(1'b0, 1'b0, 5);
+    send2(11'h000, K_CLEAN, 11'h000, bad_kind());
+    expect_model(!f_up[1], "eleventh bad frame under the new limit of 5");
+
+    // Runs restart at a change of the active input: A's bad run of 3 is
+    // dropped by the commit to B, so A needs 4 more bad frames
+    set_failover(1'b0, 1'b0, 4);
+    repeat (4) send_both(11'h000);
+    repeat (2) send2(11'h000, bad_kind(), 11'h000, K_CLEAN);
+    set_failover(1'b0, 1'b1, 4);
+    send2(11'h000, bad_kind(), 11'h000, K_CLEAN);
+    expect_model(f_active == 1 && f_up[0], "commit to B with A's bad run at 3");
+    repeat (3) send2(11'h000, bad_kind(), 11'h000, K_CLEAN);
+    expect_model(f_up[0], "A up after three more bad frames");
+    send2(11'h000, bad_kind(), 11'h000, K_CLEAN);
+    expect_model(!f_up[0], "A down after four bad frames");
+    read_all_status();
+    drain_reads();
+    idle(20);
+  endtask
+
+  // Agreement, mismatch, trust and OFFSET of 4.8.4
+  task automatic test_fo_trust();
+    logic [10:0] stream[$];
+    logic [10:0] data;
+    start_run2();
+    set_failover(1'b0, 1'b0, 4);
+    repeat (4) send_both(11'h000);
+    expect_model(!f_trusted && !f_offset, "untrusted after reset");
+
+    // No agreement: idle frames, after a missing frame, on corrected frames,
+    // on a repeated frame
+    repeat (3) send_both(11'h000);
+    send2(11'h000, K_MISS, 11'h000, K_CLEAN);
+    send_both(marker());
+    expect_model(!f_trusted, "no agreement after a missing frame");
+    send_both(11'h000);
+    data = marker();
+    send2(data, K_CORR, data, K_CLEAN);
+    expect_model(!f_trusted, "no agreement on a corrected frame");
+    data = marker();
+    send2(data, K_CLEAN, data, K_MISS);
+    send_both(data);
+    expect_model(!f_trusted, "no agreement after a missing standby frame");
+    send_both(data);
+    expect_model(!f_trusted, "no agreement on a repeated frame");
+
+    // Agreement, then a mismatch on a corrected frame
+    send_both(marker());
+    expect_model(f_trusted && !f_offset, "agreement");
+    send2(marker(), K_CLEAN, marker(), K_CORR);
+    expect_model(!f_trusted && !f_offset, "mismatch without an offset");
+    gain_trust();
+    expect_model(f_trusted, "trust regained");
+
+    // B one crossing late, then one crossing early, over a stream that
+    // repeats one frame: the repeat never agrees
+    for (int late = 1; late >= -1; late -= 2) begin
+      stream.delete();
+      for (int g = 0; g < 44; g++) stream.push_back(marker() | random_cmds(30));
+      stream[41] = stream[40];
+      for (int g = 1; g < 43; g++) send2(stream[g], K_CLEAN, stream[g-late], K_CLEAN);
+      expect_model(f_offset && !f_trusted, "OFFSET set by a slipped input");
+      // A mismatch without the offset condition leaves OFFSET
+      send2(marker(), K_CLEAN, marker(), K_CLEAN);
+      expect_model(f_offset, "OFFSET kept by a plain mismatch");
+      // Realigned, the first fresh command frame agrees
+      send_both(11'h000);
+      send_both(marker());
+      expect_model(f_trusted && !f_offset, "agreement clears OFFSET");
+    end
+
+    // Random classes on aligned and slipped streams
+    for (int n = 0; n < 3000; n++) begin
+      int late = (n / 300) % 3 - 1;
+      stream.push_back(($urandom_range(4) == 0) ? stream[$] : random_cmds(40) | marker());
+      send2(stream[stream.size()-2], ($urandom_range(9) == 0) ? bad_kind() : K_CLEAN,
+            stream[stream.size()-2-late], ($urandom_range(9) == 0) ? bad_kind() : K_CLEAN);
+      if (stream.size() > 8) void'(stream.pop_front());
+    end
+    read_all_status();
+    drain_reads();
+    idle(20);
+  endtask
+
+  // Switches of 4.8.6 rule 2 and substitutions around them
+  task automatic test_fo_switch();
+    int limits[$] = '{1, 3, 16};
+    int switches;
+    int substs;
+    int kind;
+    start_run2();
+    foreach (limits[n]) begin
+      int limit = limits[n];
+      fresh_state(limit);
+      gain_trust();
+
+      // A fails: B is used at once and becomes active at the limit
+      kind = dead_kind();
+      switches = n_switch;
+      substs = n_subst;
+      repeat (limit - 1) send2(11'h000, kind, marker() | random_cmds(30), K_CLEAN);
+      expect_model(f_active == 0 && n_switch == switches, "no switch before the limit");
+      send2(11'h000, kind, marker() | random_cmds(30), K_CLEAN);
+      expect_model(f_active == 1 && n_switch == switches + 1, "switch at the limit");
+      expect_model(n_subst == substs + limit, "B substituted until the switch");
+
+      // A comes back and stays standby; then B fails and A takes over
+      repeat (limit + 2) send_both(marker() | random_cmds(30));
+      expect_model(f_active == 1 && f_up[0], "no switch back while B is up");
+      kind = dead_kind();
+      repeat (limit) send2(marker() | random_cmds(30), K_CLEAN, 11'h000, kind);
+      expect_model(f_active == 0 && n_switch == switches + 2, "switch back to A");
+
+      // With FAILOVER_EN 0 a down active input stays active
+      set_failover(1'b0, 1'b0, limit);
+      repeat (limit + 3) send2(11'h000, kind, marker() | random_cmds(30), K_CLEAN);
+      expect_model(f_active == 0 && !f_up[0], "no switch with FAILOVER_EN 0");
+      // Setting FAILOVER_EN is no commit, so the switch follows in its step
+      set_failover(1'b1, 1'b0, limit);
+      send2(11'h000, kind, marker(), K_CLEAN);
+      expect_model(f_active == 1, "switch in the step that sets FAILOVER_EN");
+
+      // Both inputs down: no used frame
+      repeat (limit + 2) send2(11'h000, dead_kind(), 11'h000, dead_kind());
+      expect_model(!f_last_used, "no used frame with both inputs dead");
+      read_all_status();
+    end
+
+    // A write continues across substitutions and a switch, and breaks at a
+    // crossing without a used frame
+    for (int w = 0; w < 12; w++) begin
+      logic [31:0] word = {16'($urandom), 16'($urandom)};
+      int break_at = (w % 3 == 2) ? $urandom_range(7) : 8;
+      fresh_state(3);
+      gain_trust();
+      for (int f = 0; f < 8; f++) begin
+        logic [10:0] frame_data_word = random_cmds(20);
+        frame_data_word[`CTC_FC_WR_VALID] = 1'b1;
+        frame_data_word[`CTC_FC_WR_FIRST] = (f == 0);
+        frame_data_word[10:7] = word[31-4*f-:4];
+        if (f == break_at)
+          send2(frame_data_word, dead_kind(), frame_data_word, dead_kind());
+        else if (f >= 2 && f < 5 + w % 3)
+          send2(frame_data_word, dead_kind(), frame_data_word, K_CLEAN);
+        else send_both(frame_data_word);
+      end
+      idle(1);
+    end
+    read_all_status();
+    drain_reads();
+    idle(20);
+  endtask
+
+  // Commits of 4.8.6 rule 1, against switches in one step
+  task automatic test_fo_commit();
+    int switches;
+    start_run2();
+    fresh_state(4);
+
+    // Commit to B while B is up
+    switches = n_switch;
+    set_failover(1'b1, 1'b1, 4);
+    send_both(11'h000);
+    expect_model(f_active == 1 && n_switch == switches + 1, "commit moves to B");
+    // Writing the old value, setting FAILOVER_EN or leaving them alone
+    set_failover(1'b1, 1'b1, 4);
+    send_both(11'h000);
+    set_failover(1'b0, 1'b1, 4);
+    send_both(11'h000);
+    set_failover(1'b1, 1'b1, 4);
+    send_both(11'h000);
+    set_failover(1'b1, 1'b1, 9);
+    send_both(11'h000);
+    expect_model(f_active == 1 && n_switch == switches + 1, "commits that move nothing");
+
+    // Commit onto a down input is not moved
+    set_failover(1'b0, 1'b1, 4);
+    repeat (4) send2(11'h000, dead_kind(), 11'h000, K_CLEAN);
+    set_failover(1'b0, 1'b0, 4);
+    send2(11'h000, dead_kind(), 11'h000, K_CLEAN);
+    expect_model(f_active == 1 && n_switch == switches + 1, "commit onto a down input");
+    repeat (6) send_both(11'h000);
+    expect_model(f_active == 1 && f_up[0], "a later rise of the primary moves nothing");
+
+    // Clearing FAILOVER_EN moves to FCMD_PRIMARY when it is up
+    set_failover(1'b1, 1'b0, 4);
+    send_both(11'h000);
+    set_failover(1'b0, 1'b0, 4);
+    send_both(11'h000);
+    expect_model(f_active == 0 && n_switch == switches + 2, "clearing FAILOVER_EN moves to A");
+
+    // Commit and switch in one step: A is active with B as primary, A goes
+    // down with B up, and the commit makes A primary again. A stays, and the
+    // switch follows in the next step.
+    fresh_state(4);
+    repeat (4) send2(11'h000, K_CLEAN, 11'h000, dead_kind());
+    set_failover(1'b1, 1'b1, 4);
+    send2(11'h000, K_CLEAN, 11'h000, dead_kind());
+    expect_model(f_active == 0 && !f_up[1], "commit onto a down B");
+    repeat (4) send_both(11'h000);
+    switches = n_switch;
+    repeat (3) send2(11'h000, dead_kind(), 11'h000, K_CLEAN);
+    set_failover(1'b1, 1'b0, 4);
+    send2(11'h000, dead_kind(), 11'h000, K_CLEAN);
+    expect_model(f_active == 0 && !f_up[0] && f_up[1] && n_switch == switches,
+                 "commit wins over the switch");
+    expect_model(n_commit_blocks_switch > 0, "commit met a switch");
+    send2(11'h000, dead_kind(), 11'h000, K_CLEAN);
+    expect_model(f_active == 1 && n_switch == switches + 1, "switch in the next step");
+
+    // A commit clearing FAILOVER_EN where A goes down keeps A
+    fresh_state(4);
+    switches = n_switch;
+    repeat (3) send2(11'h000, dead_kind(), 11'h000, K_CLEAN);
+    set_failover(1'b0, 1'b0, 4);
+    send2(11'h000, dead_kind(), 11'h000, K_CLEAN);
+    expect_model(f_active == 0 && !f_up[0] && n_switch == switches, "cleared FAILOVER_EN keeps A");
+
+    // The same step with a commit to B moves once
+    fresh_state(4);
+    switches = n_switch;
+    repeat (3) send2(11'h000, dead_kind(), 11'h000, K_CLEAN);
+    set_failover(1'b1, 1'b1, 4);
+    send2(11'h000, dead_kind(), 11'h000, K_CLEAN);
+    expect_model(f_active == 1 && n_switch == switches + 1, "commit to B where A goes down");
+
+    // Commit to A where B goes down and A is up
+    repeat (6) send_both(11'h000);
+    repeat (3) send2(11'h000, K_CLEAN, 11'h000, dead_kind());
+    set_failover(1'b1, 1'b0, 4);
+    send2(11'h000, K_CLEAN, 11'h000, dead_kind());
+    expect_model(f_active == 0 && n_switch == switches + 2, "commit to A where B goes down");
+
+    // Commit to B where B goes down in the same step: not moved, and no
+    // switch either as A is up
+    repeat (6) send_both(11'h000);
+    repeat (3) send2(11'h000, K_CLEAN, 11'h000, dead_kind());
+    set_failover(1'b1, 1'b1, 4);
+    send2(11'h000, K_CLEAN, 11'h000, dead_kind());
+    expect_model(f_active == 0 && n_switch == switches + 2, "commit onto an input going down");
+
+    // Random commits under random classes
+    for (int n = 0; n < 4000; n++) begin
+      if ($urandom_range(5) == 0)
+        set_failover($urandom_range(2) != 0, $urandom_range(1), $urandom_range(6, 1));
+      send2(11'h000, ($urandom_range(2) == 0) ? bad_kind() : K_CLEAN, 11'h000,
+            ($urandom_range(2) == 0) ? bad_kind() : K_CLEAN);
+      if (n % 500 == 0) read_all_status();
+    end
+    read_all_status();
+    drain_reads();
+    idle(20);
+  endtask
+
+  // Per-input counts, MISMATCH_CNT, SUBST_CNT and SWITCH_CNT with clears in
+  // the step cycle and elsewhere
+  task automatic test_fo_counters();
+    start_run2();
+    fresh_state(3);
+    for (int n = 0; n < 6000; n++) begin
+      logic [10:0] data = random_cmds(30) | marker();
+      int kind_a = ($urandom_range(3) == 0) ? bad_kind() : K_CLEAN;
+      int kind_b = ($urandom_range(3) == 0) ? bad_kind() : K_CLEAN;
+      if (n % 50 == 0) gain_trust();
+      if (n % 97 == 0) begin
+        clear_phase   = ($urandom_range(1) == 0) ? 2 : $urandom_range(9);
+        clear_request = 1'b1;
+      end
+      if (n % 211 == 0) set_failover($urandom_range(3) != 0, $urandom_range(1), $urandom_range(5, 1));
+      if (n % 37 == 0) read_all_status();
+      send2(data, kind_a, ($urandom_range(19) == 0) ? marker() : data, kind_b);
+    end
+    clear_phase = 9;
+    read_all_status();
+    drain_reads();
+    idle(20);
+  endtask
+
+  // Every failover counter held at its maximum
+  task automatic test_fo_saturate();
+    start_run2();
+    watch_status = 1'b0;
+    // Limit 1: A corrected against a clean B, then A clean against a double
+    // on B, so the active input changes in every crossing
+    set_failover(1'b1, 1'b0, 1);
+    for (int n = 0; n < 66000; n++) begin
+      send2(11'h080, K_CORR, 11'h100, K_CLEAN);
+      send2(11'h000, K_CLEAN, 11'h000, K_DBE);
+      if (n % 8000 == 0) read_all_status();
+    end
+    read_all_status();
+    drain_reads();
+    // Trusted and up B substitutes for a missing A, FAILOVER_EN 0
+    set_failover(1'b0, 1'b0, 255);
+    repeat (300) send_both(11'h000);
+    gain_trust();
+    for (int n = 0; n < 66000; n++) begin
+      send2(11'h000, K_MISS, 11'h000, K_CLEAN);
+      send2(11'h000, K_MISS, 11'h000, K_CORR);
+      if (n % 8000 == 0) read_all_status();
+    end
+    read_all_status();
+    drain_reads();
+    // Double errors on A with B missing
+    for (int n = 0; n < 66000; n++) begin
+      send2(11'h000, K_DBE, 11'h000, K_MISS);
+      if (n % 8000 == 0) read_all_status();
+    end
+    read_all_status();
+    drain_reads();
+    expect_model(m_cnt_miss[0] == CNT_MAX && m_cnt_miss[1] == CNT_MAX &&
+                 m_cnt_in_sbe[0] == CNT_MAX && m_cnt_in_sbe[1] == CNT_MAX &&
+                 m_cnt_in_dbe[0] == CNT_MAX && m_cnt_in_dbe[1] == CNT_MAX &&
+                 m_cnt_switch == CNT_MAX && m_cnt_subst == CNT_MAX &&
+                 m_cnt_mismatch == CNT_MAX && m_cnt_sbe == CNT_MAX && m_cnt_dbe == CNT_MAX,
+                 "every failover counter at its maximum");
+    clear_request = 1'b1;
+    idle(2);
+    read_all_status();
+    drain_reads();
+  endtask
+
+  // Reset from every kind of failover state
+  task automatic test_fo_reset();
+    int from_b = 0;
+    start_run2();
+    for (int r = 0; r < 30; r++) begin
+      int lead_cycles = $urandom_range(9);
+      fresh_state($urandom_range(4, 1));
+      if (r % 2 == 0) gain_trust();
+      for (int n = $urandom_range(40, 5); n > 0; n--) begin
+        if ($urandom_range(7) == 0) set_failover(1'($urandom), 1'($urandom), $urandom_range(4, 1));
+        send2(marker() | random_cmds(30), ($urandom_range(2) == 0) ? bad_kind() : K_CLEAN,
+              marker(), ($urandom_range(4) == 0) ? bad_kind() : K_CLEAN);
+      end
+      if (f_active == 1) from_b++;
+      for (int c = 0; c < lead_cycles; c++)
+      drive_cycle(c == 0, 1'b1, class_frame(11'h001, K_CORR), 1'b1, class_frame(11'h001, K_DBE));
+      apply_reset($urandom_range(3, 1));
+      while (reset_hold > 0)
+      drive_cycle(1'b0, 1'b1, class_frame(11'h001, K_DBE), 1'b1, class_frame(11'h001, K_CORR));
+      // Idle crossings after the reset move nothing of the state
+      read_all_status();
+      drain_reads();
+      expect_model(f_active == 0 && !f_trusted && !f_offset && m_cnt_switch == 0 &&
+                   m_cnt_subst == 0 && m_cnt_mismatch == 0, "reset state");
+    end
+    expect_model(from_b >= 3, "resets with B active");
+    idle(20);
+  endtask
+
+  // Everything at once: classes, slips, commits, writes, clears and a reset
+  task automatic test_fo_random();
+    logic [10:0] stream[$];
+    logic [10:0] write_frames[$];
+    int          late = 0;
+    start_run2();
+    stream.push_back(11'h000);
+    stream.push_back(11'h000);
+    stream.push_back(11'h000);
+    for (int n = 0; n < 8000; n++) begin
+      int          kind_a;
+      int          kind_b;
+      logic [10:0] data;
+      if (n % 400 == 0) late = $urandom_range(2) - 1;
+      if (n % 89 == 0)
+        set_failover($urandom_range(3) != 0, $urandom_range(1),
+                     ($urandom_range(9) == 0) ? $urandom_range(255, 1) : $urandom_range(8, 1));
+      if (n % 61 == 0) read_all_status();
+      if (n % 701 == 0) begin
+        clear_phase   = ($urandom_range(1) == 0) ? 2 : 9;
+        clear_request = 1'b1;
+      end
+      if (n % 300 == 0) watch_status = $urandom_range(1);
+      data = ($urandom_range(5) == 0) ? stream[$] : random_cmds(35);
+      // Whole addressed writes now and then
+      if (write_frames.size() == 0 && $urandom_range(29) == 0) begin
+        logic [31:0] word = {16'($urandom), 16'($urandom)};
+        for (int f = 0; f < 8; f++) begin
+          logic [10:0] frame_word = random_cmds(20);
+          frame_word[`CTC_FC_WR_VALID] = 1'b1;
+          frame_word[`CTC_FC_WR_FIRST] = (f == 0);
+          frame_word[10:7] = word[31-4*f-:4];
+          write_frames.push_back(frame_word);
+        end
+      end
+      if (write_frames.size() != 0) begin
+        data = write_frames.pop_front();
+      end else if ($urandom_range(15) == 0) begin
+        data[`CTC_FC_WR_VALID] = 1'b1;
+        data[`CTC_FC_WR_FIRST] = ($urandom_range(3) == 0);
+        data[10:7] = 4'($urandom);
+      end
+      stream.push_back(data);
+      kind_a = ($urandom_range(3) == 0) ? bad_kind() : K_CLEAN;
+      kind_b = ($urandom_range(3) == 0) ? bad_kind() : K_CLEAN;
+      // Long dead spells on one input
+      if ((n / 150) % 5 == 1) kind_a = dead_kind();
+      if ((n / 150) % 7 == 3) kind_b = dead_kind();
+      send2(stream[stream.size()-2], kind_a, stream[stream.size()-2-late], kind_b);
+      if (stream.size() > 8) void'(stream.pop_front());
+      if (n == 4000) begin
+        apply_reset(2);
+        while (reset_hold > 0) drive_cycle(1'b0, 1'b1, 16'($urandom), 1'b1, 16'($urandom));
+      end
+    end
+    clear_phase = 9;
+    idle(20);
     read_all_status();
     drain_reads();
   endtask
@@ -1520,6 +2424,15 @@ module tb_timing;
       "stream_enable": test_stream_enable();
       "stream_strobe": test_stream_strobe();
       "stream_reset":  test_stream_reset();
+      "fo_choice":     test_fo_choice();
+      "fo_health":     test_fo_health();
+      "fo_trust":      test_fo_trust();
+      "fo_switch":     test_fo_switch();
+      "fo_commit":     test_fo_commit();
+      "fo_counters":   test_fo_counters();
+      "fo_saturate":   test_fo_saturate();
+      "fo_reset":      test_fo_reset();
+      "fo_random":     test_fo_random();
       default:         $fatal(1, "tb_timing: unknown test %s", test_name);
     endcase
 
@@ -1548,6 +2461,13 @@ module tb_timing;
              test_name, n_str, n_str_len[1], n_str_len[2], n_str_len[3], n_str_len[4], n_str_high,
              n_str_zero);
     $display("tb_timing %s: stream starts=%0d stops=%0d", test_name, n_str_starts, n_str_stops);
+    $display("tb_timing %s: failover steps=%0d switch=%0d subst=%0d mismatch=%0d agree=%0d",
+             test_name, n_steps, n_switch, n_subst, n_mismatch, n_agree);
+    $display("tb_timing %s: offset=%0d commits=%0d moved=%0d kept=%0d over switch=%0d", test_name,
+             n_offset_set, n_commit, n_commit_move, n_commit_kept, n_commit_blocks_switch);
+    $display("tb_timing %s: up rise=%0d fall=%0d none=%0d used A %0d/%0d B %0d/%0d", test_name,
+             n_up_rise, n_up_fall, n_none, n_used_class[0][0], n_used_class[0][1],
+             n_used_class[1][0], n_used_class[1][1]);
     if (errors == 0 && checks > 1000 && n_reads > 0 && enough()) begin
       $display("TEST PASSED tb_timing %s", test_name);
     end else begin
@@ -1566,7 +2486,7 @@ module tb_timing;
       "delays": return n_releases[T_L1A] >= 1500 && max_queue >= 15;
       "strobe": return n_strobe_err >= 65535 && n_strobe_missing >= 4 && n_strobe_wrong >= 4;
       "reset": return n_resets >= 25 && n_writes >= 20;
-      "regs": return n_reads_foreign >= 6 && n_reads >= 30;
+      "regs": return n_reads_foreign >= 9 && n_reads >= 30;
       "saturate":
       return n_sbe >= 65535 && n_dbe >= 65535 && n_write_err >= 65535 && n_orbit_err >= 65535;
       "stream_basic": return n_str >= 990 && n_str_len[4] >= 990 && n_reads >= 200;
@@ -1577,6 +2497,20 @@ module tb_timing;
       "stream_strobe":
       return n_strobe_err >= 4000 && n_str >= 1200 && n_strobe_missing >= 4 && n_strobe_wrong >= 4;
       "stream_reset": return n_resets >= 24 && n_str_zero >= 12 && n_str >= 120;
+      "fo_choice": return n_subst >= 8 && n_used_class[1][1] >= 4 && n_none >= 20 && n_dbe >= 10;
+      "fo_health": return n_up_fall >= 14 && n_up_rise >= 14;
+      "fo_trust": return n_agree >= 10 && n_offset_set >= 2 && n_mismatch >= 100;
+      "fo_switch": return n_switch >= 9 && n_subst >= 20 && n_writes >= 6 && n_write_err >= 4;
+      "fo_commit":
+      return n_commit_move >= 5 && n_commit_kept >= 2 && n_commit_blocks_switch >= 1 &&
+          n_switch >= 30;
+      "fo_counters": return n_mismatch >= 100 && n_subst >= 100 && n_switch >= 20;
+      "fo_saturate":
+      return n_switch >= 131000 && n_mismatch >= 65535 && n_subst >= 131000 && n_dbe >= 65535;
+      "fo_reset": return n_resets >= 30;
+      "fo_random":
+      return n_switch >= 20 && n_subst >= 200 && n_mismatch >= 150 && n_writes >= 5 &&
+          n_offset_set >= 2 && n_resets >= 2;
       default: return n_releases[T_L1A] >= 1000 && n_writes >= 100 && n_resets >= 2;
     endcase
   endfunction
