@@ -343,14 +343,21 @@ module ctc_timing (
   // Release actions
   // ---------------------------------------------------------------------------
   // BCR, ECR, L1A, TP, CAL all act in one cycle. The ECR reloads the counter
-  // ahead of the L1A, so an L1A released with it takes ECR_RESET.
+  // ahead of the L1A, so an L1A released with it takes ECR_RESET. Both
+  // increments are formed ahead of the releases, which only select one, to
+  // keep the 24-bit carry off the step's path.
   reg  [L1ID_W-1:0] evcnt_reg;
+  wire [L1ID_W-1:0] evcnt_plus_one;
+  wire [L1ID_W-1:0] ecr_reset_plus_one;
   wire [L1ID_W-1:0] l1id_now;
   wire [L1ID_W-1:0] evcnt_next;
   wire              orbit_error;
 
-  assign l1id_now    = release_now[TYPE_ECR] ? i_ecr_reset : evcnt_reg;
-  assign evcnt_next  = release_now[TYPE_L1A] ? l1id_now + 1'b1 : l1id_now;
+  assign evcnt_plus_one     = evcnt_reg + 1'b1;
+  assign ecr_reset_plus_one = i_ecr_reset + 1'b1;
+  assign l1id_now           = release_now[TYPE_ECR] ? i_ecr_reset : evcnt_reg;
+  assign evcnt_next         = !release_now[TYPE_L1A] ? l1id_now :
+                              release_now[TYPE_ECR] ? ecr_reset_plus_one : evcnt_plus_one;
   assign orbit_error = release_now[TYPE_BCR] & bc_locked_reg & (bcid_reg != `CTC_BCID_LAST);
 
   always @(posedge clk) begin
