@@ -101,6 +101,7 @@ module ctc_timing_fsel (
   wire same_data;
   wire offset_seen;
   wire agreement;
+  wire offset_next;
 
   assign same_data   = (data_a == data_b);
   assign o_mismatch  = (usable == 2'b11) & !same_data;
@@ -108,6 +109,7 @@ module ctc_timing_fsel (
                        (command[1] & prev_valid_reg[0] & (data_b == prev_data_reg[0]));
   assign agreement   = (i_clean == 2'b11) & same_data & command[0] & (prev_valid_reg == 2'b11) &
                        (prev_data_reg[0] != data_a) & (prev_data_reg[1] != data_a);
+  assign offset_next = o_mismatch ? (offset_reg | offset_seen) : (offset_reg & !agreement);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -117,13 +119,9 @@ module ctc_timing_fsel (
       prev_data_reg[0] <= {DATA_W{1'b0}};
       prev_data_reg[1] <= {DATA_W{1'b0}};
     end else if (i_step) begin
-      if (o_mismatch) begin
-        trusted_reg <= 1'b0;
-        if (offset_seen) offset_reg <= 1'b1;
-      end else if (agreement) begin
-        trusted_reg <= 1'b1;
-        offset_reg  <= 1'b0;
-      end
+      if (o_mismatch) trusted_reg <= 1'b0;
+      else if (agreement) trusted_reg <= 1'b1;
+      offset_reg       <= offset_next;
       prev_valid_reg   <= usable;
       prev_data_reg[0] <= data_a;
       prev_data_reg[1] <= data_b;
@@ -161,14 +159,17 @@ module ctc_timing_fsel (
   // Active input
   // ---------------------------------------------------------------------------
   // The previous step's settings reset to the registers' reset values, so the
-  // first step after reset sees no commit.
+  // first step after reset sees no commit. A switch reads OFFSET as updated
+  // by this step, so the crossing that first shows the inputs one apart
+  // already blocks it.
   wire commit;
+  wire switch_ok;
   wire active_next;
 
   assign commit = (i_primary != primary_seen_reg) | (enable_seen_reg & !i_failover_en);
+  assign switch_ok = i_failover_en & !up_next[active_reg] & up_next[standby] & !offset_next;
   assign active_next = commit ? (up_next[i_primary] ? i_primary : active_reg) :
-                       (i_failover_en & !up_next[active_reg] & up_next[standby]) ? standby :
-                       active_reg;
+                       switch_ok ? standby : active_reg;
   assign o_change = (active_next != active_reg);
 
   // Runs restart on both inputs at every change of the active input
