@@ -320,6 +320,7 @@ module tb_timing;
   int            n_commit_move = 0;
   int            n_commit_kept = 0;
   int            n_commit_blocks_switch = 0;
+  int            n_offset_blocks = 0;
   int            n_up_rise = 0;
   int            n_up_fall = 0;
   int            n_none = 0;
@@ -599,7 +600,9 @@ module tb_timing;
       if (was_up && !f_up[i]) n_up_fall++;
     end
 
-    // Active input: a commit of this boundary wins over a switch
+    // Active input: a commit of this boundary wins over a switch, and no
+    // switch is made onto a standby seen one crossing apart (OFFSET as this
+    // step leaves it)
     commit = (cfg.primary != f_seen_primary) || (f_seen_enable && !cfg.failover_en);
     next_active = f_active;
     if (commit) begin
@@ -607,10 +610,12 @@ module tb_timing;
       if (f_up[cfg.primary]) next_active = cfg.primary;
       if (next_active != f_active) n_commit_move++;
       else if (cfg.primary != f_active) n_commit_kept++;
-      if (cfg.failover_en && !f_up[f_active] && f_up[standby] && next_active == f_active)
+      if (cfg.failover_en && !f_up[f_active] && f_up[standby] && !f_offset &&
+          next_active == f_active)
         n_commit_blocks_switch++;
     end else if (cfg.failover_en && !f_up[f_active] && f_up[standby]) begin
-      next_active = standby;
+      if (!f_offset) next_active = standby;
+      else n_offset_blocks++;
     end
     if (next_active != f_active) begin
       m_cnt_switch = sat_inc(m_cnt_switch);
@@ -2137,6 +2142,47 @@ module tb_timing;
     idle(20);
   endtask
 
+  // No switch onto a standby seen one crossing apart: B late or early while
+  // A dies on corrected frames, then the agreement that clears OFFSET
+  task automatic test_fo_offset();
+    logic [10:0] stream[$];
+    int          limits[$] = '{1, 3, 8};
+    int          switches;
+    start_run2();
+    foreach (limits[n]) begin
+      for (int late = 1; late >= -1; late -= 2) begin
+        int limit = limits[n];
+        fresh_state(limit);
+        gain_trust();
+        switches = n_switch;
+
+        // The agreed frame is taken as the slipped input's previous frame, so
+        // the first crossing already shows OFFSET: a late B repeats it, and
+        // an early B had sent the frame A repeats now
+        stream.delete();
+        stream.push_back(f_prev[0]);
+        for (int g = 0; g < limit + 8; g++) stream.push_back(marker() | random_cmds(40));
+        if (late == -1) stream[1] = stream[0];
+        for (int g = 1; g < limit + 8; g++) send2(stream[g], K_CORR, stream[g-late], K_CLEAN);
+        expect_model(f_offset && !f_up[0] && f_up[1] && f_active == 0 && n_switch == switches,
+                     "no switch while OFFSET is set");
+
+        // An aligned fresh command frame agrees and clears OFFSET; A is still
+        // down, so the switch follows in that step
+        send_both(11'h000);
+        send_both(marker() | random_cmds(40));
+        if (limit > 2) begin
+          expect_model(!f_offset && f_active == 1 && n_switch == switches + 1,
+                       "switch in the step whose agreement clears OFFSET");
+        end
+        read_all_status();
+      end
+    end
+    expect_model(n_offset_blocks >= 6, "switches blocked by OFFSET");
+    drain_reads();
+    idle(20);
+  endtask
+
   // Commits of 4.8.6 rule 1, against switches in one step
   task automatic test_fo_commit();
     int switches;
@@ -2429,6 +2475,7 @@ module tb_timing;
       "fo_trust":      test_fo_trust();
       "fo_switch":     test_fo_switch();
       "fo_commit":     test_fo_commit();
+      "fo_offset":     test_fo_offset();
       "fo_counters":   test_fo_counters();
       "fo_saturate":   test_fo_saturate();
       "fo_reset":      test_fo_reset();
@@ -2465,6 +2512,7 @@ module tb_timing;
              test_name, n_steps, n_switch, n_subst, n_mismatch, n_agree);
     $display("tb_timing %s: offset=%0d commits=%0d moved=%0d kept=%0d over switch=%0d", test_name,
              n_offset_set, n_commit, n_commit_move, n_commit_kept, n_commit_blocks_switch);
+    $display("tb_timing %s: switches blocked by OFFSET=%0d", test_name, n_offset_blocks);
     $display("tb_timing %s: up rise=%0d fall=%0d none=%0d used A %0d/%0d B %0d/%0d", test_name,
              n_up_rise, n_up_fall, n_none, n_used_class[0][0], n_used_class[0][1],
              n_used_class[1][0], n_used_class[1][1]);
@@ -2504,6 +2552,7 @@ module tb_timing;
       "fo_commit":
       return n_commit_move >= 5 && n_commit_kept >= 2 && n_commit_blocks_switch >= 1 &&
           n_switch >= 30;
+      "fo_offset": return n_offset_set >= 6 && n_offset_blocks >= 6;
       "fo_counters": return n_mismatch >= 100 && n_subst >= 100 && n_switch >= 20;
       "fo_saturate":
       return n_switch >= 131000 && n_mismatch >= 65535 && n_subst >= 131000 && n_dbe >= 65535;
