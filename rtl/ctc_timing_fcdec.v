@@ -158,7 +158,7 @@ module ctc_timing_fcdec (
   assign o_ecr       = used & data[`CTC_FC_ECR];
   assign o_tp        = used & data[`CTC_FC_TP];
   assign o_cal       = used & data[`CTC_FC_CAL];
-  assign o_sbe       = used & used_corr;
+  assign o_sbe       = used_corr;
   assign o_in_miss   = miss;
   assign o_in_sbe    = corr;
   assign o_in_dbe    = dbe;

@@ -166,11 +166,11 @@ module ctc_timing_fsel (
   wire switch_ok;
   wire active_next;
 
-  assign commit = (i_primary != primary_seen_reg) | (enable_seen_reg & !i_failover_en);
-  assign switch_ok = i_failover_en & !up_next[active_reg] & up_next[standby] & !offset_next;
+  assign commit      = (i_primary != primary_seen_reg) | (enable_seen_reg & !i_failover_en);
+  assign switch_ok   = i_failover_en & !up_next[active_reg] & up_next[standby] & !offset_next;
   assign active_next = commit ? (up_next[i_primary] ? i_primary : active_reg) :
                        switch_ok ? standby : active_reg;
-  assign o_change = (active_next != active_reg);
+  assign o_change    = (active_next != active_reg);
 
   // Runs restart on both inputs at every change of the active input
   always @(posedge clk) begin
