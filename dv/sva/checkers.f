@@ -1,6 +1,7 @@
 dv/sva/ctc_ram_sp_sva.sv
 dv/sva/ctc_ram_1r1w_sva.sv
 dv/sva/ctc_timing_sva.sv
+dv/sva/ctc_timing_fsel_sva.sv
 dv/sva/ctc_cfg_sva.sv
 dv/sva/ctc_cfg_move_sva.sv
 dv/sva/ctc_edge_sva.sv
