@@ -46,24 +46,24 @@ module ctc_timing_fsel (
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  reg              active_reg;
-  reg  [      1:0] up_reg;
-  reg  [RUN_W-1:0] clean_run_reg   [0:1];
-  reg  [RUN_W-1:0] bad_run_reg     [0:1];
-  reg              trusted_reg;
-  reg              offset_reg;
-  reg  [      1:0] prev_valid_reg;
-  reg  [DATA_W-1:0] prev_data_reg  [0:1];
-  reg              primary_seen_reg;
-  reg              enable_seen_reg;
+  reg               active_reg;
+  reg  [       1:0] up_reg;
+  reg  [ RUN_W-1:0] clean_run_reg    [0:1];
+  reg  [ RUN_W-1:0] bad_run_reg      [0:1];
+  reg               trusted_reg;
+  reg               offset_reg;
+  reg  [       1:0] prev_valid_reg;
+  reg  [DATA_W-1:0] prev_data_reg    [0:1];
+  reg               primary_seen_reg;
+  reg               enable_seen_reg;
 
   // ---------------------------------------------------------------------------
   // Frame classes
   // ---------------------------------------------------------------------------
   wire [DATA_W-1:0] data_a;
   wire [DATA_W-1:0] data_b;
-  wire [      1:0] usable;
-  wire [      1:0] command;
+  wire [       1:0] usable;
+  wire [       1:0] command;
 
   assign data_a  = i_data[DATA_W-1:0];
   assign data_b  = i_data[2*DATA_W-1:DATA_W];
@@ -88,8 +88,8 @@ module ctc_timing_fsel (
   assign pick_corr_standby  = !pick_clean_active & !pick_clean_standby & !pick_corr_active &
                               standby_ok & i_corr[standby];
 
-  assign o_used      = pick_clean_active | pick_clean_standby | pick_corr_active | pick_corr_standby;
   assign o_subst     = pick_clean_standby | pick_corr_standby;
+  assign o_used      = pick_clean_active | pick_corr_active | o_subst;
   assign o_used_b    = o_subst ? standby : active_reg;
   assign o_used_corr = pick_corr_active | pick_corr_standby;
   assign o_data      = o_used_b ? data_b : data_a;
@@ -101,6 +101,7 @@ module ctc_timing_fsel (
   wire same_data;
   wire offset_seen;
   wire agreement;
+  wire offset_next;
 
   assign same_data   = (data_a == data_b);
   assign o_mismatch  = (usable == 2'b11) & !same_data;
@@ -108,6 +109,7 @@ module ctc_timing_fsel (
                        (command[1] & prev_valid_reg[0] & (data_b == prev_data_reg[0]));
   assign agreement   = (i_clean == 2'b11) & same_data & command[0] & (prev_valid_reg == 2'b11) &
                        (prev_data_reg[0] != data_a) & (prev_data_reg[1] != data_a);
+  assign offset_next = o_mismatch ? (offset_reg | offset_seen) : (offset_reg & !agreement);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -117,13 +119,9 @@ module ctc_timing_fsel (
       prev_data_reg[0] <= {DATA_W{1'b0}};
       prev_data_reg[1] <= {DATA_W{1'b0}};
     end else if (i_step) begin
-      if (o_mismatch) begin
-        trusted_reg <= 1'b0;
-        if (offset_seen) offset_reg <= 1'b1;
-      end else if (agreement) begin
-        trusted_reg <= 1'b1;
-        offset_reg  <= 1'b0;
-      end
+      if (o_mismatch) trusted_reg <= 1'b0;
+      else if (agreement) trusted_reg <= 1'b1;
+      offset_reg       <= offset_next;
       prev_valid_reg   <= usable;
       prev_data_reg[0] <= data_a;
       prev_data_reg[1] <= data_b;
@@ -133,8 +131,8 @@ module ctc_timing_fsel (
   // ---------------------------------------------------------------------------
   // Health runs
   // ---------------------------------------------------------------------------
-  wire [RUN_W-1:0] clean_run_next [0:1];
-  wire [RUN_W-1:0] bad_run_next   [0:1];
+  wire [RUN_W-1:0] clean_run_next[0:1];
+  wire [RUN_W-1:0] bad_run_next  [0:1];
   wire [      1:0] up_next;
 
   genvar input_index;
@@ -151,9 +149,9 @@ module ctc_timing_fsel (
       assign bad_run_next[input_index]   = i_clean[input_index] ? {RUN_W{1'b0}} :
                                            (bad_run == RUN_MAX) ? RUN_MAX : bad_run + 1'b1;
 
-      assign up_next[input_index] = i_clean[input_index] ?
-                                    (up_reg[input_index] | (clean_run_next[input_index] >= i_limit)) :
-                                    (up_reg[input_index] & (bad_run_next[input_index] < i_limit));
+      assign up_next[input_index] =
+          i_clean[input_index] ? (up_reg[input_index] | (clean_run_next[input_index] >= i_limit)) :
+                                 (up_reg[input_index] & (bad_run_next[input_index] < i_limit));
     end
   endgenerate
 
@@ -161,15 +159,18 @@ module ctc_timing_fsel (
   // Active input
   // ---------------------------------------------------------------------------
   // The previous step's settings reset to the registers' reset values, so the
-  // first step after reset sees no commit.
+  // first step after reset sees no commit. A switch reads OFFSET as updated
+  // by this step, so the crossing that first shows the inputs one apart
+  // already blocks it.
   wire commit;
+  wire switch_ok;
   wire active_next;
 
-  assign commit = (i_primary != primary_seen_reg) | (enable_seen_reg & !i_failover_en);
+  assign commit      = (i_primary != primary_seen_reg) | (enable_seen_reg & !i_failover_en);
+  assign switch_ok   = i_failover_en & !up_next[active_reg] & up_next[standby] & !offset_next;
   assign active_next = commit ? (up_next[i_primary] ? i_primary : active_reg) :
-                       (i_failover_en & !up_next[active_reg] & up_next[standby]) ? standby :
-                       active_reg;
-  assign o_change = (active_next != active_reg);
+                       switch_ok ? standby : active_reg;
+  assign o_change    = (active_next != active_reg);
 
   // Runs restart on both inputs at every change of the active input
   always @(posedge clk) begin
