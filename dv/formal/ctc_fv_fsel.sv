@@ -155,18 +155,19 @@ module ctc_fv_fsel (
   // ---------------------------------------------------------------------------
   // The active input moves by the commit or the switch rule alone
   // ---------------------------------------------------------------------------
-  // The UP of the present step is that in force after the previous step,
-  // which the rules of that step read
+  // UP and OFFSET of the present step are those in force after the previous
+  // step, which the rules of that step read
   wire rule_commit = commit_last_reg && o_active == primary_last_reg && o_up[primary_last_reg];
   wire rule_switch = !commit_last_reg && enable_last_reg && !o_up[active_last_reg] &&
-                     o_up[o_active];
+                     o_up[o_active] && !o_offset;
   reg active_by_rules;
 
   always @(*) begin
     active_by_rules = active_last_reg;
     if (commit_last_reg) begin
       if (o_up[primary_last_reg]) active_by_rules = primary_last_reg;
-    end else if (enable_last_reg && !o_up[active_last_reg] && o_up[!active_last_reg]) begin
+    end else if (enable_last_reg && !o_up[active_last_reg] && o_up[!active_last_reg] &&
+                 !o_offset) begin
       active_by_rules = !active_last_reg;
     end
   end
@@ -299,11 +300,12 @@ module ctc_fv_fsel (
       end
     end
 
-    // Active input, the commit first
+    // Active input, the commit first, on UP and OFFSET as the step leaves them
     active_next = active_ref;
     if (commit) begin
       if (up_next[i_primary]) active_next = i_primary;
-    end else if (i_failover_en && !up_next[active_ref] && up_next[standby_ref]) begin
+    end else if (i_failover_en && !up_next[active_ref] && up_next[standby_ref] &&
+                 !offset_next) begin
       active_next = standby_ref;
     end
   end

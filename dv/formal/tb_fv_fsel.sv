@@ -157,6 +157,7 @@ module tb_fv_fsel;
   int switches = 0;
   int commit_moves = 0;
   int commit_wins = 0;
+  int offset_holds = 0;
   int substitutions = 0;
   int trusted_steps = 0;
   int offset_sets = 0;
@@ -164,14 +165,18 @@ module tb_fv_fsel;
   int none_steps = 0;
   int resets = 0;
 
-  wire switch_due = i_failover_en && !u_fsel.u_ctc_timing_fsel_sva.up_next[o_active] &&
-                    u_fsel.u_ctc_timing_fsel_sva.up_next[!o_active];
+  // A switch that the rules would make without a commit, and one that OFFSET holds back
+  wire switch_ready = i_failover_en && !u_fsel.u_ctc_timing_fsel_sva.up_next[o_active] &&
+                      u_fsel.u_ctc_timing_fsel_sva.up_next[!o_active];
+  wire switch_due = switch_ready && !u_fsel.u_ctc_timing_fsel_sva.offset_next;
+  wire switch_held = switch_ready && u_fsel.u_ctc_timing_fsel_sva.offset_next;
 
   always @(posedge clk) begin
     if (rst_n && i_step) begin
       if (o_change && !u_fsel.u_ctc_timing_fsel_sva.commit) switches++;
       if (o_change && u_fsel.u_ctc_timing_fsel_sva.commit) commit_moves++;
       if (u_fsel.u_ctc_timing_fsel_sva.commit && switch_due) commit_wins++;
+      if (!u_fsel.u_ctc_timing_fsel_sva.commit && switch_held) offset_holds++;
       if (o_subst) substitutions++;
       if (o_trusted) trusted_steps++;
       if (!o_offset && u_fsel.u_ctc_timing_fsel_sva.offset_next) offset_sets++;
@@ -270,6 +275,7 @@ module tb_fv_fsel;
              switches, commit_moves, commit_wins);
     $display("tb_fv_fsel %s: %0d substitutions, %0d trusted steps, %0d offsets set,", mode,
              substitutions, trusted_steps, offset_sets);
+    $display("tb_fv_fsel %s: %0d switches held by OFFSET,", mode, offset_holds);
     $display("tb_fv_fsel %s: %0d steps with an input down, %0d without a used frame, %0d resets",
              mode, down_steps, none_steps, resets);
     if (switches < 5 || commit_moves < 5 || substitutions < 20 || trusted_steps < 100 ||
@@ -277,6 +283,8 @@ module tb_fv_fsel;
       $display("TEST FAILED tb_fv_fsel %s: too few failover events", mode);
     else if (mode == "commits" && commit_wins < 3)
       $display("TEST FAILED tb_fv_fsel %s: too few commits in a switch step", mode);
+    else if (mode == "links" && offset_holds < 3)
+      $display("TEST FAILED tb_fv_fsel %s: too few switches held by OFFSET", mode);
     else $display("TEST PASSED tb_fv_fsel %s", mode);
     $finish;
   end

@@ -150,12 +150,13 @@ module ctc_timing_fsel_sva (
       end
     end
 
-    // Active input, the commit first
+    // Active input, the commit first, on UP and OFFSET as the step leaves them
     commit      = i_primary != primary_last || (enable_last && !i_failover_en);
     active_next = active_ref;
     if (commit) begin
       if (up_next[i_primary]) active_next = i_primary;
-    end else if (i_failover_en && !up_next[active_ref] && up_next[standby_ref]) begin
+    end else if (i_failover_en && !up_next[active_ref] && up_next[standby_ref] &&
+                 !offset_next) begin
       active_next = standby_ref;
     end
     change_exp = active_next != active_ref;
@@ -314,8 +315,9 @@ module ctc_timing_fsel_sva (
 
   a_change :
   assert property (@(posedge clk) disable iff (!rst_n) i_step |-> o_change == change_exp)
-  else $error("ctc_timing_fsel: change %0d where %0d (commit %0d, up next %b)",
-              $sampled(o_change), $sampled(change_exp), $sampled(commit), $sampled(up_next));
+  else $error("ctc_timing_fsel: change %0d where %0d (commit %0d, up next %b, offset next %0d)",
+              $sampled(o_change), $sampled(change_exp), $sampled(commit), $sampled(up_next),
+              $sampled(offset_next));
 
   // ---------------------------------------------------------------------------
   // Invariants at the ports
@@ -338,7 +340,7 @@ module ctc_timing_fsel_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       i_step && step_seen && o_active != active_last |->
       (commit_last && o_active == primary_last && o_up[primary_last]) ||
-      (!commit_last && enable_last && !o_up[active_last] && o_up[o_active]))
+      (!commit_last && enable_last && !o_up[active_last] && o_up[o_active] && !o_offset))
   else $error("ctc_timing_fsel: active input moved to %0d by no rule", $sampled(o_active));
 
   a_change_reported :
