@@ -69,10 +69,10 @@ module ctc_fv_fsel (
   // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
-  // The frame check gives each frame one outcome, and the configuration
-  // unit clamps FAILOVER_LIMIT to 1 to 255. Data, settings and the step
-  // are otherwise free, so any commit may fall on any step and the data of
-  // a missing or double frame take any value.
+  // The unit starts in reset, the frame check gives each frame one outcome,
+  // and the configuration unit clamps FAILOVER_LIMIT to 1 to 255. Data,
+  // settings, reset and the step are otherwise free, so any commit may fall
+  // on any step and the data of a missing or double frame take any value.
   always @(*) begin
     if (init_reg) assume (!rst_n);
     if (i_step) begin

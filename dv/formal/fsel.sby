@@ -1,8 +1,9 @@
 # =============================================================================
 # fsel.sby : frame choice, health, trust and active input proofs
 # =============================================================================
-# Every input of the unit is free in every cycle, the step included. The
-# harness assumes only one outcome per frame and a limit of 1 to 255.
+# Every input of the unit is free in every cycle, the step and reset
+# included. The harness assumes only a start in reset, one outcome per frame
+# and a limit of 1 to 255.
 
 [tasks]
 used
