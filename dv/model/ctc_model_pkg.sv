@@ -40,7 +40,14 @@ package ctc_model_pkg;
   localparam int FRAME_ARRIVAL = 1;
   localparam int FIRST_READ   = 2;
   localparam int PACKER_TAKE  = 2;
-  localparam int VERSION      = 16'h0120;
+  localparam int VERSION      = 16'h0130;
+
+  // Redundant fast-command inputs
+  localparam bit [15:0] FRAME_XOR = 16'h5A35;
+  localparam int RUN_MAX       = 255;
+  localparam int FO_STEPS_KEPT = 65536;
+  localparam int FO_REG_KEPT   = 8192;
+  localparam int FO_QUIET      = 30000;
 
   // Drift tracking
   localparam int GAP_BCID_MIN = 3444;
@@ -61,6 +68,19 @@ package ctc_model_pkg;
   localparam int FC_CAL      = 4;
   localparam int FC_WR_VALID = 5;
   localparam int FC_WR_FIRST = 6;
+
+  // Class of one input's frame; the first three are decode outcomes
+  localparam int FRAME_CLEAN   = 0;
+  localparam int FRAME_CORR    = 1;
+  localparam int FRAME_DOUBLE  = 2;
+  localparam int FRAME_MISSING = 3;
+
+  // Rule of the frame choice that gave the used frame
+  localparam int CHOICE_NONE          = 0;
+  localparam int CHOICE_CLEAN_ACTIVE  = 1;
+  localparam int CHOICE_CLEAN_STANDBY = 2;
+  localparam int CHOICE_CORR_ACTIVE   = 3;
+  localparam int CHOICE_CORR_STANDBY  = 4;
 
   // Command types, in release order
   localparam int CMD_BCR = 0;
@@ -106,6 +126,9 @@ package ctc_model_pkg;
   localparam bit [15:0] A_DRIFT_AVG       = 16'h0028;
   localparam bit [15:0] A_DRIFT_THRESHOLD = 16'h0029;
   localparam bit [15:0] A_DRIFT_CAPTURE   = 16'h002A;
+  localparam bit [15:0] A_FAILOVER_EN     = 16'h002B;
+  localparam bit [15:0] A_FCMD_PRIMARY    = 16'h002C;
+  localparam bit [15:0] A_FAILOVER_LIMIT  = 16'h002D;
   localparam bit [15:0] A_TP_DELAY        = 16'h0030;
   localparam bit [15:0] A_CH_CFG          = 16'h0100;
   localparam bit [15:0] A_TIMING_STATUS   = 16'h0200;
@@ -140,6 +163,16 @@ package ctc_model_pkg;
   localparam bit [15:0] A_MOVE_APPL_CNT   = 16'h0245;
   localparam bit [15:0] A_MOVE_REF_CNT    = 16'h0246;
   localparam bit [15:0] A_MOVE_DROP_CNT   = 16'h0247;
+  localparam bit [15:0] A_FAILOVER_STATUS = 16'h0250;
+  localparam bit [15:0] A_A_MISS_CNT      = 16'h0251;
+  localparam bit [15:0] A_A_SBE_CNT       = 16'h0252;
+  localparam bit [15:0] A_A_DBE_CNT       = 16'h0253;
+  localparam bit [15:0] A_B_MISS_CNT      = 16'h0254;
+  localparam bit [15:0] A_B_SBE_CNT       = 16'h0255;
+  localparam bit [15:0] A_B_DBE_CNT       = 16'h0256;
+  localparam bit [15:0] A_SWITCH_CNT      = 16'h0257;
+  localparam bit [15:0] A_SUBST_CNT       = 16'h0258;
+  localparam bit [15:0] A_MISMATCH_CNT    = 16'h0259;
   localparam bit [15:0] A_DRIFT_NET       = 16'h0300;
   localparam bit [15:0] A_TRIPLE          = 16'h0400;
   localparam bit [15:0] A_BCID_HIST       = 16'h1000;
@@ -190,6 +223,7 @@ package ctc_model_pkg;
       return positions[i];
     endfunction
 
+    // Wire frame: the code word XORed with the pattern
     static function bit [15:0] encode(bit [10:0] data);
       bit [15:0] frame;
       frame = '0;
@@ -202,14 +236,16 @@ package ctc_model_pkg;
         frame[1 << j] = parity;
       end
       frame[0] = ^frame[15:1];
-      return frame;
+      return frame ^ FRAME_XOR;
     endfunction
 
-    // outcome: 0 clean, 1 corrected single error, 2 dropped double error
-    static function int decode(bit [15:0] frame, output bit [10:0] data);
+    // Outcome of a wire frame: FRAME_CLEAN, FRAME_CORR or FRAME_DOUBLE
+    static function int decode(bit [15:0] sent, output bit [10:0] data);
       int syndrome;
       bit total;
+      bit [15:0] frame;
       bit [15:0] fixed;
+      frame = sent ^ FRAME_XOR;
       syndrome = 0;
       for (int p = 1; p < 16; p++) if (frame[p]) syndrome ^= p;
       total = ^frame;
@@ -217,9 +253,9 @@ package ctc_model_pkg;
       data  = '0;
       if (total) fixed[syndrome] = ~fixed[syndrome];
       for (int i = 0; i < 11; i++) data[i] = fixed[data_position(i)];
-      if (total) return 1;
-      if (syndrome != 0) return 2;
-      return 0;
+      if (total) return FRAME_CORR;
+      if (syndrome != 0) return FRAME_DOUBLE;
+      return FRAME_CLEAN;
     endfunction
 
   endclass
@@ -274,6 +310,9 @@ package ctc_model_pkg;
     function int drift_avg();       return get(A_DRIFT_AVG) & 16'h7;         endfunction
     function int drift_threshold(); return get(A_DRIFT_THRESHOLD) & 16'hF;   endfunction
     function int drift_capture();   return get(A_DRIFT_CAPTURE) & 16'hF;     endfunction
+    function bit failover_en();     return get(A_FAILOVER_EN) & 16'h1;       endfunction
+    function bit fcmd_primary();    return get(A_FCMD_PRIMARY) & 16'h1;      endfunction
+    function int failover_limit();  return get(A_FAILOVER_LIMIT) & 16'hFF;   endfunction
 
     // Command type to its delay, for a decode with these settings
     function int cmd_delay(int kind);
@@ -346,6 +385,9 @@ package ctc_model_pkg;
       shadow.value[A_DRIFT_AVG]       = 2;
       shadow.value[A_DRIFT_THRESHOLD] = 1;
       shadow.value[A_DRIFT_CAPTURE]   = 4;
+      shadow.value[A_FAILOVER_EN]     = 1;
+      shadow.value[A_FCMD_PRIMARY]    = 0;
+      shadow.value[A_FAILOVER_LIMIT]  = 16;
       for (int b = 0; b < n_boards; b++) shadow.value[A_TP_DELAY + b] = 0;
       for (int c = 0; c < n_ch; c++) shadow.value[A_CH_CFG + c] = 0;
       version.delete();
@@ -444,6 +486,11 @@ package ctc_model_pkg;
         v = data & 16'hF;
         if (v < 1) begin v = 1; count_range_error(); end
       end else if (address == A_DRIFT_CAPTURE) v = data & 16'hF;
+      else if (address inside {A_FAILOVER_EN, A_FCMD_PRIMARY}) v = data & 16'h1;
+      else if (address == A_FAILOVER_LIMIT) begin
+        v = data & 16'hFF;
+        if (v < 1) begin v = 1; count_range_error(); end
+      end
       else if (address >= A_TP_DELAY && address < A_TP_DELAY + 16) begin
         v = data & 16'h073F;
         if ((v & 16'h3F) > 39) begin count_range_error(); return 0; end
@@ -1164,6 +1211,79 @@ package ctc_model_pkg;
   } ctc_descriptor;
 
   // =========================================================================
+  // Redundant inputs
+  // =========================================================================
+  // One crossing's failover step: the state in force in the crossing, what
+  // the step found and decided, and the state in force from the next one
+  typedef struct {
+    longint    xing;
+    longint    cycle;
+    int        kind[2];
+    bit [10:0] data[2];
+    int        choice;
+    bit        used;
+    bit        used_b;
+    bit        used_corr;
+    bit [10:0] used_data;
+    bit        none_dbe;
+    bit        subst;
+    bit        mismatch;
+    bit        agree;
+    bit        offset_set;
+    bit        active;
+    bit        up[2];
+    bit        trusted;
+    bit        offset;
+    int        clean_run[2];
+    int        bad_run[2];
+    bit        failover_en;
+    bit        primary;
+    int        limit;
+    bit        commit;
+    bit        commit_moved;
+    bit        commit_refused;
+    bit        switch_blocked;
+    bit        switched;
+    bit        next_active;
+    bit        next_up[2];
+    bit        next_trusted;
+    bit        next_offset;
+  } ctc_fo_step;
+
+  // A change of the active input, in force from the crossing after xing
+  typedef struct {
+    longint xing;
+    longint cycle;
+    bit     from_input;
+    bit     to_input;
+    bit     by_commit;
+  } ctc_fo_change;
+
+  // Counters that the failover step adds to, in register order, then the
+  // two sticky flags that the step sets
+  localparam int FR_A_MISS    = 0;
+  localparam int FR_SWITCH    = 6;
+  localparam int FR_SUBST     = 7;
+  localparam int FR_MISMATCH  = 8;
+  localparam int FR_FRAME_SBE = 9;
+  localparam int FR_FRAME_DBE = 10;
+  localparam int FR_WRITE_ERR = 11;
+  localparam int FR_DBE_FLAG  = 12;
+  localparam int FR_WERR_FLAG = 13;
+  localparam int FR_COUNT     = 14;
+
+  // Register values from the cycle seen on: after a step, or after a clear.
+  // A clear orders before a step of the same cycle, whose events still count.
+  typedef struct {
+    longint    seen;
+    longint    order;
+    bit        clear;
+    bit        inc[FR_COUNT];
+    int        value[FR_COUNT];
+    bit [15:0] status;
+  } ctc_fo_regs;
+
+  // =========================================================================
   // Model
   // =========================================================================
   class ctc_model;
@@ -1192,6 +1312,32 @@ package ctc_model_pkg;
     bit         write_err;
     int         write_count;
     bit [31:0]  write_shift;
+
+    // Failover state in force for the next crossing, and its counters
+    bit         fo_active;
+    bit         fo_up[2];
+    int         fo_clean_run[2];
+    int         fo_bad_run[2];
+    bit         fo_trusted;
+    bit         fo_offset;
+    bit         fo_prev_valid[2];
+    bit [10:0]  fo_prev_data[2];
+    int         fo_miss_cnt[2];
+    int         fo_sbe_cnt[2];
+    int         fo_dbe_cnt[2];
+    int         fo_switch_cnt;
+    int         fo_subst_cnt;
+    int         fo_mismatch_cnt;
+
+    // Failover logs since reset, and the register values with the cycles
+    // they show from
+    ctc_fo_step   fo_steps[$];
+    ctc_fo_change fo_changes[$];
+    longint       fo_subst_xing[$];
+    longint       fo_mismatch_xing[$];
+    int           fo_choice_total[5];
+    ctc_fo_regs   fo_regs[$];
+    bit           step_inc[FR_COUNT];
 
     // Command release queues
     ctc_l1a     cmd_queue[CMD_TYPES][$];
@@ -1361,6 +1507,7 @@ package ctc_model_pkg;
       write_err     = 0;
       write_count   = 0;
       write_shift   = 0;
+      fo_reset();
       for (int k = 0; k < CMD_TYPES; k++) begin
         cmd_queue[k].delete();
         last_release[k] = -1000;
@@ -1462,7 +1609,8 @@ package ctc_model_pkg;
     // One crossing of the input stream: its 40-bit channel vectors and frame
     // -----------------------------------------------------------------------
     function void step_crossing(const ref bit [BINS-1:0] vec[], input bit frame_valid,
-                                input bit [15:0] frame, input longint cycle);
+                                input bit [15:0] frame, input longint cycle, input bit b_valid = 0,
+                                input bit [15:0] b_frame = 16'h0);
       ctc_settings s;
       if (!running) begin
         running = 1;
@@ -1489,7 +1637,7 @@ package ctc_model_pkg;
       make_primitive(xing, s);
 
       // Frame decode, the gap pulse decided in phase 1, then releases
-      decode_frame(frame_valid, frame, s);
+      decode_frame(frame_valid, frame, b_valid, b_frame, s);
       gap_decision(s, cycle);
       release_commands(s);
       stream_step(s);
@@ -1757,28 +1905,37 @@ package ctc_model_pkg;
       if (write_count > 0) begin
         if (write_err_cnt < 65535) write_err_cnt++;
         write_err = 1;
+        step_inc[FR_WRITE_ERR] = 1;
       end
       write_count = 0;
     endfunction
 
-    function void decode_frame(bit frame_valid, bit [15:0] frame, ctc_settings s);
-      bit [10:0] d;
-      int outcome;
-      if (!frame_valid) begin
-        break_write();
-        return;
+    // One crossing's frames on both inputs: the used frame chosen by the
+    // failover step, then the write assembly and the commands of that frame
+    function void decode_frame(bit a_valid, bit [15:0] a_frame, bit b_valid, bit [15:0] b_frame,
+                               ctc_settings s);
+      ctc_fo_step st;
+      bit [10:0]  d;
+      bit         write_done;
+      bit [31:0]  write_word;
+      foreach (step_inc[k]) step_inc[k] = 0;
+      write_done = 0;
+      failover_step(a_valid, a_frame, b_valid, b_frame, s, st);
+      d = st.used_data;
+      if (st.used && st.used_corr) begin
+        if (frame_sbe_cnt < 65535) frame_sbe_cnt++;
+        step_inc[FR_FRAME_SBE] = 1;
       end
-      outcome = ctc_frame_code::decode(frame, d);
-      if (outcome == 1 && frame_sbe_cnt < 65535) frame_sbe_cnt++;
-      if (outcome == 2) begin
+      if (st.none_dbe) begin
         if (frame_dbe_cnt < 65535) frame_dbe_cnt++;
         frame_dbe = 1;
-        break_write();
-        return;
+        step_inc[FR_FRAME_DBE] = 1;
+        step_inc[FR_DBE_FLAG]  = 1;
       end
 
       // Addressed write assembly
-      if (d[FC_WR_VALID]) begin
+      if (!st.used) break_write();
+      else if (d[FC_WR_VALID]) begin
         if (d[FC_WR_FIRST]) begin
           break_write();
           write_count = 1;
@@ -1786,40 +1943,377 @@ package ctc_model_pkg;
         end else if (write_count == 0) begin
           if (write_err_cnt < 65535) write_err_cnt++;
           write_err = 1;
+          step_inc[FR_WRITE_ERR] = 1;
         end else begin
           write_shift = {write_shift[27:0], d[10:7]};
           write_count++;
         end
         if (write_count == 8) begin
           write_count = 0;
-          apply_write(write_shift[31:16], write_shift[15:0], xing_cycle + 3, xing_cycle + 3);
-          cfg.fc_done[write_shift[31:16]] = xing_cycle + 3;
-          if (write_shift[31:16] == A_CMD && write_shift[CMD_BIT_COMMIT])
-            cfg.arm_commit(xing_cycle, xing_cycle + PHASES - 1, 1, xing);
+          write_done  = 1;
+          write_word  = write_shift;
         end
       end else begin
         break_write();
       end
+      if (step_inc[FR_WRITE_ERR]) step_inc[FR_WERR_FLAG] = 1;
 
       // Commands stamped with their targets
-      for (int k = 0; k < CMD_TYPES; k++) begin
-        int bit_no;
-        bit_no = (k == CMD_BCR) ? FC_BCR : (k == CMD_ECR) ? FC_ECR : (k == CMD_L1A) ? FC_L1A :
-                 (k == CMD_TP) ? FC_TP : FC_CAL;
-        if (d[bit_no]) begin
-          ctc_l1a cmd = new();
-          cmd.decode = xing;
-          cmd.target = xing + s.cmd_delay(k);
-          if (k == CMD_L1A) begin
-            cmd.trig    = cmd.target - s.l1_latency();
-            cmd.first   = cmd.trig - s.win_pre();
-            cmd.win_len = s.win_len();
+      if (st.used)
+        for (int k = 0; k < CMD_TYPES; k++) begin
+          int bit_no;
+          bit_no = (k == CMD_BCR) ? FC_BCR : (k == CMD_ECR) ? FC_ECR : (k == CMD_L1A) ? FC_L1A :
+                   (k == CMD_TP) ? FC_TP : FC_CAL;
+          if (d[bit_no]) begin
+            ctc_l1a cmd = new();
+            cmd.decode = xing;
+            cmd.target = xing + s.cmd_delay(k);
+            if (k == CMD_L1A) begin
+              cmd.trig    = cmd.target - s.l1_latency();
+              cmd.first   = cmd.trig - s.win_pre();
+              cmd.win_len = s.win_len();
+            end
+            if (cmd_queue[k].size() >= 16)
+              warnings.push_back($sformatf("crossing %0d: release queue %0d over 16", xing, k));
+            cmd_queue[k].push_back(cmd);
           end
-          if (cmd_queue[k].size() >= 16)
-            warnings.push_back($sformatf("crossing %0d: release queue %0d over 16", xing, k));
-          cmd_queue[k].push_back(cmd);
+        end
+
+      // The step's counts show from (X,3); a write completes there too
+      fo_log_regs(0, xing_cycle + 2);
+      if (write_done) begin
+        apply_write(write_word[31:16], write_word[15:0], xing_cycle + 3, xing_cycle + 3);
+        cfg.fc_done[write_word[31:16]] = xing_cycle + 3;
+        if (write_word[31:16] == A_CMD && write_word[CMD_BIT_COMMIT])
+          cfg.arm_commit(xing_cycle, xing_cycle + PHASES - 1, 1, xing);
+      end
+    endfunction
+
+    // -----------------------------------------------------------------------
+    // Redundant inputs and failover
+    // -----------------------------------------------------------------------
+    function void fo_reset();
+      fo_active       = 0;
+      fo_trusted      = 0;
+      fo_offset       = 0;
+      fo_switch_cnt   = 0;
+      fo_subst_cnt    = 0;
+      fo_mismatch_cnt = 0;
+      for (int i = 0; i < 2; i++) begin
+        fo_up[i]         = 1;
+        fo_clean_run[i]  = 0;
+        fo_bad_run[i]    = 0;
+        fo_prev_valid[i] = 0;
+        fo_prev_data[i]  = '0;
+        fo_miss_cnt[i]   = 0;
+        fo_sbe_cnt[i]    = 0;
+        fo_dbe_cnt[i]    = 0;
+      end
+      fo_steps.delete();
+      fo_changes.delete();
+      fo_subst_xing.delete();
+      fo_mismatch_xing.delete();
+      foreach (fo_choice_total[k]) fo_choice_total[k] = 0;
+      foreach (step_inc[k]) step_inc[k] = 0;
+      fo_regs.delete();
+      fo_log_regs(1, xing_cycle);
+    endfunction
+
+    function bit [15:0] failover_status();
+      return {10'd0, fo_offset, fo_trusted | fo_active, fo_trusted | !fo_active, fo_up[1], fo_up[0],
+              fo_active};
+    endfunction
+
+    function int fo_sat_inc(int v);
+      return (v < 65535) ? v + 1 : v;
+    endfunction
+
+    // The step of crossing xing on both inputs' sampled frames
+    function void failover_step(bit a_valid, bit [15:0] a_frame, bit b_valid, bit [15:0] b_frame,
+                                ctc_settings s, output ctc_fo_step st);
+      bit        valid[2];
+      bit [15:0] wire_frame[2];
+      bit        usable[2];
+      bit        standby;
+      bit        standby_ok;
+      bit        rule2;
+      ctc_settings earlier;
+
+      valid[0] = a_valid;
+      valid[1] = b_valid;
+      wire_frame[0] = a_frame;
+      wire_frame[1] = b_frame;
+      st.xing        = xing;
+      st.cycle       = xing_cycle;
+      st.active      = fo_active;
+      st.trusted     = fo_trusted;
+      st.offset      = fo_offset;
+      st.failover_en = s.failover_en();
+      st.primary     = s.fcmd_primary();
+      st.limit       = s.failover_limit();
+      for (int i = 0; i < 2; i++) begin
+        bit [10:0] d;
+        st.up[i] = fo_up[i];
+        if (!valid[i]) begin
+          st.kind[i] = FRAME_MISSING;
+          st.data[i] = '0;
+        end else begin
+          st.kind[i] = ctc_frame_code::decode(wire_frame[i], d);
+          st.data[i] = d;
+        end
+        usable[i] = (st.kind[i] == FRAME_CLEAN || st.kind[i] == FRAME_CORR);
+      end
+
+      // Frame choice with the state in force
+      standby    = !fo_active;
+      standby_ok = fo_up[standby] && fo_trusted;
+      if (st.kind[fo_active] == FRAME_CLEAN) st.choice = CHOICE_CLEAN_ACTIVE;
+      else if (standby_ok && st.kind[standby] == FRAME_CLEAN) st.choice = CHOICE_CLEAN_STANDBY;
+      else if (st.kind[fo_active] == FRAME_CORR) st.choice = CHOICE_CORR_ACTIVE;
+      else if (standby_ok && st.kind[standby] == FRAME_CORR) st.choice = CHOICE_CORR_STANDBY;
+      else st.choice = CHOICE_NONE;
+      st.used = (st.choice != CHOICE_NONE);
+      if (st.used) begin
+        st.used_b    = (st.choice == CHOICE_CLEAN_STANDBY || st.choice == CHOICE_CORR_STANDBY) ? standby :
+                       fo_active;
+        st.used_corr = (st.choice == CHOICE_CORR_ACTIVE || st.choice == CHOICE_CORR_STANDBY);
+        st.used_data = st.data[st.used_b];
+        st.subst     = (st.used_b == standby);
+      end
+      st.none_dbe = !st.used && (st.kind[0] == FRAME_DOUBLE || st.kind[1] == FRAME_DOUBLE);
+      fo_choice_total[st.choice]++;
+
+      // Counters of each input, substitution
+      for (int i = 0; i < 2; i++) begin
+        if (st.kind[i] == FRAME_MISSING) begin
+          fo_miss_cnt[i] = fo_sat_inc(fo_miss_cnt[i]);
+          step_inc[FR_A_MISS + 3 * i] = 1;
+        end
+        if (st.kind[i] == FRAME_CORR) begin
+          fo_sbe_cnt[i] = fo_sat_inc(fo_sbe_cnt[i]);
+          step_inc[FR_A_MISS + 3 * i + 1] = 1;
+        end
+        if (st.kind[i] == FRAME_DOUBLE) begin
+          fo_dbe_cnt[i] = fo_sat_inc(fo_dbe_cnt[i]);
+          step_inc[FR_A_MISS + 3 * i + 2] = 1;
         end
       end
+      if (st.subst) begin
+        fo_subst_cnt = fo_sat_inc(fo_subst_cnt);
+        step_inc[FR_SUBST] = 1;
+        fo_subst_xing.push_back(xing);
+      end
+
+      // Agreement and trust, on the PREV of the previous crossing
+      if (usable[0] && usable[1] && st.data[0] != st.data[1]) begin
+        st.mismatch = 1;
+        fo_mismatch_cnt = fo_sat_inc(fo_mismatch_cnt);
+        step_inc[FR_MISMATCH] = 1;
+        fo_mismatch_xing.push_back(xing);
+        fo_trusted = 0;
+        for (int i = 0; i < 2; i++)
+          if (st.data[i] != 0 && fo_prev_valid[1 - i] && fo_prev_data[1 - i] == st.data[i]) st.offset_set = 1;
+        if (st.offset_set) fo_offset = 1;
+      end else if (st.kind[0] == FRAME_CLEAN && st.kind[1] == FRAME_CLEAN && st.data[0] == st.data[1] &&
+                   st.data[0] != 0 && fo_prev_valid[0] && fo_prev_valid[1] &&
+                   fo_prev_data[0] != st.data[0] && fo_prev_data[1] != st.data[0]) begin
+        st.agree   = 1;
+        fo_trusted = 1;
+        fo_offset  = 0;
+      end
+      for (int i = 0; i < 2; i++) begin
+        fo_prev_valid[i] = usable[i];
+        fo_prev_data[i]  = usable[i] ? st.data[i] : 11'd0;
+      end
+
+      // Health, with the limit in force
+      for (int i = 0; i < 2; i++) begin
+        if (st.kind[i] == FRAME_CLEAN) begin
+          fo_bad_run[i] = 0;
+          if (fo_clean_run[i] < RUN_MAX) fo_clean_run[i]++;
+          if (fo_clean_run[i] >= st.limit) fo_up[i] = 1;
+        end else begin
+          fo_clean_run[i] = 0;
+          if (fo_bad_run[i] < RUN_MAX) fo_bad_run[i]++;
+          if (fo_bad_run[i] >= st.limit) fo_up[i] = 0;
+        end
+        st.clean_run[i] = fo_clean_run[i];
+        st.bad_run[i]   = fo_bad_run[i];
+      end
+
+      // Active input: a commit that changed the primary or cleared the
+      // enable wins over a switch in its boundary step
+      earlier = cfg.at(xing - 1);
+      st.commit = (xing > 0) && (earlier.fcmd_primary() != st.primary || (earlier.failover_en() && !st.failover_en));
+      rule2 = st.failover_en && !fo_up[fo_active] && fo_up[!fo_active];
+      if (st.commit) begin
+        if (st.primary != fo_active) begin
+          if (fo_up[st.primary]) st.commit_moved = 1;
+          else st.commit_refused = 1;
+        end
+        st.switch_blocked = rule2;
+      end else if (rule2) begin
+        st.switched = 1;
+      end
+      if (st.commit_moved || st.switched) begin
+        ctc_fo_change change;
+        change.xing       = xing;
+        change.cycle      = xing_cycle;
+        change.from_input = fo_active;
+        change.to_input   = !fo_active;
+        change.by_commit  = st.commit_moved;
+        fo_changes.push_back(change);
+        fo_active     = !fo_active;
+        fo_switch_cnt = fo_sat_inc(fo_switch_cnt);
+        step_inc[FR_SWITCH] = 1;
+        for (int i = 0; i < 2; i++) begin
+          fo_clean_run[i] = 0;
+          fo_bad_run[i]   = 0;
+        end
+      end
+      st.next_active  = fo_active;
+      st.next_up[0]   = fo_up[0];
+      st.next_up[1]   = fo_up[1];
+      st.next_trusted = fo_trusted;
+      st.next_offset  = fo_offset;
+      fo_steps.push_back(st);
+      while (fo_steps.size() > FO_STEPS_KEPT) void'(fo_steps.pop_front());
+    endfunction
+
+    function bit fo_step_at(longint x, output ctc_fo_step step);
+      int first;
+      if (fo_steps.size() == 0) return 0;
+      first = int'(x - fo_steps[0].xing);
+      if (first < 0 || first >= fo_steps.size()) return 0;
+      if (fo_steps[first].xing != x) begin
+        foreach (fo_steps[i])
+          if (fo_steps[i].xing == x) begin
+            step = fo_steps[i];
+            return 1;
+          end
+        return 0;
+      end
+      step = fo_steps[first];
+      return 1;
+    endfunction
+
+    // -----------------------------------------------------------------------
+    // Failover register values and the cycles they show from
+    // -----------------------------------------------------------------------
+    // The counters that the step adds to, in the FR_ order
+    function void fo_current(output int value[FR_COUNT]);
+      for (int i = 0; i < 2; i++) begin
+        value[FR_A_MISS + 3 * i]     = fo_miss_cnt[i];
+        value[FR_A_MISS + 3 * i + 1] = fo_sbe_cnt[i];
+        value[FR_A_MISS + 3 * i + 2] = fo_dbe_cnt[i];
+      end
+      value[FR_SWITCH]    = fo_switch_cnt;
+      value[FR_SUBST]     = fo_subst_cnt;
+      value[FR_MISMATCH]  = fo_mismatch_cnt;
+      value[FR_FRAME_SBE] = frame_sbe_cnt;
+      value[FR_FRAME_DBE] = frame_dbe_cnt;
+      value[FR_WRITE_ERR] = write_err_cnt;
+      value[FR_DBE_FLAG]  = frame_dbe;
+      value[FR_WERR_FLAG] = write_err;
+    endfunction
+
+    function void fo_restore(int value[FR_COUNT]);
+      for (int i = 0; i < 2; i++) begin
+        fo_miss_cnt[i] = value[FR_A_MISS + 3 * i];
+        fo_sbe_cnt[i]  = value[FR_A_MISS + 3 * i + 1];
+        fo_dbe_cnt[i]  = value[FR_A_MISS + 3 * i + 2];
+      end
+      fo_switch_cnt   = value[FR_SWITCH];
+      fo_subst_cnt    = value[FR_SUBST];
+      fo_mismatch_cnt = value[FR_MISMATCH];
+      frame_sbe_cnt   = value[FR_FRAME_SBE];
+      frame_dbe_cnt   = value[FR_FRAME_DBE];
+      write_err_cnt   = value[FR_WRITE_ERR];
+      frame_dbe       = value[FR_DBE_FLAG];
+      write_err       = value[FR_WERR_FLAG];
+    endfunction
+
+    // A step's values (reset: 1), taken in cycle c and shown from c + 1
+    function void fo_log_regs(bit at_reset, longint c);
+      ctc_fo_regs r;
+      r.seen   = at_reset ? c : c + 1;
+      r.order  = 2 * c + 1;
+      r.clear  = at_reset;
+      r.status = failover_status();
+      foreach (step_inc[k]) r.inc[k] = step_inc[k];
+      fo_current(r.value);
+      fo_regs.push_back(r);
+      while (fo_regs.size() > FO_REG_KEPT) void'(fo_regs.pop_front());
+    endfunction
+
+    // CMD.CLEAR completed in the cycles lo to hi, which the model may hear of
+    // after it has stepped later crossings. Steps from the clear's cycle on
+    // still count, those before it are cleared.
+    function void fo_clear(longint lo, longint hi);
+      ctc_fo_regs r;
+      longint c;
+      int at;
+      c  = hi;
+      at = fo_regs.size();
+      foreach (fo_regs[i])
+        if (!fo_regs[i].clear && fo_regs[i].order >= 2 * lo && fo_regs[i].order < 2 * hi)
+          warnings.push_back($sformatf("clear in cycles %0d to %0d around a failover step", lo, hi));
+      while (at > 1 && fo_regs[at - 1].order >= 2 * c) at--;
+      r.seen  = c + 1;
+      r.order = 2 * c;
+      r.clear = 1;
+      r.status = fo_regs[at - 1].status;
+      foreach (r.value[k]) r.value[k] = 0;
+      foreach (r.inc[k]) r.inc[k] = 0;
+      fo_regs.insert(at, r);
+      for (int i = at + 1; i < fo_regs.size(); i++) begin
+        if (fo_regs[i].clear) continue;
+        for (int k = 0; k < FR_COUNT; k++) begin
+          if (k == FR_DBE_FLAG || k == FR_WERR_FLAG)
+            fo_regs[i].value[k] = fo_regs[i - 1].value[k] | fo_regs[i].inc[k];
+          else
+            fo_regs[i].value[k] = (fo_regs[i - 1].value[k] < 65535) ? fo_regs[i - 1].value[k] + fo_regs[i].inc[k] :
+                                  65535;
+        end
+        if (fo_regs[i].seen < fo_regs[i - 1].seen) fo_regs[i].seen = fo_regs[i - 1].seen;
+      end
+      fo_restore(fo_regs[fo_regs.size() - 1].value);
+    endfunction
+
+    // Value of register address a in a log entry
+    function int fo_reg_value(ctc_fo_regs r, bit [15:0] a);
+      if (a == A_FAILOVER_STATUS) return r.status;
+      if (a >= A_A_MISS_CNT && a <= A_MISMATCH_CNT) return r.value[a - A_A_MISS_CNT];
+      if (a == A_FRAME_SBE_CNT) return r.value[FR_FRAME_SBE];
+      if (a == A_FRAME_DBE_CNT) return r.value[FR_FRAME_DBE];
+      return r.value[FR_WRITE_ERR];
+    endfunction
+
+    // Whether the register showed the value in some cycle from lo to hi,
+    // with the value shown in hi
+    function bit fo_reg_held(bit [15:0] a, int v, longint lo, longint hi, output int last);
+      bit found;
+      found = 0;
+      last  = -1;
+      for (int i = fo_regs.size() - 1; i >= 0; i--) begin
+        longint shown_to;
+        shown_to = (i + 1 < fo_regs.size()) ? fo_regs[i + 1].seen - 1 : hi;
+        if (fo_regs[i].seen > hi) continue;
+        if (last < 0) last = fo_reg_value(fo_regs[i], a);
+        if (shown_to >= lo && shown_to >= fo_regs[i].seen && fo_reg_value(fo_regs[i], a) == v) found = 1;
+        if (fo_regs[i].seen <= lo) break;
+      end
+      return found;
+    endfunction
+
+    // Cycle from which the register has shown its present value
+    function longint fo_reg_since(bit [15:0] a);
+      int v;
+      if (fo_regs.size() == 0) return 0;
+      v = fo_reg_value(fo_regs[fo_regs.size() - 1], a);
+      for (int i = fo_regs.size() - 2; i >= 0; i--)
+        if (fo_reg_value(fo_regs[i], a) != v) return fo_regs[i + 1].seen;
+      return fo_regs[0].seen;
     endfunction
 
     // Register write from either source, completed in the cycles lo to hi;
@@ -1828,6 +2322,7 @@ package ctc_model_pkg;
       if (address == A_CMD) begin
         if (data[CMD_BIT_CLEAR]) begin
           clear_counters();
+          fo_clear(lo, hi);
           keep_drift_counts(lo, hi);
           publish_drift(lo, hi + 2);
         end
@@ -3050,6 +3545,12 @@ package ctc_model_pkg;
         A_MOVE_APPL_CNT:  value = sat16(drift.applied_cnt);
         A_MOVE_REF_CNT:   value = sat16(drift.refused_cnt);
         A_MOVE_DROP_CNT:  value = sat16(drift.dropped_cnt);
+        // Quiet state: unchanged for longer than a read lasts
+        A_FAILOVER_STATUS, A_A_MISS_CNT, A_A_SBE_CNT, A_A_DBE_CNT, A_B_MISS_CNT, A_B_SBE_CNT, A_B_DBE_CNT,
+        A_SWITCH_CNT, A_SUBST_CNT, A_MISMATCH_CNT: begin
+          if (fo_reg_since(address) > xing_cycle - FO_QUIET) return 0;
+          value = 16'(fo_reg_value(fo_regs[fo_regs.size() - 1], address));
+        end
         default: begin
           if (address >= A_DRIFT_NET && address < A_DRIFT_NET + 256) begin
             if (address - A_DRIFT_NET < n_ch) value = 16'(drift.net[address - A_DRIFT_NET]);

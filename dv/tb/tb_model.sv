@@ -89,6 +89,48 @@ module tb_model;
     end
   endtask
 
+  // -------------------------------------------------------------------------
+  // Failover helpers: a model of its own, both inputs per crossing
+  // -------------------------------------------------------------------------
+  ctc_model       fm;
+  bit [BINS-1:0]  fvec[];
+  longint         fcycle;
+
+  localparam bit [15:0] IDLE = 16'h5A35;
+  localparam bit [15:0] L1A  = 16'h5A3A;
+
+  task automatic pair(bit av, bit [15:0] af, bit bv, bit [15:0] bf);
+    fm.step_crossing(fvec, av, af, fcycle, bv, bf);
+    fcycle += PHASES;
+  endtask
+
+  function automatic bit [15:0] data_frame(bit [10:0] d);
+    return ctc_frame_code::encode(d);
+  endfunction
+
+  // The same write frames on both inputs, or on A alone
+  task automatic pair_write(bit [15:0] address, bit [15:0] data, bit b_too = 1);
+    bit [31:0] word;
+    word = {address, data};
+    for (int i = 0; i < 8; i++) begin
+      bit [10:0] d;
+      d = '0;
+      d[FC_WR_VALID] = 1;
+      d[FC_WR_FIRST] = (i == 0);
+      d[10:7] = word[31 - 4 * i -: 4];
+      pair(1, data_frame(d), b_too, data_frame(d));
+    end
+  endtask
+
+  // Both inputs idle for n crossings, or one of them missing
+  task automatic pair_idle(int n, bit av = 1, bit bv = 1);
+    repeat (n) pair(av, IDLE, bv, IDLE);
+  endtask
+
+  function automatic ctc_fo_step last_step();
+    return fm.fo_steps[fm.fo_steps.size() - 1];
+  endfunction
+
   initial begin
     ctc_primitive p;
     ctc_record    r;
@@ -105,17 +147,29 @@ module tb_model;
     // -----------------------------------------------------------------------
     // Frame code, worked by hand
     // -----------------------------------------------------------------------
-    check("encode L1A", ctc_frame_code::encode(11'h001), 16'h000F);
-    check("encode all ones", ctc_frame_code::encode(11'h7FF), 16'hFFFF);
-    check("encode zero", ctc_frame_code::encode(11'h000), 16'h0000);
-    outcome = ctc_frame_code::decode(16'h002F, data);
+    // Code words 0x000F (L1A), 0xFFFF and 0x0000, sent XOR 0x5A35
+    check("encode L1A", ctc_frame_code::encode(11'h001), 16'h5A3A);
+    check("encode all ones", ctc_frame_code::encode(11'h7FF), 16'hA5CA);
+    check("encode zero", ctc_frame_code::encode(11'h000), 16'h5A35);
+
+    // Code 0x002F (bit 5 flipped), 0x000E (parity bit flipped), 0x006F
+    // (bits 5 and 6 flipped), each on the wire
+    outcome = ctc_frame_code::decode(16'h5A1A, data);
     check("single error outcome", outcome, 1);
     check("single error data", data, 11'h001);
-    outcome = ctc_frame_code::decode(16'h000E, data);
+    outcome = ctc_frame_code::decode(16'h5A3B, data);
     check("parity bit error outcome", outcome, 1);
     check("parity bit error data", data, 11'h001);
-    outcome = ctc_frame_code::decode(16'h006F, data);
+    outcome = ctc_frame_code::decode(16'h5A5A, data);
     check("double error outcome", outcome, 2);
+
+    // A stuck link checks as 0x5A35 or 0xA5CA: even weight, syndrome 3
+    outcome = ctc_frame_code::decode(16'h0000, data);
+    check("stuck at 0 is a double error", outcome, FRAME_DOUBLE);
+    outcome = ctc_frame_code::decode(16'hFFFF, data);
+    check("stuck at 1 is a double error", outcome, FRAME_DOUBLE);
+    outcome = ctc_frame_code::decode(16'h000F, data);
+    check("unpatterned L1A is a double error", outcome, FRAME_DOUBLE);
 
     // -----------------------------------------------------------------------
     // One hit: channel 3, crossing 2, bins 17 to 21
@@ -420,7 +474,7 @@ module tb_model;
     cycle += 1000;
     idle(2);
     void'(model.read_register(A_VERSION, value));
-    check("version", value, 16'h0120);
+    check("version", value, 16'h0130);
     void'(model.read_register(A_STREAM_SLOTS, value));
     check("stream slots at reset", value, 8);
     void'(model.read_register(A_FRAME_NUM_LO, value));
@@ -732,6 +786,180 @@ module tb_model;
     crossing();
     check("second enabling commit", model.drift.enables, 2);
     check("net cleared", model.drift.net[1], 0);
+
+
+    // -----------------------------------------------------------------------
+    // Failover, worked by hand from the defaults: enable 1, primary A,
+    // limit 16
+    // -----------------------------------------------------------------------
+    fm    = new(N_BOARDS);
+    fvec  = new[N_CH];
+    fcycle = 100;
+    check("status after reset", fm.failover_status(), 16'h000E);
+
+    // Crossings 0 to 2: one L1A, both idle, then an L1A on both after
+    // different frames, which is an agreement
+    pair(1, L1A, 0, 0);
+    check("X0 clean active", last_step().choice, CHOICE_CLEAN_ACTIVE);
+    check("X0 B missing", last_step().kind[1], FRAME_MISSING);
+    pair_idle(1);
+    pair(1, L1A, 1, L1A);
+    check("X2 agreement", last_step().agree, 1);
+    check("X2 trusted", fm.failover_status(), 16'h001E);
+
+    // 3: A stuck at 1 (double), B clean: substitution
+    pair(1, 16'hFFFF, 1, L1A);
+    check("X3 A double", last_step().kind[0], FRAME_DOUBLE);
+    check("X3 clean standby", last_step().choice, CHOICE_CLEAN_STANDBY);
+    check("X3 substitution", last_step().subst, 1);
+    check("X3 from B", last_step().used_b, 1);
+    // 4: clean standby before corrected active
+    pair(1, L1A ^ 16'h0100, 1, L1A);
+    check("X4 clean standby", last_step().choice, CHOICE_CLEAN_STANDBY);
+    // 5: clean active, B corrected idle
+    pair(1, IDLE, 1, IDLE ^ 16'h0004);
+    check("X5 clean active", last_step().choice, CHOICE_CLEAN_ACTIVE);
+    check("X5 no mismatch", last_step().mismatch, 0);
+    // 6: both corrected
+    pair(1, L1A ^ 16'h8000, 1, L1A ^ 16'h0001);
+    check("X6 corrected active", last_step().choice, CHOICE_CORR_ACTIVE);
+    check("X6 data", last_step().used_data, 11'h001);
+    // 7: A missing, B corrected
+    pair(0, 0, 1, L1A ^ 16'h0040);
+    check("X7 corrected standby", last_step().choice, CHOICE_CORR_STANDBY);
+    check("X7 substitution", last_step().subst, 1);
+    // 8: nothing, 9: A stuck at 0 and B missing
+    pair(0, 0, 0, 0);
+    check("X8 no frame", last_step().choice, CHOICE_NONE);
+    check("X8 no double", last_step().none_dbe, 0);
+    pair(1, 16'h0000, 0, 0);
+    check("X9 double, nothing used", last_step().none_dbe, 1);
+
+    // 10: idle against an L1A is a mismatch; 11: A's L1A equals B's
+    // previous frame, so OFFSET; 12: a TP on both after different frames
+    pair(1, IDLE, 1, L1A);
+    check("X10 mismatch", last_step().mismatch, 1);
+    check("X10 no offset", last_step().offset_set, 0);
+    check("X10 untrusted", fm.fo_trusted, 0);
+    pair(1, L1A, 1, data_frame(11'h004));
+    check("X11 offset set", last_step().offset_set, 1);
+    check("X11 status", fm.failover_status(), 16'h002E);
+    pair(1, data_frame(11'h008), 1, data_frame(11'h008));
+    check("X12 agreement", last_step().agree, 1);
+    check("X12 status", fm.failover_status(), 16'h001E);
+
+    // Counts of crossings 0 to 12
+    check("A_MISS_CNT", fm.fo_miss_cnt[0], 2);
+    check("A_SBE_CNT", fm.fo_sbe_cnt[0], 2);
+    check("A_DBE_CNT", fm.fo_dbe_cnt[0], 2);
+    check("B_MISS_CNT", fm.fo_miss_cnt[1], 3);
+    check("B_SBE_CNT", fm.fo_sbe_cnt[1], 3);
+    check("B_DBE_CNT", fm.fo_dbe_cnt[1], 0);
+    check("SUBST_CNT", fm.fo_subst_cnt, 3);
+    check("MISMATCH_CNT", fm.fo_mismatch_cnt, 2);
+    check("SWITCH_CNT", fm.fo_switch_cnt, 0);
+    check("FRAME_SBE_CNT", fm.frame_sbe_cnt, 2);
+    check("FRAME_DBE_CNT", fm.frame_dbe_cnt, 1);
+
+    // A clear completed in phase 1 of crossing 14, heard of after 15: the
+    // steps of 14 and 15 still count, and the state stays
+    pair_idle(3, 1, 0);
+    fm.i2c_write(A_CMD, 16'h0008, fcycle - 2 * PHASES + 1, fcycle - 2 * PHASES + 1);
+    check("B_MISS_CNT after a late clear", fm.fo_miss_cnt[1], 2);
+    check("A_MISS_CNT after a late clear", fm.fo_miss_cnt[0], 0);
+    check("SUBST_CNT after a late clear", fm.fo_subst_cnt, 0);
+    check("FRAME_DBE_CNT after a late clear", fm.frame_dbe_cnt, 0);
+    check("status kept by the clear", fm.failover_status(), 16'h001E);
+
+    // -----------------------------------------------------------------------
+    // Health, switch and commits on a fresh model
+    // -----------------------------------------------------------------------
+    fm = new(N_BOARDS);
+    fcycle = 100;
+    pair_idle(20);
+
+    // A missing from Y0: down after Y15, when B takes over
+    pair_idle(15, 0, 1);
+    check("A up after 15 bad", fm.fo_up[0], 1);
+    check("A active after 15 bad", fm.fo_active, 0);
+    check("Y5 nothing used", fm.fo_steps[fm.fo_steps.size() - 10].choice, CHOICE_NONE);
+    pair_idle(1, 0, 1);
+    check("switch after 16 bad", fm.fo_active, 1);
+    check("status after the switch", fm.failover_status(), 16'h0015);
+    check("switch count", fm.fo_switch_cnt, 1);
+    check("change logged", fm.fo_changes.size(), 1);
+    check("change crossing", fm.fo_changes[0].xing, 35);
+    check("change by switch", fm.fo_changes[0].by_commit, 0);
+    check("runs restart", fm.fo_bad_run[0], 0);
+
+    // A back up after 16 clean crossings
+    pair_idle(15);
+    check("A down after 15 clean", fm.fo_up[0], 0);
+    pair_idle(1);
+    check("A up after 16 clean", fm.failover_status(), 16'h0017);
+
+    // Commit of primary B while B is active: nothing moves
+    pair_write(A_FCMD_PRIMARY, 16'h0001);
+    pair_write(A_CMD, 16'h0001);
+    pair(1, data_frame(11'h002), 1, data_frame(11'h002));
+    pair_idle(1);
+    check("commit step", last_step().commit, 1);
+    check("commit onto the active input", last_step().commit_moved, 0);
+    check("still B", fm.fo_active, 1);
+
+    // Commit of primary A with A up: moved
+    pair_write(A_FCMD_PRIMARY, 16'h0000);
+    pair_write(A_CMD, 16'h0001);
+    pair(1, data_frame(11'h002), 1, data_frame(11'h002));
+    pair_idle(1);
+    check("commit moves to A", last_step().commit_moved, 1);
+    check("A active", fm.fo_active, 0);
+    check("switch count after the commit", fm.fo_switch_cnt, 2);
+    check("change by commit", fm.fo_changes[1].by_commit, 1);
+
+    // B down, then a commit of primary B is refused
+    pair_idle(16, 1, 0);
+    check("B down", fm.fo_up[1], 0);
+    pair_write(A_FCMD_PRIMARY, 16'h0001, 0);
+    pair_write(A_CMD, 16'h0001, 0);
+    pair(1, data_frame(11'h002), 0, 0);
+    pair_idle(1, 1, 0);
+    check("commit refused onto a down input", last_step().commit_refused, 1);
+    check("status after the refused commit", fm.failover_status(), 16'h001A);
+
+    // B up again, then primary A committed at the boundary in which A goes
+    // down: the commit wins, and the switch follows a crossing later. The
+    // BCR of the boundary comes from B alone, as a substitution.
+    pair_idle(16);
+    pair_write(A_FCMD_PRIMARY, 16'h0000);
+    pair_write(A_CMD, 16'h0001);
+    pair_idle(14, 0, 1);
+    pair(0, 0, 1, data_frame(11'h002));
+    check("BCR from B", last_step().subst, 1);
+    pair_idle(1, 0, 1);
+    check("commit step with A down", last_step().commit, 1);
+    check("switch blocked", last_step().switch_blocked, 1);
+    check("A still active", fm.fo_active, 0);
+    check("A down", fm.fo_up[0], 0);
+    pair_idle(1, 0, 1);
+    check("switch a crossing later", last_step().switched, 1);
+    check("B active", fm.fo_active, 1);
+
+    // A fast-command clear zeroes the counters and keeps the state
+    value = fm.failover_status();
+    pair_write(A_CMD, 16'h0008);
+    check("switch count cleared", fm.fo_switch_cnt, 0);
+    check("state kept", fm.failover_status(), value);
+
+    // Register ranges
+    void'(fm.cfg.write_static(A_FAILOVER_LIMIT, 16'h0000));
+    check("limit clamped to 1", fm.cfg.shadow.get(A_FAILOVER_LIMIT), 1);
+    void'(fm.cfg.write_static(A_FAILOVER_LIMIT, 16'h012C));
+    check("limit reserved bits", fm.cfg.shadow.get(A_FAILOVER_LIMIT), 16'h002C);
+    void'(fm.cfg.write_static(A_FAILOVER_EN, 16'hFFFE));
+    check("enable reserved bits", fm.cfg.shadow.get(A_FAILOVER_EN), 0);
+    check("range errors", fm.cfg.range_err_cnt, 1);
+    foreach (fm.warnings[i]) $error("failover model warning: %s", fm.warnings[i]);
 
     foreach (model.warnings[i]) $error("model warning: %s", model.warnings[i]);
     foreach (model.cfg.warnings[i]) $error("model warning: %s", model.cfg.warnings[i]);
