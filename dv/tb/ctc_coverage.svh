@@ -29,6 +29,16 @@ class ctc_coverage;
   int n_overflow[2];
   int n_overflow_width[3];
 
+  // Failover cases, one bin each, in the order of fo_names
+  localparam int FO_BINS = 17;
+  int fo_case;
+  int n_fo[FO_BINS];
+  string fo_names[FO_BINS] = '{"choice_clean_active", "choice_clean_standby", "choice_corr_active",
+                               "choice_corr_standby", "choice_none", "substitution", "mismatch",
+                               "offset_set", "trust_regained", "switch_active", "commit_move",
+                               "commit_refused_down", "commit_and_switch", "a_down", "a_up", "b_down",
+                               "b_up"};
+
   covergroup cg_hit;
     cp_carry: coverpoint carry {
       bins value[] = {[0:2]};
@@ -73,10 +83,33 @@ class ctc_coverage;
     x_count_width: cross cp_count, cp_width;
   endgroup
 
+  covergroup cg_failover;
+    cp_case: coverpoint fo_case {
+      bins choice_clean_active  = {0};
+      bins choice_clean_standby = {1};
+      bins choice_corr_active   = {2};
+      bins choice_corr_standby  = {3};
+      bins choice_none          = {4};
+      bins substitution         = {5};
+      bins mismatch             = {6};
+      bins offset_set           = {7};
+      bins trust_regained       = {8};
+      bins switch_active        = {9};
+      bins commit_move          = {10};
+      bins commit_refused_down  = {11};
+      bins commit_and_switch    = {12};
+      bins a_down               = {13};
+      bins a_up                 = {14};
+      bins b_down               = {15};
+      bins b_up                 = {16};
+    }
+  endgroup
+
   function new();
     cg_hit       = new();
     cg_event     = new();
     cg_primitive = new();
+    cg_failover  = new();
   endfunction
 
   function void sample_hit(ctc_hit_info info);
@@ -127,9 +160,38 @@ class ctc_coverage;
     if (pr_overflow && pr_width < 3) n_overflow_width[pr_width]++;
   endfunction
 
+  // One failover step of the model
+  function void sample_failover(ctc_fo_step st);
+    bit hit[FO_BINS];
+    hit[st.choice == CHOICE_NONE ? 4 : st.choice - 1] = 1;
+    hit[5]  = st.subst;
+    hit[6]  = st.mismatch;
+    hit[7]  = st.offset_set;
+    hit[8]  = st.agree && !st.trusted;
+    hit[9]  = st.switched;
+    hit[10] = st.commit_moved;
+    hit[11] = st.commit_refused;
+    hit[12] = st.switch_blocked;
+    hit[13] = st.up[0] && !st.next_up[0];
+    hit[14] = !st.up[0] && st.next_up[0];
+    hit[15] = st.up[1] && !st.next_up[1];
+    hit[16] = !st.up[1] && st.next_up[1];
+    for (int k = 0; k < FO_BINS; k++)
+      if (hit[k]) begin
+        fo_case = k;
+        cg_failover.sample();
+        n_fo[k]++;
+      end
+  endfunction
+
+  function int failover_count(string name);
+    foreach (fo_names[k]) if (fo_names[k] == name) return n_fo[k];
+    return -1;
+  endfunction
+
   function void report();
-    $display("COVERAGE hit=%0.1f event=%0.1f primitive=%0.1f", cg_hit.get_coverage(),
-             cg_event.get_coverage(), cg_primitive.get_coverage());
+    $display("COVERAGE hit=%0.1f event=%0.1f primitive=%0.1f failover=%0.1f", cg_hit.get_coverage(),
+             cg_event.get_coverage(), cg_primitive.get_coverage(), cg_failover.get_coverage());
     report_bins();
   endfunction
 
@@ -179,6 +241,7 @@ class ctc_coverage;
     for (int c = 0; c < 5; c++)
       for (int w = 0; w < 3; w++)
         if (n_count_width[c][w] == 0) names.push_back($sformatf("candidates=%0d/width=%0d", c, w));
+    foreach (n_fo[k]) if (n_fo[k] == 0) names.push_back(fo_names[k]);
   endfunction
 
   function void report_bins();
@@ -210,10 +273,13 @@ class ctc_coverage;
       $display("BINS candidates 0-4 at width %0d:%s, overflow %0d", w, counts(values),
                n_overflow_width[w]);
     end
+    list = "";
+    foreach (n_fo[k]) list = {list, $sformatf(" %s %0d", fo_names[k], n_fo[k])};
+    $display("BINS failover%s", list);
     missed_bins(names);
     list = "";
     foreach (names[i]) list = {list, " ", names[i]};
-    $display("BINS missed %0d of 71:%s", names.size(), list);
+    $display("BINS missed %0d of %0d:%s", names.size(), 71 + FO_BINS, list);
   endfunction
 endclass
 

@@ -1,6 +1,8 @@
 // ===========================================================================
 // ctc_env.svh : drivers, monitors and scoreboard around the block
 // ===========================================================================
+typedef enum int {LINK_CLEAN, LINK_STUCK0, LINK_STUCK1, LINK_DEAD} ctc_link_state_e;
+
 class ctc_env;
   virtual ctc_tb_if vif;
   int               n_boards;
@@ -39,6 +41,36 @@ class ctc_env;
   int               l1a_sent;
   int               sbe_injected;
   int               dbe_injected;
+
+  // -------------------------------------------------------------------------
+  // Input B and the faults of each input (0 A, 1 B)
+  // -------------------------------------------------------------------------
+  bit               b_enable = 0;
+  bit               frame_every_crossing = 0;
+  int               b_offset = 0;
+  int               link_miss_ppm[2];
+  int               link_sbe_ppm[2];
+  int               link_dbe_ppm[2];
+  int               link_tbe_ppm[2];
+  int               link_sent[2];
+  int               link_missed[2];
+  int               link_sbe_sent[2];
+  int               link_dbe_sent[2];
+  int               link_tbe_sent[2];
+  int               link_window_xings[2];
+  int               failover_reads_checked;
+
+  // The clean stream by generator crossing, A's frames after sbe_ppm and
+  // dbe_ppm, and the fault windows
+  bit               stream_valid[longint];
+  bit [15:0]        stream_frame[longint];
+  bit               a_valid_of[longint];
+  bit [15:0]        a_frame_of[longint];
+  longint           stream_last_g = -1;
+  int               window_link[$];
+  longint           window_first[$];
+  longint           window_last[$];
+  ctc_link_state_e  window_state[$];
 
   // -------------------------------------------------------------------------
   // Serializer sink and reset knobs
@@ -216,8 +248,8 @@ class ctc_env;
     vif.bc_strobe = (ph == 0);
     if (ph == 0) begin
       longint g;
-      bit fv;
-      bit [15:0] fr;
+      bit fv, bv;
+      bit [15:0] fr, bf;
       g = n / 10;
       foreach (hits.active_ch[i]) vif.samples[4 * hits.active_ch[i] +: 4] = 4'h0;
       hits.generate_for(g);
@@ -227,9 +259,11 @@ class ctc_env;
         extra_bits[FC_L1A] = 1;
       end
       hits.render(g);
-      make_frame(g, fv, fr);
-      vif.fcmd_valid = fv;
-      vif.fcmd_frame = fr;
+      next_frames(g, fv, fr, bv, bf);
+      vif.fcmd_valid   = fv;
+      vif.fcmd_frame   = fr;
+      vif.fcmd_b_valid = bv;
+      vif.fcmd_b_frame = bf;
       // The crossing that an early strobe inserted, with no frame and no hit
       // Edges up to 16 cycles before the strobe are open, so the model
       // learns of it two crossings ahead
@@ -244,6 +278,7 @@ class ctc_env;
         model.note_strobe_error(model.xing + 1);
         model.note_strobe_error(model.xing + 2);
         model.step_crossing(zero_vec, 1'b0, 16'h0, extra_strobe_seen);
+        take_failover_step();
         model.cycle0 -= 10;
         take_primitives(extra_strobe_seen);
         irregular_xing[model.xing - 1] = 1;
@@ -254,7 +289,8 @@ class ctc_env;
       if (rst_n && n == strobe_drop_cycle) model.note_strobe_error(model.xing + 1, 1'b0);
       if (rst_n) begin
         released_from_reset = 1;
-        model.step_crossing(hits.vec, fv, fr, n);
+        model.step_crossing(hits.vec, fv, fr, n, bv, bf);
+        take_failover_step();
         // Aim only with every slot held, alternating one and two cycles early
         if (ready_mode == READY_AIM && model.released.size() > 0) begin
           if (model.free_slots(n) == 0) begin
@@ -269,11 +305,18 @@ class ctc_env;
     end else begin
       vif.fcmd_valid = 1'($urandom_range(0, 1));
       vif.fcmd_frame = 16'($urandom);
+      if (b_enable) begin
+        vif.fcmd_b_valid = 1'($urandom_range(0, 1));
+        vif.fcmd_b_frame = 16'($urandom);
+      end
+      stuck_between(0, n / 10);
+      stuck_between(1, n / 10);
     end
     if (n == strobe_drop_cycle) vif.bc_strobe = 1'b0;
     if (n == strobe_extra_cycle && ph != 0) begin
-      vif.bc_strobe  = 1'b1;
-      vif.fcmd_valid = 1'b0;
+      vif.bc_strobe    = 1'b1;
+      vif.fcmd_valid   = 1'b0;
+      vif.fcmd_b_valid = 1'b0;
       if (rst_n) extra_strobe_seen = n;
     end
     foreach (hits.active_ch[i]) begin
@@ -360,7 +403,10 @@ class ctc_env;
     return 3564 - model.bcid_next;
   endfunction
 
-  function void make_frame(longint g, output bit valid, output bit [15:0] frame);
+  // Frame of generator crossing g, made ahead crossings before it is sent:
+  // its clean form and A's form after sbe_ppm and dbe_ppm
+  function void make_frame(longint g, int ahead, output bit valid, output bit [15:0] frame,
+                           output bit [15:0] clean);
     bit [10:0] d;
     bit writing;
     d = '0;
@@ -372,14 +418,14 @@ class ctc_env;
     if (bcr_enable && model.running) begin
       int skew;
       skew = model.cfg.at(model.xing).cmd_delay(CMD_BCR);
-      if ((model.bcid_next + skew) % 3564 == 3563) d[FC_BCR] = 1;
+      if ((model.bcid_next + ahead + skew) % 3564 == 3563) d[FC_BCR] = 1;
     end
     // Commands aimed at a crossing index of the block
     if (model.running)
       for (int i = 0; i < scheduled_xing.size(); i++) begin
-        if (scheduled_xing[i] == model.xing + 1) extra_bits |= scheduled_bits[i];
-        if (scheduled_xing[i] <= model.xing + 1) begin
-          if (scheduled_xing[i] < model.xing + 1)
+        if (scheduled_xing[i] == model.xing + 1 + ahead) extra_bits |= scheduled_bits[i];
+        if (scheduled_xing[i] <= model.xing + 1 + ahead) begin
+          if (scheduled_xing[i] < model.xing + 1 + ahead)
             fail($sformatf("command for crossing %0d scheduled too late", scheduled_xing[i]));
           scheduled_xing.delete(i);
           scheduled_bits.delete(i);
@@ -394,7 +440,7 @@ class ctc_env;
     writing = 0;
     if (write_pos == 0 && write_address.size() > 0 && model.running) begin
       int to_b;
-      to_b = crossings_to_boundary();
+      to_b = crossings_to_boundary() - ahead;
       if (to_b > 12 || to_b < 0) begin
         write_word = {write_address.pop_front(), write_data.pop_front()};
         write_pos = 1;
@@ -409,8 +455,9 @@ class ctc_env;
     end
     if (d[FC_L1A]) l1a_sent++;
 
-    valid = (d != 0) || ($urandom_range(0, 3) == 0);
+    valid = (d != 0) || frame_every_crossing || ($urandom_range(0, 3) == 0);
     frame = ctc_frame_code::encode(d);
+    clean = frame;
     if (valid && $urandom_range(0, 999999) < sbe_ppm) begin
       frame[$urandom_range(0, 15)] ^= 1'b1;
       sbe_injected++;
@@ -423,6 +470,137 @@ class ctc_env;
       dbe_injected++;
     end
     if (valid) frames_sent++;
+  endfunction
+
+  // Frames of both inputs for generator crossing g. With B early the
+  // stream is made a crossing ahead.
+  function void next_frames(longint g, output bit a_valid, output bit [15:0] a_frame, output bit b_valid,
+                            output bit [15:0] b_frame);
+    longint need, from;
+    need = g + ((b_enable && b_offset < 0) ? 1 : 0);
+    if (stream_last_g < g - 1) stream_last_g = g - 1;
+    while (stream_last_g < need) begin
+      bit v;
+      bit [15:0] f, c;
+      stream_last_g++;
+      make_frame(stream_last_g, int'(stream_last_g - g), v, f, c);
+      a_valid_of[stream_last_g]   = v;
+      a_frame_of[stream_last_g]   = f;
+      stream_valid[stream_last_g] = v;
+      stream_frame[stream_last_g] = c;
+    end
+    a_valid = a_valid_of[g];
+    a_frame = a_frame_of[g];
+    link_faults(0, g, a_valid, a_frame);
+    b_valid = 1'b0;
+    b_frame = 16'h0;
+    if (b_enable) begin
+      from = g - b_offset;
+      if (stream_valid.exists(from)) begin
+        b_valid = stream_valid[from];
+        b_frame = stream_frame[from];
+      end
+      link_faults(1, g, b_valid, b_frame);
+    end
+    if (a_valid) link_sent[0]++;
+    if (b_valid) link_sent[1]++;
+    if (stream_valid.exists(g - 16)) begin
+      stream_valid.delete(g - 16);
+      stream_frame.delete(g - 16);
+      a_valid_of.delete(g - 16);
+      a_frame_of.delete(g - 16);
+    end
+  endfunction
+
+  // The latest window of the input that covers crossing g
+  function bit window_at(int link, longint g, output ctc_link_state_e state);
+    for (int i = window_link.size() - 1; i >= 0; i--)
+      if (window_link[i] == link && g >= window_first[i] && g <= window_last[i]) begin
+        state = window_state[i];
+        return 1;
+      end
+    return 0;
+  endfunction
+
+  function void link_window(int link, longint first_g, longint last_g, ctc_link_state_e state);
+    window_link.push_back(link);
+    window_first.push_back(first_g);
+    window_last.push_back(last_g);
+    window_state.push_back(state);
+  endfunction
+
+  function void clear_link_windows();
+    window_link.delete();
+    window_first.delete();
+    window_last.delete();
+    window_state.delete();
+  endfunction
+
+  // A window, or else the random faults, on the frame sent in crossing g
+  function void link_faults(int link, longint g, inout bit valid, inout bit [15:0] frame);
+    ctc_link_state_e state;
+    if (window_at(link, g, state)) begin
+      if (state != LINK_CLEAN) link_window_xings[link]++;
+      case (state)
+        LINK_STUCK0: begin valid = 1'b1; frame = 16'h0000; end
+        LINK_STUCK1: begin valid = 1'b1; frame = 16'hFFFF; end
+        LINK_DEAD:   valid = 1'b0;
+        default: ;
+      endcase
+      return;
+    end
+    if (!valid) return;
+    if (link_miss_ppm[link] > 0 && $urandom_range(0, 999999) < link_miss_ppm[link]) begin
+      valid = 1'b0;
+      link_missed[link]++;
+    end else if (link_sbe_ppm[link] > 0 && $urandom_range(0, 999999) < link_sbe_ppm[link]) begin
+      frame ^= flip_mask(1);
+      link_sbe_sent[link]++;
+    end else if (link_dbe_ppm[link] > 0 && $urandom_range(0, 999999) < link_dbe_ppm[link]) begin
+      frame ^= flip_mask(2);
+      link_dbe_sent[link]++;
+    end else if (link_tbe_ppm[link] > 0 && $urandom_range(0, 999999) < link_tbe_ppm[link]) begin
+      frame ^= flip_mask(3);
+      link_tbe_sent[link]++;
+    end
+  endfunction
+
+  function bit [15:0] flip_mask(int count);
+    bit [15:0] mask;
+    mask = '0;
+    while ($countones(mask) < count) mask[$urandom_range(0, 15)] = 1'b1;
+    return mask;
+  endfunction
+
+  // A stuck or dead input holds its level between the phase-0 samples
+  function void stuck_between(int link, longint g);
+    ctc_link_state_e state;
+    if (link == 1 && !b_enable) return;
+    if (!window_at(link, g, state) || state == LINK_CLEAN) return;
+    if (link == 0) begin
+      vif.fcmd_valid = (state != LINK_DEAD);
+      vif.fcmd_frame = (state == LINK_STUCK1) ? 16'hFFFF : 16'h0000;
+    end else begin
+      vif.fcmd_b_valid = (state != LINK_DEAD);
+      vif.fcmd_b_frame = (state == LINK_STUCK1) ? 16'hFFFF : 16'h0000;
+    end
+  endfunction
+
+  function longint g_now();
+    return clock.cycle / 10;
+  endfunction
+
+  function longint g_to_xing(longint g);
+    return (10 * g - model.cycle0) / 10;
+  endfunction
+
+  function longint xing_to_g(longint x);
+    return (model.cycle0 + 10 * x) / 10;
+  endfunction
+
+  // The model's step of the crossing just stepped
+  function void take_failover_step();
+    if (model.fo_steps.size() > 0) cov.sample_failover(model.fo_steps[model.fo_steps.size() - 1]);
   endfunction
 
   // -------------------------------------------------------------------------
@@ -1054,6 +1232,12 @@ class ctc_env;
     hits.enable = 0;
     sbe_ppm = 0;
     dbe_ppm = 0;
+    for (int i = 0; i < 2; i++) begin
+      link_miss_ppm[i] = 0;
+      link_sbe_ppm[i]  = 0;
+      link_dbe_ppm[i]  = 0;
+      link_tbe_ppm[i]  = 0;
+    end
     if (model.cfg.shadow.get(A_STREAM_EN) != 0 || model.cfg.at(model.xing).stream_en()) stream_stop();
     wait_crossings(520);
     start = clock.cycle;
@@ -1134,6 +1318,48 @@ class ctc_env;
                        lo, hi, model.frame_counter));
       else reads_checked += 2;
     end
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Failover settings and registers
+  // -------------------------------------------------------------------------
+  task automatic failover_config(bit enable, bit primary, int limit);
+    fc_write(A_FAILOVER_EN, 16'(enable));
+    fc_write(A_FCMD_PRIMARY, 16'(primary));
+    fc_write(A_FAILOVER_LIMIT, 16'(limit));
+    fc_flush();
+  endtask
+
+  task automatic failover_commit(bit enable, bit primary, int limit);
+    failover_config(enable, primary, limit);
+    fc_commit_now();
+  endtask
+
+  // Each word must be a value that the register showed while the read ran
+  task automatic failover_read(bit [15:0] pointer, int count);
+    bit [15:0] data[$];
+    longint lo, hi;
+    lo = clock.cycle;
+    i2c_read(pointer, count, data);
+    hi = clock.cycle;
+    if (data.size() != count) begin
+      fail($sformatf("failover registers at %04h: %0d words read of %0d", pointer, data.size(), count));
+      return;
+    end
+    foreach (data[i]) begin
+      int shown;
+      if (model.fo_reg_held(pointer + i, data[i], lo, hi, shown)) begin
+        failover_reads_checked++;
+        reads_checked++;
+      end else
+        fail($sformatf("register %04h read %04h, expected %04h (read in cycles %0d to %0d)", pointer + i,
+                       data[i], 16'(shown), lo, hi));
+    end
+  endtask
+
+  task automatic check_failover_regs();
+    failover_read(A_FAILOVER_STATUS, 10);
+    failover_read(A_FRAME_SBE_CNT, 3);
   endtask
 
   // -------------------------------------------------------------------------
@@ -1345,6 +1571,14 @@ class ctc_env;
                model.drift.skipped_waiting, model.drift.voided, model.drift.samples, model.drift.rejected,
                model.drift.decisions, model.drift.moves_up, model.drift.moves_dn, model.drift.applied,
                model.drift.refused, model.drift.dropped, model.drift.commit_meets, drift_reads_checked);
+    if (b_enable || frame_every_crossing)
+      $display("SUMMARY %s failover choices=%0d/%0d/%0d/%0d none=%0d changes=%0d substitutions=%0d mismatches=%0d sent=%0d/%0d missed=%0d/%0d sbe=%0d/%0d dbe=%0d/%0d tbe=%0d/%0d window crossings=%0d/%0d failover reads=%0d",
+               test_name, model.fo_choice_total[CHOICE_CLEAN_ACTIVE], model.fo_choice_total[CHOICE_CLEAN_STANDBY],
+               model.fo_choice_total[CHOICE_CORR_ACTIVE], model.fo_choice_total[CHOICE_CORR_STANDBY],
+               model.fo_choice_total[CHOICE_NONE], model.fo_changes.size(), model.fo_subst_xing.size(),
+               model.fo_mismatch_xing.size(), link_sent[0], link_sent[1], link_missed[0], link_missed[1],
+               link_sbe_sent[0], link_sbe_sent[1], link_dbe_sent[0], link_dbe_sent[1], link_tbe_sent[0],
+               link_tbe_sent[1], link_window_xings[0], link_window_xings[1], failover_reads_checked);
     if (word_rate_check)
       $display("SUMMARY %s word rate: %0d cycles with a word due, %0d drops", test_name, word_rate_cycles,
                word_rate_drops);

@@ -10,6 +10,8 @@ interface ctc_tb_if (
   logic [1023:0] samples;
   logic          fcmd_valid;
   logic [15:0]   fcmd_frame;
+  logic          fcmd_b_valid = 1'b0;
+  logic [15:0]   fcmd_b_frame = 16'h0;
   logic [6:0]    i2c_addr;
   logic          scl;
   logic          sda_drive_low;

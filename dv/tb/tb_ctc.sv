@@ -25,6 +25,8 @@ module tb_ctc #(
       .i_samples      (vif.samples[4*N_CH-1:0]),
       .s_fcmd_valid   (vif.fcmd_valid),
       .s_fcmd_frame   (vif.fcmd_frame),
+      .s_fcmd_b_valid (vif.fcmd_b_valid),
+      .s_fcmd_b_frame (vif.fcmd_b_frame),
       .i_i2c_addr     (vif.i2c_addr),
       .i_scl          (vif.scl),
       .i_sda          (sda),
