@@ -84,6 +84,7 @@ class ctc_tests extends ctc_env;
       "stream_lost_clear": test_stream_lost_clear();
       "stream_bcr_short": test_stream_bcr_short();
       "stream_strobe_cut": test_stream_strobe_cut();
+      "failover_smoke":  test_failover_smoke();
       default: begin
         bit found;
         run_more(test_name, found);
@@ -3147,6 +3148,63 @@ class ctc_tests extends ctc_env;
     require(l1a_took > 0, "an L1A of the cut crossing taking a slot");
     require(l1a_busy > 0, "a busy L1A of the cut crossing");
     require(aims > 0, "a second trailer in (r+2, 5)");
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Failover smoke: B a clean copy of A, a frame in every crossing, faults
+  // on A, one dead stretch of A, L1As and writes
+  // -------------------------------------------------------------------------
+  task automatic test_failover_smoke();
+    longint dead_from;
+    max_cycles = 400_000;
+    hits.noise_ppm = 5000;
+    hits.track_ppm = 30000;
+    b_enable = 1;
+    frame_every_crossing = 1;
+    l1a_enable = 1;
+    l1a_mean = 20;
+    wait_crossings(40);
+
+    // Settings while both inputs are clean
+    fc_write(A_L1A_DELAY, 16'd3);
+    fc_write(A_WINDOW, 16'h0012);
+    failover_config(1, 0, 12);
+    fc_commit_now();
+    check_failover_regs();
+    if (model.cfg.at(model.xing).failover_limit() != 12) fail("FAILOVER_LIMIT 12 not committed");
+
+    // Random faults on A, with B standing in
+    link_miss_ppm[0] = 10000;
+    link_sbe_ppm[0]  = 20000;
+    link_dbe_ppm[0]  = 10000;
+    link_tbe_ppm[0]  = 4000;
+    wait_crossings(1500);
+    check_failover_regs();
+
+    // A dead for 40 crossings: B takes over and keeps the active input
+    dead_from = g_now() + 2;
+    link_window(0, dead_from, dead_from + 39, LINK_DEAD);
+    wait_crossings(80);
+    if (model.fo_active != 1) fail("input B not active after input A died");
+
+    // Writes and a commit carried by B, then A stuck at 1 as the standby
+    fc_write(A_SKEW_A, 16'd2);
+    fc_write(A_L1A_DELAY, 16'd1);
+    fc_flush();
+    fc_commit_now();
+    wait_crossings(1000);
+    link_window(0, g_now() + 2, g_now() + 31, LINK_STUCK1);
+    wait_crossings(400);
+    check_failover_regs();
+
+    drain();
+    final_reads();
+    check_failover_regs();
+    require(model.fo_changes.size() > 0, "a change of the active input");
+    require(model.fo_subst_xing.size() > 0, "a substitution");
+    require(model.fo_mismatch_xing.size() > 0, "a mismatch");
+    require(link_window_xings[0] >= 70, "both windows on input A");
+    require(failover_reads_checked == 52, "every failover register read");
   endtask
 
 endclass
