@@ -1335,10 +1335,13 @@ class ctc_env;
     fc_commit_now();
   endtask
 
-  // Each word must be a value that the register showed while the read ran
+  // Each word must be a value that the register showed while the read ran.
+  // A word moves 18 bits of two half periods, so word i is sampled after
+  // the i words before it have moved and before the words after it do.
   task automatic failover_read(bit [15:0] pointer, int count);
     bit [15:0] data[$];
-    longint lo, hi;
+    longint lo, hi, word;
+    word = 36 * i2c.half;
     lo = clock.cycle;
     i2c_read(pointer, count, data);
     hi = clock.cycle;
@@ -1348,12 +1351,15 @@ class ctc_env;
     end
     foreach (data[i]) begin
       int shown;
-      if (model.fo_reg_held(pointer + i, data[i], lo, hi, shown)) begin
+      longint first, last;
+      first = lo + i * word;
+      last  = hi - (count - 1 - i) * word;
+      if (model.fo_reg_held(pointer + i, data[i], first, last, shown)) begin
         failover_reads_checked++;
         reads_checked++;
       end else
-        fail($sformatf("register %04h read %04h, expected %04h (read in cycles %0d to %0d)", pointer + i,
-                       data[i], 16'(shown), lo, hi));
+        fail($sformatf("register %04h read %04h, expected %04h (word sampled in cycles %0d to %0d)",
+                       pointer + i, data[i], 16'(shown), first, last));
     end
   endtask
 
