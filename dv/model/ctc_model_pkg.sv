@@ -2142,10 +2142,12 @@ package ctc_model_pkg;
       end
 
       // Active input: a commit that changed the primary or cleared the
-      // enable wins over a switch in its boundary step
+      // enable wins over a switch in its boundary step. The switch reads
+      // UP and OFFSET as updated by this step, so a step that sets OFFSET
+      // never switches and an agreeing step can.
       earlier = cfg.at(xing - 1);
       st.commit = (xing > 0) && (earlier.fcmd_primary() != st.primary || (earlier.failover_en() && !st.failover_en));
-      rule2 = st.failover_en && !fo_up[fo_active] && fo_up[!fo_active];
+      rule2 = st.failover_en && !fo_up[fo_active] && fo_up[!fo_active] && !fo_offset;
       if (st.commit) begin
         if (st.primary != fo_active) begin
           if (fo_up[st.primary]) st.commit_moved = 1;

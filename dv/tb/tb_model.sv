@@ -961,6 +961,26 @@ module tb_model;
     check("range errors", fm.cfg.range_err_cnt, 1);
     foreach (fm.warnings[i]) $error("failover model warning: %s", fm.warnings[i]);
 
+    // B seen one crossing late sets OFFSET, which holds A active while A
+    // goes down; the agreement that clears it switches in its own step
+    fm = new(N_BOARDS);
+    fcycle = 100;
+    pair_idle(20);
+    pair(1, L1A, 1, IDLE);
+    pair(1, IDLE, 1, L1A);
+    check("late B sets OFFSET", last_step().offset_set, 1);
+    pair_idle(16, 0, 1);
+    check("A down", fm.fo_up[0], 0);
+    check("no switch while OFFSET", fm.fo_active, 0);
+    check("status with OFFSET", fm.failover_status(), 16'h002C);
+    pair_idle(1);
+    check("still no switch", fm.fo_active, 0);
+    pair(1, L1A, 1, L1A);
+    check("agreement clears OFFSET", last_step().next_offset, 0);
+    check("switch in the agreeing step", last_step().switched, 1);
+    check("B active after the agreement", fm.fo_active, 1);
+    foreach (fm.warnings[i]) $error("failover model warning: %s", fm.warnings[i]);
+
     foreach (model.warnings[i]) $error("model warning: %s", model.warnings[i]);
     foreach (model.cfg.warnings[i]) $error("model warning: %s", model.cfg.warnings[i]);
     if (errors == 0 && model.warnings.size() == 0 && model.cfg.warnings.size() == 0)
