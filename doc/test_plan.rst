@@ -292,7 +292,8 @@ fixed seed of the following table.
                                        crossings apart, every coarse offset and PHASE 39
    ==========================  ======  ========================================================
 
-The streaming tests are given in section 5.3.
+The streaming tests are given in section 5.3 and the failover tests in
+section 9.2.
 
 3 Coverage
 ==========
@@ -413,6 +414,9 @@ hit, without judging them.
                                 missing from the frozen bank
    Three-bunch split            T = S-1 (old bank), T = S and T = S+1 (new bank)
    ===========================  ==================================================
+
+The failover bins of section 9.3 belong to the same covergroup file and are
+named on the same ``BINS missed`` line.
 
 The covergroups are counted only in the coverage build of ``make coverage``.
 The testbench therefore also counts every bin itself, in every simulator,
@@ -1496,3 +1500,172 @@ following table.
           not synthesized (Clarksdale-TTC Tools, section 3). The elaboration
           check has no waiver, so they stay listed here.
    =====  =========================================================================
+
+9 Failover
+==========
+
+9.1 Environment
+---------------
+
+The environment drives both fast-command inputs from one frame stream.
+Input A carries the frame of generator crossing g and input B the frame of
+crossing g - ``b_offset``, so that B can run one crossing late or early. In
+the failover tests each input carries a frame in every crossing, the idle
+frame when no command is due. Faults are applied to each input on its own
+wire: missing frames and one, two or three flipped bits at set rates, and
+windows of crossings in which an input is stuck at 0x0000 or 0xFFFF with its
+valid high, or dead with its valid low. Three flipped bits decode as a
+single error at a wrong position, so such a frame is usable with wrong data.
+
+The model takes both inputs' sampled frames in every crossing and applies
+section 4.8 of the specification: frame choice, counters, trust, health and
+the active input. It logs every crossing with the class and data of each
+input's frame, the rule that chose the used frame, the state in force and
+the state from the next crossing, and it logs every change of the active
+input. The scoreboard compares events, primitives and register reads with
+the model as in section 1.3, so a frame that the block uses and the model
+does not, or the reverse, shows as a differing event, command or write.
+Every failover test ends with a read of ``FAILOVER_STATUS``, the nine
+failover counters, ``FRAME_SBE_CNT``, ``FRAME_DBE_CNT`` and
+``WRITE_ERR_CNT``, each compared with a value that the model held during the
+read.
+
+The tests add the checks of the following table on the model's logs.
+
+.. table:: Failover checks
+
+   ===================  ===========================================================
+   Check                Rule
+   ===================  ===========================================================
+   Loss scan            A crossing without a used frame has no usable frame on
+                        either input. Every other such crossing is printed as a
+                        ``FAILOVER LOSS`` line with both classes, the state and the
+                        last mismatch, and one that lost a command frame fails
+   Failover delay       From the first crossing of the bad run that took A down to
+                        the first crossing with B active, at most
+                        ``FAILOVER_LIMIT`` + 1 crossings, printed as a
+                        ``FAILOVER SWITCH`` line
+   Events               As many events as L1As sent, or as L1As in usable frames
+                        of A where B is never used
+   L1ID sequence        The L1IDs of the events follow the L1As and ECRs of the
+                        used frames in crossing order
+   Commit steps         The boundary step of a commit moves, refuses or blocks
+                        the switch as section 4.8.6 of the specification gives
+   Cover points         The bins of section 9.3 named for the test are reached
+   ===================  ===========================================================
+
+9.2 Tests
+---------
+
+The failover tests are given in the following table. Each one runs with
+L1As, a primitive in every crossing and light noise and tracks.
+
+.. table:: Failover tests
+
+   ====================  ======  ===========================================================
+   Test                  Boards  Content
+   ====================  ======  ===========================================================
+   failover_clean        4       Both inputs clean and aligned for 6,000 crossings with
+                                 1 MHz L1As, a BCR every orbit, ECRs and addressed writes
+                                 every 150 to 450 crossings and one commit. No switch,
+                                 substitution or mismatch, a used frame in every crossing,
+                                 one event per L1A sent and the L1ID sequence
+   failover_a_faults     4       A with 2% missing, 3% single-, 2% double- and 0.3%
+                                 triple-error frames for 4,000 crossings, B clean, then
+                                 ``FAILOVER_LIMIT`` 4 with 10% of each of the first three
+                                 for 3,000 crossings, so that A goes down and up and the
+                                 block fails over, under BCRs, ECRs and writes
+   failover_stuck        4       A stuck at 0x0000 for 400 crossings while active, moved
+                                 back by commit, stuck at 0xFFFF for 400 crossings, then
+                                 stuck at 0x0000 for 200 crossings as the standby. Every
+                                 stuck frame is a double error, each failover is measured,
+                                 nothing moves while A is the standby, one event per L1A
+   failover_dead         4       A dead for 1,000 crossings. The switch comes exactly
+                                 ``FAILOVER_LIMIT`` crossings after the start, A is up
+                                 again ``FAILOVER_LIMIT`` crossings after its return, B
+                                 stays active, every crossing has a used frame and every
+                                 L1A its event. Registers read during the dead period and
+                                 after A's return
+   failover_both_faults  4       Both inputs with independent 2% missing, 3% single- and
+                                 2% double-error frames for 8,000 crossings after the
+                                 first agreement, ECRs and writes, and the loss scan
+   failover_both_triple  4       The same with 0.5% triple-error frames on each input
+                                 (KI-55)
+   failover_b_late       4       B one crossing late, A with 2% missing, 3% single- and 2%
+                                 double-error frames, ECRs and writes whose repeated
+                                 nibbles put equal frames in adjacent crossings. The
+                                 inputs never agree, no frame of B is used, ``OFFSET`` is
+                                 set and read back, one event per L1A of a usable A frame
+   failover_b_early      4       The same with B one crossing early
+   failover_write        4       Four addressed writes back to back while A goes dead at
+                                 frame k of the second, for k = 1 to 8, so that the switch
+                                 falls at frame k of the fourth (in the eighth frame of the
+                                 third for k = 1). Three more times A first sends 30%
+                                 corrected and 30% double-error frames for 20 crossings.
+                                 No write breaks, every register is read back and the
+                                 block is moved back to A by commit each time
+   failover_commits      4       ``FCMD_PRIMARY`` set to B while failed over (no move),
+                                 written with its old value, and set to A with A up
+                                 (move). With A dead, ``FCMD_PRIMARY`` set to A and
+                                 ``FAILOVER_EN`` cleared, both refused. A dead with
+                                 ``FAILOVER_EN`` 0 (no switch, B substitutes), then the
+                                 enabling commit, which switches in its boundary step.
+                                 ``FAILOVER_LIMIT`` 255 with A dead, then a commit of 16,
+                                 which switches in its boundary step. Two commits aimed so
+                                 that A's bad run reaches the limit in the boundary step:
+                                 ``FCMD_PRIMARY`` set to B (moved by the commit) and
+                                 ``FAILOVER_EN`` cleared (refused, A stays active while
+                                 down)
+   failover_reset        4       Resets under L1As every 10 crossings with A dead and B
+                                 active, with both inputs up and B active, and with B dead,
+                                 each followed by the failover register read begun in the
+                                 first cycle after reset and an L1A and a hit in the first
+                                 crossing. A is still dead after the first, so the block
+                                 fails over again from the reset values
+   failover_target       4       Target (section 9.4)
+   ====================  ======  ===========================================================
+
+9.3 Cover points
+----------------
+
+The failover cover point has 17 bins, sampled on the model's failover step
+of every crossing. The bins and the tests that fail when they miss them are
+given in the following table.
+
+.. table:: Failover bins
+
+   ================================  =====================  ==========================
+   Bin                               Test                   Check in the test
+   ================================  =====================  ==========================
+   ``choice_clean_active``           every test             Sampled in every crossing
+   ``choice_clean_standby``,         failover_both_faults   Each bin sampled
+   ``choice_corr_active``,
+   ``choice_corr_standby``,
+   ``choice_none``, ``substitution``
+   ``mismatch``, ``trust_regained``  failover_a_faults      Each bin sampled
+   ``offset_set``                    failover_b_late,       Bin sampled
+                                     failover_b_early
+   ``switch_active``                 failover_a_faults,     Bin sampled
+                                     failover_commits,
+                                     failover_reset
+   ``commit_move``,                  failover_commits       Each bin sampled
+   ``commit_refused_down``,
+   ``commit_and_switch``
+   ``a_down``, ``a_up``              failover_a_faults,     Each bin sampled
+                                     failover_reset
+   ``b_down``, ``b_up``              failover_reset         Each bin sampled
+   ================================  =====================  ==========================
+
+9.4 Target
+----------
+
+The failover target runs 4 boards with input A at 2% missing, 2% single-,
+1% double- and 0.1% triple-error frames, one period of 300 crossings stuck
+at 0x0000 and one dead period of 1,000 crossings, and input B clean, under
+1 MHz L1As, a BCR every orbit, ECRs and addressed writes. The block is moved
+back to A by commit between the two periods. Every command must act as the
+model predicts, every L1A of a used frame must yield its event with the L1ID
+that the used frames and ECRs give, and the block must fail over within
+``FAILOVER_LIMIT`` + 1 crossings of the first crossing of A's bad run. The
+test prints one ``FAILOVER TARGET`` line with the crossings, L1As, events,
+substitutions, switches and the worst failover delay.

@@ -11,4 +11,5 @@ package ctc_tb_pkg;
   `include "ctc_tests.svh"
   `include "ctc_tests_drift.svh"
   `include "ctc_tests_target.svh"
+  `include "ctc_tests_failover.svh"
 endpackage

@@ -83,7 +83,7 @@ module tb_ctc #(
 
   initial begin
     string    name;
-    ctc_tests_target test;
+    ctc_tests_failover test;
     vif.samples    = '0;
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     test = new(vif, N_BOARDS, name);
