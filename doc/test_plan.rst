@@ -1205,10 +1205,11 @@ the derandomizer and packer attached.
 ==============
 
 The misses, limits and weaknesses known in release 1.2 are listed in this
-section. Every test of the lists passes in ``make test``, and none is listed
-as a known issue. Each issue carries a label that later changes cite. A
-label stays with its issue when the issue changes and is not reused once the
-issue is closed.
+section. Every test of the lists passes in ``make test`` except
+failover_both_triple, which is listed as a known issue in
+``dv/tb/tests.list`` for KI-55. Each issue carries a label that later
+changes cite. A label stays with its issue when the issue changes and is not
+reused once the issue is closed.
 
 8.1 Layout and gate level
 -------------------------
@@ -1294,6 +1295,26 @@ The limits of the block's own behaviour are listed in the following table.
    KI-14  During the switch window the configuration unit holds one write per
           source. A second one cannot arrive there from either source at the
           specified rates, which is asserted.
+   KI-55  After a mismatch the standby is untrusted until the next agreement
+          (specification, section 4.8.4). A three-bit error on either input
+          decodes as a corrected frame with wrong data and makes such a mismatch,
+          so until both inputs next carry a clean command frame, a crossing whose
+          active frame is missing or double loses its commands although the
+          standby's frame is clean. failover_both_triple (``make test
+          T=failover_both_triple``) counts 97 such crossings in 11,904, one of
+          them with an L1A, at 0.5% triple errors on each input, and is listed as
+          a known issue in ``dv/tb/tests.list``.
+   KI-56  A three-bit error decodes as a single error at a wrong position, so a
+          frame with wrong data is used wherever no clean frame comes before it,
+          and its commands act (failover_both_triple has 310 events for 303 L1As
+          sent). Such a frame also sets ``OFFSET`` when its data equal the other
+          input's previous command frame, and no switch is then made until the
+          next agreement, which a dead active input never gives. No test builds
+          this case.
+   KI-57  While ``OFFSET`` is set no switch is made (specification, section
+          4.8.6), so a standby one crossing apart never replaces a dead active
+          input, and every command is lost until a commit makes the standby
+          active. failover_late_switch checks that no switch follows.
    =====  =========================================================================
 
 8.3 Reference model and checks
@@ -1365,6 +1386,13 @@ in the following table.
           say whether that request still waits.
    KI-31  ``SWAP_PENDING`` is read 1 during a sweep only when the same read shows
           ``SWEEP_BUSY``, because the length of a sweep under traffic is open.
+   KI-58  The block's frame choice is seen only through what it does: events,
+          commands, writes and the failover registers. Which input gave a used
+          frame whose data both inputs carried shows only in ``SUBST_CNT`` and
+          the counters. A failover register read under traffic passes with any
+          value the model held while the read ran, which spans many crossings.
+          The reads after the drain at the end of every failover test compare a
+          quiet state.
    KI-32  The fine-time histogram holds two waiting increments per channel, and a
           third hit on one channel before the first is counted is lost and
           counted in ``HIST_LOST_CNT``. scan_corners (``make test
@@ -1409,6 +1437,11 @@ following table.
    KI-39  stream_lost_slots sends ``CMD.CLEAR`` while a LOST flag waits only with
           streaming off, so a clear in the cycle of a stream decision is not
           tried.
+   KI-59  No failover test runs at 16 boards, with streaming or with strobes at a
+          wrong phase, and the failover target keeps input B clean. ``b_offset``
+          is fixed for a whole run, so the slip of a trusted link of section
+          4.8.8 of the specification is not applied. Input B is dead in
+          failover_reset only and never stuck.
    =====  =========================================================================
 
 8.5 Coverage
@@ -1597,6 +1630,11 @@ L1As, a primitive in every crossing and light noise and tracks.
                                  inputs never agree, no frame of B is used, ``OFFSET`` is
                                  set and read back, one event per L1A of a usable A frame
    failover_b_early      4       The same with B one crossing early
+   failover_late_switch  4       B one crossing late with ``OFFSET`` set, and A sending
+                                 only corrected frames from ``FAILOVER_LIMIT`` crossings
+                                 before an L1A block of 17 crossings, so that A goes down
+                                 while its frames are still used. No switch may follow,
+                                 and every L1A sent acts once
    failover_write        4       Four addressed writes back to back while A goes dead at
                                  frame k of the second, for k = 1 to 8, so that the switch
                                  falls at frame k of the fourth (in the eighth frame of the

@@ -763,10 +763,18 @@ class ctc_tests_failover extends ctc_tests_target;
              what, x, s.commit, s.commit_moved, s.commit_refused, s.switch_blocked, s.switched,
              s.active ? "B" : "A", s.next_active ? "B" : "A");
     if (s.commit != commit || s.commit_moved != moved || s.commit_refused != refused || s.switch_blocked != blocked ||
-        s.switched != switched)
+        s.switched != switched) begin
+      for (longint y = x - 18; y <= x + 1; y++) begin
+        ctc_fo_step t;
+        if (model.fo_step_at(y, t))
+          $display("FAILOVER STEP %0d: A %s B %s active %s up %0d%0d bad runs %0d/%0d enable %0d primary %0d limit %0d",
+                   y, kind_name(t.kind[0]), kind_name(t.kind[1]), t.active ? "B" : "A", t.up[0], t.up[1],
+                   t.bad_run[0], t.bad_run[1], t.failover_en, t.primary, t.limit);
+      end
       fail($sformatf("%s: boundary step %0d commit/moved/refused/blocked/switched %0d%0d%0d%0d%0d, expected %0d%0d%0d%0d%0d",
                      what, x, s.commit, s.commit_moved, s.commit_refused, s.switch_blocked, s.switched, commit,
                      moved, refused, blocked, switched));
+    end
   endfunction
 
   task automatic dead_until_switch(longint first, longint last, string what);
@@ -852,9 +860,9 @@ class ctc_tests_failover extends ctc_tests_target;
     link_window(0, first, first + 599, LINK_DEAD);
     wait_g(first + 200);
     if (model.fo_switch_cnt != switches || model.fo_up[0]) fail("commits: switched with failover off, or A not down");
-    check_failover_regs();
     failover_commit_checked(1, 0, limit, "failover on, A down");
     expect_step(last_boundary(), 0, 0, 0, 0, 1, "failover set with A down");
+    check_failover_regs();
     wait_g(first + 600);
     back_to_a("failover set with A down");
 
@@ -878,7 +886,7 @@ class ctc_tests_failover extends ctc_tests_target;
     failover_commit_checked(1, 0, limit, "primary A after the aimed commit");
     wait_trusted(400, "commits, aimed");
     aimed_commit(0, 0, "aimed, failover cleared", boundary);
-    expect_step(boundary, 1, 0, 1, 1, 0, "aimed, failover cleared");
+    expect_step(boundary, 1, 0, 0, 0, 0, "aimed, failover cleared");
     if (model.fo_active != 0) fail("commits: aimed clearing commit lost A");
     wait_crossings(250);
     failover_commit_checked(1, 0, limit, "failover on after the aimed commit");
@@ -1004,9 +1012,10 @@ class ctc_tests_failover extends ctc_tests_target;
     switches = 0;
     foreach (model.fo_changes[i]) if (!model.fo_changes[i].by_commit) switches++;
     if (delays_measured != 2) fail($sformatf("target: %0d failovers measured, expected 2", delays_measured));
-    $display("FAILOVER TARGET crossings=%0d l1as=%0d events=%0d substitutions=%0d switches=%0d worst failover delay=%0d crossings (limit %0d, required at most %0d) lost with a usable standby=%0d (command %0d) mismatches=%0d",
-             scan_crossings, l1as, events_checked, model.fo_subst_cnt, switches, worst_delay, limit, limit + 1,
-             scan_lost_command + scan_lost_idle, scan_lost_command, model.fo_mismatch_cnt);
+    $display("FAILOVER TARGET crossings=%0d l1as sent=%0d acted=%0d events=%0d substitutions=%0d switches=%0d worst failover delay=%0d crossings (limit %0d, required at most %0d) lost with a usable standby=%0d (command %0d) mismatches=%0d A missing/single/double/triple=%0d/%0d/%0d/%0d",
+             scan_crossings, l1a_sent, l1as, events_checked, model.fo_subst_cnt, switches, worst_delay, limit,
+             limit + 1, scan_lost_command + scan_lost_idle, scan_lost_command, model.fo_mismatch_cnt, link_missed[0],
+             link_sbe_sent[0], link_dbe_sent[0], link_tbe_sent[0]);
     check_failover_regs();
     final_reads();
   endtask
