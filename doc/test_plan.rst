@@ -1206,8 +1206,8 @@ the derandomizer and packer attached.
 
 The misses, limits and weaknesses known in release 1.2 are listed in this
 section. Every test of the lists passes in ``make test`` except
-failover_both_triple, which is listed as a known issue in
-``dv/tb/tests.list`` for KI-55. Each issue carries a label that later
+failover_both_triple and failover_target_seed2, which are listed as known
+issues in ``dv/tb/tests.list`` for KI-55. Each issue carries a label that later
 changes cite. A label stays with its issue when the issue changes and is not
 reused once the issue is closed.
 
@@ -1302,8 +1302,11 @@ The limits of the block's own behaviour are listed in the following table.
           active frame is missing or double loses its commands although the
           standby's frame is clean. failover_both_triple (``make test
           T=failover_both_triple``) counts 97 such crossings in 11,904, one of
-          them with an L1A, at 0.5% triple errors on each input, and is listed as
-          a known issue in ``dv/tb/tests.list``.
+          them with an L1A, at 0.5% triple errors on each input. The failover
+          target meets its figures at seed 422, but of four seeds tried, two lost
+          one L1A sent in this way (seeds 503 and 504, 0.1% triple errors on A).
+          failover_both_triple and failover_target_seed2 (seed 503) are listed as
+          known issues in ``dv/tb/tests.list``.
    KI-56  A three-bit error decodes as a single error at a wrong position, so a
           frame with wrong data is used wherever no clean frame comes before it,
           and its commands act (failover_both_triple has 310 events for 303 L1As
@@ -1661,6 +1664,7 @@ L1As, a primitive in every crossing and light noise and tracks.
                                  crossing. A is still dead after the first, so the block
                                  fails over again from the reset values
    failover_target       4       Target (section 9.4)
+   failover_target_seed2 4       The target at seed 503 (KI-55)
    ====================  ======  ===========================================================
 
 9.3 Cover points
@@ -1704,6 +1708,9 @@ at 0x0000 and one dead period of 1,000 crossings, and input B clean, under
 back to A by commit between the two periods. Every command must act as the
 model predicts, every L1A of a used frame must yield its event with the L1ID
 that the used frames and ECRs give, and the block must fail over within
-``FAILOVER_LIMIT`` + 1 crossings of the first crossing of A's bad run. The
-test prints one ``FAILOVER TARGET`` line with the crossings, L1As, events,
-substitutions, switches and the worst failover delay.
+``FAILOVER_LIMIT`` + 1 crossings of the first crossing of A's bad run.
+Input B is clean and aligned, so its frame in each crossing is the frame
+sent, and every crossing whose frame holds an L1A must act one. The test
+prints one ``FAILOVER TARGET`` line with the crossings, L1As sent, acted,
+lost and acted without being sent, events, substitutions, switches and the
+worst failover delay.

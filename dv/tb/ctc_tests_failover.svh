@@ -972,7 +972,7 @@ class ctc_tests_failover extends ctc_tests_target;
 
   task automatic test_failover_target();
     longint first;
-    int l1as, limit, switches;
+    int l1as, limit, switches, l1as_lost, l1as_spurious, differing;
     max_cycles = 1_500_000;
     failover_traffic();
     keep_events = 1;
@@ -1009,13 +1009,36 @@ class ctc_tests_failover extends ctc_tests_target;
     scan_losses(0, model.xing, "target");
     scan_report("target");
     check_l1ids("target", l1as);
+
+    // B is clean and aligned, so its frame is the frame sent: every L1A
+    // sent must act, and a crossing acting other data is counted
+    l1as_lost = 0;
+    l1as_spurious = 0;
+    differing = 0;
+    foreach (model.fo_steps[i]) begin
+      ctc_fo_step step;
+      bit [10:0] acted;
+      step = model.fo_steps[i];
+      if (step.kind[1] != FRAME_CLEAN) begin
+        fail($sformatf("target: input B %s in crossing %0d", kind_name(step.kind[1]), step.xing));
+        break;
+      end
+      acted = step.used ? step.used_data : 11'd0;
+      if (acted != step.data[1]) differing++;
+      if (step.data[1][FC_L1A] && !acted[FC_L1A]) begin
+        l1as_lost++;
+        fail($sformatf("target: the L1A sent in crossing %0d did not act (A %s, trusted %0d)", step.xing,
+                       kind_name(step.kind[0]), step.trusted));
+      end
+      if (!step.data[1][FC_L1A] && acted[FC_L1A]) l1as_spurious++;
+    end
     switches = 0;
     foreach (model.fo_changes[i]) if (!model.fo_changes[i].by_commit) switches++;
     if (delays_measured != 2) fail($sformatf("target: %0d failovers measured, expected 2", delays_measured));
-    $display("FAILOVER TARGET crossings=%0d l1as sent=%0d acted=%0d events=%0d substitutions=%0d switches=%0d worst failover delay=%0d crossings (limit %0d, required at most %0d) lost with a usable standby=%0d (command %0d) mismatches=%0d A missing/single/double/triple=%0d/%0d/%0d/%0d",
-             scan_crossings, l1a_sent, l1as, events_checked, model.fo_subst_cnt, switches, worst_delay, limit,
-             limit + 1, scan_lost_command + scan_lost_idle, scan_lost_command, model.fo_mismatch_cnt, link_missed[0],
-             link_sbe_sent[0], link_dbe_sent[0], link_tbe_sent[0]);
+    $display("FAILOVER TARGET crossings=%0d l1as sent=%0d acted=%0d lost=%0d spurious=%0d events=%0d substitutions=%0d switches=%0d worst failover delay=%0d crossings (limit %0d, required at most %0d) crossings acting other than the frame sent=%0d lost with a usable standby=%0d (command %0d) mismatches=%0d A missing/single/double/triple=%0d/%0d/%0d/%0d",
+             scan_crossings, l1a_sent, l1as, l1as_lost, l1as_spurious, events_checked, model.fo_subst_cnt, switches,
+             worst_delay, limit, limit + 1, differing, scan_lost_command + scan_lost_idle, scan_lost_command,
+             model.fo_mismatch_cnt, link_missed[0], link_sbe_sent[0], link_dbe_sent[0], link_tbe_sent[0]);
     check_failover_regs();
     final_reads();
   endtask
