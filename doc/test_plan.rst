@@ -1303,7 +1303,7 @@ The limits of the block's own behaviour are listed in the following table.
           standby's frame is clean. failover_both_triple (``make test
           T=failover_both_triple``) counts 97 such crossings in 11,904, one of
           them with an L1A, at 0.5% triple errors on each input. The failover
-          target meets its figures at seed 422, but of four seeds tried, two lost
+          target meets its figures at seed 422, but of five seeds tried, two lost
           one L1A sent in this way (seeds 503 and 504, 0.1% triple errors on A).
           failover_both_triple and failover_target_seed2 (seed 503) are listed as
           known issues in ``dv/tb/tests.list``.
@@ -1654,9 +1654,9 @@ L1As, a primitive in every crossing and light noise and tracks.
                                  ``FAILOVER_LIMIT`` 255 with A dead, then a commit of 16,
                                  which switches in its boundary step. Two commits aimed so
                                  that A's bad run reaches the limit in the boundary step:
-                                 ``FCMD_PRIMARY`` set to B (moved by the commit) and
-                                 ``FAILOVER_EN`` cleared (refused, A stays active while
-                                 down)
+                                 ``FCMD_PRIMARY`` set to B (moved by the commit, switch
+                                 blocked) and ``FAILOVER_EN`` cleared (no switch, A stays
+                                 active while down)
    failover_reset        4       Resets under L1As every 10 crossings with A dead and B
                                  active, with both inputs up and B active, and with B dead,
                                  each followed by the failover register read begun in the
