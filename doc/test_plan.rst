@@ -292,7 +292,8 @@ fixed seed of the following table.
                                        crossings apart, every coarse offset and PHASE 39
    ==========================  ======  ========================================================
 
-The streaming tests are given in section 5.3.
+The streaming tests are given in section 5.3 and the failover tests in
+section 9.2.
 
 3 Coverage
 ==========
@@ -413,6 +414,9 @@ hit, without judging them.
                                 missing from the frozen bank
    Three-bunch split            T = S-1 (old bank), T = S and T = S+1 (new bank)
    ===========================  ==================================================
+
+The failover bins of section 9.3 belong to the same covergroup file and are
+named on the same ``BINS missed`` line.
 
 The covergroups are counted only in the coverage build of ``make coverage``.
 The testbench therefore also counts every bin itself, in every simulator,
@@ -1201,10 +1205,11 @@ the derandomizer and packer attached.
 ==============
 
 The misses, limits and weaknesses known in release 1.2 are listed in this
-section. Every test of the lists passes in ``make test``, and none is listed
-as a known issue. Each issue carries a label that later changes cite. A
-label stays with its issue when the issue changes and is not reused once the
-issue is closed.
+section. Every test of the lists passes in ``make test`` except
+failover_both_triple and failover_target_seed2, which are listed as known
+issues in ``dv/tb/tests.list`` for KI-55. Each issue carries a label that later
+changes cite. A label stays with its issue when the issue changes and is not
+reused once the issue is closed.
 
 8.1 Layout and gate level
 -------------------------
@@ -1290,6 +1295,29 @@ The limits of the block's own behaviour are listed in the following table.
    KI-14  During the switch window the configuration unit holds one write per
           source. A second one cannot arrive there from either source at the
           specified rates, which is asserted.
+   KI-55  After a mismatch the standby is untrusted until the next agreement
+          (specification, section 4.8.4). A three-bit error on either input
+          decodes as a corrected frame with wrong data and makes such a mismatch,
+          so until both inputs next carry a clean command frame, a crossing whose
+          active frame is missing or double loses its commands although the
+          standby's frame is clean. failover_both_triple (``make test
+          T=failover_both_triple``) counts 97 such crossings in 11,904, one of
+          them with an L1A, at 0.5% triple errors on each input. The failover
+          target meets its figures at seed 422, but of five seeds tried, two lost
+          one L1A sent in this way (seeds 503 and 504, 0.1% triple errors on A).
+          failover_both_triple and failover_target_seed2 (seed 503) are listed as
+          known issues in ``dv/tb/tests.list``.
+   KI-56  A three-bit error decodes as a single error at a wrong position, so a
+          frame with wrong data is used wherever no clean frame comes before it,
+          and its commands act (failover_both_triple has 310 events for 303 L1As
+          sent). Such a frame also sets ``OFFSET`` when its data equal the other
+          input's previous command frame, and no switch is then made until the
+          next agreement, which a dead active input never gives. No test builds
+          this case.
+   KI-57  While ``OFFSET`` is set no switch is made (specification, section
+          4.8.6), so a standby one crossing apart never replaces a dead active
+          input, and every command is lost until a commit makes the standby
+          active. failover_late_switch checks that no switch follows.
    =====  =========================================================================
 
 8.3 Reference model and checks
@@ -1361,6 +1389,13 @@ in the following table.
           say whether that request still waits.
    KI-31  ``SWAP_PENDING`` is read 1 during a sweep only when the same read shows
           ``SWEEP_BUSY``, because the length of a sweep under traffic is open.
+   KI-58  The block's frame choice is seen only through what it does: events,
+          commands, writes and the failover registers. Which input gave a used
+          frame whose data both inputs carried shows only in ``SUBST_CNT`` and
+          the counters. A failover register read under traffic passes with any
+          value the model held while the read ran, which spans many crossings.
+          The reads after the drain at the end of every failover test compare a
+          quiet state.
    KI-32  The fine-time histogram holds two waiting increments per channel, and a
           third hit on one channel before the first is counted is lost and
           counted in ``HIST_LOST_CNT``. scan_corners (``make test
@@ -1405,6 +1440,11 @@ following table.
    KI-39  stream_lost_slots sends ``CMD.CLEAR`` while a LOST flag waits only with
           streaming off, so a clear in the cycle of a stream decision is not
           tried.
+   KI-59  No failover test runs at 16 boards, with streaming or with strobes at a
+          wrong phase, and the failover target keeps input B clean. ``b_offset``
+          is fixed for a whole run, so the slip of a trusted link of section
+          4.8.8 of the specification is not applied. Input B is dead in
+          failover_reset only and never stuck.
    =====  =========================================================================
 
 8.5 Coverage
@@ -1496,3 +1536,181 @@ following table.
           not synthesized (Clarksdale-TTC Tools, section 3). The elaboration
           check has no waiver, so they stay listed here.
    =====  =========================================================================
+
+9 Failover
+==========
+
+9.1 Environment
+---------------
+
+The environment drives both fast-command inputs from one frame stream.
+Input A carries the frame of generator crossing g and input B the frame of
+crossing g - ``b_offset``, so that B can run one crossing late or early. In
+the failover tests each input carries a frame in every crossing, the idle
+frame when no command is due. Faults are applied to each input on its own
+wire: missing frames and one, two or three flipped bits at set rates, and
+windows of crossings in which an input is stuck at 0x0000 or 0xFFFF with its
+valid high, or dead with its valid low. Three flipped bits decode as a
+single error at a wrong position, so such a frame is usable with wrong data.
+
+The model takes both inputs' sampled frames in every crossing and applies
+section 4.8 of the specification: frame choice, counters, trust, health and
+the active input. It logs every crossing with the class and data of each
+input's frame, the rule that chose the used frame, the state in force and
+the state from the next crossing, and it logs every change of the active
+input. The scoreboard compares events, primitives and register reads with
+the model as in section 1.3, so a frame that the block uses and the model
+does not, or the reverse, shows as a differing event, command or write.
+Every failover test ends with a read of ``FAILOVER_STATUS``, the nine
+failover counters, ``FRAME_SBE_CNT``, ``FRAME_DBE_CNT`` and
+``WRITE_ERR_CNT``, each compared with a value that the model held during the
+read.
+
+The tests add the checks of the following table on the model's logs.
+
+.. table:: Failover checks
+
+   ===================  ===========================================================
+   Check                Rule
+   ===================  ===========================================================
+   Loss scan            A crossing without a used frame has no usable frame on
+                        either input. Every other such crossing is printed as a
+                        ``FAILOVER LOSS`` line with both classes, the state and the
+                        last mismatch, and one that lost a command frame fails
+   Failover delay       From the first crossing of the bad run that took A down to
+                        the first crossing with B active, at most
+                        ``FAILOVER_LIMIT`` + 1 crossings, printed as a
+                        ``FAILOVER SWITCH`` line
+   Events               As many events as L1As sent, or as L1As in usable frames
+                        of A where B is never used
+   L1ID sequence        The L1IDs of the events follow the L1As and ECRs of the
+                        used frames in crossing order
+   Commit steps         The boundary step of a commit moves, refuses or blocks
+                        the switch as section 4.8.6 of the specification gives
+   Cover points         The bins of section 9.3 named for the test are reached
+   ===================  ===========================================================
+
+9.2 Tests
+---------
+
+The failover tests are given in the following table. Each one runs with
+L1As, a primitive in every crossing and light noise and tracks.
+
+.. table:: Failover tests
+
+   ====================  ======  ===========================================================
+   Test                  Boards  Content
+   ====================  ======  ===========================================================
+   failover_clean        4       Both inputs clean and aligned for 6,000 crossings with
+                                 1 MHz L1As, a BCR every orbit, ECRs and addressed writes
+                                 every 150 to 450 crossings and one commit. No switch,
+                                 substitution or mismatch, a used frame in every crossing,
+                                 one event per L1A sent and the L1ID sequence
+   failover_a_faults     4       A with 2% missing, 3% single-, 2% double- and 0.3%
+                                 triple-error frames for 4,000 crossings, B clean, then
+                                 ``FAILOVER_LIMIT`` 4 with 10% of each of the first three
+                                 for 3,000 crossings, so that A goes down and up and the
+                                 block fails over, under BCRs, ECRs and writes
+   failover_stuck        4       A stuck at 0x0000 for 400 crossings while active, moved
+                                 back by commit, stuck at 0xFFFF for 400 crossings, then
+                                 stuck at 0x0000 for 200 crossings as the standby. Every
+                                 stuck frame is a double error, each failover is measured,
+                                 nothing moves while A is the standby, one event per L1A
+   failover_dead         4       A dead for 1,000 crossings. The switch comes exactly
+                                 ``FAILOVER_LIMIT`` crossings after the start, A is up
+                                 again ``FAILOVER_LIMIT`` crossings after its return, B
+                                 stays active, every crossing has a used frame and every
+                                 L1A its event. Registers read during the dead period and
+                                 after A's return
+   failover_both_faults  4       Both inputs with independent 2% missing, 3% single- and
+                                 2% double-error frames for 8,000 crossings after the
+                                 first agreement, ECRs and writes, and the loss scan
+   failover_both_triple  4       The same with 0.5% triple-error frames on each input
+                                 (KI-55)
+   failover_b_late       4       B one crossing late, A with 2% missing, 3% single- and 2%
+                                 double-error frames, ECRs and writes whose repeated
+                                 nibbles put equal frames in adjacent crossings. The
+                                 inputs never agree, no frame of B is used, ``OFFSET`` is
+                                 set and read back, one event per L1A of a usable A frame
+   failover_b_early      4       The same with B one crossing early
+   failover_late_switch  4       B one crossing late with ``OFFSET`` set, and A sending
+                                 only corrected frames from ``FAILOVER_LIMIT`` crossings
+                                 before an L1A block of 17 crossings, so that A goes down
+                                 while its frames are still used. No switch may follow,
+                                 and every L1A sent acts once
+   failover_write        4       Four addressed writes back to back while A goes dead at
+                                 frame k of the second, for k = 1 to 8, so that the switch
+                                 falls at frame k of the fourth (in the eighth frame of the
+                                 third for k = 1). Three more times A first sends 30%
+                                 corrected and 30% double-error frames for 20 crossings.
+                                 No write breaks, every register is read back and the
+                                 block is moved back to A by commit each time
+   failover_commits      4       ``FCMD_PRIMARY`` set to B while failed over (no move),
+                                 written with its old value, and set to A with A up
+                                 (move). With A dead, ``FCMD_PRIMARY`` set to A and
+                                 ``FAILOVER_EN`` cleared, both refused. A dead with
+                                 ``FAILOVER_EN`` 0 (no switch, B substitutes), then the
+                                 enabling commit, which switches in its boundary step.
+                                 ``FAILOVER_LIMIT`` 255 with A dead, then a commit of 16,
+                                 which switches in its boundary step. Two commits aimed so
+                                 that A's bad run reaches the limit in the boundary step:
+                                 ``FCMD_PRIMARY`` set to B (moved by the commit, switch
+                                 blocked) and ``FAILOVER_EN`` cleared (no switch, A stays
+                                 active while down)
+   failover_reset        4       Resets under L1As every 10 crossings with A dead and B
+                                 active, with both inputs up and B active, and with B dead,
+                                 each followed by the failover register read begun in the
+                                 first cycle after reset and an L1A and a hit in the first
+                                 crossing. A is still dead after the first, so the block
+                                 fails over again from the reset values
+   failover_target       4       Target (section 9.4)
+   failover_target_seed2 4       The target at seed 503 (KI-55)
+   ====================  ======  ===========================================================
+
+9.3 Cover points
+----------------
+
+The failover cover point has 17 bins, sampled on the model's failover step
+of every crossing. The bins and the tests that fail when they miss them are
+given in the following table.
+
+.. table:: Failover bins
+
+   ================================  =====================  ==========================
+   Bin                               Test                   Check in the test
+   ================================  =====================  ==========================
+   ``choice_clean_active``           every test             Sampled in every crossing
+   ``choice_clean_standby``,         failover_both_faults   Each bin sampled
+   ``choice_corr_active``,
+   ``choice_corr_standby``,
+   ``choice_none``, ``substitution``
+   ``mismatch``, ``trust_regained``  failover_a_faults      Each bin sampled
+   ``offset_set``                    failover_b_late,       Bin sampled
+                                     failover_b_early
+   ``switch_active``                 failover_a_faults,     Bin sampled
+                                     failover_commits,
+                                     failover_reset
+   ``commit_move``,                  failover_commits       Each bin sampled
+   ``commit_refused_down``,
+   ``commit_and_switch``
+   ``a_down``, ``a_up``              failover_a_faults,     Each bin sampled
+                                     failover_reset
+   ``b_down``, ``b_up``              failover_reset         Each bin sampled
+   ================================  =====================  ==========================
+
+9.4 Target
+----------
+
+The failover target runs 4 boards with input A at 2% missing, 2% single-,
+1% double- and 0.1% triple-error frames, one period of 300 crossings stuck
+at 0x0000 and one dead period of 1,000 crossings, and input B clean, under
+1 MHz L1As, a BCR every orbit, ECRs and addressed writes. The block is moved
+back to A by commit between the two periods. Every command must act as the
+model predicts, every L1A of a used frame must yield its event with the L1ID
+that the used frames and ECRs give, and the block must fail over within
+``FAILOVER_LIMIT`` + 1 crossings of the first crossing of A's bad run.
+Input B is clean and aligned, so its frame in each crossing is the frame
+sent, and every crossing whose frame holds an L1A must act one. The test
+prints one ``FAILOVER TARGET`` line with the crossings, L1As sent, acted,
+lost and acted without being sent, events, substitutions, switches and the
+worst failover delay.
