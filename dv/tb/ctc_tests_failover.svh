@@ -441,7 +441,6 @@ class ctc_tests_failover extends ctc_tests_target;
     wait_trusted(400, "stuck");
 
     // Stuck at zero on the active input
-    switches = model.fo_switch_cnt;
     stuck_window(LINK_STUCK0, 400, "stuck at 0x0000");
     measure_switch(g_to_xing(g_now() - 450), "stuck at 0x0000");
     check_failover_regs();
