@@ -13,6 +13,12 @@
 # The channel is a soft blockage, because the end caps and taps of the cut
 # rows stand in it, and a hard or partial one fails the placement check.
 
+# The pins also sit between the macro's own M4 supply rails. Where an M5
+# track crosses the pin strip, the router drops a via onto the pins and its
+# M4 cover breaks spacing to those rails, so the column is moved left in M3
+# track steps until no M5 track crosses the strip. The core edge, and with
+# it the track phase, moves with the design's area.
+
 set regfile_master  fakeregfile_128x64
 set regfile_gap     4.32
 set regfile_channel 6.0
@@ -34,14 +40,57 @@ foreach inst [$block getInsts] {
 set regfiles [lsort $regfiles]
 
 set master [[ord::get_db] findMaster $regfile_master]
-set width  [ord::dbu_to_microns [$master getWidth]]
 set height [ord::dbu_to_microns [$master getHeight]]
 
+# -----------------------------------------------------------------------------
+# Column position
+# -----------------------------------------------------------------------------
+proc track_x {block layer} {
+  return [[$block findTrackGrid [[ord::get_db_tech] findLayer $layer]] getGridX]
+}
+
+proc track_crosses {tracks left depth} {
+  foreach x $tracks {
+    if {$x >= $left && $x <= $left + $depth} {
+      return 1
+    }
+  }
+  return 0
+}
+
+set pin_depth 0
+foreach mterm [$master getMTerms] {
+  if {[$mterm getSigType] in {POWER GROUND}} {
+    continue
+  }
+  foreach mpin [$mterm getMPins] {
+    foreach box [$mpin getGeometry] {
+      set pin_depth [expr {max($pin_depth, [$box xMax])}]
+    }
+  }
+}
+
+set m3_x     [track_x $block M3]
+set m3_pitch [expr {[lindex $m3_x 1] - [lindex $m3_x 0]}]
+set m5_x     [track_x $block M5]
+
+set column_left [expr {[$core xMax] - [$master getWidth]}]
+for {set step 0} {[track_crosses $m5_x $column_left $pin_depth]} {incr step} {
+  if {$step == 8} {
+    error "macro_place.tcl: an M5 track crosses the register file pins at every column position tried"
+  }
+  set column_left [expr {$column_left - $m3_pitch}]
+}
+set column_left [ord::dbu_to_microns $column_left]
+
+# -----------------------------------------------------------------------------
+# Placement
+# -----------------------------------------------------------------------------
 # R0 keeps the pins on the left edge, which faces the core here
 set top $core_top
 foreach name $regfiles {
   set bottom [expr {$top - $height}]
-  place_macro -macro_name $name -location [list [expr {$core_right - $width}] $bottom] -orientation R0
+  place_macro -macro_name $name -location [list $column_left $bottom] -orientation R0
   set top [expr {$bottom - $regfile_gap}]
 }
 
