@@ -2,10 +2,10 @@
 
 Clarksdale-TTC is the digital core of a 256-channel front-end ASIC for a muon
 trigger chamber. It runs on one 400.8 MHz clock, ten core cycles per 24.95 ns
-bunch crossing, and is written in Verilog-2005 for ASAP7. Release 1.2 adds
-continuous drift tracking and a derandomizer slot store of single-port RAM to
-the triggerless streaming readout of release 1.1, and its version register
-reads 0x0120.
+bunch crossing, and is written in Verilog-2005 for ASAP7. Release 1.3 adds
+a second fast-command input with failover between the two links to the
+drift tracking of release 1.2 and the triggerless streaming readout of
+release 1.1, and its version register reads 0x0130.
 
 The block is specified in the
 [Clarksdale-TTC Interface Specification](doc/interface.rst) and verified as
@@ -15,7 +15,7 @@ the [Clarksdale-TTC Top-Level Test Plan](doc/test_plan.rst) describes. The
 and software takes the register map from `sw/ctc_regs.h`.
 
 ```
- i_samples (256 x 4 bits/cycle)                         s_fcmd_frame (16 bits/crossing)
+ i_samples (256 x 4 bits/cycle)              s_fcmd_frame, s_fcmd_b_frame (16 bits/crossing each)
         |                                                     |
    +----v-----+   +------------+   map    +-----------+  +----v------+    I2C
    | ctc_edge |-->| ctc_deskew |--------->| ctc_coinc |  | ctc_timing|   |
@@ -59,8 +59,21 @@ and software takes the register map from `sw/ctc_regs.h`.
   slots, so L1As keep the others, and a frame that finds no slot it may take
   is lost, counted in `STREAM_LOST_CNT` and flagged in the next frame. Frames
   carry their own header markers and a 24-bit frame number.
-- Fast-command frames with an extended Hamming code, stamped in-order release
-  queues for the L1A delay and two command skews, and addressed writes.
+- Fast-command frames with an extended Hamming code sent XORed with a
+  non-codeword pattern, so a stuck link checks as a double error, stamped
+  in-order release queues for the L1A delay and two command skews, and
+  addressed writes.
+- Two redundant fast-command inputs (A and B) with failover. Each crossing
+  uses one frame: a clean frame of the active input, then a clean frame of
+  the standby, then a corrected one of each. The standby is used only while
+  it is up and trusted, and a crossing in which the two usable frames differ
+  untrusts it until the inputs agree on a new command frame, so a link one
+  crossing apart never repeats or drops a command. An input is down after
+  `FAILOVER_LIMIT` crossings without a clean frame and up after as many clean
+  ones. With `FAILOVER_EN` the block switches to an up standby when the
+  active input goes down, and a commit of `FCMD_PRIMARY` moves it back.
+  Per-input error counts, switches, substitutions and mismatches are
+  readable.
 - Test-pulse generator with per-board coarse and fine delay and calibration
   bursts.
 - Drift tracking (`DRIFT_EN`): a gap pulse in the orbit gap every
@@ -128,43 +141,48 @@ under a KI label, in the Clarksdale-TTC Top-Level Test Plan, section 8
 | Proofs of ordering, completeness, slot ownership, frame outcome, queue bounds, bounded progress and drift moves | decided | 10 of 14 proved by k-induction in 195 s, each task inside its time-out (longest `derand:slots`, 59 s), among them `cfg_move:move` and the slot store's `derand:store`; the matcher's two queue bounds and the two port-level stream proofs are open and run as bounded checks of 6 and 12 cycles, listed as known issues | `make formal` |
 | Mutants killed | 30 drawn, then the stream logic's and the drift tracker's shares, at most 2 waived | 39 of 40 killed, 1 waived as equivalent (M042), 87 s | `make mutants` |
 | Wall time of a clean `.ci/run` on 8 cores | about 30 minutes | 17.2 minutes (1,033 s): tests 611 s, coverage 1,033 s, lint 354 s, proofs 195 s, mutants 87 s, elaboration 14 s, side by side | `make ci` |
-| Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +263.1 ps | `make synth` |
-| Cells, flops and area of the full design | | 564,639 cells, 112,811 flops, 145,391 µm² | `make synth` |
-| Flops in each configuration copy | three equal copies | 3,125, 3,125, 3,125 | `make synth` |
+| Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +239.8 ps | `make synth` |
+| Cells, flops and area of the full design | | 570,778 cells, 113,094 flops, 145,861 µm² | `make synth` |
+| Flops in each configuration copy | three equal copies | 3,135, 3,135, 3,135 | `make synth` |
 
 The full design of `make synth` is broken down by unit in the following
-table. Slacks are in ps with ideal clocks, before any repair.
+table. Slacks are in ps with ideal clocks, before any repair. The worst path
+starts at `rst_n`, whose fan-out the whole design shares, so the slacks of
+unchanged units move from run to run of the synthesis. The release 1.2 RTL
+gives +185.7 ps with today's synthesis, against +263.1 ps at its release.
 
 | Unit | Cells | Flops | Macros | Area µm² | Worst slack |
 |---|---|---|---|---|---|
-| u_timing | 8,387 | 2,057 | 0 | 1,185.1 | 308.4 |
-| u_cfg | 137,997 | 18,136 | 0 | 17,700.5 | 395.0 |
-| u_edge | 68,686 | 9,235 | 0 | 8,321.3 | 663.0 |
-| u_deskew | 172,635 | 42,671 | 0 | 26,461.4 | 653.7 |
-| u_coinc | 18,359 | 3,791 | 0 | 2,669.7 | 1059.1 |
-| u_l1buf | 15,708 | 3,955 | 8 | 24,392.5 | 565.9 |
-| u_match | 14,048 | 3,905 | 0 | 2,081.5 | 563.7 |
-| u_derand | 11,394 | 2,934 | 8 | 18,678.2 | 395.7 |
-| u_pack | 1,921 | 262 | 0 | 253.0 | 337.4 |
-| u_tpgen | 6,122 | 980 | 0 | 783.0 | 635.0 |
-| u_scanmon | 61,882 | 11,280 | 10 | 35,581.8 | 263.1 |
-| u_drift | 47,442 | 13,605 | 0 | 7,274.1 | 496.2 |
+| u_timing | 9,888 | 2,294 | 0 | 1,373.3 | 337.3 |
+| u_cfg | 135,477 | 18,182 | 0 | 17,640.8 | 239.8 |
+| u_edge | 68,222 | 9,235 | 0 | 8,320.3 | 530.4 |
+| u_deskew | 178,566 | 42,671 | 0 | 26,661.8 | 689.1 |
+| u_coinc | 18,297 | 3,791 | 0 | 2,668.3 | 935.7 |
+| u_l1buf | 15,661 | 3,955 | 8 | 24,390.2 | 457.8 |
+| u_match | 14,006 | 3,905 | 0 | 2,079.4 | 623.6 |
+| u_derand | 11,421 | 2,934 | 8 | 18,679.9 | 412.3 |
+| u_pack | 1,956 | 262 | 0 | 253.7 | 511.4 |
+| u_tpgen | 6,123 | 980 | 0 | 781.9 | 483.3 |
+| u_scanmon | 64,264 | 11,280 | 10 | 35,736.0 | 377.4 |
+| u_drift | 46,844 | 13,605 | 0 | 7,267.1 | 467.2 |
 
 The layout results of `make pnr` at the slow (WC) and fast (BC) corners are
-given in the following table. Slacks are in ps after routing. In release 1.2
-the four-board top, edge extractor, deskew unit, scan monitor and
-derandomizer were laid out, and before them the timing unit, test-pulse
-generator, configuration unit and drift tracker. The rows of the coincidence
-unit and level-1 buffer are those of release 1.0, and those of the matcher
-and packer of release 1.1. The top places its two register files by the
-script `syn/pnr/macro_place.tcl` and took 17 minutes with 4 cores for the
-router (`make pnr-ctc_top`).
+given in the following table. Slacks are in ps after routing. In release 1.3
+the four-board top, timing unit and configuration unit were laid out. The
+rows of the edge extractor, deskew unit, scan monitor and derandomizer are
+those of release 1.2, and before them the test-pulse generator and drift
+tracker. The rows of the coincidence unit and level-1 buffer are those of
+release 1.0, and those of the matcher and packer of release 1.1. The top
+places its two register files by the script `syn/pnr/macro_place.tcl` in a
+column at the core's right edge, stepped left until no M5 track crosses
+their pins, and took 5 minutes with 4 cores for the router
+(`make pnr-ctc_top`).
 
 | Block | Routed cells | DRC | WC setup | WC hold | BC setup | BC hold | Equivalence |
 |---|---|---|---|---|---|---|---|
-| ctc_top, 4 boards | 255,188 | 0 | 106.2 | 31.3 | 265.8 | 2.5 | proved |
-| ctc_timing | 10,241 | 0 | 887.8 | 62.6 | 1200.2 | 7.1 | proved |
-| ctc_cfg, 4 boards | 40,153 | 0 | 819.1 | 61.0 | 1399.1 | 6.8 | proved |
+| ctc_top, 4 boards | 263,319 | 0 | 78.4 | 30.1 | 276.2 | 1.8 | proved |
+| ctc_timing | 11,639 | 0 | 892.3 | 60.5 | 1210.9 | 6.4 | proved |
+| ctc_cfg, 4 boards | 40,730 | 0 | 778.5 | 61.5 | 1384.4 | 7.2 | proved |
 | ctc_edge, 128 channels | 34,154 | 0 | 970.6 | 55.3 | 1486.3 | 5.9 | proved |
 | ctc_deskew, 2 boards | 35,042 | 0 | 1126.9 | 53.9 | 1573.5 | 6.1 | proved |
 | ctc_coinc | 21,458 | 0 | 1637.7 | 59.5 | 1791.6 | 6.7 | proved |
