@@ -1304,9 +1304,10 @@ The limits of the block's own behaviour are listed in the following table.
           T=failover_both_triple``) counts 97 such crossings in 11,904, one of
           them with an L1A, at 0.5% triple errors on each input. The failover
           target meets its figures at seed 422, but of five seeds tried, two lost
-          one L1A sent in this way (seeds 503 and 504, 0.1% triple errors on A).
-          failover_both_triple and failover_target_seed2 (seed 503) are listed as
-          known issues in ``dv/tb/tests.list``.
+          one L1A sent in this way (seeds 503 and 504, 0.1% triple errors on A),
+          and failover_a_faults, which does not check it, loses two command
+          frames so. failover_both_triple and failover_target_seed2 (seed 503)
+          are listed as known issues in ``dv/tb/tests.list``.
    KI-56  A three-bit error decodes as a single error at a wrong position, so a
           frame with wrong data is used wherever no clean frame comes before it,
           and its commands act (failover_both_triple has 310 events for 303 L1As
@@ -1598,74 +1599,74 @@ L1As, a primitive in every crossing and light noise and tracks.
 
 .. table:: Failover tests
 
-   ====================  ======  ===========================================================
-   Test                  Boards  Content
-   ====================  ======  ===========================================================
-   failover_clean        4       Both inputs clean and aligned for 6,000 crossings with
-                                 1 MHz L1As, a BCR every orbit, ECRs and addressed writes
-                                 every 150 to 450 crossings and one commit. No switch,
-                                 substitution or mismatch, a used frame in every crossing,
-                                 one event per L1A sent and the L1ID sequence
-   failover_a_faults     4       A with 2% missing, 3% single-, 2% double- and 0.3%
-                                 triple-error frames for 4,000 crossings, B clean, then
-                                 ``FAILOVER_LIMIT`` 4 with 10% of each of the first three
-                                 for 3,000 crossings, so that A goes down and up and the
-                                 block fails over, under BCRs, ECRs and writes
-   failover_stuck        4       A stuck at 0x0000 for 400 crossings while active, moved
-                                 back by commit, stuck at 0xFFFF for 400 crossings, then
-                                 stuck at 0x0000 for 200 crossings as the standby. Every
-                                 stuck frame is a double error, each failover is measured,
-                                 nothing moves while A is the standby, one event per L1A
-   failover_dead         4       A dead for 1,000 crossings. The switch comes exactly
-                                 ``FAILOVER_LIMIT`` crossings after the start, A is up
-                                 again ``FAILOVER_LIMIT`` crossings after its return, B
-                                 stays active, every crossing has a used frame and every
-                                 L1A its event. Registers read during the dead period and
-                                 after A's return
-   failover_both_faults  4       Both inputs with independent 2% missing, 3% single- and
-                                 2% double-error frames for 8,000 crossings after the
-                                 first agreement, ECRs and writes, and the loss scan
-   failover_both_triple  4       The same with 0.5% triple-error frames on each input
-                                 (KI-55)
-   failover_b_late       4       B one crossing late, A with 2% missing, 3% single- and 2%
-                                 double-error frames, ECRs and writes whose repeated
-                                 nibbles put equal frames in adjacent crossings. The
-                                 inputs never agree, no frame of B is used, ``OFFSET`` is
-                                 set and read back, one event per L1A of a usable A frame
-   failover_b_early      4       The same with B one crossing early
-   failover_late_switch  4       B one crossing late with ``OFFSET`` set, and A sending
-                                 only corrected frames from ``FAILOVER_LIMIT`` crossings
-                                 before an L1A block of 17 crossings, so that A goes down
-                                 while its frames are still used. No switch may follow,
-                                 and every L1A sent acts once
-   failover_write        4       Four addressed writes back to back while A goes dead at
-                                 frame k of the second, for k = 1 to 8, so that the switch
-                                 falls at frame k of the fourth (in the eighth frame of the
-                                 third for k = 1). Three more times A first sends 30%
-                                 corrected and 30% double-error frames for 20 crossings.
-                                 No write breaks, every register is read back and the
-                                 block is moved back to A by commit each time
-   failover_commits      4       ``FCMD_PRIMARY`` set to B while failed over (no move),
-                                 written with its old value, and set to A with A up
-                                 (move). With A dead, ``FCMD_PRIMARY`` set to A and
-                                 ``FAILOVER_EN`` cleared, both refused. A dead with
-                                 ``FAILOVER_EN`` 0 (no switch, B substitutes), then the
-                                 enabling commit, which switches in its boundary step.
-                                 ``FAILOVER_LIMIT`` 255 with A dead, then a commit of 16,
-                                 which switches in its boundary step. Two commits aimed so
-                                 that A's bad run reaches the limit in the boundary step:
-                                 ``FCMD_PRIMARY`` set to B (moved by the commit, switch
-                                 blocked) and ``FAILOVER_EN`` cleared (no switch, A stays
-                                 active while down)
-   failover_reset        4       Resets under L1As every 10 crossings with A dead and B
-                                 active, with both inputs up and B active, and with B dead,
-                                 each followed by the failover register read begun in the
-                                 first cycle after reset and an L1A and a hit in the first
-                                 crossing. A is still dead after the first, so the block
-                                 fails over again from the reset values
-   failover_target       4       Target (section 9.4)
-   failover_target_seed2 4       The target at seed 503 (KI-55)
-   ====================  ======  ===========================================================
+   =====================  ======  ===========================================================
+   Test                   Boards  Content
+   =====================  ======  ===========================================================
+   failover_clean         4       Both inputs clean and aligned for 12,000 crossings with
+                                  1 MHz L1As, a BCR every orbit, ECRs and addressed writes
+                                  every 150 to 450 crossings and one commit. No switch,
+                                  substitution or mismatch, a used frame in every crossing,
+                                  one event per L1A sent and the L1ID sequence
+   failover_a_faults      4       A with 2% missing, 3% single-, 2% double- and 0.3%
+                                  triple-error frames for 4,000 crossings, B clean, then
+                                  ``FAILOVER_LIMIT`` 4 with 10% of each of the first three
+                                  for 3,000 crossings, so that A goes down and up and the
+                                  block fails over, under BCRs, ECRs and writes
+   failover_stuck         4       A stuck at 0x0000 for 400 crossings while active, moved
+                                  back by commit, stuck at 0xFFFF for 400 crossings, then
+                                  stuck at 0x0000 for 200 crossings as the standby. Every
+                                  stuck frame is a double error, each failover is measured,
+                                  nothing moves while A is the standby, one event per L1A
+   failover_dead          4       A dead for 1,000 crossings. The switch comes exactly
+                                  ``FAILOVER_LIMIT`` crossings after the start, A is up
+                                  again ``FAILOVER_LIMIT`` crossings after its return, B
+                                  stays active, every crossing has a used frame and every
+                                  L1A its event. Registers read during the dead period and
+                                  after A's return
+   failover_both_faults   4       Both inputs with independent 2% missing, 3% single- and
+                                  2% double-error frames for 8,000 crossings after the
+                                  first agreement, ECRs and writes, and the loss scan
+   failover_both_triple   4       The same with 0.5% triple-error frames on each input
+                                  (KI-55)
+   failover_b_late        4       B one crossing late, A with 2% missing, 3% single- and 2%
+                                  double-error frames, ECRs and writes whose repeated
+                                  nibbles put equal frames in adjacent crossings. The
+                                  inputs never agree, no frame of B is used, ``OFFSET`` is
+                                  set and read back, one event per L1A of a usable A frame
+   failover_b_early       4       The same with B one crossing early
+   failover_late_switch   4       B one crossing late with ``OFFSET`` set, and A sending
+                                  only corrected frames from ``FAILOVER_LIMIT`` crossings
+                                  before an L1A block of 17 crossings, so that A goes down
+                                  while its frames are still used. No switch may follow,
+                                  and every L1A sent acts once
+   failover_write         4       Four addressed writes back to back while A goes dead at
+                                  frame k of the second, for k = 1 to 8, so that the switch
+                                  falls at frame k of the fourth (in the eighth frame of the
+                                  third for k = 1). Three more times A first sends 30%
+                                  corrected and 30% double-error frames for 20 crossings.
+                                  No write breaks, every register is read back and the
+                                  block is moved back to A by commit each time
+   failover_commits       4       ``FCMD_PRIMARY`` set to B while failed over (no move),
+                                  written with its old value, and set to A with A up
+                                  (move). With A dead, ``FCMD_PRIMARY`` set to A and
+                                  ``FAILOVER_EN`` cleared, both refused. A dead with
+                                  ``FAILOVER_EN`` 0 (no switch, B substitutes), then the
+                                  enabling commit, which switches in its boundary step.
+                                  ``FAILOVER_LIMIT`` 255 with A dead, then a commit of 16,
+                                  which switches in its boundary step. Two commits aimed so
+                                  that A's bad run reaches the limit in the boundary step:
+                                  ``FCMD_PRIMARY`` set to B (moved by the commit, switch
+                                  blocked) and ``FAILOVER_EN`` cleared (no switch, A stays
+                                  active while down)
+   failover_reset         4       Resets under L1As every 10 crossings with A dead and B
+                                  active, with both inputs up and B active, and with B dead,
+                                  each followed by the failover register read begun in the
+                                  first cycle after reset and an L1A and a hit in the first
+                                  crossing. A is still dead after the first, so the block
+                                  fails over again from the reset values
+   failover_target        4       Target (section 9.4)
+   failover_target_seed2  4       The target at seed 503 (KI-55)
+   =====================  ======  ===========================================================
 
 9.3 Cover points
 ----------------
@@ -1683,7 +1684,8 @@ given in the following table.
    ``choice_clean_standby``,         failover_both_faults   Each bin sampled
    ``choice_corr_active``,
    ``choice_corr_standby``,
-   ``choice_none``, ``substitution``
+   ``choice_none``,
+   ``substitution``
    ``mismatch``, ``trust_regained``  failover_a_faults      Each bin sampled
    ``offset_set``                    failover_b_late,       Bin sampled
                                      failover_b_early
@@ -1714,3 +1716,61 @@ sent, and every crossing whose frame holds an L1A must act one. The test
 prints one ``FAILOVER TARGET`` line with the crossings, L1As sent, acted,
 lost and acted without being sent, events, substitutions, switches and the
 worst failover delay.
+
+The figures measured by ``make test T="..."`` with every failover test of
+``dv/tb/tests.list``, two tests at a time, are given in the following table.
+The whole group took 59 s of wall time.
+
+.. table:: Measured failover target
+
+   =====================  ==========================================================  =========
+   Test                   Result                                                      Wall time
+   =====================  ==========================================================  =========
+   failover_target        11,393 crossings, 238 L1As sent, all acted, 238 events in   8.6 s
+                          L1ID sequence, 224 substitutions, 2 switches, worst
+                          failover delay 16 crossings at ``FAILOVER_LIMIT`` 16 (17
+                          allowed), 6 mismatches, no crossing lost with a usable
+                          standby
+   failover_target_seed2  11,506 crossings, 287 L1As sent, 286 acted, one lost in a   10.7 s
+                          crossing with A missing and B untrusted (KI-55), worst
+                          failover delay 16 crossings, 12 mismatches
+   =====================  ==========================================================  =========
+
+The directed failover tests of the same run reached the features of the
+following table.
+
+.. table:: Failover features reached
+
+   ====================  ==============================================================  =========
+   Test                  Result                                                          Wall time
+   ====================  ==============================================================  =========
+   failover_clean        11,915 crossings, 519 agreements, 316 L1As and events, 28 ECRs  9.0 s
+                         and 28 writes, no switch, substitution or mismatch
+   failover_a_faults     471 missing, 509 single-, 390 double- and 21 triple-error       7.2 s
+                         frames on A, 483 substitutions, 21 mismatches, 1 switch, 283
+                         L1As and events, 11 crossings lost with a clean untrusted
+                         standby, 2 of them with commands (KI-55)
+   failover_stuck        2 failovers 16 crossings after the start of a stuck period,     7.1 s
+                         1,000 stuck frames counted as double errors, 183 L1As and
+                         events
+   failover_dead         Switch 16 crossings after the start of the dead period, A up    6.9 s
+                         16 crossings after its return, 171 L1As and events
+   failover_both_faults  11,690 crossings, 697 substitutions, 13 crossings with no       7.1 s
+                         usable frame, none lost with a usable frame, 281 L1As sent
+                         and 280 events
+   failover_both_triple  11,904 crossings, 105 mismatches, 97 crossings lost with a      7.8 s
+                         usable standby, one of them with an L1A (KI-55), 310 events
+                         for 303 L1As sent (KI-56)
+   failover_b_late       6,845 crossings with ``OFFSET`` set, 661 mismatches, no frame   5.7 s
+                         of B used, 145 events for 145 L1As in usable frames of A
+   failover_b_early      6,763 crossings with ``OFFSET`` set, 682 mismatches, no frame   6.2 s
+                         of B used, 157 events for 157 L1As in usable frames of A
+   failover_late_switch  A down with ``OFFSET`` set, no change of the active input,      8.4 s
+                         113 L1As sent, acted and read out
+   failover_write        11 failovers inside write sequences, 16 crossings each, no      9.2 s
+                         write broken, 44 registers read back
+   failover_commits      10 changes of the active input over 19 commits, every           6.0 s
+                         boundary step as expected
+   failover_reset        3 resets under traffic, the failover after the first 16         8.6 s
+                         crossings after reset
+   ====================  ==============================================================  =========
