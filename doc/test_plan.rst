@@ -350,13 +350,14 @@ they have every job slot, and each build starts its own runs as soon as it is
 done. The deskew and test-pulse testbenches are compiled without
 optimization, because their builds take far longer than their runs. The list
 holds every unit, wrapper and proof-harness test but those named below, and
-the top-level tests l1_upset, random_main, derand_full, window_sweep and
-stream_lost_slots.
+the top-level tests l1_upset, random_main, derand_full, window_sweep,
+stream_lost_slots and failover_target.
 The coverage build runs a top-level test about ten times as long as the
 simulator, and a top-level build takes several minutes, so the list holds
 only 4-board top-level tests, chosen for the units that no unit test holds
 (the top level itself, the scan monitor's wiring, the streaming path from
-frame to packer) and for the streaming and derandomizer bins. The figures of
+frame to packer, both command inputs) and for the streaming, derandomizer
+and failover bins. The figures of
 the whole list are those of ``make coverage`` in the README.
 
 The tests of the lists that the coverage list leaves out are the following,
@@ -1461,11 +1462,12 @@ table.
    =====  =========================================================================
    KI-40  ``make coverage`` runs the tests of ``dv/coverage.list``, which are every
           unit, wrapper and proof-harness test but the long configuration and
-          matcher wrap tests, and five 4-board top-level tests (section 3.1). The
+          matcher wrap tests, and six 4-board top-level tests (section 3.1). The
           other top-level tests are not run in the coverage build, so their points
-          are not counted, and the coverage list alone hits 57 of the 96
-          cover-point bins (``make coverage``). Every bin is judged over the whole test list by
-          ``make test``.
+          are not counted. Before the failover bins were added, the coverage list
+          alone hit 57 of the 96 cover-point bins (``make coverage``), and the
+          figure with the 17 failover bins has not been measured. Every bin is
+          judged over the whole test list by ``make test``.
    KI-41  The coverage figures are the coverage tool's totals of points, which
           count a module once for each parameter setting and each testbench that
           holds it. A point that only another testbench reaches is therefore a
