@@ -1047,7 +1047,7 @@ proof. A proof that is still open is listed in its ``.sby`` file as a known
 issue with a bounded depth and a reason. It runs only as a bounded check
 from reset to that depth, is printed as open and never as passed, and does
 not fail the target, but a counterexample, an error or a time-out of that
-check does. Every other proof is closed by k-induction.
+check does. Every other proof is closed by k-induction or by PDR.
 
 The proofs are listed in the following table.
 
@@ -1077,6 +1077,20 @@ The proofs are listed in the following table.
                        in one cycle, every read and write is served,
                        and a read returns the row's newest record and
                        holds it until the next read
+   ``fsel:used``       At most one frame is used in a step, a usable    induction k=1
+                       frame of the input it is taken from, with that
+                       input's data
+   ``fsel:progress``   A step with a usable active frame, or a usable   induction k=1
+                       frame of an up and trusted standby, uses a
+                       frame
+   ``fsel:choice``     The used frame follows the order of              induction k=1
+                       specification 4.8.2, with its flags
+   ``fsel:active``     The active input changes only by the commit or   PDR
+                       switch rule of specification 4.8.6, and the
+                       change flag says so
+   ``fsel:model``      Every output and state of the frame choice       PDR
+                       equals a reference of specification 4.8.2 to
+                       4.8.6 at full width
    ``match:queue``     The matcher's request queue holds at most 3      open, bounded
                        requests, and no request finds it full           check depth 6
    ``match:wait``      A window record waits at most 1 cycle for the    open, bounded
@@ -1094,6 +1108,13 @@ The proofs are listed in the following table.
    ``stream:outcome``  Each stream request yields one frame or one      open, bounded
                        lost count at the port                           check depth 12
    ==================  ===============================================  ==============
+
+The frame-choice proofs run ``ctc_timing_fsel`` alone from reset, with
+the step, the frames, their data and the settings free in every cycle. They
+assume only one outcome per frame and a limit of 1 to 255 in a step.
+``fsel:active`` and ``fsel:model`` keep the ports of the previous step,
+which no number of cycles bounds before the first step, so k-induction
+cannot close them and PDR does.
 
 The drift move proof runs the configuration unit with every input free,
 the move vectors and their ready flag included, and follows one watched
@@ -1205,7 +1226,7 @@ the derandomizer and packer attached.
 8 Known Issues
 ==============
 
-The misses, limits and weaknesses known in release 1.2 are listed in this
+The misses, limits and weaknesses known in release 1.3 are listed in this
 section. Every test of the lists passes in ``make test`` except
 failover_both_triple and failover_target_seed2, which are listed as known
 issues in ``dv/tb/tests.list`` for KI-55. Each issue carries a label that later
@@ -1229,10 +1250,15 @@ the following table.
           other macros and the router left 96 violations there. The channel in
           front of their pins is a soft blockage, because a hard or partial one
           over the rows' end caps and taps fails the placement check, so cells
-          still enter it (220 in a placement check).
-   KI-51  The four-board top's fast-corner hold slack of 2.5 ps (``make
+          still enter it (220 in a placement check). The column is stepped left
+          by M3 tracks until no M5 track crosses the pin strip, because its
+          place follows the die size, and with a track across the pins the
+          release 1.3 top left 544 violations there.
+   KI-51  The four-board top's fast-corner hold slack of 1.8 ps (``make
           pnr-ctc_top``) is the thinnest of the layout table, where the units
-          alone have 5.1 to 7.8 ps. It is not negative.
+          alone have 5.1 to 7.8 ps. It is not negative, but it moves with the
+          flow: the release 1.2 RTL, laid out again with the same scripts,
+          misses it by 8.1 ps.
    KI-2   ``make pnr`` runs the gate-level checks on the netlist of the layout's
           own synthesis, not on the routed netlist. The routed netlist passes the
           same runs with ``make gls GLS_NETLIST=`` its ``6_final.v``. The runs
