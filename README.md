@@ -134,6 +134,10 @@ under a KI label, in the Clarksdale-TTC Top-Level Test Plan, section 8
 | Channels within ±2.5 ns at every check after the first convergence, drift tracking on, boards drifting up to ±6 bins at most one bin per four tracking periods, 16 boards | 99% | 53 checks, 256 of 256 channels (100%) at every check, worst 2 bins, no misses | `make test T=drift_target` |
 | Channels outside ±2.5 ns with the same drift and tracking off, 16 boards | more than 1% | 62.5% at the worst check, worst 6 bins | `make test T=drift_target_off` |
 | Phase scan with drift tracking on | within 2 bins | -4 bins injected, -3.4 found | `make test T=drift_phase_scan` |
+| Failover at 4 boards: input A with random missing, single-, double- and triple-error frames, a stuck-at-zero period and a dead period of 1,000 crossings, input B clean, 1 MHz L1As, BCRs, ECRs and addressed writes | every command as the model predicts, every L1A an event with consecutive L1IDs, failover within `FAILOVER_LIMIT` + 1 crossings of A going down | seed 422: 11,393 crossings, 238 of 238 L1As acted and gave events, every command as predicted, 224 substitutions, 2 switches, worst failover 16 crossings (limit 16). Seed 503: one of 287 L1As lost, in a crossing with A missing while B was clean but untrusted after a triple-error mismatch (KI-55) | `make test T=failover_target`, `make test T=failover_target_seed2` |
+| Independent random missing, single- and double-error frames on both inputs | commands lost only in crossings where neither input is usable | 697 substitutions, 13 crossings without a usable frame on either input, no command lost in any other | `make test T=failover_both_faults` |
+| The same with triple-error frames on both inputs | as above | 97 crossings without a used frame while the standby's frame was usable, one of them carrying an L1A, each after a triple-error mismatch (KI-55) | `make test T=failover_both_triple` |
+| Input B one crossing late, then early, with faults on A | no command repeated or dropped | 145 of 145 and 157 of 157 L1As acted once, B never used, `OFFSET` read back | `make test T=failover_b_late`, `make test T=failover_b_early` |
 | Tests of the lists | | 207 of 207 pass, none listed as a known issue | `make test` |
 | Line coverage of the RTL by the coverage list | 90% | 95.6% (1,650 of 1,726 points), 125 runs | `make coverage` |
 | Branch coverage of the RTL by the coverage list | 90% | 92.6% (2,888 of 3,118 points) | `make coverage` |
