@@ -1263,12 +1263,14 @@ the following table.
           own synthesis, not on the routed netlist. The routed netlist passes the
           same runs with ``make gls GLS_NETLIST=`` its ``6_final.v``. The runs
           check function only, because the cells' timing is not simulated.
-   KI-3   The gate-level upset run takes 2,089 s on the synthesized netlist but
-          4,257 s on the routed one, over the hour it is sized for, because the
-          routed netlist with its hold buffers and clock tree simulates at about
-          130 cycles a second against about 270. About 334,000 of its 559,606
-          cycles are set-up, drain and the register read-back, so fewer flips
-          alone cannot bring it under the hour.
+   KI-3   The gate-level upset run took 2,089 s on the synthesized netlist of
+          release 1.2 but 4,257 s on its routed one, over the hour it is sized
+          for, because the routed netlist with its hold buffers and clock tree
+          simulates at about 130 cycles a second against about 270. About
+          334,000 of its 559,606 cycles are set-up, drain and the register
+          read-back, so fewer flips alone cannot bring it under the hour. The
+          release 1.3 synthesized netlist runs it in 1,213 s on a quiet
+          machine, and its routed netlist was not run.
    KI-4   The gate-level reset check of ``make gls`` cannot see register bits that
           synthesis turned into constants (193 bits in the four-board top),
           because no flip-flop of the netlist holds them.

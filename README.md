@@ -200,12 +200,13 @@ their pins, and took 5 minutes with 4 cores for the router
 
 The gate-level runs of `make gls` on the four-board top are given in the
 following table, on the synthesized netlist of the current RTL and on the
-routed netlist of `make pnr-ctc_top` (`make gls GLS_NETLIST=` its
-`6_final.v`). `make pnr` runs them on the netlist of the layout's own
-synthesis. The cells' timing is not simulated.
+routed netlist of the release 1.2 layout of `make pnr-ctc_top` (`make gls
+GLS_NETLIST=` its `6_final.v`), which was not run again on the release 1.3
+layout. `make pnr` runs them on the netlist of the layout's own synthesis.
+The cells' timing is not simulated.
 
-| Run | Synthesized netlist | Routed netlist | Make target |
+| Run | Synthesized netlist, release 1.3 | Routed netlist, release 1.2 | Make target |
 |---|---|---|---|
-| Reset from X: every reset flip-flop known after reset, control outputs known for 600 cycles | pass, 13,672 flip-flops, 2 s | pass, 13,672 flip-flops, 3 s | `make gls` |
-| Top-level smoke test against the reference model | pass, 125,276 cycles, 732 s | pass, 125,276 cycles, 974 s | `make gls` |
-| Single-bit upsets in the configuration copies, each of the 893 bits of a copy flipped once in a random copy plus 3 fixed flips, each seen to land and be repaired by the scrub with no effect at the outputs, then every static register read back (27 global words, 4 `TP_DELAY` and 64 `CH_CFG` words) | pass, 896 flips, 559,606 cycles, 2,089 s | pass, 896 flips, 559,606 cycles, 4,257 s (KI-3) | `make gls` |
+| Reset from X: every reset flip-flop known after reset, control outputs known for 600 cycles | pass, 13,962 flip-flops, 2 s | pass, 13,672 flip-flops, 3 s | `make gls` |
+| Top-level smoke test against the reference model | pass, 125,276 cycles, 263 s | pass, 125,276 cycles, 974 s | `make gls` |
+| Single-bit upsets in the configuration copies, each bit of a copy (903 in release 1.3, 893 in release 1.2) flipped once in a random copy plus 3 fixed flips, each seen to land and be repaired by the scrub with no effect at the outputs, then every static register read back (30 global words in release 1.3, 27 in release 1.2, 4 `TP_DELAY` and 64 `CH_CFG` words) | pass, 906 flips, 573,330 cycles, 1,213 s | pass, 896 flips, 559,606 cycles, 4,257 s (KI-3) | `make gls` |
