@@ -345,9 +345,9 @@ finds them by their text, until the packer carries its own comments.
 
 The coverage list ``dv/coverage.list`` holds the tests that ``make coverage``
 runs, longest first, and the builds start in the order of their first runs.
-The two builds of the longest runs are compiled before any other starts, so
-they have every job slot, and each build starts its own runs as soon as it is
-done. The deskew and test-pulse testbenches are compiled without
+The three builds of the longest runs (the top level, the configuration unit
+and the timing unit) are compiled before any other starts, so they have
+every job slot, and each build starts its own runs as soon as it is done. The deskew and test-pulse testbenches are compiled without
 optimization, because their builds take far longer than their runs. The list
 holds every unit, wrapper and proof-harness test but those named below, and
 the top-level tests l1_upset, random_main, derand_full, window_sweep,

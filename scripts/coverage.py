@@ -295,7 +295,7 @@ def main():
     parser.add_argument("--out", default="build/cov")
     parser.add_argument("--minimum", type=float, default=90.0, help="percent of each")
     parser.add_argument("--quick", default="", help="testbenches compiled without optimization")
-    parser.add_argument("--first", type=int, default=2, help="builds compiled before the others")
+    parser.add_argument("--first", type=int, default=3, help="builds compiled before the others")
     parser.add_argument("--only", default="", help="tests run instead of the list, not judged")
     args = parser.parse_args()
     args.out = os.path.abspath(args.out)
