@@ -1492,10 +1492,9 @@ table.
           unit, wrapper and proof-harness test but the long configuration and
           matcher wrap tests, and six 4-board top-level tests (section 3.1). The
           other top-level tests are not run in the coverage build, so their points
-          are not counted. Before the failover bins were added, the coverage list
-          alone hit 57 of the 96 cover-point bins (``make coverage``), and the
-          figure with the 17 failover bins has not been measured. Every bin is
-          judged over the whole test list by ``make test``.
+          are not counted. The coverage list alone hits 69 of the 113
+          cover-point bins (``make coverage``). Every bin is judged over the
+          whole test list by ``make test``.
    KI-41  The coverage figures are the coverage tool's totals of points, which
           count a module once for each parameter setting and each testbench that
           holds it. A point that only another testbench reaches is therefore a

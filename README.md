@@ -138,13 +138,13 @@ under a KI label, in the Clarksdale-TTC Top-Level Test Plan, section 8
 | Independent random missing, single- and double-error frames on both inputs | commands lost only in crossings where neither input is usable | 697 substitutions, 13 crossings without a usable frame on either input, no command lost in any other | `make test T=failover_both_faults` |
 | The same with triple-error frames on both inputs | as above | 97 crossings without a used frame while the standby's frame was usable, one of them carrying an L1A, each after a triple-error mismatch (KI-55) | `make test T=failover_both_triple` |
 | Input B one crossing late, then early, with faults on A | no command repeated or dropped | 145 of 145 and 157 of 157 L1As acted once, B never used, `OFFSET` read back | `make test T=failover_b_late`, `make test T=failover_b_early` |
-| Tests of the lists | | 207 of 207 pass, none listed as a known issue | `make test` |
-| Line coverage of the RTL by the coverage list | 90% | 95.6% (1,650 of 1,726 points), 125 runs | `make coverage` |
-| Branch coverage of the RTL by the coverage list | 90% | 92.6% (2,888 of 3,118 points) | `make coverage` |
-| Cover-point bins of the test plan | the test plan's cover points | 96 of 96, each hit by a passing test of the whole list | `make test` |
-| Proofs of ordering, completeness, slot ownership, frame outcome, queue bounds, bounded progress and drift moves | decided | 10 of 14 proved by k-induction in 195 s, each task inside its time-out (longest `derand:slots`, 59 s), among them `cfg_move:move` and the slot store's `derand:store`; the matcher's two queue bounds and the two port-level stream proofs are open and run as bounded checks of 6 and 12 cycles, listed as known issues | `make formal` |
-| Mutants killed | 30 drawn, then the stream logic's and the drift tracker's shares, at most 2 waived | 39 of 40 killed, 1 waived as equivalent (M042), 87 s | `make mutants` |
-| Wall time of a clean `.ci/run` on 8 cores | about 30 minutes | 17.2 minutes (1,033 s): tests 611 s, coverage 1,033 s, lint 354 s, proofs 195 s, mutants 87 s, elaboration 14 s, side by side | `make ci` |
+| Tests of the lists | | 235 of 237 pass; failover_both_triple and failover_target_seed2 fail and are listed as known issues (KI-55) | `make test` |
+| Line coverage of the RTL by the coverage list | 90% | 95.9% (1,702 of 1,775 points), 141 runs | `make coverage` |
+| Branch coverage of the RTL by the coverage list | 90% | 93.0% (3,027 of 3,254 points) | `make coverage` |
+| Cover-point bins of the test plan | the test plan's cover points | 113 of 113, each hit by a passing test of the whole list | `make test` |
+| Proofs of ordering, completeness, slot ownership, frame outcome, queue bounds, bounded progress, drift moves and the failover frame choice | decided | 15 of 19 proved in 208 s, each task inside its time-out (longest `derand:slots`, 59 s): 13 by k-induction, among them `cfg_move:move`, the slot store's `derand:store` and the frame-choice invariants `fsel:used`, `fsel:progress` and `fsel:choice`, and `fsel:active` and `fsel:model` by PDR; the matcher's two queue bounds and the two port-level stream proofs are open and run as bounded checks of 6 and 12 cycles, listed as known issues | `make formal` |
+| Mutants killed | 30 drawn, then the stream logic's, the drift tracker's and the frame choice's shares, at most 2 waived | 45 of 46 killed, 1 waived as equivalent (M042), 101 s | `make mutants` |
+| Wall time of a clean `.ci/run` on 8 cores | about 30 minutes | 27.8 minutes (1,668 s): tests 685 s, coverage 1,668 s, lint 418 s, proofs 208 s, mutants 101 s, elaboration 19 s, side by side | `make ci` |
 | Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +239.8 ps | `make synth` |
 | Cells, flops and area of the full design | | 570,778 cells, 113,094 flops, 145,861 µm² | `make synth` |
 | Flops in each configuration copy | three equal copies | 3,135, 3,135, 3,135 | `make synth` |
