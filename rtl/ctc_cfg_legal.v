@@ -40,7 +40,7 @@ module ctc_cfg_legal #(
   wire        [ 4:0] global_index;
   wire signed [31:0] global_number;
 
-  assign is_global = (i_addr >= `CTC_A_PHASE) && (i_addr <= `CTC_A_FAILOVER_LIMIT);
+  assign is_global = (i_addr >= `CTC_A_PHASE) && (i_addr <= `CTC_A_GLOBAL_LAST);
   assign is_tp_delay = (i_addr[15:4] == A_TP_DELAY[15:4]) && ({1'b0, i_addr[3:0]} < BOARD_COUNT);
   assign is_ch_cfg = (i_addr[15:8] == A_CH_CFG[15:8]) && ({1'b0, i_addr[7:0]} < CHANNEL_COUNT);
   assign global_index = i_addr[4:0] - 5'h10;

@@ -93,7 +93,7 @@ module ctc_cfg_read #(
   assign active = addr_reg[15];
   assign offset = addr_reg[14:0];
   assign is_status = !active && (offset[14:4] == 11'd0);
-  assign is_global = ({1'b0, offset} >= `CTC_A_PHASE) && ({1'b0, offset} <= `CTC_A_FAILOVER_LIMIT);
+  assign is_global = ({1'b0, offset} >= `CTC_A_PHASE) && ({1'b0, offset} <= `CTC_A_GLOBAL_LAST);
   assign is_drift = !active && (offset[14:3] == A_DRIFT_STATUS[14:3]);
   assign is_net = !active && (offset[14:8] == A_DRIFT_NET[14:8]);
   assign is_tp_delay = (offset[14:4] == A_TP_DELAY[14:4]) && ({1'b0, offset[3:0]} < BOARD_COUNT);

@@ -57,7 +57,7 @@ module ctc_cfg_regs #(
   function automatic is_static;
     input [15:0] addr;
     begin
-      is_static = ((addr >= `CTC_A_PHASE) && (addr <= `CTC_A_FAILOVER_LIMIT)) ||
+      is_static = ((addr >= `CTC_A_PHASE) && (addr <= `CTC_A_GLOBAL_LAST)) ||
                   ((addr[15:4] == A_TP_DELAY[15:4]) && ({1'b0, addr[3:0]} < BOARD_COUNT)) ||
                   ((addr[15:8] == A_CH_CFG[15:8]) && ({1'b0, addr[7:0]} < CHANNEL_COUNT));
     end

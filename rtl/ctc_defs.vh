@@ -245,6 +245,8 @@
 `define CTC_A_FAILOVER_EN     16'h002B
 `define CTC_A_FCMD_PRIMARY    16'h002C
 `define CTC_A_FAILOVER_LIMIT  16'h002D
+// End of the global static range
+`define CTC_A_GLOBAL_LAST     `CTC_A_FAILOVER_LIMIT
 `define CTC_A_TP_DELAY        16'h0030
 `define CTC_A_CH_CFG          16'h0100
 
