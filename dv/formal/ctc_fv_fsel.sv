@@ -126,6 +126,21 @@ module ctc_fv_fsel (
     end
   end
 
+  // Frame choice of the specification, 4.8.2: {used, from B, corrected}
+  function [2:0] choice;
+    input       active;
+    input       standby_ok;
+    input [1:0] clean;
+    input [1:0] corr;
+    begin
+      if (clean[active]) choice = {1'b1, active, 1'b0};
+      else if (clean[!active] && standby_ok) choice = {1'b1, !active, 1'b0};
+      else if (corr[active]) choice = {1'b1, active, 1'b1};
+      else if (corr[!active] && standby_ok) choice = {1'b1, !active, 1'b1};
+      else choice = {1'b0, active, 1'b0};
+    end
+  endfunction
+
 `ifdef FV_USED
   // ---------------------------------------------------------------------------
   // At most one frame, a usable frame of its own input
@@ -193,20 +208,9 @@ module ctc_fv_fsel (
   reg used_corr_exp;
 
   always @(*) begin
-    standby       = !o_active;
-    standby_ok    = o_up[standby] && o_trusted;
-    used_exp      = 1'b1;
-    used_b_exp    = o_active;
-    used_corr_exp = 1'b0;
-    if (i_clean[o_active]) used_b_exp = o_active;
-    else if (i_clean[standby] && standby_ok) used_b_exp = standby;
-    else if (i_corr[o_active]) begin
-      used_b_exp    = o_active;
-      used_corr_exp = 1'b1;
-    end else if (i_corr[standby] && standby_ok) begin
-      used_b_exp    = standby;
-      used_corr_exp = 1'b1;
-    end else used_exp = 1'b0;
+    standby    = !o_active;
+    standby_ok = o_up[standby] && o_trusted;
+    {used_exp, used_b_exp, used_corr_exp} = choice(o_active, standby_ok, i_clean, i_corr);
   end
 
   always @(*) begin
@@ -254,20 +258,9 @@ module ctc_fv_fsel (
   integer             link;
 
   always @(*) begin
-    standby_ref   = !active_ref;
-    standby_ok    = up_ref[standby_ref] && trusted_ref;
-    used_exp      = 1'b1;
-    used_b_exp    = active_ref;
-    used_corr_exp = 1'b0;
-    if (i_clean[active_ref]) used_b_exp = active_ref;
-    else if (i_clean[standby_ref] && standby_ok) used_b_exp = standby_ref;
-    else if (i_corr[active_ref]) begin
-      used_b_exp    = active_ref;
-      used_corr_exp = 1'b1;
-    end else if (i_corr[standby_ref] && standby_ok) begin
-      used_b_exp    = standby_ref;
-      used_corr_exp = 1'b1;
-    end else used_exp = 1'b0;
+    standby_ref = !active_ref;
+    standby_ok  = up_ref[standby_ref] && trusted_ref;
+    {used_exp, used_b_exp, used_corr_exp} = choice(active_ref, standby_ok, i_clean, i_corr);
 
     // Agreement and trust
     mismatch_exp = usable == 2'b11 && !data_equal;
