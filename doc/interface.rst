@@ -12,8 +12,9 @@ sampler macros and one 16-bit fast-command frame per bunch crossing. It
 delivers per-channel deskew in 0.624 ns bins, bunch-crossing assignment,
 3-of-4 trigger primitives at a constant latency, level-1 events on a 32-bit
 stream, an optional triggerless stream of every crossing, test-pulse sample words,
-timing-scan histograms and drift tracking of the channel offsets from test
-pulses in the orbit gap. The block runs on
+timing-scan histograms, drift tracking of the channel offsets from test
+pulses in the orbit gap and per-channel noise monitors that can mask a noisy
+channel. The block runs on
 one 400.8 MHz clock with one synchronous active-low reset.
 
 This document is the contract for the RTL, the reference model and the
@@ -505,7 +506,8 @@ command once. Aligned links do not meet this.
 
 Each channel keeps its last sample bit. The last sample is 0 after reset and
 the first word processed is the one in phase 0 of crossing 0. A masked channel
-(``CH_MASK``) is treated as an all-zero sample stream, so it produces nothing.
+(``CH_MASK`` or ``AUTO_MASK``, section 17.5) is treated as an all-zero sample
+stream, so it produces nothing.
 The mask and the dead time in force for a word are those of its crossing.
 
 A leading edge is a 1 whose previous sample is 0. A word holds at most two.
@@ -1256,6 +1258,8 @@ takes its shadow value, as follows.
    FAILOVER_EN, FCMD_PRIMARY,        Frame choice and failover steps of crossings B
    FAILOVER_LIMIT                    and later (4.8)
    Drift moves                       Words (samples) of crossings B and later (16.4)
+   NOISE_*                           Intervals that start at B or later (17.2)
+   AUTO_MASK updates                 Words (samples) of crossings B and later (17.5)
    ================================  ==================================================
 
 A shadow write completed at or before (B, 0) is part of that commit. A
@@ -1307,11 +1311,13 @@ through synthesis and layout.
 Addresses are 16 bits and data 16 bits. The map is given in the following
 table. Bits and registers of boards at or above N_BOARDS are reserved, so
 ``TP_BOARD_MASK`` resets to ``2^N_BOARDS - 1``, and a ``HIST_BOARD`` value at
-or above N_BOARDS selects no board, so the BCID histogram adds 0. Kind S is static, C command, R status. Counters are 16-bit saturating
+or above N_BOARDS selects no board, so the BCID histogram adds 0. Kind S is static, C command, R status,
+and W1C a write-one-to-clear request (17.5). Counters are 16-bit saturating
 and are cleared with every sticky flag by ``CMD.CLEAR``. An event in the
 cycle of the clear is still counted. The clear leaves the lock flags, the
 event counter, the frame counter, BCID, XING, the histograms,
-``DRIFT_NET`` and the failover state of section 4.8 alone. Counters that can rise by more than one in a cycle add
+``DRIFT_NET``, the failover state of section 4.8, the noise bank, the
+interval numbers, ``AUTO_MASK`` and its waiting clears alone. Counters that can rise by more than one in a cycle add
 the whole amount and stop at 0xFFFF.
 
 .. table:: Register map
@@ -1320,8 +1326,9 @@ the whole amount and stop at 0xFFFF.
    Address         Name                    Kind  Reset    Fields, range and out-of-range write
    ==============  ======================  ====  =======  ===============================================
    0x0000          CHIP_ID                 R     0xC7C1   Identifier
-   0x0001          VERSION                 R     0x0130   Version
-   0x0002          CMD                     C     0        [0] COMMIT, [1] SWAP, [2] RELEASE, [3] CLEAR
+   0x0001          VERSION                 R     0x0140   Version
+   0x0002          CMD                     C     0        [0] COMMIT, [1] SWAP, [2] RELEASE, [3] CLEAR,
+                                                          [4] NOISE_RELEASE (17.3)
    0x0003          CFG_STATUS              R     0        [0] COMMIT_PENDING, [1] COMMIT_REFUSED
                                                           (until a commit is taken), [2] RANGE_ERR
                                                           (sticky), [3] LOAD_ERR (sticky)
@@ -1364,6 +1371,12 @@ the whole amount and stop at 0xFFFF.
    0x002D          FAILOVER_LIMIT          S     16       [7:0] crossings, 1 to 255, clamped (4.8.5)
    0x0030+b        TP_DELAY[b]             S     0        [5:0] fine 0 to 39, [10:8] coarse 0 to 7;
                                                           refused when fine is above 39
+   0x0040          NOISE_FIRST             S     3444     [11:0] first quiet BCID, 0 to 3546, clamped
+   0x0041          NOISE_LAST              S     3546     [11:0] last quiet BCID, 0 to 3546, clamped
+   0x0042          NOISE_PERIOD            S     4        [3:0] interval of 2^n orbits, 0 to 12, clamped
+   0x0043          NOISE_THRESHOLD         S     100      [15:0] a count above it is noisy (17.4)
+   0x0044          NOISE_AUTOMASK          S     0        [0] 1 lets decisions set AUTO_MASK (17.4)
+   0x0045          NOISE_MASK_LIMIT        S     16       [8:0] AUTO_MASK bits, 0 to 256, clamped
    0x0100+c        CH_CFG[c]               S     0        [5:0] FINE_OFF 0 to 39, [11:8] COARSE_OFF,
                                                           [15] CH_MASK; refused when FINE_OFF > 39
    0x0200          TIMING_STATUS           R     0        [0] RUNNING, [1] BC_LOCKED, [2] STROBE_ERR,
@@ -1415,11 +1428,23 @@ the whole amount and stop at 0xFFFF.
    0x0257          SWITCH_CNT              R     0        Changes of the active input (4.8.6)
    0x0258          SUBST_CNT               R     0        Frames used from the standby (4.8.2)
    0x0259          MISMATCH_CNT            R     0        Crossings with differing usable frames
+   0x0260          NOISE_STATUS            R     0        [0] BANK_VALID, [1] BANK_CUT, [2] LIMIT_HIT
+                                                          (sticky), [3] DECISION_WAITING (17)
+   0x0261          NOISE_BANK_NUM          R     0        Interval number of the bank (17.3)
+   0x0262          NOISE_INTERVAL          R     0        Number of the interval in progress
+   0x0263          NOISE_SKIP_CNT          R     0        Intervals ended while the bank was held
+   0x0264          NOISE_CUT_CNT           R     0        Intervals cut (17.2)
+   0x0265          NOISE_MASK_CNT          R     0        AUTO_MASK bits set by the monitor
+   0x0266          NOISE_FLAG_CNT          R     0        Noisy channels flagged beyond the limit
+   0x0270+w        NOISE_FLAGGED[w]        R     0        Bit i: channel 16w+i flagged (sticky, 17.4)
+   0x0280+w        AUTO_MASK[w]            W1C   0        Bit i: channel 16w+i masked by the monitor;
+                                                          a 1 written clears it at the next boundary
    0x0300+c        DRIFT_NET[c]            R     0        Net moves of channel c since the enable,
                                                           8-bit signed, saturating, sign-extended
    0x0400+8b+k     TRIPLE[b][k]            R     0        Frozen three-bunch counters of board b:
                                                           k = 0/1 T-1 low/high, 2/3 T, 4/5 T+1,
                                                           6/7 L1As (high word holds bits 23:16)
+   0x0500+c        NOISE_COUNT[c]          R     0        Channel c's count in the bank (17.3)
    0x1000+n        BCID_HIST[n]            R     0        Frozen BCID histogram, n = 0 to 3563
    0x4000+64c+f    FINE_HIST[c][f]         R     0        Frozen fine-time histogram, f = 0 to 39
    0x8000+a        ACTIVE[a]               R     --       Voted active value of static register a
@@ -1441,7 +1466,9 @@ number 0. The failover state takes the reset values of section 4.8.1:
 input A active, both inputs up, the standby untrusted, the runs at 0 and
 no previous frames, whatever state each input was in before reset. Frames
 sampled while ``rst_n`` is low are not counted. Drift tracking is off until a commit sets ``DRIFT_EN``, with its
-accumulators, pending moves and ``DRIFT_NET`` at 0. The RAM contents are not
+accumulators, pending moves and ``DRIFT_NET`` at 0. The noise monitor
+starts a new interval 0 at crossing 0 with an empty bank, no waiting
+decision and ``AUTO_MASK`` clear (17.6). The RAM contents are not
 reset and no control state depends on RAM contents written before reset.
 Every RAM enable is low while ``rst_n`` is low. A level-1 read that the
 buffer accepted before reset is never answered, also when ``rst_n`` is low
@@ -1514,6 +1541,26 @@ resource.
                                                       untrusted from the next crossing (4.8.4)
    Input flapping between clean and bad frames        Up and down by the runs of 4.8.5 only
    Reset with either input in any state               Reset values of 4.8.1 (14)
+   Software clear and a new mask for one channel at   Clear first, then the new bit, so the
+   one boundary                                       channel ends masked (17.5)
+   Commit that changes a ``NOISE_*`` setting at the   The waiting decision applies at B; the
+   boundary B where a decision applies                interval ending at B is cut and makes
+                                                      none (17.2, 17.4)
+   Commit of ``NOISE_*`` at the boundary where the    The interval ends normally, not cut (17.2)
+   interval ends by its length
+   BCR at a wrong count                               A boundary: counts as an orbit of the
+                                                      interval, moves the quiet BCIDs (17.1)
+   Boundary less than 1,024 cycles after the          The interval ending there is cut; the
+   previous one with a decision waiting               decision waits for its own boundary (17.2)
+   Interval end while the bank is held                Not copied, ``NOISE_SKIP_CNT`` + 1 (17.3)
+   ``CMD.NOISE_RELEASE`` and an interval end          At or before (E,0): the bank takes the
+                                                      interval (17.3)
+   Reset in mid-interval                              Counts and decision dropped, interval 0
+                                                      from crossing 0 (17.6)
+   Mask or unmask in the middle of a pulse            Trailing or leading edge at bin 0 of
+                                                      crossing B (17.5)
+   Scrub repair and ``AUTO_MASK`` update in one       The update writes all three copies, the
+   cycle                                              repair is counted once (17.5)
    =================================================  ============================================
 
 16 Drift Tracking
@@ -1674,3 +1721,178 @@ The move counters and ``MOVE_REFUSED`` count them in (B, 0) + 5, so they
 read the new values from (B, 0) + 6. At an enabling commit ``DRIFT_NET`` is
 cleared before the boundary's moves are applied. Reset drops waiting moves.
 
+
+17 Noise Monitor
+================
+
+The noise monitor (``ctc_noise``) counts every channel's leading edges in
+crossings where the chamber should be quiet. A channel whose count in an
+interval passes a threshold can be masked automatically, before its noise
+floods the trigger and the readout. The counts of an interval are read
+through the register space.
+
+17.1 Quiet crossings
+--------------------
+
+The monitor counts the samples of ``i_samples`` as they arrive, before any
+mask, with the word timing of section 2.3. It keeps each channel's last
+sample bit, 0 after reset, and the first word counted is the one in phase 0
+of crossing 0. A leading edge is a 1 whose previous sample is 0, as in
+section 5.1, so a word holds 0, 1 or 2 edges. Dead time, ``CH_MASK`` and
+``AUTO_MASK`` play no part. A word belongs to the crossing in which it
+arrives, by the phase counter, also around an irregular strobe.
+
+A raw crossing R is quiet when both of the following hold:
+
+* ``NOISE_FIRST <= BCID(R) <= NOISE_LAST``, with the values of the interval
+  (17.2). A ``NOISE_FIRST`` above ``NOISE_LAST`` leaves no crossing quiet.
+  BCID(R) is the bunch counter's value in crossing R, so a BCR at a wrong
+  count moves the quiet crossings with the counter.
+* The test-pulse generator was not busy in phase 0 of any crossing R-8 to R.
+  Busy has the meaning of bit 0 of ``TP_STATUS`` (sections 11 and 16.1), for
+  TPs, CALs and gap pulses alike.
+
+The edges of every word of a quiet crossing are added to the channel's count,
+which saturates at 0xFFFF. The busy rule keeps out every raw crossing in
+which a test-pulse edge can arrive. A pulse scheduled at p rises on the
+strobe by crossing p+8, and the generator stays busy up to p+10, so the
+eight crossings of margin hold every edge that the front end returns to
+``i_samples`` within 200 ns of the strobe. A test-pulse edge is then never
+counted. ``NOISE_LAST`` is clamped at 3546 because a raw crossing up to 17
+before the end of the orbit holds hits of the next orbit's first bunches
+(``COARSE_OFF`` 15 plus a carry of 2). The default window, 3444 to 3546,
+lies in the gap.
+
+17.2 Intervals
+--------------
+
+An interval is a run of whole crossings from one orbit boundary S up to the
+crossing before a later boundary E. The first interval starts at crossing 0
+and is numbered 0, and every interval takes the next number, modulo
+65,536. At its start the interval latches ``NOISE_FIRST``, ``NOISE_LAST``,
+``NOISE_PERIOD``, ``NOISE_THRESHOLD``, ``NOISE_AUTOMASK`` and
+``NOISE_MASK_LIMIT`` as boundary S leaves the active values (after the load
+of a commit at S), and uses them for its whole length.
+
+The interval ends at the first boundary E at which one of the following
+holds, and the next interval starts at E:
+
+* At least ``2^NOISE_PERIOD`` boundaries have passed since S, E included.
+  A BCR at a wrong count makes a boundary and counts as one.
+* A commit at E changes the active value of at least one ``NOISE_*``
+  register. The interval is then cut, unless the first condition holds too.
+
+An interval is also cut when a decision of an earlier interval is still
+waiting at E (17.4), which needs a boundary less than 1,024 cycles after the
+previous one, so a BCR at a wrong count. A cut interval makes no mask
+decision. It adds 1 to ``NOISE_CUT_CNT``, and its bank, when it gets one,
+reads ``BANK_CUT`` 1.
+
+17.3 Readable bank
+------------------
+
+The counts of an interval are final with the last word of crossing E-1. At
+E they are copied to the readable bank and the counting restarts at 0 for
+the words of crossing E. When ``BANK_VALID`` is 0 at (E, 0), the bank takes
+the 256 counts, the interval's number in ``NOISE_BANK_NUM`` and its cut bit
+in ``BANK_CUT``, and ``BANK_VALID`` is set. The bank reads the new values
+from (E, 0) + 8. When ``BANK_VALID`` is 1, the bank is held, the interval's
+counts are not copied and ``NOISE_SKIP_CNT`` increments.
+
+Software reads the bank and writes ``CMD.NOISE_RELEASE``, which clears
+``BANK_VALID`` in the cycle after the write completes. A release completed
+at or before (E, 0) frees the bank for the interval ending at E. A release
+with no valid bank is ignored. Reads of ``NOISE_COUNT`` while ``BANK_VALID``
+is 0 return 0. Counting and decisions go on whether the bank is held or not.
+
+17.4 Decisions
+--------------
+
+An interval that ends uncut with ``NOISE_AUTOMASK`` 1 makes a decision.
+Its noisy channels are those whose count exceeds ``NOISE_THRESHOLD``. Let n
+be the number of ``AUTO_MASK`` bits set at (E, 0) + 4, after the updates of
+boundary E (17.5), and let the room be ``NOISE_MASK_LIMIT - n``, or 0 when
+that is negative. The monitor takes the noisy channels whose ``AUTO_MASK``
+bit is 0 at (E, 0) + 4 in ascending channel order. The first ones, up to the
+room, get a new mask bit. Each one after the room is full sets its bit of
+``NOISE_FLAGGED``, adds 1 to ``NOISE_FLAG_CNT`` and sets the sticky
+``LIMIT_HIT``. A noisy channel already masked gets nothing. The flags and
+``NOISE_FLAG_CNT`` read the decision from (E, 0) + 1,024, and from then
+until its boundary the decision is waiting and ``DECISION_WAITING`` reads 1.
+
+The new mask bits are applied at the first orbit boundary B whose cycle
+(B, 0) comes at least 1,024 cycles after (E, 0). Normally that is the next
+boundary, one orbit after the interval ends. An edge in the last cycle of
+crossing E-1 therefore always meets a mask decided with it at B or later,
+never at E. At B, ``NOISE_MASK_CNT`` adds the number of new bits and
+``DECISION_WAITING`` clears. The decision then no longer waits, also for an
+interval that ends at B.
+
+The limit holds at every boundary: bits are set only at a decision's
+boundary, n counts every bit that can still be set then, and software
+clears only remove bits. A commit that lowers ``NOISE_MASK_LIMIT`` below the
+bits already set clears none of them, and no new bit is set until software
+has cleared enough.
+
+17.5 Automatic mask
+-------------------
+
+``AUTO_MASK`` holds one bit per channel in the configuration unit, in three
+copies with a majority vote and the scrub of section 13.5. A copy that
+disagrees with the vote is rewritten, and ``SCRUB_CNT`` increments once per
+16-bit ``AUTO_MASK`` register repaired. The edge extraction takes
+``CH_MASK OR AUTO_MASK`` as the channel's mask (section 5.1). Only the
+monitor sets bits, and only software clears them.
+
+A write of ``AUTO_MASK[w]`` is a clear request. Each 1 in the data marks the
+channel's bit to clear, and the marks of several writes accumulate. The
+marks of every write completed at or before (B, 0) act at the next orbit
+boundary B, whether or not B takes a commit. A later write acts at the
+boundary after. At a boundary the new value is
+
+    ``AUTO_MASK = (AUTO_MASK AND NOT clears) OR new bits``
+
+so the clears act first, and a channel that software clears and the monitor
+masks at one boundary ends masked. The new value is loaded into all three
+copies in the edge group's load cycle (B, 0) + 1 and is used by the words
+of crossings B and later, as a commit's ``CH_MASK`` is. ``AUTO_MASK`` reads
+the voted value, the new one from (B, 0) + 2. ``CMD.CLEAR`` leaves
+``AUTO_MASK`` and the waiting clears alone. A commit never changes
+``AUTO_MASK``, and the monitor never writes ``CH_CFG``.
+
+A mask gates the channel's samples at the edge extraction, which then sees
+an all-zero stream (section 5.1). A mask that starts at B in the middle of a
+pulse ends the pulse at bin 0 of crossing B, and the active hit completes
+with that trailing edge. A clear at B in the middle of a pulse gives a
+leading edge at bin 0 of crossing B, because the masked stream's last sample
+was 0. Every hit of a masked channel is gone from the trigger map, the
+records, the events, the frames, the histograms and the drift tracker. Its
+noise count is not affected.
+
+17.6 Registers and reset
+------------------------
+
+The settings are given in the following table. They are static registers
+(section 13.3) and commit like the others.
+
+.. table:: Noise monitor settings
+
+   ================  =======  ===================================================
+   Register          Reset    Meaning
+   ================  =======  ===================================================
+   NOISE_FIRST       3444     First quiet BCID
+   NOISE_LAST        3546     Last quiet BCID, clamped at 3546
+   NOISE_PERIOD      4        Interval of ``2^NOISE_PERIOD`` orbits, 0 to 12
+   NOISE_THRESHOLD   100      A count above it is noisy
+   NOISE_AUTOMASK    0        1 lets decisions set ``AUTO_MASK``
+   NOISE_MASK_LIMIT  16       Most ``AUTO_MASK`` bits set at once, 0 to 256
+   ================  =======  ===================================================
+
+Reset clears the counts, the bank and ``BANK_VALID``, the interval number,
+the waiting decision, ``AUTO_MASK``, the waiting clears, ``NOISE_FLAGGED``
+and the counters. The first interval after reset starts at crossing 0.
+Words presented before the first strobe are not counted. No register access
+can complete in the first cycle after reset ends: an I2C transaction needs
+a START after four filtered samples (section 13.2), and a fast-command
+write needs the time base. Every register reads its reset value until an
+access or an event changes it.

@@ -177,6 +177,18 @@
 `define CTC_TP_BUSY_XINGS     10
 
 // ---------------------------------------------------------------------------
+// Noise monitor
+// ---------------------------------------------------------------------------
+`define CTC_NOISE_CNT_W       16
+`define CTC_NOISE_PERIOD_W    4
+`define CTC_NOISE_PERIOD_MAX  12
+`define CTC_NOISE_LIMIT_W     9
+`define CTC_NOISE_BCID_MAX    3546
+`define CTC_NOISE_GUARD       8
+`define CTC_NOISE_DECIDE      1024
+`define CTC_NOISE_NUM_W       16
+
+// ---------------------------------------------------------------------------
 // Histograms
 // ---------------------------------------------------------------------------
 `define CTC_HIST_W            16
@@ -201,7 +213,7 @@
 `define CTC_REG_DW            16
 `define CTC_REG_TIMEOUT       64
 `define CTC_CHIP_ID           16'hC7C1
-`define CTC_VERSION           16'h0130
+`define CTC_VERSION           16'h0140
 
 // ---------------------------------------------------------------------------
 // Register map
@@ -248,6 +260,12 @@
 // End of the global static range
 `define CTC_A_GLOBAL_LAST     `CTC_A_FAILOVER_LIMIT
 `define CTC_A_TP_DELAY        16'h0030
+`define CTC_A_NOISE_FIRST     16'h0040
+`define CTC_A_NOISE_LAST      16'h0041
+`define CTC_A_NOISE_PERIOD    16'h0042
+`define CTC_A_NOISE_THRESHOLD 16'h0043
+`define CTC_A_NOISE_AUTOMASK  16'h0044
+`define CTC_A_NOISE_LIMIT     16'h0045
 `define CTC_A_CH_CFG          16'h0100
 
 `define CTC_A_TIMING_STATUS   16'h0200
@@ -292,8 +310,18 @@
 `define CTC_A_SWITCH_CNT      16'h0257
 `define CTC_A_SUBST_CNT       16'h0258
 `define CTC_A_MISMATCH_CNT    16'h0259
+`define CTC_A_NOISE_STATUS    16'h0260
+`define CTC_A_NOISE_BANK_NUM  16'h0261
+`define CTC_A_NOISE_INTERVAL  16'h0262
+`define CTC_A_NOISE_SKIP_CNT  16'h0263
+`define CTC_A_NOISE_CUT_CNT   16'h0264
+`define CTC_A_NOISE_MASK_CNT  16'h0265
+`define CTC_A_NOISE_FLAG_CNT  16'h0266
+`define CTC_A_NOISE_FLAGGED   16'h0270
+`define CTC_A_AUTO_MASK       16'h0280
 `define CTC_A_DRIFT_NET       16'h0300
 `define CTC_A_TRIPLE          16'h0400
+`define CTC_A_NOISE_COUNT     16'h0500
 `define CTC_A_BCID_HIST       16'h1000
 `define CTC_A_FINE_HIST       16'h4000
 `define CTC_A_ACTIVE          16'h8000
@@ -303,6 +331,7 @@
 `define CTC_CMD_SWAP          1
 `define CTC_CMD_RELEASE       2
 `define CTC_CMD_CLEAR         3
+`define CTC_CMD_NOISE_RELEASE 4
 
 // Static register reset values
 `define CTC_RST_DEAD_TIME     6'd4
@@ -325,5 +354,10 @@
 `define CTC_RST_FAILOVER_EN   1'b1
 `define CTC_RST_FCMD_PRIMARY  1'b0
 `define CTC_RST_FAILOVER_LIM  8'd16
+`define CTC_RST_NOISE_FIRST   12'd3444
+`define CTC_RST_NOISE_LAST    12'd3546
+`define CTC_RST_NOISE_PERIOD  4'd4
+`define CTC_RST_NOISE_THR     16'd100
+`define CTC_RST_NOISE_LIMIT   9'd16
 
 `endif

@@ -18,7 +18,7 @@
 #define CTC_LOAD_ERR_CNT            0x0008u
 
 #define CTC_CHIP_ID_VALUE           0xC7C1u
-#define CTC_VERSION_VALUE           0x0130u
+#define CTC_VERSION_VALUE           0x0140u
 
 #define CTC_CMD_COMMIT              (1u << 0)
 #define CTC_CMD_SWAP                (1u << 1)

@@ -40,7 +40,7 @@ package ctc_model_pkg;
   localparam int FRAME_ARRIVAL = 1;
   localparam int FIRST_READ   = 2;
   localparam int PACKER_TAKE  = 2;
-  localparam int VERSION      = 16'h0130;
+  localparam int VERSION      = 16'h0140;
 
   // Redundant fast-command inputs
   localparam bit [15:0] FRAME_XOR = 16'h5A35;

@@ -12,4 +12,6 @@ package ctc_tb_pkg;
   `include "ctc_tests_drift.svh"
   `include "ctc_tests_target.svh"
   `include "ctc_tests_failover.svh"
+  `include "ctc_tests_noise.svh"
+  `include "ctc_tests_noise_corner.svh"
 endpackage
