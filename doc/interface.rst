@@ -1782,9 +1782,9 @@ holds, and the next interval starts at E:
 * A commit at E changes the active value of at least one ``NOISE_*``
   register. The interval is then cut, unless the first condition holds too.
 
-An interval is also cut when a decision of an earlier interval is still
-waiting at E (17.4), which needs a boundary less than 1,024 cycles after the
-previous one, so a BCR at a wrong count. A cut interval makes no mask
+An interval is also cut when it ends while a decision of an earlier
+interval has not yet been applied (17.4), which needs a boundary less than
+1,024 cycles after the previous one, so a BCR at a wrong count. A cut interval makes no mask
 decision. It adds 1 to ``NOISE_CUT_CNT``, and its bank, when it gets one,
 reads ``BANK_CUT`` 1.
 
@@ -1795,15 +1795,21 @@ The counts of an interval are final with the last word of crossing E-1. At
 E they are copied to the readable bank and the counting restarts at 0 for
 the words of crossing E. When ``BANK_VALID`` is 0 at (E, 0), the bank takes
 the 256 counts, the interval's number in ``NOISE_BANK_NUM`` and its cut bit
-in ``BANK_CUT``, and ``BANK_VALID`` is set. The bank reads the new values
-from (E, 0) + 8. When ``BANK_VALID`` is 1, the bank is held, the interval's
-counts are not copied and ``NOISE_SKIP_CNT`` increments.
+in ``BANK_CUT``, and ``BANK_VALID`` is set. When ``BANK_VALID`` is 1, the
+bank is held, the interval's counts are not copied and ``NOISE_SKIP_CNT``
+increments. The bank, ``BANK_VALID``, ``BANK_CUT``, ``NOISE_BANK_NUM``,
+``NOISE_INTERVAL``, ``NOISE_SKIP_CNT`` and ``NOISE_CUT_CNT`` read the values
+of boundary E from (E, 0) + 8. The counters count in (E, 0) + 7, so a
+``CMD.CLEAR`` in that cycle still lets them count.
 
 Software reads the bank and writes ``CMD.NOISE_RELEASE``, which clears
 ``BANK_VALID`` in the cycle after the write completes. A release completed
-at or before (E, 0) frees the bank for the interval ending at E. A release
-with no valid bank is ignored. Reads of ``NOISE_COUNT`` while ``BANK_VALID``
-is 0 return 0. Counting and decisions go on whether the bank is held or not.
+at or before (E, 0) frees the bank for the interval ending at E. One
+completed from (E, 0) + 1 to (E, 0) + 6 finds ``BANK_VALID`` 0 when the bank
+takes that interval and is ignored, and one completed at (E, 0) + 7 or later
+releases the new bank. A release with no valid bank is ignored. Reads of
+``NOISE_COUNT`` while ``BANK_VALID`` is 0 return 0. ``NOISE_BANK_NUM`` and
+``BANK_CUT`` keep the values of the last bank taken. Counting and decisions go on whether the bank is held or not.
 
 17.4 Decisions
 --------------
@@ -1816,17 +1822,20 @@ that is negative. The monitor takes the noisy channels whose ``AUTO_MASK``
 bit is 0 at (E, 0) + 4 in ascending channel order. The first ones, up to the
 room, get a new mask bit. Each one after the room is full sets its bit of
 ``NOISE_FLAGGED``, adds 1 to ``NOISE_FLAG_CNT`` and sets the sticky
-``LIMIT_HIT``. A noisy channel already masked gets nothing. The flags and
-``NOISE_FLAG_CNT`` read the decision from (E, 0) + 1,024, and from then
-until its boundary the decision is waiting and ``DECISION_WAITING`` reads 1.
+``LIMIT_HIT``. A noisy channel already masked gets nothing. The flags,
+``NOISE_FLAG_CNT`` and ``LIMIT_HIT`` change in (E, 0) + 1,023, so a
+``CMD.CLEAR`` in that cycle still lets them count, and read the decision
+from (E, 0) + 1,024. From then until its boundary ``DECISION_WAITING`` reads
+1. A decision counts as made from E on for the cut rule of 17.2.
 
 The new mask bits are applied at the first orbit boundary B whose cycle
 (B, 0) comes at least 1,024 cycles after (E, 0). Normally that is the next
 boundary, one orbit after the interval ends. An edge in the last cycle of
 crossing E-1 therefore always meets a mask decided with it at B or later,
 never at E. At B, ``NOISE_MASK_CNT`` adds the number of new bits and
-``DECISION_WAITING`` clears. The decision then no longer waits, also for an
-interval that ends at B.
+``DECISION_WAITING`` clears, both read from (B, 0) + 2 as ``AUTO_MASK`` is.
+The decision is applied at B, so an interval that ends at B is not cut by
+it.
 
 The limit holds at every boundary: bits are set only at a decision's
 boundary, n counts every bit that can still be set then, and software
