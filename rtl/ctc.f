@@ -52,6 +52,10 @@ rtl/ctc_tpgen_board.v
 rtl/ctc_tpgen.v
 // Drift tracking
 rtl/ctc_drift.v
+// Noise monitor
+rtl/ctc_noise_count.v
+rtl/ctc_noise_decide.v
+rtl/ctc_noise.v
 // Scan monitor
 rtl/ctc_scanmon_engine.v
 rtl/ctc_scanmon.v
