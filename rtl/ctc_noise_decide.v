@@ -72,10 +72,10 @@ module ctc_noise_decide #(
       pending_reg <= 1'b0;
       waiting_reg <= 1'b0;
       ready_reg   <= 1'b0;
-    end else if (pending_reg && age_reg != AGE_READY) begin
-      age_reg <= age_reg + 1'b1;
+    end else if (pending_reg) begin
+      if (age_reg != AGE_READY) age_reg <= age_reg + 1'b1;
       if (age_reg == AGE_PUBLISH) waiting_reg <= 1'b1;
-      if (age_reg == AGE_READY - 1'b1) ready_reg <= 1'b1;
+      if (age_reg == AGE_READY) ready_reg <= 1'b1;
     end
   end
 
