@@ -180,7 +180,6 @@ module ctc_noise #(
   // -------------------------------------------------------------------------
   reg                 started_reg;
   reg  [ORBITS_W-1:0] orbits_reg;
-  reg  [   CNT_W-1:0] decide_threshold_reg;
   wire [ORBITS_W-1:0] orbits_next;
   wire [PERIOD_W-1:0] period_used;
   wire                length_end;
@@ -234,38 +233,16 @@ module ctc_noise #(
     end
   end
 
-  always @(posedge clk) begin
-    if (interval_end) begin
-      decide_threshold_reg <= threshold_reg;
-    end
-  end
-
   // -------------------------------------------------------------------------
-  // Count stage
+  // Channels
   // -------------------------------------------------------------------------
-  reg [4*N_CH-1:0] count_word_reg;
-  reg              count_valid_reg;
-  reg              count_quiet_reg;
-  reg              restart_reg;
-  reg              bank_load_reg;
+  // The words of crossing E are counted from 0 in the cycle the counts of
+  // the interval ending at E are banked and judged against its threshold.
+  wire restart;
+  wire bank_load;
 
-  always @(posedge clk) begin
-    count_word_reg <= word_reg;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      count_valid_reg <= 1'b0;
-      count_quiet_reg <= 1'b0;
-      restart_reg     <= 1'b0;
-      bank_load_reg   <= 1'b0;
-    end else begin
-      count_valid_reg <= valid_reg;
-      count_quiet_reg <= valid_reg && quiet;
-      restart_reg     <= start_now || interval_end;
-      bank_load_reg   <= interval_end && bank_free;
-    end
-  end
+  assign restart   = start_now || interval_end;
+  assign bank_load = interval_end && bank_free;
 
   wire [      N_CH-1:0] over;
   wire [CNT_W*N_CH-1:0] bank;
@@ -276,12 +253,12 @@ module ctc_noise #(
       ctc_noise_count u_count (
           .clk        (clk),
           .rst_n      (rst_n),
-          .i_valid    (count_valid_reg),
-          .i_quiet    (count_quiet_reg),
-          .i_restart  (restart_reg),
-          .i_word     (count_word_reg[4*ch+:4]),
-          .i_bank_load(bank_load_reg),
-          .i_threshold(decide_threshold_reg),
+          .i_valid    (valid_reg),
+          .i_quiet    (valid_reg && quiet),
+          .i_restart  (restart),
+          .i_word     (word_reg[4*ch+:4]),
+          .i_bank_load(bank_load),
+          .i_threshold(threshold_reg),
           .o_over     (over[ch]),
           .o_bank     (bank[CNT_W*ch+:CNT_W])
       );
