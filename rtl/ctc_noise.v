@@ -110,7 +110,6 @@ module ctc_noise #(
   reg              valid_reg;
   reg              first_reg;
   reg              orbit_reg;
-  reg [BCID_W-1:0] bcid_reg;
   reg              busy_first_reg;
 
   always @(posedge clk) begin
@@ -122,13 +121,11 @@ module ctc_noise #(
       valid_reg      <= 1'b0;
       first_reg      <= 1'b0;
       orbit_reg      <= 1'b0;
-      bcid_reg       <= {BCID_W{1'b0}};
       busy_first_reg <= 1'b0;
     end else begin
       valid_reg      <= i_run;
       first_reg      <= i_run && i_phase == {`CTC_PHASE_W{1'b0}};
       orbit_reg      <= i_run && i_orbit;
-      bcid_reg       <= i_bcid;
       busy_first_reg <= busy_reg;
     end
   end
@@ -153,17 +150,29 @@ module ctc_noise #(
   // -------------------------------------------------------------------------
   reg  [ GUARD-1:0] busy_history_reg;
   reg               quiet_hold_reg;
-  wire [BCID_W-1:0] window_first;
-  wire [BCID_W-1:0] window_last;
+  reg               window_reg;
+  wire [BCID_W-1:0] next_first;
+  wire [BCID_W-1:0] next_last;
   wire              in_window;
   wire              busy_near;
   wire              quiet;
 
-  assign window_first = orbit_reg ? i_noise_first : first_bcid_reg;
-  assign window_last  = orbit_reg ? i_noise_last : last_bcid_reg;
-  assign in_window    = (bcid_reg >= window_first) && (bcid_reg <= window_last);
+  // The window is judged a cycle ahead, with the active values while a
+  // boundary word is counted, as they are then the next interval's. The
+  // boundary crossing itself has BCID 0 and needs only the new first BCID.
+  assign next_first   = orbit_reg ? i_noise_first : first_bcid_reg;
+  assign next_last    = orbit_reg ? i_noise_last : last_bcid_reg;
+  assign in_window    = orbit_reg ? (i_noise_first == {BCID_W{1'b0}}) : window_reg;
   assign busy_near    = busy_first_reg || (busy_history_reg != {GUARD{1'b0}});
   assign quiet        = first_reg ? (in_window && !busy_near) : quiet_hold_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      window_reg <= 1'b0;
+    end else begin
+      window_reg <= (i_bcid >= next_first) && (i_bcid <= next_last);
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -203,6 +212,15 @@ module ctc_noise #(
   assign interval_decide = interval_end && !interval_cut && automask_reg;
   assign bank_free       = !bank_valid_reg && (take_pipe_reg == {END_DELAY{1'b0}});
 
+  // The ended interval's threshold, for the channel compares of (E, 0) + 3
+  reg [CNT_W-1:0] decide_threshold_reg;
+
+  always @(posedge clk) begin
+    if (interval_end) begin
+      decide_threshold_reg <= threshold_reg;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       started_reg <= 1'b0;
@@ -234,15 +252,32 @@ module ctc_noise #(
   end
 
   // -------------------------------------------------------------------------
-  // Channels
+  // Count stage
   // -------------------------------------------------------------------------
-  // The words of crossing E are counted from 0 in the cycle the counts of
-  // the interval ending at E are banked and judged against its threshold.
-  wire restart;
-  wire bank_load;
+  // Every control of the count is a register, as each drives all channels.
+  reg [4*N_CH-1:0] count_word_reg;
+  reg              count_valid_reg;
+  reg              count_quiet_reg;
+  reg              restart_reg;
+  reg              bank_load_reg;
 
-  assign restart   = start_now || interval_end;
-  assign bank_load = interval_end && bank_free;
+  always @(posedge clk) begin
+    count_word_reg <= word_reg;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_valid_reg <= 1'b0;
+      count_quiet_reg <= 1'b0;
+      restart_reg     <= 1'b0;
+      bank_load_reg   <= 1'b0;
+    end else begin
+      count_valid_reg <= valid_reg;
+      count_quiet_reg <= valid_reg && quiet;
+      restart_reg     <= start_now || interval_end;
+      bank_load_reg   <= interval_end && bank_free;
+    end
+  end
 
   wire [      N_CH-1:0] over;
   wire [CNT_W*N_CH-1:0] bank;
@@ -253,12 +288,12 @@ module ctc_noise #(
       ctc_noise_count u_count (
           .clk        (clk),
           .rst_n      (rst_n),
-          .i_valid    (valid_reg),
-          .i_quiet    (valid_reg && quiet),
-          .i_restart  (restart),
-          .i_word     (word_reg[4*ch+:4]),
-          .i_bank_load(bank_load),
-          .i_threshold(threshold_reg),
+          .i_valid    (count_valid_reg),
+          .i_quiet    (count_quiet_reg),
+          .i_restart  (restart_reg),
+          .i_word     (count_word_reg[4*ch+:4]),
+          .i_bank_load(bank_load_reg),
+          .i_threshold(decide_threshold_reg),
           .o_over     (over[ch]),
           .o_bank     (bank[CNT_W*ch+:CNT_W])
       );

@@ -45,7 +45,8 @@ module ctc_noise_count (
   // -------------------------------------------------------------------------
   // Saturating count
   // -------------------------------------------------------------------------
-  // The count needs no reset: the first word after reset restarts it.
+  // The count needs no reset, as the first word after reset restarts it,
+  // and no enable, as a word outside the run adds 0.
   reg  [CNT_W-1:0] count_reg;
   wire [  CNT_W:0] sum;
 
@@ -54,7 +55,7 @@ module ctc_noise_count (
   always @(posedge clk) begin
     if (i_restart) begin
       count_reg <= {{(CNT_W - 2) {1'b0}}, add};
-    end else if (i_valid) begin
+    end else begin
       count_reg <= sum[CNT_W] ? {CNT_W{1'b1}} : sum[CNT_W-1:0];
     end
   end

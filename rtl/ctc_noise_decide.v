@@ -13,7 +13,7 @@ module ctc_noise_decide #(
     input wire                          i_start,
     input wire [`CTC_NOISE_LIMIT_W-1:0] i_limit,
 
-    // Channel state, i_over in (E, 0) + 2
+    // Channel state, i_over in (E, 0) + 3
     input wire [N_CH-1:0] i_over,
     input wire [N_CH-1:0] i_auto_mask,
 
@@ -140,7 +140,7 @@ module ctc_noise_decide #(
   assign give    = cand_reg[0] && (room_reg != {LIMIT_W{1'b0}});
 
   always @(posedge clk) begin
-    if (i_start) begin
+    if (pending_reg && age_reg == AGE_START) begin
       cand_reg <= i_over;
     end else if (pending_reg && age_reg == AGE_MASK) begin
       cand_reg <= cand_reg & ~i_auto_mask;

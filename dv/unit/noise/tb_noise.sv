@@ -122,6 +122,7 @@ module tb_noise #(
   int        orbit_min;              // orbit length in crossings
   int        orbit_max;
   int        short_ppm;              // wrong-phase strobes per crossing
+  int        short_boundary_pct;     // boundary crossings of 1 or 2 cycles
   int        busy_ppm;               // busy window starts per cycle
   int        read_ppm;               // random reads per cycle
   int        release_ppm;            // random releases per cycle
@@ -192,6 +193,12 @@ module tb_noise #(
 
   function automatic int crossing_length();
     if (orbit_k == orbit_xings - 1) return orbit_last_len;
+    // The boundary crossing cut short, so the next one starts before the
+    // interval's settings are taken
+    if (orbit_k == 0 && $urandom_range(99) < short_boundary_pct) begin
+      hit("boundary_crossing_short");
+      return $urandom_range(2, 1);
+    end
     if (short_ppm > 0 && $urandom_range(999999) < short_ppm) return $urandom_range(9, 1);
     return 10;
   endfunction
@@ -480,6 +487,7 @@ module tb_noise #(
     end
 
     if (!cut && m_int.automask) begin
+      if (m_act.thr != m_int.thr) hit("decide_with_old_threshold");
       dec_active = 1;
       dec_done   = 0;
       dec_end    = cycle;
@@ -524,6 +532,7 @@ module tb_noise #(
       if (m_quiet && p_bcid == m_int.last) hit("window_last");
       if (m_int.first > m_int.last) hit("window_empty");
       if (m_quiet && p_bcid == 0) hit("boundary_crossing_quiet");
+      if (p_bcid == 1 && last_end == cycle - 1 && m_int.first <= 1) hit("window_next_after_short");
     end
     for (int c = 0; c < N_CH; c++) begin
       int  edges;
@@ -679,9 +688,27 @@ module tb_noise #(
       s.limit  = $urandom_range(40, 10);
       return s;
     end
+    if (test == "threshold") begin
+      s.thr = $urandom_range(60, 5);
+      return s;
+    end
+    if (test == "decide") begin
+      case ($urandom_range(4))
+        0: s.thr = $urandom_range(40, 5);
+        1: s.limit = $urandom_range(24);
+        2: s.period = $urandom_range(1);
+        3: s.automask = $urandom_range(9) != 0;
+        default: s.limit = $urandom_range(s.limit);
+      endcase
+      return s;
+    end
     if (test == "window") begin
-      s.first  = ($urandom_range(3) == 0) ? 0 : $urandom_range(orbit_min);
-      s.last   = $urandom_range(orbit_min);
+      case ($urandom_range(3))
+        0: s.first = 0;
+        1: s.first = $urandom_range(2, 1);
+        default: s.first = $urandom_range(orbit_min);
+      endcase
+      s.last   = ($urandom_range(3) == 0) ? $urandom_range(1) : $urandom_range(orbit_min);
       s.period = ($urandom_range(3) == 0) ? 1 : 0;
       return s;
     end
@@ -749,6 +776,7 @@ module tb_noise #(
     orbit_min      = 40;
     orbit_max      = 120;
     short_ppm      = 0;
+    short_boundary_pct = 0;
     busy_ppm       = 0;
     read_ppm       = 20000;
     release_ppm    = 0;
@@ -771,23 +799,27 @@ module tb_noise #(
         for (int c = 0; c < N_CH; c++) rate_ppm[c] = 300000 + 10000 * (c % 50);
         busy_ppm    = 8000;
         short_ppm   = 20000;
+        short_boundary_pct = 20;
         release_ppm = 3000;
         start_settings.period = 1;
         required = '{"word_two_edges", "word_joins_previous", "word_edge_at_bit0",
                      "window_first", "window_last", "edge_before_first", "edge_after_last",
                      "busy_at_r_minus_8", "busy_at_r_minus_9", "edge_in_busy_margin",
+                     "boundary_crossing_short",
                      "end_by_length",
                      "boundary_inside_interval"};
       end
       "window": begin
         // A new window at most boundaries, FIRST above LAST among them
-        n_boundaries = 60;
+        n_boundaries = 100;
         busy_ppm     = 3000;
         commit_pct   = 80;
+        short_boundary_pct = 40;
         release_ppm  = 5000;
         for (int c = 0; c < N_CH; c++) rate_ppm[c] = 200000;
         required = '{"window_first", "window_last", "window_empty", "edge_before_first",
                      "edge_after_last", "boundary_crossing_quiet", "cut_by_change",
+                     "boundary_crossing_short", "window_next_after_short",
                      "change_at_length_end"};
       end
       "saturate": begin
@@ -835,18 +867,32 @@ module tb_noise #(
       end
       "decide": begin
         // Limits, rooms, flags, masked channels and software clears
-        n_boundaries = 40;
+        n_boundaries = 60;
         orbit_min    = 110;
         orbit_max    = 160;
         commit_pct   = 30;
         clear_ppm    = 300;
-        am_clear_ppm = 1500;
+        am_clear_ppm = 600;
         release_ppm  = 3000;
         start_settings.automask = 1;
         start_settings.limit    = 12;
-        for (int c = 0; c < N_CH; c++) rate_ppm[c] = ($urandom_range(99) < 40) ? 400000 : 10000;
+        // Rates spread out, so counts fall on both sides of every threshold
+        for (int c = 0; c < N_CH; c++) rate_ppm[c] = $urandom_range(400000);
         required = '{"decision_new_bits", "decision_flags", "decision_room_split",
                      "noisy_already_masked", "room_zero", "am_clear_applied"};
+      end
+      "threshold": begin
+        // A new threshold at every interval end, which must not judge the
+        // interval that ends there
+        n_boundaries = 40;
+        orbit_min    = 110;
+        orbit_max    = 130;
+        commit_pct   = 100;
+        am_clear_ppm = 4000;
+        start_settings.automask = 1;
+        start_settings.limit    = N_CH;
+        for (int c = 0; c < N_CH; c++) rate_ppm[c] = $urandom_range(400000);
+        required = '{"decide_with_old_threshold", "decision_new_bits", "am_clear_applied"};
       end
       "timing": begin
         // Boundaries 1,023, 1,024 and 1,025 cycles after a decision, and
@@ -886,6 +932,7 @@ module tb_noise #(
         orbit_min    = 60;
         orbit_max    = 200;
         short_ppm    = 5000;
+        short_boundary_pct = 20;
         busy_ppm     = 3000;
         commit_pct   = 40;
         release_ppm  = 3000;
@@ -1029,7 +1076,7 @@ module tb_noise #(
     count_word();
     if (p_run && p_phase == 0 && p_bcid == 0) begin
       next_boundary = (short_ppm == 0) ?
-          cycle + 10 * (orbit_xings - 1) + orbit_last_len : NEVER;
+          cycle + p_len + 10 * (orbit_xings - 2) + orbit_last_len : NEVER;
       if (orbit_xings > BCID_LAST + 1) next_boundary = NEVER;
       plan_boundary(next_boundary);
     end
