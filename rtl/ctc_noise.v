@@ -54,7 +54,7 @@ module ctc_noise #(
   localparam ORBITS_W = `CTC_NOISE_PERIOD_MAX + 1;
 
   // Interval end effects are read from (E, 0) + 8, five cycles after the
-  // decision in (E, 0) + 2.
+  // end is found in (E, 0) + 2.
   localparam END_DELAY = 5;
 
   localparam [PERIOD_W-1:0] PERIOD_MAX = `CTC_NOISE_PERIOD_MAX;
@@ -198,10 +198,10 @@ module ctc_noise #(
   wire                bank_free;
   wire                decision_pending;
   wire                start_now;
-  reg  [   END_DELAY-1:0] end_pipe_reg;
-  reg  [   END_DELAY-1:0] take_pipe_reg;
-  reg  [   END_DELAY-1:0] cut_pipe_reg;
-  reg                     bank_valid_reg;
+  reg  [END_DELAY-1:0] end_pipe_reg;
+  reg  [END_DELAY-1:0] take_pipe_reg;
+  reg  [END_DELAY-1:0] cut_pipe_reg;
+  reg                  bank_valid_reg;
 
   assign orbits_next     = orbits_reg + 1'b1;
   assign period_used     = (period_reg > PERIOD_MAX) ? PERIOD_MAX : period_reg;
