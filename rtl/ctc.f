@@ -20,6 +20,7 @@ rtl/ctc_cfg_commit.v
 rtl/ctc_cfg_tmr_copy.v
 rtl/ctc_cfg_vote.v
 rtl/ctc_cfg_scrub.v
+rtl/ctc_cfg_automask.v
 rtl/ctc_cfg_read.v
 rtl/ctc_cfg_i2c.v
 rtl/ctc_cfg.v

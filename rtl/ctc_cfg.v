@@ -61,6 +61,18 @@ module ctc_cfg #(
     output wire                           o_failover_en,
     output wire                           o_fcmd_primary,
     output wire [                    7:0] o_failover_limit,
+    output wire [        `CTC_BCID_W-1:0] o_noise_first,
+    output wire [        `CTC_BCID_W-1:0] o_noise_last,
+    output wire [`CTC_NOISE_PERIOD_W-1:0] o_noise_period,
+    output wire [   `CTC_NOISE_CNT_W-1:0] o_noise_threshold,
+    output wire                           o_noise_automask,
+    output wire [ `CTC_NOISE_LIMIT_W-1:0] o_noise_limit,
+
+    // Automatic mask
+    input  wire                   i_mask_ready,
+    input  wire [16*N_BOARDS-1:0] i_mask_new,
+    output wire                   o_mask_take,
+    output wire [16*N_BOARDS-1:0] o_auto_mask,
 
     // Drift moves
     input  wire                   i_move_ready,
@@ -72,6 +84,7 @@ module ctc_cfg #(
     output wire o_swap,
     output wire o_release,
     output wire o_clear,
+    output wire o_noise_release,
 
     // Register read bus
     output wire        m_reg_rd,
@@ -134,6 +147,9 @@ module ctc_cfg #(
   wire                 clear;
   wire                 range_err;
   wire [         15:0] range_err_cnt;
+  wire                 clr_valid;
+  wire [          3:0] clr_word;
+  wire [         15:0] clr_data;
 
   ctc_cfg_regs #(
       .N_BOARDS(N_BOARDS)
@@ -158,6 +174,10 @@ module ctc_cfg #(
       .o_swap         (o_swap),
       .o_release      (o_release),
       .o_clear        (clear),
+      .o_noise_release(o_noise_release),
+      .o_clr_valid    (clr_valid),
+      .o_clr_word     (clr_word),
+      .o_clr_data     (clr_data),
       .o_range_err    (range_err),
       .o_range_err_cnt(range_err_cnt)
   );
@@ -251,6 +271,12 @@ module ctc_cfg #(
   assign load[F_FAILOVER_EN]           = load_now;
   assign load[F_FCMD_PRIMARY]          = load_now;
   assign load[F_FAILOVER_LIMIT+:8]     = {8{load_now}};
+  assign load[F_NOISE_FIRST+:12]       = {12{load_now}};
+  assign load[F_NOISE_LAST+:12]        = {12{load_now}};
+  assign load[F_NOISE_PERIOD+:4]       = {4{load_now}};
+  assign load[F_NOISE_THR+:16]         = {16{load_now}};
+  assign load[F_NOISE_AUTOMASK]        = load_now;
+  assign load[F_NOISE_LIMIT+:9]        = {9{load_now}};
   assign load[F_TP_MASK+:N_BOARDS]     = {N_BOARDS{load_now}};
   assign load[F_TP_FINE+:6*N_BOARDS]   = {6 * N_BOARDS{load_now}};
   assign load[F_TP_COARSE+:3*N_BOARDS] = {3 * N_BOARDS{load_now}};
@@ -543,6 +569,31 @@ module ctc_cfg #(
   );
 
   // -------------------------------------------------------------------------
+  // Automatic mask
+  // -------------------------------------------------------------------------
+  // Loaded with the edge group at every boundary, with or without a commit
+  wire [    N_CH-1:0] auto_mask;
+  wire [N_BOARDS-1:0] mask_repair;
+
+  ctc_cfg_automask #(
+      .N_CH(N_CH)
+  ) u_automask (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .i_load      (i_run && i_orbit),
+      .i_clr_valid (clr_valid),
+      .i_clr_word  (clr_word),
+      .i_clr_data  (clr_data),
+      .i_mask_ready(i_mask_ready),
+      .i_mask_new  (i_mask_new),
+      .o_mask_take (o_mask_take),
+      .o_auto_mask (auto_mask),
+      .o_repair    (mask_repair)
+  );
+
+  assign o_auto_mask = auto_mask;
+
+  // -------------------------------------------------------------------------
   // Scrub count
   // -------------------------------------------------------------------------
   wire [15:0] scrub_cnt;
@@ -550,11 +601,12 @@ module ctc_cfg #(
   ctc_cfg_scrub #(
       .N_BOARDS(N_BOARDS)
   ) u_scrub (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .i_differ   (differ),
-      .i_clear    (clear),
-      .o_scrub_cnt(scrub_cnt)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_differ     (differ),
+      .i_mask_repair(mask_repair),
+      .i_clear      (clear),
+      .o_scrub_cnt  (scrub_cnt)
   );
 
   // -------------------------------------------------------------------------
@@ -597,6 +649,7 @@ module ctc_cfg #(
       .i_status_words(status_words),
       .i_drift_words (drift_words),
       .i_net_words   (net_words),
+      .i_auto_mask   (auto_mask),
       .m_reg_rd      (m_reg_rd),
       .m_reg_addr    (m_reg_addr),
       .s_reg_ack     (s_reg_ack),
@@ -606,7 +659,7 @@ module ctc_cfg #(
   // -------------------------------------------------------------------------
   // Active outputs
   // -------------------------------------------------------------------------
-  assign o_ch_mask        = active[F_CH_MASK+:N_CH];
+  assign o_ch_mask        = active[F_CH_MASK+:N_CH] | auto_mask;
   assign o_ch_fine        = active[F_CH_FINE+:6*N_CH];
   assign o_ch_coarse      = active[F_CH_COARSE+:4*N_CH];
   assign o_phase          = active[F_PHASE+:6];
@@ -641,5 +694,11 @@ module ctc_cfg #(
   assign o_failover_en    = active[F_FAILOVER_EN];
   assign o_fcmd_primary   = active[F_FCMD_PRIMARY];
   assign o_failover_limit = active[F_FAILOVER_LIMIT+:8];
+  assign o_noise_first    = active[F_NOISE_FIRST+:12];
+  assign o_noise_last     = active[F_NOISE_LAST+:12];
+  assign o_noise_period   = active[F_NOISE_PERIOD+:4];
+  assign o_noise_threshold = active[F_NOISE_THR+:16];
+  assign o_noise_automask = active[F_NOISE_AUTOMASK];
+  assign o_noise_limit    = active[F_NOISE_LIMIT+:9];
 
 endmodule

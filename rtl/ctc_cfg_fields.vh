@@ -40,7 +40,13 @@ localparam F_DRIFT_CAP = 145;
 localparam F_FAILOVER_EN = 149;
 localparam F_FCMD_PRIMARY = 150;
 localparam F_FAILOVER_LIMIT = 151;
-localparam F_TP_MASK = 159;
+localparam F_NOISE_FIRST = 159;
+localparam F_NOISE_LAST = 171;
+localparam F_NOISE_PERIOD = 183;
+localparam F_NOISE_THR = 187;
+localparam F_NOISE_AUTOMASK = 203;
+localparam F_NOISE_LIMIT = 204;
+localparam F_TP_MASK = 213;
 localparam F_TP_FINE = F_TP_MASK + N_BOARDS;
 localparam F_TP_COARSE = F_TP_FINE + 6 * N_BOARDS;
 localparam F_CH_MASK = F_TP_COARSE + 3 * N_BOARDS;
@@ -51,7 +57,8 @@ localparam CFG_W = F_CH_COARSE + 4 * N_CH;
 // ---------------------------------------------------------------------------
 // Register numbers
 // ---------------------------------------------------------------------------
-// Globals follow their addresses from 0x0010, then TP_DELAY, then CH_CFG.
+// Globals follow their addresses from 0x0010, then from 0x0040, then
+// TP_DELAY, then CH_CFG.
 localparam R_PHASE = 0;
 localparam R_DEAD_TIME = 1;
 localparam R_L1A_DELAY = 2;
@@ -82,7 +89,13 @@ localparam R_DRIFT_CAP = 26;
 localparam R_FAILOVER_EN = 27;
 localparam R_FCMD_PRIMARY = 28;
 localparam R_FAILOVER_LIMIT = 29;
-localparam R_GLOBALS = 30;
+localparam R_NOISE_FIRST = 30;
+localparam R_NOISE_LAST = 31;
+localparam R_NOISE_PERIOD = 32;
+localparam R_NOISE_THR = 33;
+localparam R_NOISE_AUTOMASK = 34;
+localparam R_NOISE_LIMIT = 35;
+localparam R_GLOBALS = 36;
 localparam R_TP_DELAY = R_GLOBALS;
 localparam R_CH_CFG = R_TP_DELAY + N_BOARDS;
 localparam N_REGS = R_CH_CFG + N_CH;
@@ -111,6 +124,11 @@ localparam [CFG_W-1:0] CFG_RESET =
     ({{(CFG_W - 1) {1'b0}}, `CTC_RST_FAILOVER_EN} << F_FAILOVER_EN) |
     ({{(CFG_W - 1) {1'b0}}, `CTC_RST_FCMD_PRIMARY} << F_FCMD_PRIMARY) |
     ({{(CFG_W - 8) {1'b0}}, `CTC_RST_FAILOVER_LIM} << F_FAILOVER_LIMIT) |
+    ({{(CFG_W - 12) {1'b0}}, `CTC_RST_NOISE_FIRST} << F_NOISE_FIRST) |
+    ({{(CFG_W - 12) {1'b0}}, `CTC_RST_NOISE_LAST} << F_NOISE_LAST) |
+    ({{(CFG_W - 4) {1'b0}}, `CTC_RST_NOISE_PERIOD} << F_NOISE_PERIOD) |
+    ({{(CFG_W - 16) {1'b0}}, `CTC_RST_NOISE_THR} << F_NOISE_THR) |
+    ({{(CFG_W - 9) {1'b0}}, `CTC_RST_NOISE_LIMIT} << F_NOISE_LIMIT) |
     ({{(CFG_W - N_BOARDS) {1'b0}}, {N_BOARDS{1'b1}}} << F_TP_MASK);
 `pragma diagnostic pop
 /* verilator lint_on UNUSEDPARAM */

@@ -32,25 +32,33 @@ module ctc_cfg_legal #(
   localparam [11:0] GAP_BCID_MIN = `CTC_GAP_BCID_MIN;
   localparam [11:0] GAP_BCID_MAX = `CTC_BCID_LAST;
   localparam [2:0] AVG_MAX = `CTC_DRIFT_AVG_MAX;
+  localparam [15:0] A_NOISE_FIRST = `CTC_A_NOISE_FIRST;
+  localparam [5:0] NOISE_BASE = R_NOISE_FIRST[5:0];
+  localparam [11:0] NOISE_BCID_MAX = `CTC_NOISE_BCID_MAX;
+  localparam [3:0] NOISE_PERIOD_MAX = `CTC_NOISE_PERIOD_MAX;
+  localparam [8:0] NOISE_LIMIT_MAX = 9'd256;
 
   wire               mapped;
   wire               is_global;
+  wire               is_noise;
   wire               is_tp_delay;
   wire               is_ch_cfg;
-  wire        [ 4:0] global_index;
+  wire        [ 5:0] global_index;
   wire signed [31:0] global_number;
 
   assign is_global = (i_addr >= `CTC_A_PHASE) && (i_addr <= `CTC_A_GLOBAL_LAST);
+  assign is_noise = (i_addr >= `CTC_A_NOISE_FIRST) && (i_addr <= `CTC_A_NOISE_LIMIT);
   assign is_tp_delay = (i_addr[15:4] == A_TP_DELAY[15:4]) && ({1'b0, i_addr[3:0]} < BOARD_COUNT);
   assign is_ch_cfg = (i_addr[15:8] == A_CH_CFG[15:8]) && ({1'b0, i_addr[7:0]} < CHANNEL_COUNT);
-  assign global_index = i_addr[4:0] - 5'h10;
-  assign global_number = $signed({27'd0, global_index});
+  assign global_index = is_noise ? NOISE_BASE + (i_addr[5:0] - A_NOISE_FIRST[5:0]) :
+                                   {1'b0, i_addr[4:0] - 5'h10};
+  assign global_number = $signed({26'd0, global_index});
 
-  assign mapped = is_global || is_tp_delay || is_ch_cfg;
+  assign mapped = is_global || is_noise || is_tp_delay || is_ch_cfg;
   assign o_cmd = (i_addr == `CTC_A_CMD);
   assign o_index      = is_ch_cfg   ? CH_CFG_BASE + {1'b0, i_addr[7:0]} :
                         is_tp_delay ? TP_DELAY_BASE + {5'd0, i_addr[3:0]} :
-                                      {4'd0, global_index};
+                                      {3'd0, global_index};
 
   // -------------------------------------------------------------------------
   // Clamps and refusals
@@ -162,6 +170,20 @@ module ctc_cfg_legal #(
         R_FAILOVER_LIMIT: begin
           value = {8'd0, (i_data[7:0] == 8'd0) ? 8'd1 : i_data[7:0]};
           clamp = i_data[7:0] == 8'd0;
+        end
+        R_NOISE_FIRST, R_NOISE_LAST: begin
+          value = {4'd0, (i_data[11:0] > NOISE_BCID_MAX) ? NOISE_BCID_MAX : i_data[11:0]};
+          clamp = i_data[11:0] > NOISE_BCID_MAX;
+        end
+        R_NOISE_PERIOD: begin
+          value = {12'd0, (i_data[3:0] > NOISE_PERIOD_MAX) ? NOISE_PERIOD_MAX : i_data[3:0]};
+          clamp = i_data[3:0] > NOISE_PERIOD_MAX;
+        end
+        R_NOISE_THR: value = i_data;
+        R_NOISE_AUTOMASK: value = {15'd0, i_data[0]};
+        R_NOISE_LIMIT: begin
+          value = {7'd0, (i_data[8:0] > NOISE_LIMIT_MAX) ? NOISE_LIMIT_MAX : i_data[8:0]};
+          clamp = i_data[8:0] > NOISE_LIMIT_MAX;
         end
         default: value = 16'd0;
       endcase

@@ -22,6 +22,7 @@ module ctc_cfg_read #(
     input wire [                     16*16-1:0] i_status_words,
     input wire [                      16*8-1:0] i_drift_words,
     input wire [            16*16*N_BOARDS-1:0] i_net_words,
+    input wire [               16*N_BOARDS-1:0] i_auto_mask,
 
     // Read bus to the other units
     output wire        m_reg_rd,
@@ -43,6 +44,9 @@ module ctc_cfg_read #(
   localparam [15:0] A_FIRST_REMOTE = `CTC_A_TIMING_STATUS;
   localparam [15:0] A_DRIFT_STATUS = `CTC_A_DRIFT_STATUS;
   localparam [15:0] A_DRIFT_NET = `CTC_A_DRIFT_NET;
+  localparam [15:0] A_NOISE_FIRST = `CTC_A_NOISE_FIRST;
+  localparam [15:0] A_AUTO_MASK = `CTC_A_AUTO_MASK;
+  localparam [8:0] NOISE_BASE = R_NOISE_FIRST[8:0];
   localparam [4:0] BOARD_COUNT = N_BOARDS[4:0];
   localparam [8:0] CHANNEL_COUNT = N_CH[8:0];
   localparam [8:0] TP_DELAY_BASE = R_TP_DELAY[8:0];
@@ -53,14 +57,16 @@ module ctc_cfg_read #(
   // Request
   // -------------------------------------------------------------------------
   // Addresses from 0x0200 to 0x7FFF belong to the other units, but for the
-  // drift status, the move counters and DRIFT_NET
+  // drift status, the move counters, DRIFT_NET and AUTO_MASK
   wire remote;
   wire drift_local;
+  wire mask_local;
 
   assign drift_local = (s_rd_addr == A_DRIFT_STATUS) ||
                        ((s_rd_addr >= `CTC_A_MOVE_APPL_CNT) && (s_rd_addr <= `CTC_A_MOVE_DROP_CNT)) ||
                        (s_rd_addr[15:8] == A_DRIFT_NET[15:8]);
-  assign remote = !s_rd_addr[15] && (s_rd_addr >= A_FIRST_REMOTE) && !drift_local;
+  assign mask_local = s_rd_addr[15:4] == A_AUTO_MASK[15:4];
+  assign remote = !s_rd_addr[15] && (s_rd_addr >= A_FIRST_REMOTE) && !drift_local && !mask_local;
 
   reg        local_reg;
   reg [15:0] addr_reg;
@@ -84,22 +90,27 @@ module ctc_cfg_read #(
   wire        active;
   wire        is_status;
   wire        is_global;
+  wire        is_noise;
   wire        is_tp_delay;
   wire        is_ch_cfg;
   wire        is_drift;
   wire        is_net;
+  wire        is_mask;
   wire [ 8:0] index;
 
   assign active = addr_reg[15];
   assign offset = addr_reg[14:0];
   assign is_status = !active && (offset[14:4] == 11'd0);
   assign is_global = ({1'b0, offset} >= `CTC_A_PHASE) && ({1'b0, offset} <= `CTC_A_GLOBAL_LAST);
+  assign is_noise = ({1'b0, offset} >= `CTC_A_NOISE_FIRST) && ({1'b0, offset} <= `CTC_A_NOISE_LIMIT);
   assign is_drift = !active && (offset[14:3] == A_DRIFT_STATUS[14:3]);
   assign is_net = !active && (offset[14:8] == A_DRIFT_NET[14:8]);
+  assign is_mask = !active && (offset[14:4] == A_AUTO_MASK[14:4]) && ({1'b0, offset[3:0]} < BOARD_COUNT);
   assign is_tp_delay = (offset[14:4] == A_TP_DELAY[14:4]) && ({1'b0, offset[3:0]} < BOARD_COUNT);
   assign is_ch_cfg = (offset[14:8] == A_CH_CFG[14:8]) && ({1'b0, offset[7:0]} < CHANNEL_COUNT);
   assign index       = is_ch_cfg   ? CH_CFG_BASE + {1'b0, offset[7:0]} :
                        is_tp_delay ? TP_DELAY_BASE + {5'd0, offset[3:0]} :
+                       is_noise    ? NOISE_BASE + {3'd0, offset[5:0] - A_NOISE_FIRST[5:0]} :
                                      {4'd0, offset[4:0] - 5'h10};
 
   // -------------------------------------------------------------------------
@@ -115,6 +126,9 @@ module ctc_cfg_read #(
   reg                          drift_reg;
   reg  [                 15:0] drift_word_reg;
   reg                          net_reg;
+  reg                          mask_reg;
+  reg  [                 15:0] mask_word_reg;
+  wire [            16*16-1:0] mask_words;
   reg  [                  3:0] net_group_reg;
   reg  [      16*N_BOARDS-1:0] net_word_reg;
   wire [  16*(N_BOARDS+1)-1:0] net_chain;
@@ -176,15 +190,26 @@ module ctc_cfg_read #(
 
   assign net_chain[15:0] = 16'd0;
 
+  // AUTO_MASK words, the reserved ones of absent boards reading 0
+  generate
+    if (N_BOARDS < 16) begin : g_mask_pad
+      assign mask_words = {{(16 * (16 - N_BOARDS)) {1'b0}}, i_auto_mask};
+    end else begin : g_mask_full
+      assign mask_words = i_auto_mask[16*16-1:0];
+    end
+  endgenerate
+
   always @(posedge clk) begin
     group_reg       <= index[8:4];
-    mapped_reg      <= is_global || is_tp_delay || is_ch_cfg;
+    mapped_reg      <= is_global || is_noise || is_tp_delay || is_ch_cfg;
     status_reg      <= is_status;
     status_word_reg <= i_status_words[{offset[3:0], 4'd0}+:16];
     drift_reg       <= is_drift;
     drift_word_reg  <= i_drift_words[{offset[2:0], 4'd0}+:16];
     net_reg         <= is_net;
     net_group_reg   <= offset[7:4];
+    mask_reg        <= is_mask;
+    mask_word_reg   <= mask_words[{offset[3:0], 4'd0}+:16];
   end
 
   always @(posedge clk) begin
@@ -199,6 +224,7 @@ module ctc_cfg_read #(
         local_data_reg <= status_reg ? status_word_reg :
                           drift_reg  ? drift_word_reg :
                           net_reg    ? net_chain[16*N_BOARDS+:16] :
+                          mask_reg   ? mask_word_reg :
                           mapped_reg ? group_pick : 16'd0;
       end
     end

@@ -37,6 +37,12 @@ module ctc_cfg_regs #(
     output wire o_swap,
     output wire o_release,
     output wire o_clear,
+    output wire o_noise_release,
+
+    // AUTO_MASK clear requests
+    output wire        o_clr_valid,
+    output wire [ 3:0] o_clr_word,
+    output wire [15:0] o_clr_data,
 
     // Status
     output wire        o_range_err,
@@ -48,6 +54,7 @@ module ctc_cfg_regs #(
 
   localparam [15:0] A_TP_DELAY = `CTC_A_TP_DELAY;
   localparam [15:0] A_CH_CFG = `CTC_A_CH_CFG;
+  localparam [15:0] A_AUTO_MASK = `CTC_A_AUTO_MASK;
   localparam [4:0] BOARD_COUNT = N_BOARDS[4:0];
   localparam [8:0] CHANNEL_COUNT = N_CH[8:0];
 
@@ -58,6 +65,7 @@ module ctc_cfg_regs #(
     input [15:0] addr;
     begin
       is_static = ((addr >= `CTC_A_PHASE) && (addr <= `CTC_A_GLOBAL_LAST)) ||
+                  ((addr >= `CTC_A_NOISE_FIRST) && (addr <= `CTC_A_NOISE_LIMIT)) ||
                   ((addr[15:4] == A_TP_DELAY[15:4]) && ({1'b0, addr[3:0]} < BOARD_COUNT)) ||
                   ((addr[15:8] == A_CH_CFG[15:8]) && ({1'b0, addr[7:0]} < CHANNEL_COUNT));
     end
@@ -329,6 +337,24 @@ module ctc_cfg_regs #(
     if (write_enable[R_FAILOVER_LIMIT]) begin
       shadow_next[F_FAILOVER_LIMIT+:8] = write_words[16*R_FAILOVER_LIMIT+:8];
     end
+    if (write_enable[R_NOISE_FIRST]) begin
+      shadow_next[F_NOISE_FIRST+:12] = write_words[16*R_NOISE_FIRST+:12];
+    end
+    if (write_enable[R_NOISE_LAST]) begin
+      shadow_next[F_NOISE_LAST+:12] = write_words[16*R_NOISE_LAST+:12];
+    end
+    if (write_enable[R_NOISE_PERIOD]) begin
+      shadow_next[F_NOISE_PERIOD+:4] = write_words[16*R_NOISE_PERIOD+:4];
+    end
+    if (write_enable[R_NOISE_THR]) begin
+      shadow_next[F_NOISE_THR+:16] = write_words[16*R_NOISE_THR+:16];
+    end
+    if (write_enable[R_NOISE_AUTOMASK]) begin
+      shadow_next[F_NOISE_AUTOMASK] = write_words[16*R_NOISE_AUTOMASK];
+    end
+    if (write_enable[R_NOISE_LIMIT]) begin
+      shadow_next[F_NOISE_LIMIT+:9] = write_words[16*R_NOISE_LIMIT+:9];
+    end
 
     for (board = 0; board < N_BOARDS; board = board + 1) begin
       if (write_enable[R_TP_DELAY+board]) begin
@@ -436,30 +462,82 @@ module ctc_cfg_regs #(
   // -------------------------------------------------------------------------
   // Commands
   // -------------------------------------------------------------------------
-  wire [3:0] command;
+  wire [4:0] command;
   reg        swap_reg;
   reg        release_reg;
   reg        clear_reg;
+  reg        noise_release_reg;
 
-  assign command = ((first_valid && first_cmd) ? first_data[3:0] : 4'd0) |
-                   ((second_valid && second_cmd) ? second_data[3:0] : 4'd0);
+  assign command = ((first_valid && first_cmd) ? first_data[4:0] : 5'd0) |
+                   ((second_valid && second_cmd) ? second_data[4:0] : 5'd0);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      swap_reg    <= 1'b0;
-      release_reg <= 1'b0;
-      clear_reg   <= 1'b0;
+      swap_reg          <= 1'b0;
+      release_reg       <= 1'b0;
+      clear_reg         <= 1'b0;
+      noise_release_reg <= 1'b0;
     end else begin
-      swap_reg    <= command[`CTC_CMD_SWAP];
-      release_reg <= command[`CTC_CMD_RELEASE];
-      clear_reg   <= command[`CTC_CMD_CLEAR];
+      swap_reg          <= command[`CTC_CMD_SWAP];
+      release_reg       <= command[`CTC_CMD_RELEASE];
+      clear_reg         <= command[`CTC_CMD_CLEAR];
+      noise_release_reg <= command[`CTC_CMD_NOISE_RELEASE];
     end
   end
 
-  assign o_commit  = command[`CTC_CMD_COMMIT];
-  assign o_swap    = swap_reg;
-  assign o_release = release_reg;
-  assign o_clear   = clear_reg;
+  assign o_commit        = command[`CTC_CMD_COMMIT];
+  assign o_swap          = swap_reg;
+  assign o_release       = release_reg;
+  assign o_clear         = clear_reg;
+  assign o_noise_release = noise_release_reg;
+
+  // -------------------------------------------------------------------------
+  // AUTO_MASK clear requests
+  // -------------------------------------------------------------------------
+  // The clear port takes one word a cycle, so both sources on one word are
+  // merged. On two words the second, always the fast-command write, follows
+  // one cycle later. Fast-command writes complete in phase 3, so the delay
+  // never moves a clear past the load cycle (B, 0) + 1 of a boundary.
+  function automatic is_auto_mask;
+    input [15:0] addr;
+    begin
+      is_auto_mask = (addr[15:4] == A_AUTO_MASK[15:4]) && ({1'b0, addr[3:0]} < BOARD_COUNT);
+    end
+  endfunction
+
+  wire        first_clr;
+  wire        second_clr;
+  wire        clr_merge;
+  wire        clr_defer;
+  reg         clr_late_reg;
+  reg  [ 3:0] clr_late_word_reg;
+  reg  [15:0] clr_late_data_reg;
+
+  assign first_clr  = first_valid && is_auto_mask(first_addr);
+  assign second_clr = second_valid && is_auto_mask(second_addr);
+  assign clr_merge  = first_clr && second_clr && (first_addr[3:0] == second_addr[3:0]);
+  assign clr_defer  = first_clr && second_clr && !clr_merge;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clr_late_reg <= 1'b0;
+    end else begin
+      clr_late_reg <= clr_defer;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (clr_defer) begin
+      clr_late_word_reg <= second_addr[3:0];
+      clr_late_data_reg <= second_data;
+    end
+  end
+
+  assign o_clr_valid = first_clr || second_clr || clr_late_reg;
+  assign o_clr_word  = clr_late_reg ? clr_late_word_reg :
+                       first_clr    ? first_addr[3:0] : second_addr[3:0];
+  assign o_clr_data  = clr_late_reg ? clr_late_data_reg :
+                       first_clr    ? first_data | (clr_merge ? second_data : 16'd0) : second_data;
 
   // -------------------------------------------------------------------------
   // Range errors

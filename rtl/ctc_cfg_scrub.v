@@ -10,6 +10,7 @@ module ctc_cfg_scrub #(
     input  wire                            clk,
     input  wire                            rst_n,
     input  wire [`CTC_CFG_W(N_BOARDS)-1:0] i_differ,
+    input  wire [            N_BOARDS-1:0] i_mask_repair,
     input  wire                            i_clear,
     output wire [                    15:0] o_scrub_cnt
 );
@@ -17,8 +18,10 @@ module ctc_cfg_scrub #(
   localparam N_CH = 16 * N_BOARDS;
   `include "ctc_cfg_fields.vh"
 
+  // The static registers, then one AUTO_MASK register per board
+  localparam N_COUNTED = N_REGS + N_BOARDS;
   localparam GROUP = 16;
-  localparam N_GROUPS = (N_REGS + GROUP - 1) / GROUP;
+  localparam N_GROUPS = (N_COUNTED + GROUP - 1) / GROUP;
   localparam PADDED = N_GROUPS * GROUP;
   localparam TOTAL_W = $clog2(PADDED + 1);
 
@@ -41,6 +44,8 @@ module ctc_cfg_scrub #(
     for (index = 0; index < PADDED; index = index + 1) begin : g_repaired
       if (index < N_REGS) begin : g_reg
         assign repaired[index] = |differ_words[16*index+:16];
+      end else if (index < N_COUNTED) begin : g_mask
+        assign repaired[index] = i_mask_repair[index-N_REGS];
       end else begin : g_pad
         assign repaired[index] = 1'b0;
       end

@@ -24,6 +24,7 @@
 #define CTC_CMD_SWAP                (1u << 1)
 #define CTC_CMD_RELEASE             (1u << 2)
 #define CTC_CMD_CLEAR               (1u << 3)
+#define CTC_CMD_NOISE_RELEASE       (1u << 4)
 
 #define CTC_CFG_STATUS_COMMIT_PENDING  (1u << 0)
 #define CTC_CFG_STATUS_COMMIT_REFUSED  (1u << 1)
@@ -63,6 +64,12 @@
 #define CTC_FAILOVER_EN             0x002Bu
 #define CTC_FCMD_PRIMARY            0x002Cu
 #define CTC_FAILOVER_LIMIT          0x002Du
+#define CTC_NOISE_FIRST             0x0040u
+#define CTC_NOISE_LAST              0x0041u
+#define CTC_NOISE_PERIOD            0x0042u
+#define CTC_NOISE_THRESHOLD         0x0043u
+#define CTC_NOISE_AUTOMASK          0x0044u
+#define CTC_NOISE_MASK_LIMIT        0x0045u
 #define CTC_TP_DELAY(b)             (0x0030u + (unsigned)(b))
 #define CTC_CH_CFG(c)               (0x0100u + (unsigned)(c))
 #define CTC_ACTIVE(a)               (0x8000u | (unsigned)(a))
@@ -93,6 +100,17 @@
 #define CTC_WIN_LEN_MAX             5u
 #define CTC_ROAD_WIDTH_MAX          2u
 #define CTC_BUSY_THRESHOLD_MAX      16u
+#define CTC_NOISE_BCID_MAX          3546u
+#define CTC_NOISE_PERIOD_MAX        12u
+#define CTC_NOISE_MASK_LIMIT_MAX    256u
+
+/* Reset values of the noise monitor settings */
+#define CTC_NOISE_FIRST_RESET       3444u
+#define CTC_NOISE_LAST_RESET        3546u
+#define CTC_NOISE_PERIOD_RESET      4u
+#define CTC_NOISE_THRESHOLD_RESET   100u
+#define CTC_NOISE_AUTOMASK_RESET    0u
+#define CTC_NOISE_MASK_LIMIT_RESET  16u
 
 /* --------------------------------------------------------------------------
  * Status
@@ -139,7 +157,17 @@
 #define CTC_SWITCH_CNT              0x0257u
 #define CTC_SUBST_CNT               0x0258u
 #define CTC_MISMATCH_CNT            0x0259u
+#define CTC_NOISE_STATUS            0x0260u
+#define CTC_NOISE_BANK_NUM          0x0261u
+#define CTC_NOISE_INTERVAL          0x0262u
+#define CTC_NOISE_SKIP_CNT          0x0263u
+#define CTC_NOISE_CUT_CNT           0x0264u
+#define CTC_NOISE_MASK_CNT          0x0265u
+#define CTC_NOISE_FLAG_CNT          0x0266u
+#define CTC_NOISE_FLAGGED(w)        (0x0270u + (unsigned)(w))
+#define CTC_AUTO_MASK(w)            (0x0280u + (unsigned)(w))
 #define CTC_DRIFT_NET(c)            (0x0300u + (unsigned)(c))
+#define CTC_NOISE_COUNT(c)          (0x0500u + (unsigned)(c))
 
 #define CTC_TIMING_STATUS_RUNNING     (1u << 0)
 #define CTC_TIMING_STATUS_BC_LOCKED   (1u << 1)
@@ -165,6 +193,16 @@
 #define CTC_FAILOVER_STATUS_A_TRUSTED (1u << 3)
 #define CTC_FAILOVER_STATUS_B_TRUSTED (1u << 4)
 #define CTC_FAILOVER_STATUS_OFFSET    (1u << 5)
+
+#define CTC_NOISE_STATUS_BANK_VALID   (1u << 0)
+#define CTC_NOISE_STATUS_BANK_CUT     (1u << 1)
+#define CTC_NOISE_STATUS_LIMIT_HIT    (1u << 2)
+#define CTC_NOISE_STATUS_DECISION_WAITING (1u << 3)
+
+/* AUTO_MASK[w] and NOISE_FLAGGED[w] hold channels 16w to 16w + 15; a 1
+ * written to AUTO_MASK[w] clears that bit at the next orbit boundary. */
+#define CTC_CHANNEL_WORD(c)           ((unsigned)(c) >> 4)
+#define CTC_CHANNEL_BIT(c)            (1u << ((unsigned)(c) & 15u))
 
 /* Frames are sent XORed with this pattern (interface 4.1) */
 #define CTC_FRAME_XOR               0x5A35u

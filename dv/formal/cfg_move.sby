@@ -18,7 +18,7 @@ timeout 170
 smtbmc bitwuzla
 
 [script]
-read_slang -I. ctc_defs.vh ctc_sync.v ctc_cfg_view.v ctc_cfg_legal.v ctc_cfg_regs.v ctc_cfg_commit.v ctc_cfg_tmr_copy.v ctc_cfg_vote.v ctc_cfg_scrub.v ctc_cfg_read.v ctc_cfg_i2c.v ctc_cfg.v ctc_fv_cfg_move.sv --top ctc_fv_cfg_move
+read_slang -I. ctc_defs.vh ctc_sync.v ctc_cfg_view.v ctc_cfg_legal.v ctc_cfg_regs.v ctc_cfg_commit.v ctc_cfg_tmr_copy.v ctc_cfg_vote.v ctc_cfg_scrub.v ctc_cfg_automask.v ctc_cfg_read.v ctc_cfg_i2c.v ctc_cfg.v ctc_fv_cfg_move.sv --top ctc_fv_cfg_move
 hierarchy -top ctc_fv_cfg_move
 proc
 # The copies are kept for layout only, so the fields outside the offsets
@@ -40,6 +40,7 @@ prep -top ctc_fv_cfg_move
 ../../rtl/ctc_cfg_tmr_copy.v
 ../../rtl/ctc_cfg_vote.v
 ../../rtl/ctc_cfg_scrub.v
+../../rtl/ctc_cfg_automask.v
 ../../rtl/ctc_cfg_read.v
 ../../rtl/ctc_cfg_i2c.v
 ../../rtl/ctc_cfg.v

@@ -47,6 +47,12 @@ module ctc_cfg_sva #(
     input wire                           o_failover_en,
     input wire                           o_fcmd_primary,
     input wire [                    7:0] o_failover_limit,
+    input wire [        `CTC_BCID_W-1:0] o_noise_first,
+    input wire [        `CTC_BCID_W-1:0] o_noise_last,
+    input wire [`CTC_NOISE_PERIOD_W-1:0] o_noise_period,
+    input wire [   `CTC_NOISE_CNT_W-1:0] o_noise_threshold,
+    input wire                           o_noise_automask,
+    input wire [ `CTC_NOISE_LIMIT_W-1:0] o_noise_limit,
     input wire                           o_move_take,
     input wire                           o_swap,
     input wire                           o_release,
@@ -76,7 +82,9 @@ module ctc_cfg_sva #(
     input wire             i2c_rd_valid,
     input wire             i2c_tx_load,
     input wire             i2c_overflow,
-    input wire             fc_overflow
+    input wire             fc_overflow,
+    input wire             clr_late,
+    input wire             clr_new
 );
 
   localparam N_CH = 16 * N_BOARDS;
@@ -173,7 +181,13 @@ module ctc_cfg_sva #(
         o_drift_thr,
         o_failover_en,
         o_fcmd_primary,
-        o_failover_limit
+        o_failover_limit,
+        o_noise_first,
+        o_noise_last,
+        o_noise_period,
+        o_noise_threshold,
+        o_noise_automask,
+        o_noise_limit
       }
   ) |-> orbit_history[0] || $past(
       !rst_n
@@ -226,7 +240,9 @@ module ctc_cfg_sva #(
       o_tp_width != 6'd0 && o_cal_count != 8'd0 && o_cal_spacing != 8'd0 &&
       o_stream_slots <= `CTC_SLOTS && o_gap_bcid >= `CTC_GAP_BCID_MIN &&
       o_gap_bcid <= `CTC_BCID_LAST && o_drift_period != 8'd0 && o_drift_target <= `CTC_FINE_LAST &&
-      o_drift_avg <= `CTC_DRIFT_AVG_MAX && o_drift_thr != 4'd0 && o_failover_limit != 8'd0)
+      o_drift_avg <= `CTC_DRIFT_AVG_MAX && o_drift_thr != 4'd0 && o_failover_limit != 8'd0 &&
+      o_noise_first <= `CTC_NOISE_BCID_MAX && o_noise_last <= `CTC_NOISE_BCID_MAX &&
+      o_noise_period <= `CTC_NOISE_PERIOD_MAX && o_noise_limit <= 9'd256)
   else $error("ctc_cfg: illegal active value");
 
   a_legal_fine :
@@ -263,6 +279,12 @@ module ctc_cfg_sva #(
   a_fc_hold_room :
   assert property (@(posedge clk) disable iff (!rst_n) !fc_overflow)
   else $error("ctc_cfg: second fast-command write during one commit window");
+
+  // An AUTO_MASK clear delayed behind one of the other source has the clear
+  // port to itself
+  a_clr_late_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) clr_late |-> !clr_new)
+  else $error("ctc_cfg: AUTO_MASK clear in the cycle of a delayed one");
 
   // ---------------------------------------------------------------------------
   // Read bus
@@ -351,6 +373,12 @@ bind ctc_cfg ctc_cfg_sva #(
     .o_failover_en(o_failover_en),
     .o_fcmd_primary(o_fcmd_primary),
     .o_failover_limit(o_failover_limit),
+    .o_noise_first(o_noise_first),
+    .o_noise_last(o_noise_last),
+    .o_noise_period(o_noise_period),
+    .o_noise_threshold(o_noise_threshold),
+    .o_noise_automask(o_noise_automask),
+    .o_noise_limit(o_noise_limit),
     .o_move_take(o_move_take),
     .o_swap(o_swap),
     .o_release(o_release),
@@ -380,5 +408,7 @@ bind ctc_cfg ctc_cfg_sva #(
                       ((u_i2c.state_reg == 3'd2 && u_i2c.read_mode_reg) ||
                        (u_i2c.state_reg == 3'd5 && u_i2c.master_ack_reg && u_i2c.tx_low_reg))),
     .i2c_overflow(u_regs.i2c_park && u_regs.i2c_held_reg && !u_regs.i2c_drain),
-    .fc_overflow(u_regs.fc_park && u_regs.fc_held_reg && !u_regs.fc_drain)
+    .fc_overflow(u_regs.fc_park && u_regs.fc_held_reg && !u_regs.fc_drain),
+    .clr_late(u_regs.clr_late_reg),
+    .clr_new(u_regs.first_clr || u_regs.second_clr)
 );

@@ -12,7 +12,7 @@ module tb_cfg;
 
   localparam N_CH = 16 * N_BOARDS;
   // Register number of CH_CFG[0] in the shadow word vector
-  localparam int R_CH_CFG = 30 + N_BOARDS;
+  localparam int R_CH_CFG = 36 + N_BOARDS;
   localparam int DELAY_EDGE = `CTC_CDLY_EDGE;
   localparam int DELAY_DESKEW = `CTC_CDLY_DESKEW;
   localparam int DELAY_COINC = `CTC_CDLY_COINC;
@@ -21,7 +21,7 @@ module tb_cfg;
   localparam int DELAY_MAX_12 = DELAY_EDGE > DELAY_DESKEW ? DELAY_EDGE : DELAY_DESKEW;
   localparam int DELAY_MAX_34 = DELAY_COINC > DELAY_SCAN ? DELAY_COINC : DELAY_SCAN;
   localparam int DELAY_MAX = DELAY_MAX_12 > DELAY_MAX_34 ? DELAY_MAX_12 : DELAY_MAX_34;
-  localparam int WATCHDOG = 12_000_000;
+  localparam int WATCHDOG = 14_000_000;
   // Port cycles from the first cycle with SCL low at the low-byte acknowledge
   // to the cycle the I2C write completes
   localparam int I2C_WRITE_CYCLES = 7;
@@ -53,6 +53,7 @@ module tb_cfg;
   logic [           15:0] fc_addr_drive = '0;
   logic [           15:0] fc_data_drive = '0;
   logic                   fc_follow_i2c = 1'b0;
+  logic [           15:0] fc_follow_flip = '0;
   logic                   orbit_follow_i2c = 1'b0;
   wire                    wr_valid;
   wire  [           15:0] wr_addr;
@@ -94,6 +95,17 @@ module tb_cfg;
   wire                    failover_en;
   wire                    fcmd_primary;
   wire  [            7:0] failover_limit;
+  wire  [           11:0] noise_first;
+  wire  [           11:0] noise_last;
+  wire  [            3:0] noise_period;
+  wire  [           15:0] noise_threshold;
+  wire                    noise_automask;
+  wire  [            8:0] noise_limit;
+  logic                   mask_ready = 1'b0;
+  logic [       N_CH-1:0] mask_new = '0;
+  wire                    mask_take;
+  wire  [       N_CH-1:0] auto_mask;
+  wire                    noise_release;
   logic                   move_ready = 1'b0;
   logic [       N_CH-1:0] move_up = '0;
   logic [       N_CH-1:0] move_dn = '0;
@@ -109,69 +121,80 @@ module tb_cfg;
   // The fast-command port can follow the I2C engine's own write strobe, so
   // that both sources land in one cycle.
   assign wr_valid = fc_valid_drive || (fc_follow_i2c && dut.u_i2c.m_wr_valid);
-  assign wr_addr  = fc_follow_i2c ? dut.u_i2c.m_wr_addr : fc_addr_drive;
+  assign wr_addr  = fc_follow_i2c ? dut.u_i2c.m_wr_addr ^ fc_follow_flip : fc_addr_drive;
   assign wr_data  = fc_follow_i2c ? fc_data_drive : fc_data_drive;
 
   ctc_cfg #(
       .N_BOARDS(N_BOARDS)
   ) dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .i_i2c_addr      (i2c_addr),
-      .i_scl           (scl_master),
-      .i_sda           (sda_bus),
-      .o_sda_oe        (sda_oe),
-      .s_wr_valid      (wr_valid),
-      .s_wr_addr       (wr_addr),
-      .s_wr_data       (wr_data),
-      .i_run           (run),
-      .i_orbit         (orbit || (orbit_follow_i2c && dut.u_i2c.m_wr_valid)),
-      .o_ch_mask       (ch_mask),
-      .o_ch_fine       (ch_fine),
-      .o_ch_coarse     (ch_coarse),
-      .o_phase         (phase),
-      .o_dead_time     (dead_time),
-      .o_l1a_delay     (l1a_delay),
-      .o_skew_a        (skew_a),
-      .o_skew_b        (skew_b),
-      .o_skew_sel      (skew_sel),
-      .o_l1_latency    (l1_latency),
-      .o_win_len       (win_len),
-      .o_win_pre       (win_pre),
-      .o_ecr_reset     (ecr_reset),
-      .o_road_width    (road_width),
-      .o_busy_threshold(busy_threshold),
-      .o_tp_board_mask (tp_board_mask),
-      .o_tp_fine       (tp_fine),
-      .o_tp_coarse     (tp_coarse),
-      .o_tp_width      (tp_width),
-      .o_cal_count     (cal_count),
-      .o_cal_spacing   (cal_spacing),
-      .o_hist_board    (hist_board),
-      .o_stream_en     (stream_en),
-      .o_stream_slots  (stream_slots),
-      .o_drift_en      (drift_en),
-      .o_gap_bcid      (gap_bcid),
-      .o_drift_period  (drift_period),
-      .o_drift_xing    (drift_xing),
-      .o_drift_target  (drift_target),
-      .o_drift_avg     (drift_avg),
-      .o_drift_thr     (drift_thr),
-      .o_drift_capture (drift_capture),
-      .o_failover_en   (failover_en),
-      .o_fcmd_primary  (fcmd_primary),
-      .o_failover_limit(failover_limit),
-      .i_move_ready    (move_ready),
-      .i_move_up       (move_up),
-      .i_move_dn       (move_dn),
-      .o_move_take     (move_take),
-      .o_swap          (swap),
-      .o_release       (release_cmd),
-      .o_clear         (clear),
-      .m_reg_rd        (reg_rd),
-      .m_reg_addr      (reg_addr),
-      .s_reg_ack       (reg_ack),
-      .s_reg_rdata     (reg_rdata)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .i_i2c_addr       (i2c_addr),
+      .i_scl            (scl_master),
+      .i_sda            (sda_bus),
+      .o_sda_oe         (sda_oe),
+      .s_wr_valid       (wr_valid),
+      .s_wr_addr        (wr_addr),
+      .s_wr_data        (wr_data),
+      .i_run            (run),
+      .i_orbit          (orbit || (orbit_follow_i2c && dut.u_i2c.m_wr_valid)),
+      .o_ch_mask        (ch_mask),
+      .o_ch_fine        (ch_fine),
+      .o_ch_coarse      (ch_coarse),
+      .o_phase          (phase),
+      .o_dead_time      (dead_time),
+      .o_l1a_delay      (l1a_delay),
+      .o_skew_a         (skew_a),
+      .o_skew_b         (skew_b),
+      .o_skew_sel       (skew_sel),
+      .o_l1_latency     (l1_latency),
+      .o_win_len        (win_len),
+      .o_win_pre        (win_pre),
+      .o_ecr_reset      (ecr_reset),
+      .o_road_width     (road_width),
+      .o_busy_threshold (busy_threshold),
+      .o_tp_board_mask  (tp_board_mask),
+      .o_tp_fine        (tp_fine),
+      .o_tp_coarse      (tp_coarse),
+      .o_tp_width       (tp_width),
+      .o_cal_count      (cal_count),
+      .o_cal_spacing    (cal_spacing),
+      .o_hist_board     (hist_board),
+      .o_stream_en      (stream_en),
+      .o_stream_slots   (stream_slots),
+      .o_drift_en       (drift_en),
+      .o_gap_bcid       (gap_bcid),
+      .o_drift_period   (drift_period),
+      .o_drift_xing     (drift_xing),
+      .o_drift_target   (drift_target),
+      .o_drift_avg      (drift_avg),
+      .o_drift_thr      (drift_thr),
+      .o_drift_capture  (drift_capture),
+      .o_failover_en    (failover_en),
+      .o_fcmd_primary   (fcmd_primary),
+      .o_failover_limit (failover_limit),
+      .o_noise_first    (noise_first),
+      .o_noise_last     (noise_last),
+      .o_noise_period   (noise_period),
+      .o_noise_threshold(noise_threshold),
+      .o_noise_automask (noise_automask),
+      .o_noise_limit    (noise_limit),
+      .i_mask_ready     (mask_ready),
+      .i_mask_new       (mask_new),
+      .o_mask_take      (mask_take),
+      .o_auto_mask      (auto_mask),
+      .i_move_ready     (move_ready),
+      .i_move_up        (move_up),
+      .i_move_dn        (move_dn),
+      .o_move_take      (move_take),
+      .o_swap           (swap),
+      .o_release        (release_cmd),
+      .o_clear          (clear),
+      .o_noise_release  (noise_release),
+      .m_reg_rd         (reg_rd),
+      .m_reg_addr       (reg_addr),
+      .s_reg_ack        (reg_ack),
+      .s_reg_rdata      (reg_rdata)
   );
 
   // ---------------------------------------------------------------------------
@@ -250,6 +273,16 @@ module tb_cfg;
   int unsigned        moves_refused;
   int unsigned        moves_dropped;
 
+  // Automatic mask
+  logic        [N_CH-1:0] m_auto;
+  logic        [N_CH-1:0] m_pending;
+  logic        [N_CH-1:0] m_auto_staged;
+  bit                 m_auto_due;
+  int unsigned        want_noise_release;
+  int unsigned        seen_noise_release;
+  int unsigned        masks_taken;
+  int unsigned        mask_clear_writes;
+
   typedef struct {
     logic [15:0] addr;
     logic [15:0] data;
@@ -261,8 +294,8 @@ module tb_cfg;
   int     i2c_sent_cycle[$];
 
   function automatic bit is_static(input int addr);
-    return (addr >= 'h10 && addr <= 'h2D) || (addr >= 'h30 && addr < 'h30 + N_BOARDS) ||
-        (addr >= 'h100 && addr < 'h100 + N_CH);
+    return (addr >= 'h10 && addr <= 'h2D) || (addr >= 'h40 && addr <= 'h45) ||
+        (addr >= 'h30 && addr < 'h30 + N_BOARDS) || (addr >= 'h100 && addr < 'h100 + N_CH);
   endfunction
 
   function automatic logic [15:0] reset_value(input int addr);
@@ -286,6 +319,11 @@ module tb_cfg;
       'h2A: return 16'd4;
       'h2B: return 16'd1;
       'h2D: return 16'd16;
+      'h40: return 16'd3444;
+      'h41: return 16'd3546;
+      'h42: return 16'd4;
+      'h43: return 16'd100;
+      'h45: return 16'd16;
       default: return 16'd0;
     endcase
   endfunction
@@ -304,7 +342,7 @@ module tb_cfg;
         accept = 0;
         range_err = 1;
       end
-    end else if (addr >= 'h30) begin
+    end else if (addr >= 'h30 && addr < 'h40) begin
       value = {5'd0, data[10:8], 2'd0, data[5:0]};
       if (data[5:0] > 39) begin
         accept = 0;
@@ -420,6 +458,29 @@ module tb_cfg;
             range_err = 1;
           end
         end
+        'h40, 'h41: begin
+          value = {4'd0, data[11:0]};
+          if (data[11:0] > 3546) begin
+            value = 3546;
+            range_err = 1;
+          end
+        end
+        'h42: begin
+          value = {12'd0, data[3:0]};
+          if (data[3:0] > 12) begin
+            value = 12;
+            range_err = 1;
+          end
+        end
+        'h43: value = data;
+        'h44: value = {15'd0, data[0]};
+        'h45: begin
+          value = {7'd0, data[8:0]};
+          if (data[8:0] > 256) begin
+            value = 256;
+            range_err = 1;
+          end
+        end
         default: accept = 0;
       endcase
     end
@@ -459,23 +520,25 @@ module tb_cfg;
   function automatic void shadow_field(input int position, output int addr, output int word_bit);
     int base;
     int index;
-    int offsets[30] = '{0, 6, 12, 16, 20, 24, 28, 37, 40, 43, 59, 67, 69, 74, 80, 88, 96, 100, 101,
-                        106, 107, 119, 127, 132, 138, 141, 145, 149, 150, 151};
-    int widths[30] = '{6, 6, 4, 4, 4, 4, 9, 3, 3, 16, 8, 2, 5, 6, 8, 8, 4, 1, 5,
-                       1, 12, 8, 5, 6, 3, 4, 4, 1, 1, 8};
-    int addrs[30] = '{'h10, 'h11, 'h12, 'h13, 'h14, 'h15, 'h16, 'h17, 'h17, 'h18, 'h19, 'h1A,
+    int offsets[36] = '{0, 6, 12, 16, 20, 24, 28, 37, 40, 43, 59, 67, 69, 74, 80, 88, 96, 100, 101,
+                        106, 107, 119, 127, 132, 138, 141, 145, 149, 150, 151,
+                        159, 171, 183, 187, 203, 204};
+    int widths[36] = '{6, 6, 4, 4, 4, 4, 9, 3, 3, 16, 8, 2, 5, 6, 8, 8, 4, 1, 5,
+                       1, 12, 8, 5, 6, 3, 4, 4, 1, 1, 8, 12, 12, 4, 16, 1, 9};
+    int addrs[36] = '{'h10, 'h11, 'h12, 'h13, 'h14, 'h15, 'h16, 'h17, 'h17, 'h18, 'h19, 'h1A,
                       'h1B, 'h1D, 'h1E, 'h1F, 'h20, 'h21, 'h22,
-                      'h23, 'h24, 'h25, 'h26, 'h27, 'h28, 'h29, 'h2A, 'h2B, 'h2C, 'h2D};
-    int shifts[30] = '{0, 0, 0, 0, 0, 0, 0, 0, 4, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
-                       0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
-    for (int field = 0; field < 30; field++) begin
+                      'h23, 'h24, 'h25, 'h26, 'h27, 'h28, 'h29, 'h2A, 'h2B, 'h2C, 'h2D,
+                      'h40, 'h41, 'h42, 'h43, 'h44, 'h45};
+    int shifts[36] = '{0, 0, 0, 0, 0, 0, 0, 0, 4, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+                       0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+    for (int field = 0; field < 36; field++) begin
       if (position >= offsets[field] && position < offsets[field] + widths[field]) begin
         addr     = addrs[field];
         word_bit = shifts[field] + position - offsets[field];
         return;
       end
     end
-    base = 159;
+    base = 213;
     if (position < base + N_BOARDS) begin
       addr     = 'h1C;
       word_bit = position - base;
@@ -540,6 +603,9 @@ module tb_cfg;
     m_dropped_cnt   = 0;
     m_move_ref_flag = 0;
     m_move_due      = 0;
+    m_auto     = '0;
+    m_pending  = '0;
+    m_auto_due = 0;
     m_held.delete();
     i2c_sent.delete();
     i2c_sent_cycle.delete();
@@ -554,6 +620,7 @@ module tb_cfg;
   bit cycle_swap;
   bit cycle_release;
   bit cycle_clear;
+  bit cycle_noise_release;
 
   task automatic model_apply(input write_t write);
     bit          accept;
@@ -575,6 +642,11 @@ module tb_cfg;
       if (write.data[`CTC_CMD_SWAP]) cycle_swap = 1;
       if (write.data[`CTC_CMD_RELEASE]) cycle_release = 1;
       if (write.data[`CTC_CMD_CLEAR]) cycle_clear = 1;
+      if (write.data[`CTC_CMD_NOISE_RELEASE]) cycle_noise_release = 1;
+    end else if (write.addr >= `CTC_A_AUTO_MASK && write.addr < `CTC_A_AUTO_MASK + N_BOARDS) begin
+      // A clear request, acting at the first boundary whose load comes after it
+      m_pending[16*(write.addr-`CTC_A_AUTO_MASK)+:16] |= write.data;
+      mask_clear_writes++;
     end
   endtask
 
@@ -611,6 +683,10 @@ module tb_cfg;
     if (addr == `CTC_A_MOVE_APPL_CNT) return m_applied_cnt;
     if (addr == `CTC_A_MOVE_REF_CNT) return m_move_ref_cnt;
     if (addr == `CTC_A_MOVE_DROP_CNT) return m_dropped_cnt;
+    if (addr >= `CTC_A_AUTO_MASK && addr < `CTC_A_AUTO_MASK + 16) begin
+      offset = addr - `CTC_A_AUTO_MASK;
+      return (offset < N_BOARDS) ? m_auto[16*offset+:16] : 16'd0;
+    end
     if (addr >= `CTC_A_DRIFT_NET && addr < `CTC_A_DRIFT_NET + 'h100) begin
       offset = addr - `CTC_A_DRIFT_NET;
       return (offset < N_CH) ? 16'(m_net[offset]) : 16'd0;
@@ -642,15 +718,18 @@ module tb_cfg;
       if (cycle > last_orbit_cycle + DELAY_MAX + 4 && cycle % 8 != 0) break;
       word = m_active['h100+channel];
       checks++;
-      if (ch_mask[channel] !== word[15] || ch_fine[6*channel+:6] !== word[5:0] ||
+      if (ch_mask[channel] !== (word[15] | m_auto[channel]) ||
+          auto_mask[channel] !== m_auto[channel] || ch_fine[6*channel+:6] !== word[5:0] ||
           ch_coarse[4*channel+:4] !== word[11:8]) begin
         fail($sformatf(
-             "channel %0d active outputs %b/%0d/%0d expected 0x%04h",
+             "channel %0d active outputs %b%b/%0d/%0d expected 0x%04h, auto mask %b",
              channel,
              ch_mask[channel],
+             auto_mask[channel],
              ch_fine[6*channel+:6],
              ch_coarse[4*channel+:4],
-             word
+             word,
+             m_auto[channel]
              ));
       end
     end
@@ -692,6 +771,12 @@ module tb_cfg;
     check16("FAILOVER_EN", {15'd0, failover_en}, m_active['h2B]);
     check16("FCMD_PRIMARY", {15'd0, fcmd_primary}, m_active['h2C]);
     check16("FAILOVER_LIMIT", {8'd0, failover_limit}, m_active['h2D]);
+    check16("NOISE_FIRST", {4'd0, noise_first}, m_active['h40]);
+    check16("NOISE_LAST", {4'd0, noise_last}, m_active['h41]);
+    check16("NOISE_PERIOD", {12'd0, noise_period}, m_active['h42]);
+    check16("NOISE_THRESHOLD", noise_threshold, m_active['h43]);
+    check16("NOISE_AUTOMASK", {15'd0, noise_automask}, m_active['h44]);
+    check16("NOISE_MASK_LIMIT", {7'd0, noise_limit}, m_active['h45]);
   endtask
 
   // Moves taken in the previous cycle, on the offsets the deskew group loads
@@ -765,6 +850,10 @@ module tb_cfg;
         m_active[addr] = (m_active[addr] & ~16'h0F3F) | (16'(m_move_staged[addr]) & 16'h0F3F);
       end
       m_move_staged.delete();
+      if (m_auto_due) begin
+        m_auto     = m_auto_staged;
+        m_auto_due = 0;
+      end
       if (m_switching && cycle > m_take_cycle + DELAY_MAX) m_switching = 0;
 
       compare_outputs();
@@ -813,6 +902,18 @@ module tb_cfg;
           m_take_drop[channel] = (move_up[channel] || move_dn[channel]) &&
               (m_written.exists('h100 + channel) || m_parity_bad.exists('h100 + channel));
         end
+      end
+
+      // AUTO_MASK loads at every boundary, clears first, then the new bits.
+      // The clears restart with the writes of the load cycle.
+      checks++;
+      if (mask_take !== (dut.i_run && dut.i_orbit && mask_ready))
+        fail($sformatf("mask take %b expected %b", mask_take, dut.i_run && dut.i_orbit && mask_ready));
+      if (dut.i_run && dut.i_orbit) begin
+        m_auto_staged = (m_auto & ~m_pending) | (mask_ready ? mask_new : '0);
+        m_auto_due    = 1;
+        m_pending     = '0;
+        if (mask_ready) masks_taken++;
       end
 
       // Boundary decision on the request state before this cycle's writes
@@ -907,9 +1008,10 @@ module tb_cfg;
         have_fc       = 1;
       end
 
-      cycle_swap    = 0;
-      cycle_release = 0;
-      cycle_clear   = 0;
+      cycle_swap          = 0;
+      cycle_release       = 0;
+      cycle_clear         = 0;
+      cycle_noise_release = 0;
 
       // Parked writes leave first once the window closes
       if (!hold) begin
@@ -930,6 +1032,7 @@ module tb_cfg;
 
       if (cycle_swap) want_swap++;
       if (cycle_release) want_release++;
+      if (cycle_noise_release) want_noise_release++;
       if (cycle_clear) begin
         want_clear++;
         clear_pending = 1;
@@ -943,6 +1046,7 @@ module tb_cfg;
       if (swap) seen_swap++;
       if (release_cmd) seen_release++;
       if (clear) seen_clear++;
+      if (noise_release) seen_noise_release++;
     end
   end
 
@@ -968,6 +1072,25 @@ module tb_cfg;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Noise monitor
+  // ---------------------------------------------------------------------------
+  // A mask decision stays offered until taken, and is withdrawn in the cycle
+  // after
+  always @(posedge clk) begin
+    if (!rst_n || mask_take) begin
+      mask_ready <= 1'b0;
+      mask_new   <= '0;
+    end
+  end
+
+  task automatic offer_mask(input logic [N_CH-1:0] bits);
+    @(posedge clk);
+    #1;
+    mask_ready = 1'b1;
+    mask_new   = bits;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Remote units on the read bus
   // ---------------------------------------------------------------------------
   int          remote_wait;
@@ -987,7 +1110,7 @@ module tb_cfg;
         remote_reads++;
         if (reg_addr < 'h200 || reg_addr[15] || reg_addr == `CTC_A_DRIFT_STATUS ||
             (reg_addr >= `CTC_A_MOVE_APPL_CNT && reg_addr <= `CTC_A_MOVE_DROP_CNT) ||
-            reg_addr[15:8] == 8'h03)
+            reg_addr[15:8] == 8'h03 || reg_addr[15:4] == 12'h028)
           fail($sformatf("bus read of local 0x%04h", reg_addr));
         if (remote_answers(reg_addr)) begin
           int latency;
@@ -1295,6 +1418,37 @@ module tb_cfg;
     if (dut.u_copy_a.copy_reg !== dut.u_copy_b.copy_reg ||
         dut.u_copy_b.copy_reg !== dut.u_copy_c.copy_reg)
       fail("copies still differ one cycle after an upset");
+  endtask
+
+  // Bits of one automatic mask copy inverted in the current cycle. The scrub
+  // counts each 16-bit register once per cycle, over all three copies.
+  int mask_upset_cycle = -1;
+  bit mask_upset_words[int];
+
+  task automatic upset_mask_now(input int which, input int list[$]);
+    if (cycle != mask_upset_cycle) mask_upset_words.delete();
+    mask_upset_cycle = cycle;
+    foreach (list[index]) begin
+      case (which)
+        0: dut.u_automask.u_am_copy_a.copy_reg[list[index]] =
+            !dut.u_automask.u_am_copy_a.copy_reg[list[index]];
+        1: dut.u_automask.u_am_copy_b.copy_reg[list[index]] =
+            !dut.u_automask.u_am_copy_b.copy_reg[list[index]];
+        default: dut.u_automask.u_am_copy_c.copy_reg[list[index]] =
+            !dut.u_automask.u_am_copy_c.copy_reg[list[index]];
+      endcase
+      if (!mask_upset_words.exists(list[index] / 16)) begin
+        mask_upset_words[list[index]/16] = 1;
+        m_scrub_cnt = saturate(m_scrub_cnt + 1);
+      end
+    end
+  endtask
+
+  task automatic check_mask_copies(input string what);
+    checks++;
+    if (dut.u_automask.u_am_copy_a.copy_reg !== dut.u_automask.u_am_copy_b.copy_reg ||
+        dut.u_automask.u_am_copy_b.copy_reg !== dut.u_automask.u_am_copy_c.copy_reg)
+      fail($sformatf("automatic mask copies differ %s", what));
   endtask
 
   // An upset in the shadow, in the current cycle when now is set
@@ -1789,10 +1943,12 @@ module tb_cfg;
     fc_write(`CTC_A_CMD, 16'h0002);
     fc_write(`CTC_A_CMD, 16'h0004);
     fc_write(`CTC_A_CMD, 16'h0006);
+    fc_write(`CTC_A_CMD, 16'h0010);
+    fc_write(`CTC_A_CMD, 16'h0014);
     read_check(0, 9);
     fc_write(`CTC_A_CMD, 16'h0008);
     check_status();
-    fc_write(`CTC_A_CMD, 16'h000F);
+    fc_write(`CTC_A_CMD, 16'h001F);
     idle(5);
     boundary();
     idle(DELAY_MAX + 10);
@@ -2407,6 +2563,336 @@ module tb_cfg;
                      moves_applied - start_applied, moves_refused, moves_dropped));
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Noise monitor settings
+  // ---------------------------------------------------------------------------
+  // Shadow words of the six settings, compared directly with the model, as an
+  // I2C read takes thousands of cycles
+  task automatic noise_shadow_check(input string what);
+    for (int addr = 'h40; addr <= 'h45; addr++) begin
+      check16($sformatf("shadow 0x%04h %s", addr, what),
+              dut.u_regs.o_shadow_words[16*(30+addr-'h40)+:16], m_shadow[addr]);
+    end
+  endtask
+
+  task automatic scenario_noise_settings();
+    logic [15:0] patterns[$];
+    logic [15:0] words[$];
+    logic [15:0] count_before;
+    int          range_errors;
+    $display("tb_cfg: cycle %0d: noise monitor settings", cycle);
+
+    // Reset values, shadow and voted, and the unmapped words after them
+    apply_reset(3);
+    idle(10);
+    read_check('h40, 10);
+    read_check('h8040, 6);
+    read_check('h3E, 2);
+
+    // Edges of every range, reserved bits, and a commit of each pattern
+    patterns = '{
+        16'd0,
+        16'd3546,
+        16'd3547,
+        16'h0FFF,
+        16'hFFFF,
+        16'hF00C,
+        16'd12,
+        16'd13,
+        16'd256,
+        16'd257,
+        16'h01FF,
+        16'h8001,
+        16'd100,
+        16'd101
+    };
+    i2c_read(`CTC_A_RANGE_ERR_CNT, 1, words);
+    count_before = words[0];
+    range_errors = 0;
+    foreach (patterns[pattern]) begin
+      for (int addr = 'h40; addr <= 'h45; addr++) begin
+        bit          accept;
+        bit          range_err;
+        logic [15:0] value;
+        legalize(addr, patterns[pattern], accept, range_err, value);
+        range_errors += range_err;
+        fc_write(16'(addr), patterns[pattern]);
+      end
+      noise_shadow_check($sformatf("after writing 0x%04h", patterns[pattern]));
+      fc_write(`CTC_A_CMD, 16'h0001);
+      idle(3);
+      boundary();
+      idle(DELAY_MAX + 5);
+    end
+    i2c_read(`CTC_A_RANGE_ERR_CNT, 1, words);
+    check16("RANGE_ERR_CNT after the noise writes", words[0],
+            16'(saturate(count_before + range_errors)));
+    read_check('h8040, 6);
+
+    // The same through I2C, one transaction over the six registers
+    words = '{16'd3000, 16'd3600, 16'd9, 16'd7, 16'h0003, 16'd300};
+    i2c_write(i2c_addr, 'h40, words);
+    read_check('h40, 6);
+    fc_write(`CTC_A_CMD, 16'h0001);
+    idle(3);
+    boundary();
+    idle(DELAY_MAX + 5);
+    read_check('h8040, 6);
+
+    // A write in the cycle after the boundary is held for the next commit
+    fc_write(`CTC_A_CMD, 16'h0001);
+    idle(3);
+    fc_around_boundary(1, `CTC_A_NOISE_THRESHOLD, 16'd555);
+    idle(DELAY_MAX + 5);
+    read_check('h8043, 1);
+    fc_write(`CTC_A_CMD, 16'h0001);
+    idle(3);
+    boundary();
+    idle(DELAY_MAX + 5);
+
+    // A shadow upset in NOISE_THRESHOLD refuses the commit whole, until the
+    // register is written again
+    fc_write(`CTC_A_NOISE_PERIOD, 16'd2);
+    flip_shadow(shadow_position(`CTC_A_NOISE_THRESHOLD, 13));
+    fc_write(`CTC_A_CMD, 16'h0001);
+    idle(3);
+    boundary();
+    idle(DELAY_MAX + 5);
+    check_status();
+    fc_write(`CTC_A_NOISE_THRESHOLD, 16'd20);
+    fc_write(`CTC_A_CMD, 16'h0001);
+    idle(3);
+    boundary();
+    idle(DELAY_MAX + 5);
+    read_check('h8040, 6);
+
+    // Every bit of the six settings upset in one copy, each repaired in one
+    // cycle without reaching the outputs
+    for (int addr = 'h40; addr <= 'h45; addr++) begin
+      int widths[6] = '{12, 12, 4, 16, 1, 9};
+      for (int word_bit = 0; word_bit < widths[addr-'h40]; word_bit++) begin
+        upset_copy_bit($urandom_range(0, 2), shadow_position(addr, word_bit));
+        idle(1);
+      end
+    end
+    idle(10);
+    check_status();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Automatic mask
+  // ---------------------------------------------------------------------------
+  function automatic int some_channel();
+    return $urandom_range(0, N_CH - 1);
+  endfunction
+
+  task automatic mask_boundary();
+    boundary();
+    idle(8);
+  endtask
+
+  // The words of the channels in a list, read over I2C
+  task automatic mask_read_check(input int list[$]);
+    bit words[int];
+    foreach (list[index]) words[list[index]/16] = 1;
+    foreach (words[word]) read_check(`CTC_A_AUTO_MASK + word, 1);
+  endtask
+
+  task automatic scenario_auto_mask();
+    int          chosen[$];
+    int          channel;
+    int          other;
+    logic [15:0] words[$];
+    logic [15:0] count_before;
+    $display("tb_cfg: cycle %0d: automatic mask", cycle);
+
+    // Clear after reset, with the absent boards' registers reading 0 without
+    // a bus read
+    apply_reset(3);
+    idle(10);
+    read_check(`CTC_A_AUTO_MASK, N_BOARDS < 16 ? N_BOARDS + 1 : 16);
+
+    // New bits are taken only in a boundary's load cycle
+    chosen = '{0, 5, N_CH - 1, N_CH / 2};
+    offer_mask(channels(chosen));
+    idle(30);
+    checks++;
+    if (auto_mask !== '0) fail("automatic mask set away from a boundary");
+    mask_boundary();
+    checks++;
+    if (auto_mask !== channels(chosen)) fail("new mask bits not applied at the boundary");
+    mask_read_check(chosen);
+
+    // Clear requests from I2C and from fast commands accumulate and act at the
+    // next boundary, whether or not it takes a commit
+    words = '{16'h0001};
+    i2c_write(i2c_addr, `CTC_A_AUTO_MASK, words);
+    fc_write(16'(`CTC_A_AUTO_MASK + (N_CH - 1) / 16), 16'h8000);
+    fc_write(16'(`CTC_A_AUTO_MASK + (N_CH / 2) / 16), 16'h0001);
+    mask_read_check(chosen);
+    checks++;
+    if (auto_mask !== channels(chosen)) fail("clear request acted before the boundary");
+    mask_boundary();
+    checks++;
+    if (auto_mask !== channels('{5})) fail("clear requests not applied at the boundary");
+    fc_write(`CTC_A_AUTO_MASK, 16'h0020);
+    fc_write(`CTC_A_CMD, 16'h0001);
+    boundary();
+    idle(DELAY_MAX + 5);
+    checks++;
+    if (auto_mask !== '0) fail("clear request not applied at a commit boundary");
+
+    // Writes of ones to bits already clear, and to the absent boards'
+    // registers, change nothing and count no range error
+    fc_write(`CTC_A_AUTO_MASK, 16'hFFFF);
+    if (N_BOARDS < 16) fc_write(16'(`CTC_A_AUTO_MASK + N_BOARDS), 16'hFFFF);
+    offer_mask(channels('{3}));
+    mask_boundary();
+    checks++;
+    if (auto_mask !== channels('{3})) fail("mask of channel 3 not set after a clear of its word");
+    check_status();
+
+    // A clear completing at (B, 0) acts at B, one completing in the load
+    // cycle (B, 0) + 1 at the boundary after it
+    for (int offset = -3; offset <= 2; offset++) begin
+      channel = some_channel();
+      offer_mask(channels('{channel}));
+      mask_boundary();
+      fc_around_boundary(offset, 16'(`CTC_A_AUTO_MASK + channel / 16), 16'(1 << (channel % 16)));
+      idle(5);
+      checks++;
+      if (auto_mask[channel] !== (offset >= 0))
+        fail($sformatf("clear at offset %0d: mask bit %b", offset, auto_mask[channel]));
+      mask_boundary();
+    end
+
+    // Clear and new mask of one channel at one boundary: the channel ends
+    // masked, while the clear of another channel acts
+    channel = some_channel();
+    other   = (channel + 17) % N_CH;
+    offer_mask(channels('{channel, other}));
+    mask_boundary();
+    fc_write(16'(`CTC_A_AUTO_MASK + channel / 16), 16'(1 << (channel % 16)));
+    fc_write(16'(`CTC_A_AUTO_MASK + other / 16), 16'(1 << (other % 16)));
+    offer_mask(channels('{channel}));
+    mask_boundary();
+    checks++;
+    if (!auto_mask[channel] || auto_mask[other]) fail("clear and mask at one boundary");
+    mask_read_check('{channel, other});
+
+    // A boundary during an earlier commit's switch still loads the mask
+    fc_write(`CTC_A_CMD, 16'h0001);
+    boundary();
+    idle(3);
+    fc_write(16'(`CTC_A_AUTO_MASK + channel / 16), 16'(1 << (channel % 16)));
+    offer_mask(channels('{other}));
+    idle(3);
+    boundary();
+    idle(DELAY_MAX + 5);
+    checks++;
+    if (auto_mask[channel] || !auto_mask[other]) fail("mask not loaded during a commit switch");
+
+    // No load without the time base running
+    fc_write(16'(`CTC_A_AUTO_MASK + other / 16), 16'(1 << (other % 16)));
+    offer_mask(channels('{channel}));
+    run = 1'b0;
+    boundary();
+    run = 1'b1;
+    idle(5);
+    checks++;
+    if (auto_mask[channel] || !auto_mask[other] || !mask_ready)
+      fail("automatic mask loaded without the time base");
+    mask_boundary();
+
+    // CMD.CLEAR leaves the mask and the waiting clears alone
+    offer_mask(channels('{1, 2}));
+    mask_boundary();
+    fc_write(`CTC_A_AUTO_MASK, 16'h0002);
+    fc_write(`CTC_A_CMD, 16'h0008);
+    idle(5);
+    checks++;
+    if (!auto_mask[1] || !auto_mask[2]) fail("CMD.CLEAR changed the automatic mask");
+    mask_boundary();
+    checks++;
+    if (auto_mask[1] || !auto_mask[2]) fail("CMD.CLEAR dropped a waiting clear");
+    check_status();
+
+    // Both sources in one cycle, on one register and on two registers, away
+    // from a boundary
+    offer_mask(channels('{2, 16, 17, 18}));
+    mask_boundary();
+    fc_data_drive = 16'h0001;
+    fc_follow_i2c = 1'b1;
+    words = '{16'h0002};
+    i2c_write(i2c_addr, `CTC_A_AUTO_MASK + 1, words);
+    fc_follow_i2c = 1'b0;
+    mask_boundary();
+    checks++;
+    if (auto_mask[16] || auto_mask[17] || !auto_mask[2] || !auto_mask[18])
+      fail("same-cycle clears of one register");
+    fc_data_drive  = 16'h0004;
+    fc_follow_i2c  = 1'b1;
+    fc_follow_flip = 16'h0001;
+    words = '{16'h0004};
+    i2c_write(i2c_addr, `CTC_A_AUTO_MASK + 1, words);
+    fc_follow_i2c  = 1'b0;
+    fc_follow_flip = 16'h0000;
+    mask_boundary();
+    checks++;
+    if (auto_mask[2] || auto_mask[18]) fail("same-cycle clears of two registers");
+
+    // Scrub of the copies: several bits of one register in one cycle count
+    // once, two registers twice, and a repair in the load cycle of a clear of
+    // the same bit once
+    offer_mask('1);
+    mask_boundary();
+    i2c_read(`CTC_A_SCRUB_CNT, 1, words);
+    count_before = words[0];
+    @(posedge clk);
+    #2;
+    upset_mask_now(0, '{0, 1, 15});
+    @(posedge clk);
+    #2;
+    check_mask_copies("after three upsets in one register");
+    upset_mask_now(1, '{3, N_CH - 1});
+    upset_mask_now(2, '{4});
+    @(posedge clk);
+    #2;
+    check_mask_copies("after upsets in two registers");
+    fc_write(`CTC_A_AUTO_MASK, 16'h0100);
+    @(posedge clk);
+    #1;
+    orbit = 1'b1;
+    #1;
+    upset_mask_now(2, '{8, 9});
+    @(posedge clk);
+    #1;
+    orbit = 1'b0;
+    #1;
+    check_mask_copies("after an upset in the load cycle");
+    checks++;
+    if (auto_mask[8] || !auto_mask[9]) fail("upset in the load cycle changed the result");
+    idle(10);
+    i2c_read(`CTC_A_SCRUB_CNT, 1, words);
+    check16("SCRUB_CNT after the mask upsets", words[0], 16'(saturate(count_before + 4)));
+    mask_read_check('{0, N_CH - 1});
+
+    // Reset clears the mask and the waiting clears
+    fc_write(`CTC_A_AUTO_MASK, 16'h0400);
+    apply_reset(2);
+    idle(5);
+    checks++;
+    if (auto_mask !== '0) fail("automatic mask not cleared by reset");
+    offer_mask(channels('{10}));
+    mask_boundary();
+    checks++;
+    if (!auto_mask[10]) fail("a clear from before reset acted after it");
+    mask_read_check('{10});
+    checks++;
+    if (masks_taken < 12 || mask_clear_writes < 14)
+      fail($sformatf("too few mask cases: %0d taken, %0d clears", masks_taken, mask_clear_writes));
+  endtask
+
   // Random traffic from every source, with exact output checks each cycle
   task automatic scenario_traffic();
     int stop_cycle;
@@ -2419,6 +2905,10 @@ module tb_cfg;
         addr = random_static();
         words.delete();
         repeat ($urandom_range(1, 3)) words.push_back(random_value(addr));
+        if ($urandom_range(0, 5) == 0) begin
+          addr  = `CTC_A_AUTO_MASK + $urandom_range(0, N_BOARDS - 1);
+          words = '{16'($urandom)};
+        end
         i2c_write(i2c_addr, addr, words);
         read_check($urandom_range(0, 1) ? addr : 'h8000 + addr, 2);
       end
@@ -2438,6 +2928,17 @@ module tb_cfg;
             end
             offer_moves(up, dn);
           end
+          4: if (!mask_ready) begin
+            logic [N_CH-1:0] bits;
+            for (int channel = 0; channel < N_CH; channel++) bits[channel] = $urandom_range(0, 5) == 0;
+            offer_mask(bits);
+          end
+          5: fc_write(16'(`CTC_A_AUTO_MASK + $urandom_range(0, N_BOARDS - 1)), 16'($urandom));
+          6: begin
+            @(posedge clk);
+            #2;
+            upset_mask_now($urandom_range(0, 2), '{some_channel()});
+          end
           default: fc_write(16'(random_static()), random_value(0));
         endcase
         idle($urandom_range(80, 200));
@@ -2454,6 +2955,7 @@ module tb_cfg;
     int seed;
     $display("TEST STARTED tb_cfg");
     for (int addr = 'h10; addr <= 'h2D; addr++) static_addrs.push_back(addr);
+    for (int addr = 'h40; addr <= 'h45; addr++) static_addrs.push_back(addr);
     for (int board = 0; board < N_BOARDS; board++) static_addrs.push_back('h30 + board);
     for (int channel = 0; channel < N_CH; channel++) static_addrs.push_back('h100 + channel);
     foreach (group_delay[group]) group_delay[group] = 0;
@@ -2491,21 +2993,26 @@ module tb_cfg;
     scenario_stream();
     scenario_failover();
     scenario_moves();
+    scenario_noise_settings();
+    scenario_auto_mask();
     if (!SHORT) scenario_reset_mid_transfer();
     scenario_reset_bus();
     scenario_traffic();
 
     idle(50);
     checks++;
-    if (seen_swap != want_swap || seen_release != want_release || seen_clear != want_clear)
+    if (seen_swap != want_swap || seen_release != want_release || seen_clear != want_clear ||
+        seen_noise_release != want_noise_release)
       fail($sformatf(
-           "command pulses swap %0d/%0d release %0d/%0d clear %0d/%0d",
+           "command pulses swap %0d/%0d release %0d/%0d clear %0d/%0d noise release %0d/%0d",
            seen_swap,
            want_swap,
            seen_release,
            want_release,
            seen_clear,
-           want_clear
+           want_clear,
+           seen_noise_release,
+           want_noise_release
            ));
     checks++;
     if (i2c_sent.size() != 0) fail("I2C writes acknowledged but never applied");
