@@ -97,9 +97,17 @@ module ctc_top #(
   wire                           cfg_failover_en;
   wire                           cfg_fcmd_primary;
   wire [                    7:0] cfg_failover_limit;
+  wire [        `CTC_BCID_W-1:0] cfg_noise_first;
+  wire [        `CTC_BCID_W-1:0] cfg_noise_last;
+  wire [`CTC_NOISE_PERIOD_W-1:0] cfg_noise_period;
+  wire [   `CTC_NOISE_CNT_W-1:0] cfg_noise_threshold;
+  wire                           cfg_noise_automask;
+  wire [ `CTC_NOISE_LIMIT_W-1:0] cfg_noise_limit;
+  wire [               N_CH-1:0] cfg_auto_mask;
   wire                           cmd_swap;
   wire                           cmd_release;
   wire                           cmd_clear;
+  wire                           cmd_noise_release;
 
   // -------------------------------------------------------------------------
   // Register read bus
@@ -120,6 +128,8 @@ module ctc_top #(
   wire [                   15:0] scan_reg_rdata;
   wire                           drift_reg_ack;
   wire [                   15:0] drift_reg_rdata;
+  wire                           noise_reg_ack;
+  wire [                   15:0] noise_reg_rdata;
   wire                           reg_ack;
   wire [                   15:0] reg_rdata;
 
@@ -141,6 +151,7 @@ module ctc_top #(
   wire [   `CTC_FRAME_NUM_W-1:0] str_num;
   wire                           tp_fire;
   wire                           cal_fire;
+  wire                           tp_busy;
 
   // -------------------------------------------------------------------------
   // Drift tracking
@@ -151,6 +162,13 @@ module ctc_top #(
   wire [               N_CH-1:0] move_up;
   wire [               N_CH-1:0] move_dn;
   wire                           move_take;
+
+  // -------------------------------------------------------------------------
+  // Noise monitor
+  // -------------------------------------------------------------------------
+  wire                           mask_ready;
+  wire [               N_CH-1:0] mask_new;
+  wire                           mask_take;
 
   // -------------------------------------------------------------------------
   // Hit path
@@ -277,72 +295,83 @@ module ctc_top #(
   ctc_cfg #(
       .N_BOARDS(N_BOARDS)
   ) u_cfg (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .i_i2c_addr      (i_i2c_addr),
-      .i_scl           (i_scl),
-      .i_sda           (i_sda),
-      .o_sda_oe        (o_sda_oe),
-      .s_wr_valid      (wr_valid),
-      .s_wr_addr       (wr_addr),
-      .s_wr_data       (wr_data),
-      .i_run           (tb_run),
-      .i_orbit         (tb_orbit),
-      .o_ch_mask       (cfg_ch_mask),
-      .o_ch_fine       (cfg_ch_fine),
-      .o_ch_coarse     (cfg_ch_coarse),
-      .o_phase         (cfg_phase),
-      .o_dead_time     (cfg_dead_time),
-      .o_l1a_delay     (cfg_l1a_delay),
-      .o_skew_a        (cfg_skew_a),
-      .o_skew_b        (cfg_skew_b),
-      .o_skew_sel      (cfg_skew_sel),
-      .o_l1_latency    (cfg_l1_latency),
-      .o_win_len       (cfg_win_len),
-      .o_win_pre       (cfg_win_pre),
-      .o_ecr_reset     (cfg_ecr_reset),
-      .o_road_width    (cfg_road_width),
-      .o_busy_threshold(cfg_busy_threshold),
-      .o_tp_board_mask (cfg_tp_board_mask),
-      .o_tp_fine       (cfg_tp_fine),
-      .o_tp_coarse     (cfg_tp_coarse),
-      .o_tp_width      (cfg_tp_width),
-      .o_cal_count     (cfg_cal_count),
-      .o_cal_spacing   (cfg_cal_spacing),
-      .o_hist_board    (cfg_hist_board),
-      .o_stream_en     (cfg_stream_en),
-      .o_stream_slots  (cfg_stream_slots),
-      .o_drift_en      (cfg_drift_en),
-      .o_gap_bcid      (cfg_gap_bcid),
-      .o_drift_period  (cfg_drift_period),
-      .o_drift_xing    (cfg_drift_xing),
-      .o_drift_target  (cfg_drift_target),
-      .o_drift_avg     (cfg_drift_avg),
-      .o_drift_thr     (cfg_drift_threshold),
-      .o_drift_capture (cfg_drift_capture),
-      .o_failover_en   (cfg_failover_en),
-      .o_fcmd_primary  (cfg_fcmd_primary),
-      .o_failover_limit(cfg_failover_limit),
-      .i_move_ready    (move_ready),
-      .i_move_up       (move_up),
-      .i_move_dn       (move_dn),
-      .o_move_take     (move_take),
-      .o_swap          (cmd_swap),
-      .o_release       (cmd_release),
-      .o_clear         (cmd_clear),
-      .m_reg_rd        (reg_rd),
-      .m_reg_addr      (reg_addr),
-      .s_reg_ack       (reg_ack),
-      .s_reg_rdata     (reg_rdata)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .i_i2c_addr       (i_i2c_addr),
+      .i_scl            (i_scl),
+      .i_sda            (i_sda),
+      .o_sda_oe         (o_sda_oe),
+      .s_wr_valid       (wr_valid),
+      .s_wr_addr        (wr_addr),
+      .s_wr_data        (wr_data),
+      .i_run            (tb_run),
+      .i_orbit          (tb_orbit),
+      .o_ch_mask        (cfg_ch_mask),
+      .o_ch_fine        (cfg_ch_fine),
+      .o_ch_coarse      (cfg_ch_coarse),
+      .o_phase          (cfg_phase),
+      .o_dead_time      (cfg_dead_time),
+      .o_l1a_delay      (cfg_l1a_delay),
+      .o_skew_a         (cfg_skew_a),
+      .o_skew_b         (cfg_skew_b),
+      .o_skew_sel       (cfg_skew_sel),
+      .o_l1_latency     (cfg_l1_latency),
+      .o_win_len        (cfg_win_len),
+      .o_win_pre        (cfg_win_pre),
+      .o_ecr_reset      (cfg_ecr_reset),
+      .o_road_width     (cfg_road_width),
+      .o_busy_threshold (cfg_busy_threshold),
+      .o_tp_board_mask  (cfg_tp_board_mask),
+      .o_tp_fine        (cfg_tp_fine),
+      .o_tp_coarse      (cfg_tp_coarse),
+      .o_tp_width       (cfg_tp_width),
+      .o_cal_count      (cfg_cal_count),
+      .o_cal_spacing    (cfg_cal_spacing),
+      .o_hist_board     (cfg_hist_board),
+      .o_stream_en      (cfg_stream_en),
+      .o_stream_slots   (cfg_stream_slots),
+      .o_drift_en       (cfg_drift_en),
+      .o_gap_bcid       (cfg_gap_bcid),
+      .o_drift_period   (cfg_drift_period),
+      .o_drift_xing     (cfg_drift_xing),
+      .o_drift_target   (cfg_drift_target),
+      .o_drift_avg      (cfg_drift_avg),
+      .o_drift_thr      (cfg_drift_threshold),
+      .o_drift_capture  (cfg_drift_capture),
+      .o_failover_en    (cfg_failover_en),
+      .o_fcmd_primary   (cfg_fcmd_primary),
+      .o_failover_limit (cfg_failover_limit),
+      .o_noise_first    (cfg_noise_first),
+      .o_noise_last     (cfg_noise_last),
+      .o_noise_period   (cfg_noise_period),
+      .o_noise_threshold(cfg_noise_threshold),
+      .o_noise_automask (cfg_noise_automask),
+      .o_noise_limit    (cfg_noise_limit),
+      .i_mask_ready     (mask_ready),
+      .i_mask_new       (mask_new),
+      .o_mask_take      (mask_take),
+      .o_auto_mask      (cfg_auto_mask),
+      .i_move_ready     (move_ready),
+      .i_move_up        (move_up),
+      .i_move_dn        (move_dn),
+      .o_move_take      (move_take),
+      .o_swap           (cmd_swap),
+      .o_release        (cmd_release),
+      .o_clear          (cmd_clear),
+      .o_noise_release  (cmd_noise_release),
+      .m_reg_rd         (reg_rd),
+      .m_reg_addr       (reg_addr),
+      .s_reg_ack        (reg_ack),
+      .s_reg_rdata      (reg_rdata)
   );
 
   // Units answer only their own addresses, so the read bus is an OR
   assign reg_ack   = timing_reg_ack | deskew_reg_ack | l1buf_reg_ack |
                      derand_reg_ack | tpgen_reg_ack | scan_reg_ack |
-                     drift_reg_ack;
+                     drift_reg_ack | noise_reg_ack;
   assign reg_rdata = timing_reg_rdata | deskew_reg_rdata | l1buf_reg_rdata |
                      derand_reg_rdata | tpgen_reg_rdata | scan_reg_rdata |
-                     drift_reg_rdata;
+                     drift_reg_rdata | noise_reg_rdata;
 
   // -------------------------------------------------------------------------
   // Edge extraction
@@ -596,6 +625,7 @@ module ctc_top #(
       .i_cal_count    (cfg_cal_count),
       .i_cal_spacing  (cfg_cal_spacing),
       .m_tp_samples   (m_tp_samples),
+      .o_busy         (tp_busy),
       .i_clear        (cmd_clear),
       .i_reg_rd       (reg_rd),
       .i_reg_addr     (reg_addr),
@@ -666,6 +696,38 @@ module ctc_top #(
       .i_reg_addr    (reg_addr),
       .o_reg_ack     (drift_reg_ack),
       .o_reg_rdata   (drift_reg_rdata)
+  );
+
+  // -------------------------------------------------------------------------
+  // Noise monitor
+  // -------------------------------------------------------------------------
+  ctc_noise #(
+      .N_BOARDS(N_BOARDS)
+  ) u_noise (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .i_samples        (i_samples),
+      .i_run            (tb_run),
+      .i_phase          (tb_phase),
+      .i_bcid           (tb_bcid),
+      .i_orbit          (tb_orbit),
+      .i_tp_busy        (tp_busy),
+      .i_noise_first    (cfg_noise_first),
+      .i_noise_last     (cfg_noise_last),
+      .i_noise_period   (cfg_noise_period),
+      .i_noise_threshold(cfg_noise_threshold),
+      .i_noise_automask (cfg_noise_automask),
+      .i_noise_limit    (cfg_noise_limit),
+      .i_auto_mask      (cfg_auto_mask),
+      .o_mask_ready     (mask_ready),
+      .o_mask_new       (mask_new),
+      .i_mask_take      (mask_take),
+      .i_release        (cmd_noise_release),
+      .i_clear          (cmd_clear),
+      .i_reg_rd         (reg_rd),
+      .i_reg_addr       (reg_addr),
+      .o_reg_ack        (noise_reg_ack),
+      .o_reg_rdata      (noise_reg_rdata)
   );
 
 endmodule

@@ -34,8 +34,9 @@ module ctc_tpgen #(
     input wire [               `CTC_CAL_W-1:0] i_cal_count,
     input wire [               `CTC_CAL_W-1:0] i_cal_spacing,
 
-    // Strobe samples
+    // Strobe samples and busy window
     output wire [4*N_BOARDS-1:0] m_tp_samples,
+    output wire                  o_busy,
 
     // Status registers
     input  wire                   i_clear,
@@ -442,5 +443,6 @@ module ctc_tpgen #(
 
   assign o_reg_ack   = reg_ack_reg;
   assign o_reg_rdata = reg_rdata_reg;
+  assign o_busy      = busy_reg;
 
 endmodule
