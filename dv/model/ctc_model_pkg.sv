@@ -60,6 +60,36 @@ package ctc_model_pkg;
   localparam int STROBE_PRE   = 21;
   localparam int NET_MAX      = 127;
 
+  // Noise monitor
+  localparam int NOISE_MARGIN     = 8;
+  localparam int NOISE_DECIDE     = 1024;
+  localparam int NOISE_ROOM_AT    = 4;
+  localparam int NOISE_BANK_AT    = 8;
+  localparam int NOISE_TAKE_AT    = 3;
+  localparam int NOISE_MASK_AT    = 2;
+  localparam int NOISE_LAST_MAX   = 3546;
+  localparam int NOISE_PERIOD_MAX = 12;
+  localparam int NOISE_LIMIT_MAX  = 256;
+  localparam int NOISE_QUIET      = 30000;
+  localparam int NOISE_END_LENGTH  = 0;
+  localparam int NOISE_CUT_COMMIT  = 1;
+  localparam int NOISE_CUT_WAITING = 2;
+
+  // Noise monitor events for the cover points
+  localparam int NOISE_COV_END_LENGTH          = 0;
+  localparam int NOISE_COV_CUT_COMMIT          = 1;
+  localparam int NOISE_COV_CUT_WAITING         = 2;
+  localparam int NOISE_COV_BANK_TAKEN          = 3;
+  localparam int NOISE_COV_BANK_SKIPPED        = 4;
+  localparam int NOISE_COV_DECISION_ROOM       = 5;
+  localparam int NOISE_COV_DECISION_LIMIT      = 6;
+  localparam int NOISE_COV_CLEAR_AND_SET       = 7;
+  localparam int NOISE_COV_RELEASE_AT_END      = 8;
+  localparam int NOISE_COV_MASK_MID_PULSE      = 9;
+  localparam int NOISE_COV_UNMASK_MID_PULSE    = 10;
+  localparam int NOISE_COV_COMMIT_AT_LENGTH_END = 11;
+  localparam int NOISE_COV_BINS                = 12;
+
   // Fast-command data bits
   localparam int FC_L1A      = 0;
   localparam int FC_BCR      = 1;
@@ -130,6 +160,12 @@ package ctc_model_pkg;
   localparam bit [15:0] A_FCMD_PRIMARY    = 16'h002C;
   localparam bit [15:0] A_FAILOVER_LIMIT  = 16'h002D;
   localparam bit [15:0] A_TP_DELAY        = 16'h0030;
+  localparam bit [15:0] A_NOISE_FIRST     = 16'h0040;
+  localparam bit [15:0] A_NOISE_LAST      = 16'h0041;
+  localparam bit [15:0] A_NOISE_PERIOD    = 16'h0042;
+  localparam bit [15:0] A_NOISE_THRESHOLD = 16'h0043;
+  localparam bit [15:0] A_NOISE_AUTOMASK  = 16'h0044;
+  localparam bit [15:0] A_NOISE_LIMIT     = 16'h0045;
   localparam bit [15:0] A_CH_CFG          = 16'h0100;
   localparam bit [15:0] A_TIMING_STATUS   = 16'h0200;
   localparam bit [15:0] A_FRAME_SBE_CNT   = 16'h0201;
@@ -173,8 +209,18 @@ package ctc_model_pkg;
   localparam bit [15:0] A_SWITCH_CNT      = 16'h0257;
   localparam bit [15:0] A_SUBST_CNT       = 16'h0258;
   localparam bit [15:0] A_MISMATCH_CNT    = 16'h0259;
+  localparam bit [15:0] A_NOISE_STATUS    = 16'h0260;
+  localparam bit [15:0] A_NOISE_BANK_NUM  = 16'h0261;
+  localparam bit [15:0] A_NOISE_INTERVAL  = 16'h0262;
+  localparam bit [15:0] A_NOISE_SKIP_CNT  = 16'h0263;
+  localparam bit [15:0] A_NOISE_CUT_CNT   = 16'h0264;
+  localparam bit [15:0] A_NOISE_MASK_CNT  = 16'h0265;
+  localparam bit [15:0] A_NOISE_FLAG_CNT  = 16'h0266;
+  localparam bit [15:0] A_NOISE_FLAGGED   = 16'h0270;
+  localparam bit [15:0] A_AUTO_MASK       = 16'h0280;
   localparam bit [15:0] A_DRIFT_NET       = 16'h0300;
   localparam bit [15:0] A_TRIPLE          = 16'h0400;
+  localparam bit [15:0] A_NOISE_COUNT     = 16'h0500;
   localparam bit [15:0] A_BCID_HIST       = 16'h1000;
   localparam bit [15:0] A_FINE_HIST       = 16'h4000;
   localparam bit [15:0] A_ACTIVE          = 16'h8000;
@@ -183,6 +229,7 @@ package ctc_model_pkg;
   localparam int CMD_BIT_SWAP   = 1;
   localparam int CMD_BIT_RELEASE = 2;
   localparam int CMD_BIT_CLEAR  = 3;
+  localparam int CMD_BIT_NOISE_RELEASE = 4;
 
   // Scan-monitor events for the cover points
   localparam int SCAN_ARMED        = 0;
@@ -313,6 +360,19 @@ package ctc_model_pkg;
     function bit failover_en();     return get(A_FAILOVER_EN) & 16'h1;       endfunction
     function bit fcmd_primary();    return get(A_FCMD_PRIMARY) & 16'h1;      endfunction
     function int failover_limit();  return get(A_FAILOVER_LIMIT) & 16'hFF;   endfunction
+    function int noise_first();     return get(A_NOISE_FIRST) & 16'hFFF;     endfunction
+    function int noise_last();      return get(A_NOISE_LAST) & 16'hFFF;      endfunction
+    function int noise_period();    return get(A_NOISE_PERIOD) & 16'hF;      endfunction
+    function int noise_threshold(); return get(A_NOISE_THRESHOLD);           endfunction
+    function bit noise_automask();  return get(A_NOISE_AUTOMASK) & 16'h1;    endfunction
+    function int noise_limit();     return get(A_NOISE_LIMIT) & 16'h1FF;     endfunction
+
+    // Whether any noise monitor setting differs from another version's
+    function bit noise_differs(ctc_settings other);
+      for (int a = A_NOISE_FIRST; a <= A_NOISE_LIMIT; a++)
+        if (get(a) != other.get(a)) return 1;
+      return 0;
+    endfunction
 
     // Command type to its delay, for a decode with these settings
     function int cmd_delay(int kind);
@@ -388,6 +448,12 @@ package ctc_model_pkg;
       shadow.value[A_FAILOVER_EN]     = 1;
       shadow.value[A_FCMD_PRIMARY]    = 0;
       shadow.value[A_FAILOVER_LIMIT]  = 16;
+      shadow.value[A_NOISE_FIRST]     = 3444;
+      shadow.value[A_NOISE_LAST]      = 3546;
+      shadow.value[A_NOISE_PERIOD]    = 4;
+      shadow.value[A_NOISE_THRESHOLD] = 100;
+      shadow.value[A_NOISE_AUTOMASK]  = 0;
+      shadow.value[A_NOISE_LIMIT]     = 16;
       for (int b = 0; b < n_boards; b++) shadow.value[A_TP_DELAY + b] = 0;
       for (int c = 0; c < n_ch; c++) shadow.value[A_CH_CFG + c] = 0;
       version.delete();
@@ -490,6 +556,18 @@ package ctc_model_pkg;
       else if (address == A_FAILOVER_LIMIT) begin
         v = data & 16'hFF;
         if (v < 1) begin v = 1; count_range_error(); end
+      end
+      else if (address inside {A_NOISE_FIRST, A_NOISE_LAST}) begin
+        v = data & 16'hFFF;
+        if (v > NOISE_LAST_MAX) begin v = NOISE_LAST_MAX; count_range_error(); end
+      end else if (address == A_NOISE_PERIOD) begin
+        v = data & 16'hF;
+        if (v > NOISE_PERIOD_MAX) begin v = NOISE_PERIOD_MAX; count_range_error(); end
+      end else if (address == A_NOISE_THRESHOLD) v = data;
+      else if (address == A_NOISE_AUTOMASK) v = data & 16'h1;
+      else if (address == A_NOISE_LIMIT) begin
+        v = data & 16'h1FF;
+        if (v > NOISE_LIMIT_MAX) begin v = NOISE_LIMIT_MAX; count_range_error(); end
       end
       else if (address >= A_TP_DELAY && address < A_TP_DELAY + 16) begin
         v = data & 16'h073F;
@@ -1007,6 +1085,12 @@ package ctc_model_pkg;
       return value.exists(address);
     endfunction
 
+    // First cycle the current value may show in
+    function longint since(int address);
+      if (!value.exists(address) || value[address].size() == 0) return 0;
+      return from_cycle[address][value[address].size() - 1];
+    endfunction
+
     function int current(int address);
       if (!value.exists(address) || value[address].size() == 0) return 0;
       return value[address][value[address].size() - 1];
@@ -1168,6 +1252,209 @@ package ctc_model_pkg;
 
     function bit masked(int c);
       return gap_mask[c / 16];
+    endfunction
+  endclass
+
+  // =========================================================================
+  // Noise monitor state
+  // =========================================================================
+  // One ended interval, with its final counts
+  class ctc_noise_interval;
+    int     number;
+    longint start_xing;
+    longint end_xing;
+    longint end_cycle;
+    int     boundaries;
+    int     ended_by;
+    bit     cut;
+    bit     bank_taken;
+    bit     decided;
+    int     counts[];
+  endclass
+
+  // One mask decision; apply_xing is -1 while it waits
+  class ctc_noise_decision;
+    int     interval;
+    longint end_xing;
+    longint end_cycle;
+    longint apply_xing;
+    longint apply_cycle;
+    int     room;
+    int     noisy[$];
+    int     masked[$];
+    int     flagged[$];
+    bit     shown;
+  endclass
+
+  class ctc_noise;
+    int      n_ch;
+
+    // Counting on the raw samples
+    int      count[];
+    bit      last[];
+    int      edges_counted[];
+    bit [BINS-1:0] carry_vec[];
+    int      carry_first;
+    longint  last_busy0;
+    longint  quiet_xings;
+
+    // Interval in progress and the values it latched at its start
+    bit      started;
+    int      interval;
+    longint  start_xing;
+    int      boundaries;
+    ctc_settings latched;
+
+    // Readable bank
+    int      bank[];
+    bit      bank_valid;
+    bit      bank_cut;
+    int      bank_num;
+
+    // AUTO_MASK, its versions by first crossing, and the clear requests
+    // with the cycles they completed in
+    bit [MAX_CH-1:0] auto_mask;
+    bit [MAX_CH-1:0] pending_clear;
+    bit [MAX_CH-1:0] mask_version[$];
+    longint  mask_from[$];
+    bit [MAX_CH-1:0] clear_bits[$];
+    longint  clear_lo[$];
+    longint  clear_hi[$];
+    longint  last_boundary_cycle;
+
+    // Registers
+    bit [MAX_CH-1:0] flagged;
+    int      skip_cnt;
+    int      cut_cnt;
+    int      mask_cnt;
+    int      flag_cnt;
+    bit      limit_hit;
+
+    // Cycles in which the block may update a counter, to find clears that
+    // meet them
+    longint  update_lo[$];
+    longint  update_hi[$];
+
+    // Decisions and logs
+    ctc_noise_decision waiting;
+    ctc_noise_interval intervals[$];
+    ctc_noise_decision decisions[$];
+    int      cover_log[$];
+
+    function new(int n_ch);
+      this.n_ch = n_ch;
+      count         = new[n_ch];
+      last          = new[n_ch];
+      edges_counted = new[n_ch];
+      carry_vec     = new[n_ch];
+      bank          = new[n_ch];
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (count[c]) begin
+        count[c]         = 0;
+        last[c]          = 0;
+        edges_counted[c] = 0;
+        carry_vec[c]     = '0;
+        bank[c]          = 0;
+      end
+      carry_first   = -1;
+      last_busy0    = -1000;
+      quiet_xings   = 0;
+      started       = 0;
+      interval      = 0;
+      start_xing    = 0;
+      boundaries    = 0;
+      latched       = null;
+      bank_valid    = 0;
+      bank_cut      = 0;
+      bank_num      = 0;
+      auto_mask     = '0;
+      pending_clear = '0;
+      mask_version.delete();
+      mask_from.delete();
+      mask_version.push_back('0);
+      mask_from.push_back(0);
+      clear_bits.delete();
+      clear_lo.delete();
+      clear_hi.delete();
+      last_boundary_cycle = -1000;
+      flagged       = '0;
+      skip_cnt      = 0;
+      cut_cnt       = 0;
+      mask_cnt      = 0;
+      flag_cnt      = 0;
+      limit_hit     = 0;
+      update_lo.delete();
+      update_hi.delete();
+      waiting       = null;
+      intervals.delete();
+      decisions.delete();
+      cover_log.delete();
+    endfunction
+
+    // AUTO_MASK in force for the words of crossing x
+    function bit [MAX_CH-1:0] mask_at(longint x);
+      for (int i = mask_version.size() - 1; i > 0; i--)
+        if (mask_from[i] <= x) return mask_version[i];
+      return mask_version[0];
+    endfunction
+
+    function void add_version(longint x, bit [MAX_CH-1:0] value);
+      mask_version.push_back(value);
+      mask_from.push_back(x);
+      while (mask_version.size() > 16) begin
+        void'(mask_version.pop_front());
+        void'(mask_from.pop_front());
+      end
+    endfunction
+
+    // Edges of words first to stop - 1 of one channel's crossing
+    function void count_words(int c, bit [BINS-1:0] raw, int first, int stop, bit quiet);
+      int  e;
+      bit  prev;
+      if (raw == 0) begin
+        if (first < stop) last[c] = 0;
+        return;
+      end
+      e    = 0;
+      prev = last[c];
+      for (int i = 4 * first; i < 4 * stop; i++) begin
+        if (raw[i] && !prev) e++;
+        prev = raw[i];
+      end
+      last[c] = prev;
+      if (e == 0) return;
+      edges_counted[c] += e;
+      if (quiet) count[c] = (count[c] + e > 65535) ? 65535 : count[c] + e;
+    endfunction
+
+    function int mask_bits(int n);
+      int total;
+      total = 0;
+      for (int c = 0; c < n; c++) total += auto_mask[c];
+      return total;
+    endfunction
+
+    function void note_update(longint lo, longint hi);
+      update_lo.push_back(lo);
+      update_hi.push_back(hi);
+      while (update_lo.size() > 16) begin
+        void'(update_lo.pop_front());
+        void'(update_hi.pop_front());
+      end
+    endfunction
+
+    // Whether a clear in the cycles lo to hi meets a counter update whose
+    // order against it is open
+    function bit clear_meets(longint lo, longint hi);
+      foreach (update_lo[i]) begin
+        if (lo <= update_hi[i] && hi >= update_lo[i] && !(lo == hi && update_lo[i] == update_hi[i])) return 1;
+        // A clear that completed before an update the model has already made
+        if (hi < update_lo[i]) return 1;
+      end
+      return 0;
     endfunction
   endclass
 
@@ -1465,6 +1752,10 @@ package ctc_model_pkg;
     ctc_drift      drift;
     ctc_history    history;
 
+    // Noise monitor
+    ctc_noise      noise;
+    bit [MAX_CH-1:0] auto_mask_now;
+
     // I2C writes to static registers that complete after the next orbit
     // boundary's phase 0, applied once the model has stepped it
     bit [15:0]     held_address[$];
@@ -1483,6 +1774,7 @@ package ctc_model_pkg;
       scan     = new(n_boards);
       drift    = new(n_boards);
       history  = new();
+      noise    = new(16 * n_boards);
       channel  = new[n_ch];
       reset();
     endfunction
@@ -1594,6 +1886,8 @@ package ctc_model_pkg;
       held_hi.delete();
       publish_drift(xing_cycle, xing_cycle);
       for (int c = 0; c < n_ch; c++) publish_channel(c, xing_cycle, xing_cycle);
+      noise.reset();
+      publish_noise_all(xing_cycle, xing_cycle);
     endfunction
 
     function int sat16(int v);
@@ -1626,10 +1920,13 @@ package ctc_model_pkg;
       if (bcid_of.exists(xing - 1100)) bcid_of.delete(xing - 1100);
       if (drift.pulse != null && xing == drift.pulse.g + drift.pulse.d + 5) drift.pulse.end_cycle = cycle;
       if (drift.pulse != null && xing > drift.pulse.g + drift.pulse.d + 5) finish_pulse();
+      noise_timed(cycle);
       if (bcid_of[xing] == 0) orbit_boundary(cycle);
       while (held_address.size() > 0)
         i2c_apply(held_address.pop_front(), held_data.pop_front(), held_lo.pop_front(), held_hi.pop_front());
       s = cfg.at(xing);
+      noise_count(vec);
+      auto_mask_now = noise.mask_at(xing);
 
       // Record close of crossing xing-3, then the words of this crossing
       close_record(xing - CLOSE_XINGS);
@@ -1652,7 +1949,7 @@ package ctc_model_pkg;
       ctc_channel ch;
       bit [BINS-1:0] v;
       ch = channel[c];
-      v  = s.ch_mask(c) ? '0 : raw;
+      v  = (s.ch_mask(c) || auto_mask_now[c]) ? '0 : raw;
       if (v == 0 && !ch.last && ch.active == null) return;
       for (int k = 0; k < PHASES; k++) begin
         longint w;
@@ -2328,7 +2625,13 @@ package ctc_model_pkg;
           keep_drift_counts(lo, hi);
           publish_drift(lo, hi + 2);
         end
+        if (data[CMD_BIT_CLEAR]) noise_clear(lo, hi);
+        if (data[CMD_BIT_NOISE_RELEASE]) noise_release(lo, hi);
         scan.command(data, lo, hi, xing);
+        return;
+      end
+      if (address >= A_AUTO_MASK && address < A_AUTO_MASK + 16) begin
+        noise_clear_request(address - A_AUTO_MASK, data, lo, hi);
         return;
       end
       if (cfg.is_static(address)) begin
@@ -2549,6 +2852,7 @@ package ctc_model_pkg;
         drift.avg_clears++;
       end
       if (drift.pending && cycle >= drift.ready_cycle) apply_moves(took, cycle);
+      noise_boundary(took, cycle);
       if (took) begin
         for (int c = 0; c < n_ch; c++) begin
           if (drift.written[c] && drift.written_hi[c] > cycle && drift.written_lo[c] <= cycle + 10)
@@ -2818,6 +3122,329 @@ package ctc_model_pkg;
       end
       if (!read_register(address, expected)) return 0;
       return value == expected;
+    endfunction
+
+    // -----------------------------------------------------------------------
+    // Noise monitor
+    // -----------------------------------------------------------------------
+    function bit [MAX_CH-1:0] auto_mask_at(longint x);
+      return noise.mask_at(x);
+    endfunction
+
+    function bit masked_at(int c, longint x);
+      bit [MAX_CH-1:0] m;
+      m = noise.mask_at(x);
+      return cfg.at(x).ch_mask(c) || m[c];
+    endfunction
+
+    // Latches the settings of the interval starting in the current crossing
+    function void noise_start(ctc_settings now);
+      noise.started    = 1;
+      noise.latched    = now;
+      noise.start_xing = xing;
+      noise.boundaries = 0;
+      foreach (noise.count[c]) noise.count[c] = 0;
+    endfunction
+
+    function bit noise_quiet();
+      int b;
+      b = bcid_of[xing];
+      if (b < noise.latched.noise_first() || b > noise.latched.noise_last()) return 0;
+      return noise.last_busy0 < xing - NOISE_MARGIN;
+    endfunction
+
+    // Words of the current crossing. A crossing cut short by a strobe at a
+    // wrong phase hands its later words to the inserted crossing, which the
+    // env steps next with an empty vector.
+    function void noise_count(const ref bit [BINS-1:0] vec[]);
+      bit quiet;
+      if (!noise.started) noise_start(cfg.at(xing));
+      if (xing > tp_busy_from && xing <= tp_busy_until) noise.last_busy0 = xing;
+      quiet = noise_quiet();
+      if (quiet) noise.quiet_xings++;
+      if (noise.carry_first >= 0) begin
+        for (int c = 0; c < n_ch; c++) noise.count_words(c, noise.carry_vec[c], noise.carry_first, PHASES, quiet);
+        noise.carry_first = -1;
+        return;
+      end
+      if (cut_len.exists(xing) && cut_len[xing] < PHASES) begin
+        for (int c = 0; c < n_ch; c++) begin
+          noise.count_words(c, vec[c], 0, cut_len[xing], quiet);
+          noise.carry_vec[c] = vec[c];
+        end
+        noise.carry_first = cut_len[xing];
+        return;
+      end
+      for (int c = 0; c < n_ch; c++) noise.count_words(c, vec[c], 0, PHASES, quiet);
+    endfunction
+
+    // DECISION_WAITING shows from (E,0) + 1,024
+    function void noise_timed(longint cycle);
+      ctc_noise_decision d;
+      d = noise.waiting;
+      if (d == null || d.shown || d.end_cycle + NOISE_DECIDE >= cycle + PHASES) return;
+      d.shown = 1;
+      publish_noise(d.end_cycle + NOISE_DECIDE, d.end_cycle + NOISE_DECIDE);
+    endfunction
+
+    // Orbit boundary B of the current crossing, after the commit's load:
+    // AUTO_MASK update, then the end of the interval
+    function void noise_boundary(bit took, longint cycle);
+      ctc_settings now;
+      ctc_noise_decision d;
+      bit [MAX_CH-1:0] clears, fresh, next;
+      bit length_end, commit_cut;
+      now = cfg.at(xing);
+      if (!noise.started) begin
+        noise_start(now);
+        noise.last_boundary_cycle = cycle;
+        return;
+      end
+
+      // Clears completed at or before (B,0)
+      clears = '0;
+      noise.pending_clear = '0;
+      for (int i = 0; i < noise.clear_lo.size(); ) begin
+        if (noise.clear_lo[i] <= cycle) begin
+          if (noise.clear_hi[i] > cycle)
+            warnings.push_back($sformatf("AUTO_MASK clear around the boundary %0d", xing));
+          clears |= noise.clear_bits[i];
+          noise.clear_bits.delete(i);
+          noise.clear_lo.delete(i);
+          noise.clear_hi.delete(i);
+        end else begin
+          noise.pending_clear |= noise.clear_bits[i];
+          i++;
+        end
+      end
+
+      // New bits of a waiting decision whose boundary this is
+      fresh = '0;
+      d = noise.waiting;
+      if (d != null && cycle >= d.end_cycle + NOISE_DECIDE) begin
+        foreach (d.masked[i]) fresh[d.masked[i]] = 1'b1;
+        d.apply_xing  = xing;
+        d.apply_cycle = cycle;
+        noise.waiting = null;
+        noise.mask_cnt = sat16(noise.mask_cnt + d.masked.size());
+        if (d.masked.size() > 0) noise.note_update(cycle, cycle + NOISE_TAKE_AT);
+        publish_noise(cycle, cycle + NOISE_TAKE_AT);
+      end
+
+      // Clear first, then the new bits
+      next = (noise.auto_mask & ~clears) | fresh;
+      if ((clears & fresh) != 0) noise.cover_log.push_back(NOISE_COV_CLEAR_AND_SET);
+      for (int c = 0; c < n_ch; c++) begin
+        if (!noise.last[c] || next[c] == noise.auto_mask[c]) continue;
+        noise.cover_log.push_back(next[c] ? NOISE_COV_MASK_MID_PULSE : NOISE_COV_UNMASK_MID_PULSE);
+      end
+      if (next != noise.auto_mask) begin
+        noise.auto_mask = next;
+        noise.add_version(xing, next);
+        publish_noise_mask(cycle + NOISE_MASK_AT, cycle + NOISE_MASK_AT);
+      end
+
+      // End of the interval by its length or by a commit
+      noise.boundaries++;
+      length_end = noise.boundaries >= (1 << noise.latched.noise_period());
+      commit_cut = took && now.noise_differs(noise.latched);
+      if (length_end && commit_cut) noise.cover_log.push_back(NOISE_COV_COMMIT_AT_LENGTH_END);
+      if (length_end || commit_cut) noise_end(now, !length_end, cycle);
+      noise.last_boundary_cycle = cycle;
+    endfunction
+
+    function void noise_end(ctc_settings now, bit commit_cut, longint cycle);
+      ctc_noise_interval rec;
+      bit waiting_cut;
+      waiting_cut = (noise.waiting != null);
+      rec = new();
+      rec.number     = noise.interval;
+      rec.start_xing = noise.start_xing;
+      rec.end_xing   = xing;
+      rec.end_cycle  = cycle;
+      rec.boundaries = noise.boundaries;
+      rec.cut        = waiting_cut || commit_cut;
+      rec.ended_by   = waiting_cut ? NOISE_CUT_WAITING : commit_cut ? NOISE_CUT_COMMIT : NOISE_END_LENGTH;
+      rec.counts     = new[n_ch];
+      foreach (noise.count[c]) rec.counts[c] = noise.count[c];
+      noise.cover_log.push_back(rec.ended_by == NOISE_CUT_WAITING ? NOISE_COV_CUT_WAITING :
+                                rec.ended_by == NOISE_CUT_COMMIT ? NOISE_COV_CUT_COMMIT : NOISE_COV_END_LENGTH);
+
+      // Bank, held or taken
+      if (!noise.bank_valid) begin
+        noise_take_bank(rec);
+        publish_noise_bank(cycle, cycle + NOISE_BANK_AT);
+        noise.cover_log.push_back(NOISE_COV_BANK_TAKEN);
+      end else begin
+        noise.skip_cnt = sat16(noise.skip_cnt + 1);
+        noise.note_update(cycle, cycle + NOISE_BANK_AT);
+        noise.cover_log.push_back(NOISE_COV_BANK_SKIPPED);
+      end
+      if (rec.cut) begin
+        noise.cut_cnt = sat16(noise.cut_cnt + 1);
+        noise.note_update(cycle, cycle + NOISE_BANK_AT);
+      end
+      if (!rec.cut && noise.latched.noise_automask()) noise_decide(rec, cycle);
+      noise.intervals.push_back(rec);
+      while (noise.intervals.size() > 256) void'(noise.intervals.pop_front());
+
+      // The next interval starts here
+      noise.interval = (noise.interval + 1) & 16'hFFFF;
+      noise_start(now);
+      publish_noise(cycle, cycle + NOISE_BANK_AT);
+    endfunction
+
+    function void noise_take_bank(ctc_noise_interval rec);
+      foreach (noise.bank[c]) noise.bank[c] = rec.counts[c];
+      noise.bank_num   = rec.number;
+      noise.bank_cut   = rec.cut;
+      noise.bank_valid = 1;
+      rec.bank_taken   = 1;
+    endfunction
+
+    // Mask decision of an uncut interval, with the room left at (E,0) + 4
+    function void noise_decide(ctc_noise_interval rec, longint cycle);
+      ctc_noise_decision d;
+      int room;
+      d = new();
+      d.interval   = rec.number;
+      d.end_xing   = rec.end_xing;
+      d.end_cycle  = cycle;
+      d.apply_xing = -1;
+      d.apply_cycle = -1;
+      room = noise.latched.noise_limit() - noise.mask_bits(n_ch);
+      if (room < 0) room = 0;
+      d.room = room;
+      for (int c = 0; c < n_ch; c++) begin
+        if (rec.counts[c] <= noise.latched.noise_threshold()) continue;
+        d.noisy.push_back(c);
+        if (noise.auto_mask[c]) continue;
+        if (d.masked.size() < room) d.masked.push_back(c);
+        else d.flagged.push_back(c);
+      end
+      foreach (d.flagged[i]) noise.flagged[d.flagged[i]] = 1'b1;
+      if (d.flagged.size() > 0) begin
+        noise.flag_cnt  = sat16(noise.flag_cnt + d.flagged.size());
+        noise.limit_hit = 1;
+        noise.note_update(cycle + NOISE_ROOM_AT, cycle + NOISE_DECIDE);
+        noise.cover_log.push_back(NOISE_COV_DECISION_LIMIT);
+      end
+      if (d.masked.size() > 0) noise.cover_log.push_back(NOISE_COV_DECISION_ROOM);
+      rec.decided = 1;
+      noise.waiting = d;
+      noise.decisions.push_back(d);
+      while (noise.decisions.size() > 256) void'(noise.decisions.pop_front());
+      publish_noise(cycle + NOISE_ROOM_AT, cycle + NOISE_DECIDE);
+      publish_noise_flagged(cycle + NOISE_ROOM_AT, cycle + NOISE_DECIDE);
+    endfunction
+
+    // CMD.NOISE_RELEASE completed in the cycles lo to hi. An I2C write is
+    // reported after its acknowledge, so it may have completed at or before
+    // an interval end that the model has already stepped.
+    function void noise_release(longint lo, longint hi);
+      ctc_noise_interval rec;
+      rec = (noise.intervals.size() > 0) ? noise.intervals[noise.intervals.size() - 1] : null;
+      if (rec != null && lo <= rec.end_cycle) begin
+        if (hi > rec.end_cycle)
+          warnings.push_back($sformatf("noise release around the interval end %0d", rec.end_xing));
+        if (noise.intervals.size() > 1 && lo <= noise.intervals[noise.intervals.size() - 2].end_cycle)
+          warnings.push_back($sformatf("noise release reported after two interval ends"));
+        if (rec.bank_taken || !noise.bank_valid) return;
+        if (lo == rec.end_cycle) noise.cover_log.push_back(NOISE_COV_RELEASE_AT_END);
+        noise.skip_cnt = (noise.skip_cnt > 0) ? noise.skip_cnt - 1 : 0;
+        noise_take_bank(rec);
+        noise.cover_log.push_back(NOISE_COV_BANK_TAKEN);
+        publish_noise(lo + 1, rec.end_cycle + NOISE_BANK_AT);
+        publish_noise_bank(lo + 1, rec.end_cycle + NOISE_BANK_AT);
+        return;
+      end
+      if (!noise.bank_valid) return;
+      if (rec != null && rec.bank_taken && lo <= rec.end_cycle + NOISE_BANK_AT)
+        warnings.push_back($sformatf("noise release while the bank of interval %0d is loaded", rec.number));
+      noise.bank_valid = 0;
+      publish_noise(lo + 1, hi + 1);
+      publish_noise_bank(lo + 1, hi + 1);
+    endfunction
+
+    // CMD.CLEAR: counters, LIMIT_HIT and NOISE_FLAGGED
+    function void noise_clear(longint lo, longint hi);
+      if (noise.clear_meets(lo, hi))
+        warnings.push_back($sformatf("clear in cycles %0d to %0d meets a noise counter update", lo, hi));
+      noise.skip_cnt  = 0;
+      noise.cut_cnt   = 0;
+      noise.mask_cnt  = 0;
+      noise.flag_cnt  = 0;
+      noise.limit_hit = 0;
+      noise.flagged   = '0;
+      publish_noise(lo, hi + 2);
+      publish_noise_flagged(lo, hi + 2);
+    endfunction
+
+    // A write of AUTO_MASK[w]: marks for the next boundary
+    function void noise_clear_request(int w, bit [15:0] data, longint lo, longint hi);
+      bit [MAX_CH-1:0] bits;
+      if (w >= n_boards || data == 0) return;
+      if (lo <= noise.last_boundary_cycle)
+        warnings.push_back($sformatf("AUTO_MASK clear completed in cycle %0d, reported after the boundary of cycle %0d",
+                                     lo, noise.last_boundary_cycle));
+      bits = '0;
+      bits[16 * w +: 16] = data;
+      noise.clear_bits.push_back(bits);
+      noise.clear_lo.push_back(lo);
+      noise.clear_hi.push_back(hi);
+      noise.pending_clear |= bits;
+    endfunction
+
+    function bit [15:0] noise_status();
+      bit shown;
+      shown = (noise.waiting != null) && noise.waiting.shown;
+      return {12'd0, shown, noise.limit_hit, noise.bank_cut, noise.bank_valid};
+    endfunction
+
+    function void publish_noise(longint lo, longint hi);
+      history.set(A_NOISE_STATUS, noise_status(), lo, hi);
+      history.set(A_NOISE_BANK_NUM, noise.bank_num, lo, hi);
+      history.set(A_NOISE_INTERVAL, noise.interval, lo, hi);
+      history.set(A_NOISE_SKIP_CNT, noise.skip_cnt, lo, hi);
+      history.set(A_NOISE_CUT_CNT, noise.cut_cnt, lo, hi);
+      history.set(A_NOISE_MASK_CNT, noise.mask_cnt, lo, hi);
+      history.set(A_NOISE_FLAG_CNT, noise.flag_cnt, lo, hi);
+    endfunction
+
+    function void publish_noise_flagged(longint lo, longint hi);
+      for (int w = 0; w < n_boards; w++) history.set(A_NOISE_FLAGGED + w, noise.flagged[16 * w +: 16], lo, hi);
+    endfunction
+
+    function void publish_noise_mask(longint lo, longint hi);
+      for (int w = 0; w < n_boards; w++) history.set(A_AUTO_MASK + w, noise.auto_mask[16 * w +: 16], lo, hi);
+    endfunction
+
+    function void publish_noise_bank(longint lo, longint hi);
+      for (int c = 0; c < n_ch; c++) history.set(A_NOISE_COUNT + c, noise.bank_valid ? noise.bank[c] : 0, lo, hi);
+    endfunction
+
+    function void publish_noise_all(longint lo, longint hi);
+      publish_noise(lo, hi);
+      publish_noise_flagged(lo, hi);
+      publish_noise_mask(lo, hi);
+      publish_noise_bank(lo, hi);
+    endfunction
+
+    // A noise register as a single read sees it: known once it has held its
+    // value for longer than a read lasts
+    function bit noise_read(bit [15:0] address, output bit [15:0] value);
+      value = 0;
+      if (!history.known(address)) return 1;
+      if (history.since(address) > xing_cycle - NOISE_QUIET) return 0;
+      value = 16'(history.current(address));
+      return 1;
+    endfunction
+
+    function bit is_noise_address(bit [15:0] address);
+      return (address >= A_NOISE_STATUS && address <= A_NOISE_FLAG_CNT) ||
+             (address >= A_NOISE_FLAGGED && address < A_NOISE_FLAGGED + 16) ||
+             (address >= A_AUTO_MASK && address < A_AUTO_MASK + 16) ||
+             (address >= A_NOISE_COUNT && address < A_NOISE_COUNT + 256);
     endfunction
 
     // -----------------------------------------------------------------------
@@ -3554,6 +4181,7 @@ package ctc_model_pkg;
           value = 16'(fo_reg_value(fo_regs[fo_regs.size() - 1], address));
         end
         default: begin
+          if (is_noise_address(address)) return noise_read(address, value);
           if (address >= A_DRIFT_NET && address < A_DRIFT_NET + 256) begin
             if (address - A_DRIFT_NET < n_ch) value = 16'(drift.net[address - A_DRIFT_NET]);
             return 1;
