@@ -39,6 +39,15 @@ class ctc_coverage;
                                "commit_refused_down", "commit_and_switch", "a_down", "a_up", "b_down",
                                "b_up"};
 
+  // Noise monitor cases, one bin each, in the order of the model's
+  // NOISE_COV_* events
+  int noise_case;
+  int n_noise[NOISE_COV_BINS];
+  string noise_names[NOISE_COV_BINS] = '{"end_length", "cut_commit", "cut_waiting", "bank_taken",
+                                         "bank_skipped", "decision_room", "decision_limit", "clear_and_set",
+                                         "release_at_end", "mask_mid_pulse", "unmask_mid_pulse",
+                                         "commit_at_length_end"};
+
   covergroup cg_hit;
     cp_carry: coverpoint carry {
       bins value[] = {[0:2]};
@@ -105,11 +114,42 @@ class ctc_coverage;
     }
   endgroup
 
+  covergroup cg_noise;
+    cp_case: coverpoint noise_case {
+      bins end_length           = {NOISE_COV_END_LENGTH};
+      bins cut_commit           = {NOISE_COV_CUT_COMMIT};
+      bins cut_waiting          = {NOISE_COV_CUT_WAITING};
+      bins bank_taken           = {NOISE_COV_BANK_TAKEN};
+      bins bank_skipped         = {NOISE_COV_BANK_SKIPPED};
+      bins decision_room        = {NOISE_COV_DECISION_ROOM};
+      bins decision_limit       = {NOISE_COV_DECISION_LIMIT};
+      bins clear_and_set        = {NOISE_COV_CLEAR_AND_SET};
+      bins release_at_end       = {NOISE_COV_RELEASE_AT_END};
+      bins mask_mid_pulse       = {NOISE_COV_MASK_MID_PULSE};
+      bins unmask_mid_pulse     = {NOISE_COV_UNMASK_MID_PULSE};
+      bins commit_at_length_end = {NOISE_COV_COMMIT_AT_LENGTH_END};
+    }
+  endgroup
+
   function new();
     cg_hit       = new();
     cg_event     = new();
     cg_primitive = new();
     cg_failover  = new();
+    cg_noise     = new();
+  endfunction
+
+  // One noise monitor event of the model
+  function void sample_noise(int event_code);
+    if (event_code < 0 || event_code >= NOISE_COV_BINS) return;
+    noise_case = event_code;
+    cg_noise.sample();
+    n_noise[event_code]++;
+  endfunction
+
+  function int noise_count(string name);
+    foreach (noise_names[k]) if (noise_names[k] == name) return n_noise[k];
+    return -1;
   endfunction
 
   function void sample_hit(ctc_hit_info info);
@@ -190,8 +230,9 @@ class ctc_coverage;
   endfunction
 
   function void report();
-    $display("COVERAGE hit=%0.1f event=%0.1f primitive=%0.1f failover=%0.1f", cg_hit.get_coverage(),
-             cg_event.get_coverage(), cg_primitive.get_coverage(), cg_failover.get_coverage());
+    $display("COVERAGE hit=%0.1f event=%0.1f primitive=%0.1f failover=%0.1f noise=%0.1f", cg_hit.get_coverage(),
+             cg_event.get_coverage(), cg_primitive.get_coverage(), cg_failover.get_coverage(),
+             cg_noise.get_coverage());
     report_bins();
   endfunction
 
@@ -242,6 +283,7 @@ class ctc_coverage;
       for (int w = 0; w < 3; w++)
         if (n_count_width[c][w] == 0) names.push_back($sformatf("candidates=%0d/width=%0d", c, w));
     foreach (n_fo[k]) if (n_fo[k] == 0) names.push_back(fo_names[k]);
+    foreach (n_noise[k]) if (n_noise[k] == 0) names.push_back({"noise_", noise_names[k]});
   endfunction
 
   function void report_bins();
@@ -276,10 +318,13 @@ class ctc_coverage;
     list = "";
     foreach (n_fo[k]) list = {list, $sformatf(" %s %0d", fo_names[k], n_fo[k])};
     $display("BINS failover%s", list);
+    list = "";
+    foreach (n_noise[k]) list = {list, $sformatf(" %s %0d", noise_names[k], n_noise[k])};
+    $display("BINS noise%s", list);
     missed_bins(names);
     list = "";
     foreach (names[i]) list = {list, " ", names[i]};
-    $display("BINS missed %0d of %0d:%s", names.size(), 71 + FO_BINS, list);
+    $display("BINS missed %0d of %0d:%s", names.size(), 71 + FO_BINS + NOISE_COV_BINS, list);
   endfunction
 endclass
 

@@ -155,6 +155,11 @@ class ctc_env;
   // Drift tracking reads compared
   int               drift_reads_checked;
 
+  // Noise monitor reads compared, and the settings version whose offsets
+  // the hit generator holds
+  int               noise_reads_checked;
+  ctc_settings      offsets_seen;
+
   function new(virtual ctc_tb_if vif, int n_boards, string test_name);
     this.vif       = vif;
     this.n_boards  = n_boards;
@@ -291,6 +296,7 @@ class ctc_env;
         released_from_reset = 1;
         model.step_crossing(hits.vec, fv, fr, n, bv, bf);
         take_failover_step();
+        take_noise_step(g);
         // Aim only with every slot held, alternating one and two cycles early
         if (ready_mode == READY_AIM && model.released.size() > 0) begin
           if (model.free_slots(n) == 0) begin
@@ -599,6 +605,20 @@ class ctc_env;
   endfunction
 
   // The model's step of the crossing just stepped
+  // Noise monitor events of the model, and what the hit generator needs to
+  // place colliding bunches
+  function void take_noise_step(longint g);
+    ctc_settings s;
+    while (model.noise.cover_log.size() > 0) cov.sample_noise(model.noise.cover_log.pop_front());
+    hits.bcid_ref_g = g;
+    hits.bcid_ref   = model.bcid(model.xing);
+    s = model.cfg.at(model.xing);
+    if (s != offsets_seen) begin
+      offsets_seen = s;
+      for (int c = 0; c < n_ch; c++) hits.offset_bins[c] = BINS * s.coarse_off(c) + s.fine_off(c) + s.phase();
+    end
+  endfunction
+
   function void take_failover_step();
     if (model.fo_steps.size() > 0) cov.sample_failover(model.fo_steps[model.fo_steps.size() - 1]);
   endfunction
@@ -1544,6 +1564,184 @@ class ctc_env;
     fc_commit_now();
   endtask
 
+  // -------------------------------------------------------------------------
+  // Noise monitor control and checks
+  // -------------------------------------------------------------------------
+  task automatic noise_config(int first = 3444, int last = 3546, int period = 4, int threshold = 100,
+                              bit automask = 0, int limit = 16);
+    fc_write(A_NOISE_FIRST, 16'(first));
+    fc_write(A_NOISE_LAST, 16'(last));
+    fc_write(A_NOISE_PERIOD, 16'(period));
+    fc_write(A_NOISE_THRESHOLD, 16'(threshold));
+    fc_write(A_NOISE_AUTOMASK, 16'(automask));
+    fc_write(A_NOISE_LIMIT, 16'(limit));
+    fc_flush();
+  endtask
+
+  task automatic noise_commit_now(int first = 3444, int last = 3546, int period = 4, int threshold = 100,
+                                  bit automask = 0, int limit = 16);
+    noise_config(first, last, period, threshold, automask, limit);
+    fc_commit_now();
+  endtask
+
+  // A commit taken at the next boundary by counter wrap, no BCR
+  task automatic commit_at_wrap();
+    fc_write(A_CMD, 16'h0001);
+    fc_flush();
+    run_orbits(1);
+    wait_crossings(20);
+  endtask
+
+  task automatic noise_commit_at_wrap(int first = 3444, int last = 3546, int period = 4, int threshold = 100,
+                                      bit automask = 0, int limit = 16);
+    noise_config(first, last, period, threshold, automask, limit);
+    commit_at_wrap();
+  endtask
+
+  task automatic noise_release(bit by_i2c = 0);
+    bit [15:0] value;
+    value = 16'd1 << CMD_BIT_NOISE_RELEASE;
+    if (by_i2c) i2c_write(A_CMD, '{value});
+    else begin
+      fc_write(A_CMD, value);
+      fc_flush();
+    end
+  endtask
+
+  task automatic automask_clear(int w, bit [15:0] bits, bit by_i2c = 1);
+    if (by_i2c) i2c_write(A_AUTO_MASK + w, '{bits});
+    else begin
+      fc_write(A_AUTO_MASK + w, bits);
+      fc_flush();
+    end
+  endtask
+
+  // Returns in crossing E + 1 of the count-th interval end from now
+  task automatic wait_interval_end(int count = 1);
+    int seen;
+    int number;
+    longint last;
+    seen   = 0;
+    number = model.noise.interval;
+    last   = model.xing;
+    while (seen < count) begin
+      @(posedge vif.clk);
+      if (model.xing != last) begin
+        last = model.xing;
+        if (model.noise.interval != number) begin
+          number = model.noise.interval;
+          seen++;
+        end
+      end
+    end
+    wait_crossings(1);
+  endtask
+
+  task automatic wait_decision_applied();
+    ctc_noise_decision d;
+    longint start;
+    d = model.noise.waiting;
+    if (d == null) begin
+      fail("no noise decision is waiting");
+      return;
+    end
+    start = clock.cycle;
+    while (d.apply_xing < 0) begin
+      @(posedge vif.clk);
+      if (clock.cycle - start > 3 * 35640) begin
+        fail($sformatf("noise decision of interval %0d not applied within 3 orbits", d.interval));
+        return;
+      end
+    end
+    wait_crossings(1);
+  endtask
+
+  // Hits of channel c arrive early enough that aligned_ch_cfg(c, k0) gives
+  // it the COARSE_OFF coarse
+  function void make_early(int c, int k0, int coarse);
+    int most;
+    if (coarse < 0 || coarse > 15 || k0 < coarse) begin
+      fail($sformatf("make_early: no cable gives COARSE_OFF %0d with k0=%0d", coarse, k0));
+      return;
+    end
+    most = BINS * (k0 - coarse) + 19;
+    if (most > BINS - 1) most = BINS - 1;
+    hits.cable[c] = BINS * k0 + 20 - BINS * coarse - $urandom_range(0, most);
+  endfunction
+
+  // Reads words from the pointer on; each must be a value the model's
+  // register showed while the transaction ran
+  task automatic noise_check(bit [15:0] pointer, int count, string what);
+    bit [15:0] data[$];
+    longint lo, hi;
+    int bad;
+    lo = clock.cycle;
+    i2c_read(pointer, count, data);
+    hi = clock.cycle;
+    bad = 0;
+    foreach (data[i]) begin
+      bit [15:0] expected;
+      if (model.drift_read_ok(pointer + i, data[i], lo, hi, expected)) begin
+        noise_reads_checked++;
+        reads_checked++;
+      end else begin
+        bad++;
+        if (bad <= 8)
+          fail($sformatf("%s: register %04h read %04h, expected %04h (read in cycles %0d to %0d)", what,
+                         pointer + i, data[i], expected, lo, hi));
+      end
+    end
+    if (bad > 8) fail($sformatf("%s: %0d mismatches in all", what, bad));
+  endtask
+
+  task automatic noise_check_status();
+    noise_check(A_NOISE_STATUS, 7, "noise status");
+  endtask
+
+  task automatic noise_check_flagged();
+    noise_check(A_NOISE_FLAGGED, n_boards, "NOISE_FLAGGED");
+  endtask
+
+  task automatic noise_check_automask();
+    noise_check(A_AUTO_MASK, n_boards, "AUTO_MASK");
+  endtask
+
+  task automatic noise_check_settings();
+    noise_check(A_NOISE_FIRST, 6, "noise settings");
+    noise_check(A_ACTIVE | A_NOISE_FIRST, 6, "active noise settings");
+  endtask
+
+  task automatic noise_check_regs();
+    noise_check_status();
+    noise_check_flagged();
+    noise_check_automask();
+    noise_check_settings();
+  endtask
+
+  task automatic noise_check_counts();
+    noise_check(A_NOISE_COUNT, n_ch, "NOISE_COUNT");
+  endtask
+
+  // Runs of consecutive channels are read in one transaction
+  task automatic noise_check_count_list(int channels[$]);
+    int sorted[$];
+    int first, length;
+    sorted = channels;
+    sorted.sort();
+    first  = -1;
+    length = 0;
+    foreach (sorted[i]) begin
+      if (first >= 0 && sorted[i] == first + length) length++;
+      else if (first >= 0 && sorted[i] < first + length) continue;
+      else begin
+        if (first >= 0) noise_check(A_NOISE_COUNT + first, length, "NOISE_COUNT");
+        first  = sorted[i];
+        length = 1;
+      end
+    end
+    if (first >= 0) noise_check(A_NOISE_COUNT + first, length, "NOISE_COUNT");
+  endtask
+
   function void report();
     foreach (model.warnings[i]) fail({"stimulus in an unspecified case: ", model.warnings[i]});
     foreach (model.cfg.warnings[i]) fail({"stimulus in an unspecified case: ", model.cfg.warnings[i]});
@@ -1585,6 +1783,10 @@ class ctc_env;
                model.fo_mismatch_xing.size(), link_sent[0], link_sent[1], link_missed[0], link_missed[1],
                link_sbe_sent[0], link_sbe_sent[1], link_dbe_sent[0], link_dbe_sent[1], link_tbe_sent[0],
                link_tbe_sent[1], link_window_xings[0], link_window_xings[1], failover_reads_checked);
+    if (noise_reads_checked > 0 || model.noise.decisions.size() > 0 || hits.floor_pulses + hits.noisy_pulses > 0)
+      $display("SUMMARY %s noise intervals=%0d decisions=%0d quiet crossings=%0d floor pulses=%0d noisy pulses=%0d AUTO_MASK bits=%0d noise reads=%0d",
+               test_name, model.noise.intervals.size(), model.noise.decisions.size(), model.noise.quiet_xings,
+               hits.floor_pulses, hits.noisy_pulses, model.noise.mask_bits(n_ch), noise_reads_checked);
     if (word_rate_check)
       $display("SUMMARY %s word rate: %0d cycles with a word due, %0d drops", test_name, word_rate_cycles,
                word_rate_drops);

@@ -54,12 +54,31 @@ class ctc_hit_gen;
   int             noise_pulses;
   int             tracks;
 
+  // Colliding bunches only, for the noise monitor's quiet crossings. The
+  // assigned crossing of a pulse is estimated with offset_bins and the bunch
+  // counter extrapolated from bcid_ref, so a BCR in between moves it.
+  localparam int  COLLIDING_LAST = 3443;
+  bit             colliding_only;
+  int             offset_bins[];
+  longint         bcid_ref_g;
+  int             bcid_ref;
+
+  // Noise floor on every channel and noisy channels, short pulses in every
+  // crossing
+  int             floor_ppm;
+  int             noisy_ppm[int];
+  longint         noisy_first[int];
+  longint         noisy_last[int];
+  int             floor_pulses;
+  int             noisy_pulses;
+
   function new(int n_ch);
     this.n_ch  = n_ch;
     n_strips   = n_ch / 4;
     spans      = new[n_ch];
     vec        = new[n_ch];
     cable      = new[n_ch];
+    offset_bins = new[n_ch];
     foreach (spans[c]) spans[c] = new();
     noise_ppm   = 20000;
     track_ppm   = 20000;
@@ -70,6 +89,58 @@ class ctc_hit_gen;
     // 65 to 116 ns in 0.624 ns bins
     foreach (cable[c]) cable[c] = $urandom_range(104, 186);
     foreach (drift[b]) drift[b] = 0;
+    bcid_ref_g = -1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Noise monitor stimulus
+  // ---------------------------------------------------------------------------
+  function int bcid_estimate(longint g);
+    longint d;
+    if (bcid_ref_g < 0) return 0;
+    d = (longint'(bcid_ref) + g - bcid_ref_g) % 3564;
+    if (d < 0) d += 3564;
+    return int'(d);
+  endfunction
+
+  // Whether a pulse of channel c starting at absolute bin t is assigned to
+  // a colliding bunch
+  function bit colliding(int c, longint t);
+    longint a;
+    if (!colliding_only) return 1;
+    a = (t + offset_bins[c]) / 40;
+    return bcid_estimate(a) <= COLLIDING_LAST;
+  endfunction
+
+  function void add_noisy(int c, longint first_g, int ppm);
+    noisy_ppm[c]   = ppm;
+    noisy_first[c] = first_g;
+    noisy_last[c]  = 64'h7FFF_FFFF_FFFF_FFFF;
+  endfunction
+
+  function void stop_noisy(int c, longint last_g);
+    if (noisy_ppm.exists(c)) noisy_last[c] = last_g;
+  endfunction
+
+  function void clear_noisy();
+    noisy_ppm.delete();
+    noisy_first.delete();
+    noisy_last.delete();
+  endfunction
+
+  // Floor and noisy pulses starting in crossing g
+  function void generate_noise(longint g);
+    if (floor_ppm > 0)
+      for (int c = 0; c < n_ch; c++)
+        if ($urandom_range(0, 999999) < floor_ppm) begin
+          add_pulse(c, 40 * g + $urandom_range(0, 39), $urandom_range(2, 6));
+          floor_pulses++;
+        end
+    foreach (noisy_ppm[c])
+      if (g >= noisy_first[c] && g <= noisy_last[c] && $urandom_range(0, 999999) < noisy_ppm[c]) begin
+        add_pulse(c, 40 * g + $urandom_range(0, 33), $urandom_range(2, 6));
+        noisy_pulses++;
+      end
   endfunction
 
   function void add_pulse(int c, longint start, int width);
@@ -88,16 +159,22 @@ class ctc_hit_gen;
 
   // A track of bunch g at strip s: one hit per layer, some layers missing
   function void add_track(longint g, int strip, int layers_mask);
+    bit made;
+    made = 0;
     for (int l = 0; l < 4; l++) begin
       int s, c;
+      longint t;
       if (!layers_mask[l]) continue;
       s = strip + $urandom_range(0, 2) - 1;
       if (s < 0) s = 0;
       if (s >= n_strips) s = n_strips - 1;
       c = l * n_strips + s;
-      add_shaped(c, 40 * g + delay(c) + int'($urandom_range(0, jitter_bins)));
+      t = 40 * g + delay(c) + int'($urandom_range(0, jitter_bins));
+      if (!colliding(c, t)) continue;
+      add_shaped(c, t);
+      made = 1;
     end
-    tracks++;
+    if (made) tracks++;
   endfunction
 
   // Arrival delay of channel c in bins
@@ -130,10 +207,14 @@ class ctc_hit_gen;
     if (!enable) return;
     for (int c = 0; c < n_ch; c++) begin
       if ($urandom_range(0, 999999) < noise_ppm) begin
-        add_shaped(c, 40 * (g + 2) + $urandom_range(0, 39));
+        longint t;
+        t = 40 * (g + 2) + $urandom_range(0, 39);
+        if (!colliding(c, t)) continue;
+        add_shaped(c, t);
         noise_pulses++;
       end
     end
+    generate_noise(g + 2);
     if ($urandom_range(0, 999999) < track_ppm) begin
       int mask;
       mask = ($urandom_range(0, 3) == 0) ? (4'hF & ~(1 << $urandom_range(0, 3))) : 4'hF;

@@ -85,6 +85,7 @@ class ctc_tests extends ctc_env;
       "stream_bcr_short": test_stream_bcr_short();
       "stream_strobe_cut": test_stream_strobe_cut();
       "failover_smoke":  test_failover_smoke();
+      "noise_smoke":     test_noise_smoke();
       default: begin
         bit found;
         run_more(test_name, found);
@@ -3205,6 +3206,82 @@ class ctc_tests extends ctc_env;
     require(model.fo_mismatch_xing.size() > 0, "a mismatch");
     require(link_window_xings[0] >= 70, "both windows on input A");
     require(failover_reads_checked == 52, "every failover register read");
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Noise monitor smoke: intervals of one orbit, two noisy channels, room
+  // for one automatic mask bit
+  // -------------------------------------------------------------------------
+  task automatic test_noise_smoke();
+    int noisy[2];
+    int listed[$];
+    int first_masked, events_masked;
+    ctc_noise_decision d;
+    max_cycles = 16 * 35640;
+    hits.colliding_only = 1;
+    hits.noise_ppm = 3000;
+    hits.track_ppm = 30000;
+    hits.floor_ppm = 300;
+    l1a_enable = 1;
+    l1a_mean   = 40;
+    noisy[0] = $urandom_range(0, 15);
+    noisy[1] = $urandom_range(16, n_ch - 1);
+    listed = '{noisy[0], noisy[1], (noisy[0] + 1) % n_ch, n_ch - 1};
+    wait_crossings(40);
+
+    // The commit cuts interval 0; interval 1 runs one orbit with the two
+    // noisy channels
+    noise_commit_at_wrap(3444, 3546, 0, 20, 1, 1);
+    hits.add_noisy(noisy[0], g_now() + 4, 500_000);
+    hits.add_noisy(noisy[1], g_now() + 4, 500_000);
+    noise_check_status();
+    noise_check_count_list(listed);
+    noise_release();
+    noise_check_settings();
+
+    // Interval 1 decides: the lower channel gets the bit, the other is
+    // flagged; the bit is applied one orbit later
+    wait_interval_end();
+    noise_check_status();
+    noise_check_count_list(listed);
+    wait_decision_applied();
+    first_masked = events_checked;
+    noise_check_regs();
+    noise_check_counts();
+
+    // The bank of interval 1 was held meanwhile; released, it takes the next
+    noise_release(1);
+    wait_interval_end();
+    noise_check_status();
+    noise_check_count_list(listed);
+
+    // Software clears the bit; the channel is still noisy and the room is
+    // back, so the next decision masks it again
+    automask_clear(noisy[0] / 16, 16'd1 << (noisy[0] % 16));
+    wait_interval_end();
+    noise_check_automask();
+    noise_check_status();
+    hits.clear_noisy();
+    events_masked = events_checked - first_masked;
+    drain();
+    final_reads();
+    noise_check_regs();
+
+    // The stimulus did what the test needs
+    require(model.noise.intervals.size() >= 4, "four interval ends");
+    require(model.noise.intervals[0].ended_by == NOISE_CUT_COMMIT, "interval 0 cut by the commit");
+    require(model.noise.intervals[1].ended_by == NOISE_END_LENGTH, "interval 1 ended by its length");
+    require(model.noise.decisions.size() >= 2, "two decisions");
+    if (model.noise.decisions.size() > 0) begin
+      d = model.noise.decisions[0];
+      require(d.interval == 1 && d.masked.size() == 1 && d.masked[0] == noisy[0],
+              "the first decision masks the lower noisy channel");
+      require(d.flagged.size() == 1 && d.flagged[0] == noisy[1], "the first decision flags the other one");
+      require(d.apply_xing >= 0, "the first decision applied");
+    end
+    require(model.noise.mask_cnt >= 2, "the channel masked twice");
+    require(events_masked > 0, "events compared while the channel was masked");
+    require(noise_reads_checked >= 7 * 4 + n_ch, "noise registers read");
   endtask
 
 endclass
