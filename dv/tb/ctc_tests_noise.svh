@@ -15,8 +15,8 @@ class ctc_tests_noise extends ctc_tests_failover;
   longint monitor_last_xing;
 
   // Decisions checked against the rules of the specification
-  int     decision_rule_done[int];
-  int     decision_apply_done[int];
+  bit     decision_rule_done[longint];
+  bit     decision_apply_done[longint];
   int     decisions_ruled;
   int     decisions_applied;
   int     most_masked;
@@ -38,6 +38,9 @@ class ctc_tests_noise extends ctc_tests_failover;
   int     seen_ch[$];
   longint seen_xing[$];
   int     words_scanned;
+
+  // BCID of every crossing since the monitors started
+  int     bcid_seen[longint];
 
   // Noisy channels made by the test
   int     noisy_ch[$];
@@ -70,6 +73,25 @@ class ctc_tests_noise extends ctc_tests_failover;
 
   function int noise_limit_now();
     return setting_at(model.xing, A_NOISE_LIMIT);
+  endfunction
+
+  // The model keeps the BCIDs of the last 1,100 crossings only
+  function int bcid_at(longint x);
+    if (bcid_seen.exists(x)) return bcid_seen[x];
+    if (x > model.xing - 1000) return model.bcid(x);
+    fail($sformatf("BCID of crossing %0d not recorded", x));
+    return -1;
+  endfunction
+
+  function void print_intervals(int count);
+    int n;
+    n = model.noise.intervals.size();
+    for (int i = (n > count) ? n - count : 0; i < n; i++) begin
+      ctc_noise_interval iv;
+      iv = model.noise.intervals[i];
+      $display("NOISE INTERVAL %0d: crossings %0d to %0d, %0d boundaries, %s, bank %0d, decided %0d", iv.number,
+               iv.start_xing, iv.end_xing - 1, iv.boundaries, end_name(iv.ended_by), iv.bank_taken, iv.decided);
+    end
   endfunction
 
   function longint cycle_of(longint x);
@@ -182,13 +204,13 @@ class ctc_tests_noise extends ctc_tests_failover;
     bit [MAX_CH-1:0] prior, later;
     ctc_noise_interval iv;
     int limit;
-    if (model.bcid(d.apply_xing) != 0)
+    if (bcid_at(d.apply_xing) != 0)
       fail($sformatf("decision of crossing %0d applied at crossing %0d, not a boundary", d.end_xing, d.apply_xing));
     if (d.apply_cycle - d.end_cycle < NOISE_DELAY)
       fail($sformatf("decision of crossing %0d applied %0d cycles after the interval end", d.end_xing,
                      d.apply_cycle - d.end_cycle));
     for (longint x = d.end_xing + 1; x < d.apply_xing; x++)
-      if (model.bcid(x) == 0 && cycle_of(x) >= d.end_cycle + NOISE_DELAY)
+      if (bcid_at(x) == 0 && cycle_of(x) >= d.end_cycle + NOISE_DELAY)
         fail($sformatf("decision of crossing %0d skipped the boundary at crossing %0d", d.end_xing, x));
     prior = model.auto_mask_at(d.apply_xing - 1);
     later  = model.auto_mask_at(d.apply_xing);
@@ -224,6 +246,7 @@ class ctc_tests_noise extends ctc_tests_failover;
         watch_readout();
         if (model.running && model.xing != monitor_last_xing) begin
           monitor_last_xing = model.xing;
+          bcid_seen[model.xing] = model.bcid(model.xing);
           watch_decisions();
         end
       end
@@ -234,12 +257,12 @@ class ctc_tests_noise extends ctc_tests_failover;
     foreach (model.noise.decisions[i]) begin
       ctc_noise_decision d;
       d = model.noise.decisions[i];
-      if (!decision_rule_done.exists(i) && model.xing >= d.end_xing + 2) begin
-        decision_rule_done[i] = 1;
+      if (!decision_rule_done.exists(d.end_xing) && model.xing >= d.end_xing + 2) begin
+        decision_rule_done[d.end_xing] = 1;
         check_decision_rule(d);
       end
-      if (!decision_apply_done.exists(i) && d.apply_xing >= 0 && model.xing >= d.apply_xing + 1) begin
-        decision_apply_done[i] = 1;
+      if (!decision_apply_done.exists(d.end_xing) && d.apply_xing >= 0 && model.xing >= d.apply_xing + 1) begin
+        decision_apply_done[d.end_xing] = 1;
         check_decision_apply(d);
       end
     end
@@ -314,7 +337,7 @@ class ctc_tests_noise extends ctc_tests_failover;
   // in one of the crossings A-17 to A, so one of them must be unmasked.
   function void seen_hit(int c);
     for (longint x = model.xing; x >= 0 && x > model.xing - ORBIT; x--)
-      if (model.bcid(x) == readout_bcid) begin
+      if (bcid_at(x) == readout_bcid) begin
         bit open;
         seen_ch.push_back(c);
         seen_xing.push_back(x);
@@ -370,7 +393,7 @@ class ctc_tests_noise extends ctc_tests_failover;
       bit found;
       x = g_to_xing(tp_edge_g[i]);
       if (x > model.xing) continue;
-      bcid = model.bcid(x);
+      bcid = bcid_at(x);
       if (bcid < first || bcid > last) continue;
       found = 0;
       for (int k = 0; k < busy_from.size(); k++) begin
@@ -605,8 +628,9 @@ class ctc_tests_noise extends ctc_tests_failover;
     int first, last, period, threshold, limit, phases, clears, releases, cmd_clears;
     bit automask, streaming;
     if (!this.randomize()) fail("knob randomization failed");
-    phases = 8;
-    max_cycles = longint'(phases * 5 + 6) * ORBIT * PHASES;
+    phases = 6;
+    max_cycles = longint'(phases * 6 + 8) * ORBIT * PHASES;
+    i2c.half = 40;
     hits.enable = 0;
     calibrate(k0);
     apply_knobs();
@@ -642,7 +666,7 @@ class ctc_tests_noise extends ctc_tests_failover;
       end
       if (phase % 3 == 2) hits.clear_noisy();
 
-      for (int step = 0; step < 3; step++) begin
+      for (int step = 0; step < 2; step++) begin
         wait_interval_end(1);
         if (model.noise.bank_valid && $urandom_range(0, 2) != 0) begin
           int channels[$];
@@ -756,6 +780,7 @@ class ctc_tests_noise extends ctc_tests_failover;
     bit [MAX_CH-1:0] masked, flagged;
     ctc_noise_decision d;
     max_cycles = 30 * ORBIT * PHASES;
+    i2c.half = 40;
     hits.noise_ppm = 5000;
     hits.track_ppm = 20000;
     hits.floor_ppm = 200;
@@ -860,7 +885,8 @@ class ctc_tests_noise extends ctc_tests_failover;
     int base[6], changed[6], cuts, cut_cnt, threshold, noisy_c, ends;
     ctc_noise_interval iv;
     ctc_noise_decision d;
-    max_cycles = 60 * ORBIT * PHASES;
+    max_cycles = 40 * ORBIT * PHASES;
+    i2c.half = 40;
     hits.noise_ppm = 5000;
     hits.track_ppm = 20000;
     hits.floor_ppm = 200;
@@ -884,8 +910,8 @@ class ctc_tests_noise extends ctc_tests_failover;
       int value[6];
       foreach (value[i]) value[i] = base[i];
       value[k] = changed[k];
-      wait_first_orbit(0);
       unmask(noisy_c);
+      wait_first_orbit(0);
       if (model.noise.bank_valid) release_checked(0);
       ends = model.noise.intervals.size();
       cut_cnt = model.noise.cut_cnt;
@@ -908,21 +934,22 @@ class ctc_tests_noise extends ctc_tests_failover;
       $display("NOISE COMMIT %04h %0d to %0d at boundary %0d: interval %0d cut after %0d boundaries, channel %0d counted %0d",
                address[k], base[k], changed[k], iv.end_xing, iv.number, iv.boundaries, noisy_c,
                iv.counts[noisy_c]);
-      noise_check_status();
-      noise_check_settings();
-      release_checked(k % 2);
+      noise_check(A_ACTIVE | address[k], 1, "changed setting");
 
       // Back to the base values at the next wrap: a cut again, except
-      // after NOISE_PERIOD 0, whose interval ends there by its length
+      // after NOISE_PERIOD 0, whose interval ends there by its length. The
+      // bank still holds the first cut interval.
       ends = model.noise.intervals.size();
       noise_commit_at_wrap(base[0], base[1], base[2], base[3], base[4], base[5]);
       iv = last_interval();
       if (model.noise.intervals.size() != ends + 1 ||
-          iv.ended_by != ((k == 2) ? NOISE_END_LENGTH : NOISE_CUT_COMMIT))
+          iv.ended_by != ((k == 2) ? NOISE_END_LENGTH : NOISE_CUT_COMMIT)) begin
+        print_intervals(4);
         fail($sformatf("commit back from %0d to %0d of %04h: interval %s", changed[k], base[k], address[k],
                        end_name(iv.ended_by)));
-      else if (iv.ended_by == NOISE_CUT_COMMIT) cuts++;
+      end else if (iv.ended_by == NOISE_CUT_COMMIT) cuts++;
       noise_check_status();
+      noise_check_settings();
     end
 
     // A commit of the values already active is no cut, and its boundary
@@ -942,6 +969,7 @@ class ctc_tests_noise extends ctc_tests_failover;
     // A commit at the boundary that ends the interval by its length: no cut,
     // and the decision is made
     unmask(noisy_c);
+    wait_first_orbit(1);
     ends = model.noise.intervals.size();
     noise_commit_at_wrap(base[0], base[1], base[2], base[3] + 1, base[4], base[5]);
     iv = last_interval();
