@@ -131,6 +131,27 @@ module tb_model;
     return fm.fo_steps[fm.fo_steps.size() - 1];
   endfunction
 
+  // Noise monitor model and its crossings
+  ctc_model       nm;
+  bit [BINS-1:0]  nvec[];
+  longint         ncycle;
+
+  task automatic nstep(bit valid = 0, bit [15:0] f = 16'h0);
+    nm.step_crossing(nvec, valid, f, ncycle);
+    ncycle += PHASES;
+    foreach (nvec[c]) nvec[c] = '0;
+  endtask
+
+  // Steps up to the crossing whose BCID is b, which the next nstep steps
+  task automatic nstep_to_bcid(int b);
+    while (nm.bcid_next != b) nstep();
+  endtask
+
+  // An I2C write completed in the last crossing stepped
+  task automatic nwrite(bit [15:0] address, bit [15:0] data);
+    nm.i2c_write(address, data, ncycle - 5, ncycle - 5);
+  endtask
+
   initial begin
     ctc_primitive p;
     ctc_record    r;
@@ -138,6 +159,10 @@ module tb_model;
     bit [10:0]    data;
     bit [15:0]    value;
     int           outcome;
+    ctc_noise_decision d;
+    longint       b1_cycle, b2_cycle, b3_cycle;
+    bit           found;
+    int           pushed;
 
     $display("TEST STARTED tb_model");
     vec   = new[N_CH];
@@ -980,6 +1005,218 @@ module tb_model;
     check("switch in the agreeing step", last_step().switched, 1);
     check("B active after the agreement", fm.fo_active, 1);
     foreach (fm.warnings[i]) $error("failover model warning: %s", fm.warnings[i]);
+
+
+    // -----------------------------------------------------------------------
+    // Noise monitor, worked by hand from section 17: quiet window BCID 100
+    // to 102, intervals of one orbit, threshold 2, room for one bit
+    // -----------------------------------------------------------------------
+    nm     = new(N_BOARDS);
+    nvec   = new[N_CH];
+    ncycle = 100;
+    nstep();
+    check("interval 0 at reset", nm.noise.interval, 0);
+    check("noise status at reset", nm.noise_status(), 0);
+    nwrite(A_NOISE_FIRST, 16'd100);
+    nwrite(A_NOISE_LAST, 16'd102);
+    nwrite(A_NOISE_PERIOD, 16'd0);
+    nwrite(A_NOISE_THRESHOLD, 16'd2);
+    nwrite(A_NOISE_AUTOMASK, 16'd1);
+    nwrite(A_NOISE_LIMIT, 16'd1);
+    nwrite(A_CMD, 16'h0001);
+
+    // B0 at crossing 3564: the commit cuts interval 0, which the empty bank
+    // takes
+    nstep_to_bcid(0);
+    nstep();
+    check("B0 crossing", nm.xing, 3564);
+    check("interval 0 cut by the commit", nm.noise.intervals[0].ended_by, NOISE_CUT_COMMIT);
+    check("interval 0 one boundary", nm.noise.intervals[0].boundaries, 1);
+    check("bank takes interval 0", nm.noise.bank_valid, 1);
+    check("bank cut", nm.noise.bank_cut, 1);
+    check("cut count", nm.noise.cut_cnt, 1);
+    check("no decision of a cut interval", nm.noise.decisions.size(), 0);
+    check("interval 1 in progress", nm.noise.interval, 1);
+    nstep();
+    nwrite(A_CMD, 16'h0010);
+    check("release", nm.noise.bank_valid, 0);
+
+    // Interval 1: channel 5 has two edges in one word of BCID 100 and one
+    // at the last bin of 102, channel 6 two, channel 7 three; the edges of
+    // BCIDs 99 and 103 are outside the window
+    nstep_to_bcid(99);
+    nvec[5] = 40'h100;
+    nvec[7] = 40'h1;
+    nstep();
+    nvec[5] = 40'h5;
+    nstep();
+    nvec[6] = 40'h11;
+    nvec[7] = 40'h11;
+    nstep();
+    nvec[5] = 40'h80_0000_0000;
+    nvec[7] = 40'h10_0000;
+    nstep();
+    nvec[5] = 40'h401;
+    nvec[6] = 40'h10;
+    nstep();
+    check("channel 5 quiet edges", nm.noise.count[5], 3);
+    check("channel 6 quiet edges", nm.noise.count[6], 2);
+    check("channel 7 quiet edges", nm.noise.count[7], 3);
+    check("channel 5 edges in all", nm.noise.edges_counted[5], 5);
+    check("quiet crossings, 103 of them in interval 0", nm.noise.quiet_xings, 106);
+
+    // B1: the bank takes interval 1, and the decision masks channel 5 (the
+    // lower one) and flags channel 7
+    nstep_to_bcid(0);
+    nstep();
+    check("interval 1 ended by its length", nm.noise.intervals[1].ended_by, NOISE_END_LENGTH);
+    check("bank number", nm.noise.bank_num, 1);
+    check("bank of channel 5", nm.noise.bank[5], 3);
+    check("bank of channel 6", nm.noise.bank[6], 2);
+    check("bank not cut", nm.noise.bank_cut, 0);
+    check("one decision", nm.noise.decisions.size(), 1);
+    d = nm.noise.decisions[0];
+    check("room of one", d.room, 1);
+    check("two noisy", d.noisy.size(), 2);
+    check("channel 5 masked", (d.masked.size() == 1) ? d.masked[0] : -1, 5);
+    check("channel 7 flagged", (d.flagged.size() == 1) ? d.flagged[0] : -1, 7);
+    check("flags wait for (E,0) + 1,024", nm.noise.flag_cnt, 0);
+    check("no mask before B2", nm.noise.auto_mask[5], 0);
+    b1_cycle = nm.xing_cycle;
+
+    // Software clears channel 5 before B2, where the decision sets it: the
+    // clear acts first, so the channel ends masked
+    nstep();
+    nwrite(A_AUTO_MASK, 16'h0020);
+    check("clear waiting", nm.noise.pending_clear[5], 1);
+    repeat (100) nstep();
+    check("flags not yet at (E,0) + 1,010", nm.noise.flag_cnt, 0);
+    nstep();
+    check("flag count from (E,0) + 1,024", nm.noise.flag_cnt, 1);
+    check("channel 7 flagged bit", nm.noise.flagged[7], 1);
+    check("waiting and limit hit", nm.noise_status(), 16'h000D);
+    check("DECISION_WAITING shown in its cycle",
+          nm.drift_read_ok(A_NOISE_STATUS, 16'h000D, b1_cycle + 1024, b1_cycle + 1024, value), 1);
+    check("not before it", nm.drift_read_ok(A_NOISE_STATUS, 16'h000D, b1_cycle + 1023, b1_cycle + 1023, value), 0);
+
+    // B2 applies the decision; interval 2 had no edges, so its decision
+    // masks nothing
+    nstep_to_bcid(0);
+    nstep();
+    b2_cycle = nm.xing_cycle;
+    check("decision applied at B2", d.apply_xing, nm.xing);
+    check("channel 5 masked at B2", nm.noise.auto_mask[5], 1);
+    check("mask count", nm.noise.mask_cnt, 1);
+    check("clears done", nm.noise.pending_clear[5], 0);
+    check("mask in force from B2", nm.masked_at(5, nm.xing), 1);
+    check("not before B2", nm.masked_at(5, nm.xing - 1), 0);
+    check("AUTO_MASK reads from (B,0) + 2", nm.drift_read_ok(A_AUTO_MASK, 16'h0020, b2_cycle + 2, b2_cycle + 2, value), 1);
+    check("old value at (B,0) + 1", nm.drift_read_ok(A_AUTO_MASK, 16'h0000, b2_cycle + 1, b2_cycle + 1, value), 1);
+    found = 0;
+    foreach (nm.noise.cover_log[i]) if (nm.noise.cover_log[i] == NOISE_COV_CLEAR_AND_SET) found = 1;
+    check("clear and set logged", found, 1);
+    check("bank held at B2", nm.noise.skip_cnt, 1);
+    check("bank still interval 1", nm.noise.bank_num, 1);
+    check("empty decision of interval 2", nm.noise.decisions[1].noisy.size(), 0);
+
+    // The mask removes channel 5's hits; channel 4 still makes them
+    pushed = nm.hits_pushed;
+    nvec[5] = 40'hF0;
+    nstep();
+    check("masked channel makes no hit", nm.hits_pushed, pushed);
+    nvec[4] = 40'hF0;
+    nstep();
+    check("unmasked channel makes a hit", nm.hits_pushed, pushed + 1);
+
+    // Interval 3: a TP released at BCID 83 keeps the generator busy in
+    // phase 0 of 84 to 93, so 100 and 101 are not quiet and 102 is
+    nstep_to_bcid(83);
+    nstep(1, ctc_frame_code::encode(11'h008));
+    check("TP busy window", nm.tp_busy_until, nm.xing + 10);
+    nstep_to_bcid(100);
+    nvec[5] = 40'h1;
+    nstep();
+    nvec[5] = 40'h1;
+    nstep();
+    check("busy margin keeps 101 out", nm.noise.count[5], 0);
+    nvec[5] = 40'h1;
+    nvec[9] = 40'h1_0101;
+    nstep();
+    check("102 quiet after the margin", nm.noise.count[5], 1);
+    check("channel 9 three edges", nm.noise.count[9], 3);
+
+    // B3: the decision of interval 3 has no room left, so channel 9 is
+    // flagged; channel 5 stayed under the threshold
+    nstep_to_bcid(0);
+    nstep();
+    b3_cycle = nm.xing_cycle;
+    d = nm.noise.decisions[2];
+    check("third decision room", d.room, 0);
+    check("channel 9 flagged", (d.flagged.size() == 1) ? d.flagged[0] : -1, 9);
+    check("channel 5 not noisy at the busy margin", d.noisy.size(), 1);
+    check("bank held at B3", nm.noise.skip_cnt, 2);
+
+    // A BCR makes a boundary 21 crossings after B3 while that decision
+    // waits: interval 4 is cut and decides nothing
+    repeat (18) nstep();
+    nstep(1, cmd_frame(0, 1, 0));
+    while (nm.bcid(nm.xing) != 0) nstep();
+    check("boundary by the BCR", nm.xing_cycle - b3_cycle < NOISE_DECIDE, 1);
+    check("interval 4 cut by the waiting decision", nm.noise.intervals[4].ended_by, NOISE_CUT_WAITING);
+    check("cut count 2", nm.noise.cut_cnt, 2);
+    check("still three decisions", nm.noise.decisions.size(), 3);
+    check("third decision still waiting", d.apply_xing, -1);
+    check("skipped three times", nm.noise.skip_cnt, 3);
+
+    // The next boundary applies it; interval 5 ends by its length
+    nstep();
+    nstep_to_bcid(0);
+    nstep();
+    check("third decision applied", d.apply_xing, nm.xing);
+    check("interval 5 by its length", nm.noise.intervals[5].ended_by, NOISE_END_LENGTH);
+    check("fourth decision", nm.noise.decisions.size(), 4);
+
+    // Register reads once the values have stood for a read's length
+    repeat (3300) nstep();
+    check("NOISE_STATUS stable", nm.read_register(A_NOISE_STATUS, value), 1);
+    check("NOISE_STATUS", value, 16'h000D);
+    void'(nm.read_register(A_NOISE_INTERVAL, value));
+    check("NOISE_INTERVAL", value, 6);
+    void'(nm.read_register(A_NOISE_SKIP_CNT, value));
+    check("NOISE_SKIP_CNT", value, 4);
+    void'(nm.read_register(A_NOISE_CUT_CNT, value));
+    check("NOISE_CUT_CNT", value, 2);
+    void'(nm.read_register(A_NOISE_MASK_CNT, value));
+    check("NOISE_MASK_CNT", value, 1);
+    void'(nm.read_register(A_NOISE_FLAG_CNT, value));
+    check("NOISE_FLAG_CNT", value, 2);
+    void'(nm.read_register(A_NOISE_FLAGGED, value));
+    check("NOISE_FLAGGED[0]", value, 16'h0280);
+    void'(nm.read_register(A_AUTO_MASK, value));
+    check("AUTO_MASK[0]", value, 16'h0020);
+    void'(nm.read_register(A_NOISE_COUNT + 7, value));
+    check("NOISE_COUNT[7]", value, 3);
+    void'(nm.read_register(A_NOISE_FLAGGED + N_BOARDS, value));
+    check("reserved NOISE_FLAGGED word", value, 0);
+
+    // CMD.CLEAR leaves the bank, the interval and AUTO_MASK alone
+    nwrite(A_CMD, 16'h0008);
+    check("flags cleared", nm.noise.flagged, 0);
+    check("status after the clear", nm.noise_status(), 16'h0009);
+    check("mask kept by the clear", nm.noise.auto_mask[5], 1);
+
+    // Ranges
+    nwrite(A_NOISE_LAST, 16'd4000);
+    check("NOISE_LAST clamped", nm.cfg.shadow.get(A_NOISE_LAST), 3546);
+    nwrite(A_NOISE_PERIOD, 16'd13);
+    check("NOISE_PERIOD clamped", nm.cfg.shadow.get(A_NOISE_PERIOD), 12);
+    nwrite(A_NOISE_LIMIT, 16'd300);
+    check("NOISE_MASK_LIMIT clamped", nm.cfg.shadow.get(A_NOISE_LIMIT), 256);
+    foreach (nm.warnings[i]) $error("noise model warning: %s", nm.warnings[i]);
+    nm.reset();
+    check("AUTO_MASK reset", nm.noise.auto_mask, 0);
+    check("interval reset", nm.noise.interval, 0);
+    check("bank reset", nm.noise.bank_valid, 0);
 
     foreach (model.warnings[i]) $error("model warning: %s", model.warnings[i]);
     foreach (model.cfg.warnings[i]) $error("model warning: %s", model.cfg.warnings[i]);
