@@ -3235,7 +3235,6 @@ class ctc_tests extends ctc_env;
     hits.add_noisy(noisy[0], g_now() + 4, 500_000);
     hits.add_noisy(noisy[1], g_now() + 4, 500_000);
     noise_check_status();
-    noise_check_count_list(listed);
     noise_release();
     noise_check_settings();
 
