@@ -196,6 +196,8 @@ class ctc_tests_noise extends ctc_tests_failover;
                      iv.number, d.room, channel_list(d.masked), channel_list(d.flagged), room,
                      channel_list(want_masked), channel_list(want_flagged)));
     decisions_ruled++;
+    $display("NOISE DECISION interval %0d ended at crossing %0d: room %0d, noisy %0d, masked %s, flagged %s",
+             iv.number, d.end_xing, room, noisy, channel_list(d.masked), channel_list(d.flagged));
   endfunction
 
   // The new bits appear exactly at the first boundary 1,024 cycles or more
@@ -354,6 +356,15 @@ class ctc_tests_noise extends ctc_tests_failover;
     monitor_on = 0;
     @(posedge vif.clk);
     watch_decisions();
+    foreach (model.noise.decisions[i]) begin
+      ctc_noise_decision d;
+      d = model.noise.decisions[i];
+      if (!decision_rule_done.exists(d.end_xing) && model.xing >= d.end_xing + 2)
+        fail($sformatf("decision of the interval ending at crossing %0d was never checked", d.end_xing));
+      if (d.apply_xing >= 0 && model.xing >= d.apply_xing + 1 && !decision_apply_done.exists(d.end_xing))
+        fail($sformatf("decision of the interval ending at crossing %0d applied at %0d, never checked", d.end_xing,
+                       d.apply_xing));
+    end
   endtask
 
   // -------------------------------------------------------------------------
@@ -546,7 +557,6 @@ class ctc_tests_noise extends ctc_tests_failover;
     wait_interval_end(1);
     noise_check_regs();
     drain();
-    stop_monitors();
 
     // Every noisy channel masked at the boundary of its first noisy interval
     late_masks = 0;
@@ -605,6 +615,7 @@ class ctc_tests_noise extends ctc_tests_failover;
     $display("NOISE TARGET test-pulse edges in quiet BCIDs: %0d in busy windows, %0d in the margin, %0d unguarded; noisy hits read out before the mask %0d, after %0d; gap pulses %0d, pulses and bursts %0d; %0d cycles",
              in_busy, in_margin, unguarded, scan_before, scan_after, model.drift.fired, model.tp_fired,
              clock.cycle - t_start);
+    stop_monitors();
     noise_summary();
     final_reads();
   endtask
@@ -709,13 +720,12 @@ class ctc_tests_noise extends ctc_tests_failover;
     end
     if (streaming) stream_stop();
     drain();
-    stop_monitors();
     noise_check_regs();
     noise_check_counts();
     if (model.noise.decisions.size() == 0) fail("no decision was made");
-    if (decisions_ruled != model.noise.decisions.size()) fail("a decision was not checked");
     $display("FEATURE noise_main phases=%0d releases=%0d automask clears=%0d CMD.CLEAR=%0d frames=%0d events=%0d",
              phases, releases, clears, cmd_clears, frames_checked, events_checked);
+    stop_monitors();
     noise_summary();
     final_reads();
   endtask
@@ -849,12 +859,12 @@ class ctc_tests_noise extends ctc_tests_failover;
     wait_decision_applied();
     noise_check_regs();
     drain();
-    stop_monitors();
     noise_check_regs();
     if (model.noise.auto_mask != masked) fail("AUTO_MASK differs from the test's expectation at the end");
     $display("FEATURE noise_limit decisions=%0d masked=%0d flagged=%0d flag_cnt=%0d limit_hit=%0d",
              model.noise.decisions.size(), $countones(model.noise.auto_mask), $countones(model.noise.flagged),
              model.noise.flag_cnt, model.noise.limit_hit);
+    stop_monitors();
     noise_summary();
     final_reads();
   endtask
@@ -862,30 +872,62 @@ class ctc_tests_noise extends ctc_tests_failover;
   // =========================================================================
   // Commits of the settings against the intervals
   // =========================================================================
-  // Waits for the first orbit of an interval, far from its boundary, with
-  // no decision waiting
-  task automatic wait_first_orbit(int boundaries);
-    longint start;
-    start = clock.cycle;
-    while (model.noise.boundaries != boundaries || model.noise.waiting != null || crossings_to_boundary() < 400) begin
-      @(posedge vif.clk);
-      if (clock.cycle - start > 12 * ORBIT * PHASES) begin
-        fail($sformatf("no interval with %0d boundaries and no waiting decision within 12 orbits", boundaries));
-        return;
-      end
-    end
-  endtask
+  // Each step commits at the next wrap, so every interval of the chain
+  // starts at a wrap. A channel made noisy just after that start counts in
+  // the interval's quiet crossings only and is unmasked at its end, so a
+  // decision the interval should not make would mask it.
+  int commit_fresh[$];
 
-  task automatic unmask(int c);
-    if (model.noise.auto_mask[c]) automask_clear(c / 16, 16'(1) << (c % 16), 1);
+  function int fresh_channel();
+    int c;
+    do c = $urandom_range(0, n_ch - 1);
+    while (listed(commit_fresh, c));
+    commit_fresh.push_back(c);
+    noisy_start(c, g_now() + 2, 600_000);
+    return c;
+  endfunction
+
+  task automatic commit_step(int value[6], int expect_end, string what, output ctc_noise_interval iv,
+                             output int fresh_c);
+    int ends, cut_cnt, threshold;
+    ends = model.noise.intervals.size();
+    cut_cnt = model.noise.cut_cnt;
+    threshold = setting_at(model.xing, A_NOISE_THRESHOLD);
+    noise_commit_at_wrap(value[0], value[1], value[2], value[3], value[4], value[5]);
+    iv = last_interval();
+    if (expect_end < 0) begin
+      if (model.noise.intervals.size() != ends || model.noise.cut_cnt != cut_cnt)
+        fail($sformatf("%s: %0d intervals ended, %0d cut", what, model.noise.intervals.size() - ends,
+                       model.noise.cut_cnt - cut_cnt));
+    end else if (model.noise.intervals.size() != ends + 1 || iv.ended_by != expect_end) begin
+      print_intervals(3);
+      fail($sformatf("%s: %0d intervals ended, the last %s, %s expected", what, model.noise.intervals.size() - ends,
+                     (iv == null) ? "none" : end_name(iv.ended_by), end_name(expect_end)));
+    end else begin
+      int c;
+      c = commit_fresh[commit_fresh.size() - 1];
+      if (iv.counts[c] <= threshold || model.auto_mask_at(iv.end_xing)[c])
+        fail($sformatf("%s: channel %0d counted %0d in interval %0d with AUTO_MASK %0d at its end, so a decision would not show",
+                       what, c, iv.counts[c], iv.number, model.auto_mask_at(iv.end_xing)[c]));
+      if (expect_end == NOISE_CUT_COMMIT && (iv.decided || decision_of(iv.end_xing) != null ||
+                                             model.noise.cut_cnt != cut_cnt + 1))
+        fail($sformatf("%s: cut interval %0d decided %0d, NOISE_CUT_CNT +%0d", what, iv.number, iv.decided,
+                       model.noise.cut_cnt - cut_cnt));
+      if (expect_end == NOISE_END_LENGTH && (!iv.decided || decision_of(iv.end_xing) == null ||
+                                             !listed(decision_of(iv.end_xing).masked, c)))
+        fail($sformatf("%s: interval %0d ended by its length without masking channel %0d", what, iv.number, c));
+      $display("NOISE COMMIT %s at boundary %0d: interval %0d (%0d boundaries) %s, fresh channel %0d counted %0d",
+               what, iv.end_xing, iv.number, iv.boundaries, end_name(iv.ended_by), c, iv.counts[c]);
+    end
+    fresh_c = fresh_channel();
   endtask
 
   task automatic test_noise_commits();
     bit [15:0] address[6];
-    int base[6], changed[6], cuts, cut_cnt, threshold, noisy_c, ends;
+    int base[6], changed[6], value[6], cuts, fresh_c;
     ctc_noise_interval iv;
     ctc_noise_decision d;
-    max_cycles = 40 * ORBIT * PHASES;
+    max_cycles = 36 * ORBIT * PHASES;
     i2c.half = 40;
     hits.noise_ppm = 5000;
     hits.track_ppm = 20000;
@@ -896,112 +938,63 @@ class ctc_tests_noise extends ctc_tests_failover;
                 A_NOISE_LIMIT};
     base    = '{3444, 3546, 1, 10, 1, 16};
     changed = '{3450, 3540, 0, 12, 0, 15};
-    threshold = base[3];
     start_monitors();
-    noise_commit_now(base[0], base[1], base[2], base[3], base[4], base[5]);
-    noisy_c = $urandom_range(0, n_ch - 1);
-    noisy_start(noisy_c, g_now() + 5, 600_000);
+    noise_commit_at_wrap(base[0], base[1], base[2], base[3], base[4], base[5]);
+    fresh_c = fresh_channel();
     cuts = 0;
 
     // A changed value committed at the wrap that ends the first orbit of an
-    // interval cuts it. The channel is noisy and unmasked, so a decision
-    // would show.
+    // interval cuts it, and so does the commit back. NOISE_PERIOD 0 ends
+    // its interval by length at the commit back, which is then no cut.
     for (int k = 0; k < 6; k++) begin
-      int value[6];
       foreach (value[i]) value[i] = base[i];
       value[k] = changed[k];
-      unmask(noisy_c);
-      wait_first_orbit(0);
       if (model.noise.bank_valid) release_checked(0);
-      ends = model.noise.intervals.size();
-      cut_cnt = model.noise.cut_cnt;
-      noise_commit_at_wrap(value[0], value[1], value[2], value[3], value[4], value[5]);
-      iv = last_interval();
-      if (model.noise.intervals.size() != ends + 1 || iv.ended_by != NOISE_CUT_COMMIT || iv.decided ||
-          decision_of(iv.end_xing) != null) begin
-        fail($sformatf("commit of %04h from %0d to %0d in mid-interval: %0d intervals ended, the last %s",
-                       address[k], base[k], changed[k], model.noise.intervals.size() - ends,
-                       (iv == null) ? "none" : end_name(iv.ended_by)));
-        continue;
+      commit_step(value, NOISE_CUT_COMMIT, $sformatf("%04h from %0d to %0d", address[k], base[k], changed[k]), iv,
+                  fresh_c);
+      if (iv != null && iv.ended_by == NOISE_CUT_COMMIT) begin
+        cuts++;
+        if (!model.noise.bank_valid || !model.noise.bank_cut || model.noise.bank_num != iv.number)
+          fail($sformatf("cut interval %0d not in the bank with BANK_CUT", iv.number));
       end
-      cuts++;
-      if (iv.counts[noisy_c] <= threshold || model.noise.auto_mask[noisy_c])
-        fail($sformatf("cut interval %0d: channel %0d counted %0d and AUTO_MASK %0d, so a decision would not show",
-                       iv.number, noisy_c, iv.counts[noisy_c], model.noise.auto_mask[noisy_c]));
-      if (model.noise.cut_cnt != cut_cnt + 1) fail("NOISE_CUT_CNT did not count the cut");
-      if (!model.noise.bank_valid || !model.noise.bank_cut || model.noise.bank_num != iv.number)
-        fail($sformatf("cut interval %0d not in the bank with BANK_CUT", iv.number));
-      $display("NOISE COMMIT %04h %0d to %0d at boundary %0d: interval %0d cut after %0d boundaries, channel %0d counted %0d",
-               address[k], base[k], changed[k], iv.end_xing, iv.number, iv.boundaries, noisy_c,
-               iv.counts[noisy_c]);
       noise_check(A_ACTIVE | address[k], 1, "changed setting");
-
-      // Back to the base values at the next wrap: a cut again, except
-      // after NOISE_PERIOD 0, whose interval ends there by its length. The
-      // bank still holds the first cut interval.
-      ends = model.noise.intervals.size();
-      noise_commit_at_wrap(base[0], base[1], base[2], base[3], base[4], base[5]);
-      iv = last_interval();
-      if (model.noise.intervals.size() != ends + 1 ||
-          iv.ended_by != ((k == 2) ? NOISE_END_LENGTH : NOISE_CUT_COMMIT)) begin
-        print_intervals(4);
-        fail($sformatf("commit back from %0d to %0d of %04h: interval %s", changed[k], base[k], address[k],
-                       end_name(iv.ended_by)));
-      end else if (iv.ended_by == NOISE_CUT_COMMIT) cuts++;
       noise_check_status();
-      noise_check_settings();
+      commit_step(base, (k == 2) ? NOISE_END_LENGTH : NOISE_CUT_COMMIT,
+                  $sformatf("%04h back from %0d to %0d", address[k], changed[k], base[k]), iv, fresh_c);
+      if (iv != null && iv.ended_by == NOISE_CUT_COMMIT) cuts++;
     end
+    noise_check_settings();
 
-    // A commit of the values already active is no cut, and its boundary
-    // counts toward the length
-    wait_first_orbit(0);
-    ends = model.noise.intervals.size();
-    cut_cnt = model.noise.cut_cnt;
-    noise_commit_at_wrap(base[0], base[1], base[2], base[3], base[4], base[5]);
-    if (model.noise.intervals.size() != ends || model.noise.cut_cnt != cut_cnt || model.noise.boundaries != 1)
-      fail($sformatf("commit of unchanged values: %0d intervals ended, %0d boundaries since the start",
-                     model.noise.intervals.size() - ends, model.noise.boundaries));
-    else
-      $display("NOISE COMMIT unchanged values at crossing %0d: no cut, %0d boundary in the interval", model.xing - 20,
-               model.noise.boundaries);
+    // The values already active: no cut, and the boundary counts toward the
+    // length. Then a commit at the length end (no cut, a decision) and one
+    // at that decision's boundary, which applies it and cuts.
+    commit_step(base, -1, "unchanged values", iv, fresh_c);
+    if (model.noise.boundaries != 1) fail($sformatf("%0d boundaries after the unchanged commit", model.noise.boundaries));
     noise_check_status();
-
-    // A commit at the boundary that ends the interval by its length: no cut,
-    // and the decision is made
-    unmask(noisy_c);
-    wait_first_orbit(1);
-    ends = model.noise.intervals.size();
-    noise_commit_at_wrap(base[0], base[1], base[2], base[3] + 1, base[4], base[5]);
-    iv = last_interval();
-    d = decision_of(iv.end_xing);
-    if (model.noise.intervals.size() != ends + 1 || iv.ended_by != NOISE_END_LENGTH || d == null ||
-        !listed(d.masked, noisy_c)) begin
-      fail($sformatf("commit at the length end: interval %s, decision %0d", end_name(iv.ended_by), d != null));
-      d = null;
-    end else
-      $display("NOISE COMMIT at the length end of interval %0d (boundary %0d): not cut, channel %0d to be masked",
-               iv.number, iv.end_xing, noisy_c);
-
-    // A commit at the boundary where that decision applies: it applies, and
-    // the interval ending there is cut
+    value = base;
+    value[3] = base[3] + 1;
+    commit_step(value, NOISE_END_LENGTH, "threshold at the length end", iv, fresh_c);
+    d = (iv == null) ? null : decision_of(iv.end_xing);
+    noise_check_status();
     if (d != null) begin
       int mask_cnt;
       mask_cnt = model.noise.mask_cnt;
-      noise_commit_at_wrap(base[0], base[1], base[2], base[3], base[4], base[5]);
-      iv = last_interval();
-      if (d.apply_xing < 0 || iv.end_xing != d.apply_xing || iv.ended_by != NOISE_CUT_COMMIT ||
-          model.noise.mask_cnt != mask_cnt + 1 || !model.noise.auto_mask[noisy_c])
-        fail($sformatf("commit at the decision's boundary: applied at %0d, interval ended at %0d (%s), NOISE_MASK_CNT %0d to %0d",
-                       d.apply_xing, iv.end_xing, end_name(iv.ended_by), mask_cnt, model.noise.mask_cnt));
+      commit_step(base, NOISE_CUT_COMMIT, "threshold at the decision's boundary", iv, fresh_c);
+      if (iv == null || d.apply_xing != iv.end_xing || model.noise.mask_cnt != mask_cnt + d.masked.size() ||
+          d.masked.size() == 0)
+        fail($sformatf("commit at the decision's boundary: applied at %0d, interval ended at %0d, NOISE_MASK_CNT %0d to %0d",
+                       d.apply_xing, (iv == null) ? -1 : iv.end_xing, mask_cnt, model.noise.mask_cnt));
       else
-        $display("NOISE COMMIT at boundary %0d: the decision applied, interval %0d cut", d.apply_xing, iv.number);
-      noise_check_regs();
+        $display("NOISE COMMIT at boundary %0d: the decision of interval %0d applied (%s), interval %0d cut",
+                 d.apply_xing, d.interval, channel_list(d.masked), iv.number);
+      if (iv != null && iv.ended_by == NOISE_CUT_COMMIT) cuts++;
     end
-    drain();
-    stop_monitors();
     noise_check_regs();
-    $display("FEATURE noise_commits cuts=%0d cut_cnt=%0d decisions=%0d commits=%0d", cuts, model.noise.cut_cnt,
-             model.noise.decisions.size(), model.cfg.commit_cnt);
+    drain();
+    noise_check_regs();
+    $display("FEATURE noise_commits cuts=%0d cut_cnt=%0d decisions=%0d commits=%0d fresh channels=%0d", cuts,
+             model.noise.cut_cnt, model.noise.decisions.size(), model.cfg.commit_cnt, commit_fresh.size());
+    stop_monitors();
     noise_summary();
     final_reads();
   endtask
@@ -1100,10 +1093,10 @@ class ctc_tests_noise extends ctc_tests_failover;
     noise_check_status();
     noise_check_count_list(channels);
     drain();
-    stop_monitors();
     noise_check_regs();
     $display("FEATURE noise_release skips=%0d bank=%0d interval=%0d intervals=%0d", model.noise.skip_cnt,
              model.noise.bank_num, model.noise.interval, model.noise.intervals.size());
+    stop_monitors();
     noise_summary();
     final_reads();
   endtask
