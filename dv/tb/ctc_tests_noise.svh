@@ -608,7 +608,7 @@ class ctc_tests_noise extends ctc_tests_failover;
     if (scan_before == 0) fail("no hit of a noisy channel was read out before its mask");
     if (late_masks > 0) fail($sformatf("%0d channels masked more than three intervals after their noise began", late_masks));
     if (model.drift.fired == 0) fail("no gap pulse fired");
-    if (model.tp_fired <= model.drift.fired) fail("no CAL burst fired");
+    if (model.tp_fired == 0) fail("no CAL burst fired");
     $display("NOISE TARGET boards=%0d noisy=%0d masked=%0d quiet masked or flagged=%0d most AUTO_MASK bits=%0d limit=%0d bank reads=%0d whole=%0d",
              n_boards, noisy_ch.size(), $countones(model.noise.auto_mask), quiet_masked, most_masked, limit,
              list_reads + full_reads, full_reads);
@@ -635,12 +635,27 @@ class ctc_tests_noise extends ctc_tests_failover;
     limit     = $urandom_range(1, 8);
   endtask
 
+  // CMD.CLEAR with the noisy channels paused. At their rates the pending
+  // queues drop hits in most crossings, and the model takes the clear at
+  // the crossing level, so a drop counted in the cycles of the clear's
+  // crossing could go to either side of it.
+  int main_noisy_ch[$];
+  int main_noisy_ppm[$];
+
+  task automatic paused_clear();
+    wait_bcid(100);
+    foreach (main_noisy_ch[i]) hits.stop_noisy(main_noisy_ch[i], g_now());
+    wait_crossings(30);
+    i2c_command(16'h0008);
+    foreach (main_noisy_ch[i]) hits.add_noisy(main_noisy_ch[i], g_now() + 2, main_noisy_ppm[i]);
+  endtask
+
   task automatic test_noise_main();
     int first, last, period, threshold, limit, phases, clears, releases, cmd_clears;
     bit automask, streaming;
     if (!this.randomize()) fail("knob randomization failed");
     phases = 6;
-    max_cycles = longint'(phases * 6 + 8) * ORBIT * PHASES;
+    max_cycles = longint'(phases * 8 + 12) * ORBIT * PHASES;
     i2c.half = 40;
     hits.enable = 0;
     calibrate(k0);
@@ -667,15 +682,38 @@ class ctc_tests_noise extends ctc_tests_failover;
                phase, first, last, period, threshold, automask, limit, streaming);
       noise_check_settings();
 
+      // Streaming in the middle phases, a CMD.CLEAR in every third
+      if (phase == 2 || phase == 4) begin
+        if (streaming) stream_stop();
+        else stream_start($urandom_range(4, 16));
+        streaming = !streaming;
+      end
+      if (phase % 3 == 1) begin
+        paused_clear();
+        cmd_clears++;
+      end
+      if (phase == phases - 1)
+        for (int w = 0; w < n_boards; w++)
+          if (model.noise.auto_mask[16 * w +: 16] != 0) begin
+            automask_clear(w, model.noise.auto_mask[16 * w +: 16], w % 2 == 0);
+            clears++;
+          end
+
       // Noisy channels above and below the threshold rate, some stopped
       for (int k = 0; k < 2; k++) begin
         int c, ppm;
         c = $urandom_range(0, n_ch - 1);
         ppm = ($urandom_range(0, 2) == 0) ? 2000 : $urandom_range(100_000, 1_000_000);
         hits.add_noisy(c, g_now() + $urandom_range(10, ORBIT), ppm);
+        main_noisy_ch.push_back(c);
+        main_noisy_ppm.push_back(ppm);
         watched[c] = 1;
       end
-      if (phase % 3 == 2) hits.clear_noisy();
+      if (phase % 3 == 2) begin
+        hits.clear_noisy();
+        main_noisy_ch.delete();
+        main_noisy_ppm.delete();
+      end
 
       for (int step = 0; step < 2; step++) begin
         wait_interval_end(1);
@@ -688,7 +726,7 @@ class ctc_tests_noise extends ctc_tests_failover;
           release_checked($urandom_range(0, 1));
           releases++;
         end
-        case ($urandom_range(0, 5))
+        case ($urandom_range(0, 4))
           0: begin
             noise_check_status();
             noise_check_flagged();
@@ -704,15 +742,10 @@ class ctc_tests_noise extends ctc_tests_failover;
             clears++;
           end
           2: begin
-            i2c_command(16'h0008);
+            paused_clear();
             cmd_clears++;
           end
           3: noise_check_automask();
-          4: if ($urandom_range(0, 1)) begin
-            if (streaming) stream_stop();
-            else stream_start($urandom_range(4, 16));
-            streaming = !streaming;
-          end
           default: release_checked(1);
         endcase
       end
@@ -723,6 +756,13 @@ class ctc_tests_noise extends ctc_tests_failover;
     noise_check_regs();
     noise_check_counts();
     if (model.noise.decisions.size() == 0) fail("no decision was made");
+    begin
+      int masks;
+      masks = 0;
+      foreach (model.noise.decisions[i]) masks += model.noise.decisions[i].masked.size();
+      if (masks == 0) fail("no decision masked a channel");
+    end
+    if (frames_checked == 0) fail("no frame was streamed");
     $display("FEATURE noise_main phases=%0d releases=%0d automask clears=%0d CMD.CLEAR=%0d frames=%0d events=%0d",
              phases, releases, clears, cmd_clears, frames_checked, events_checked);
     stop_monitors();
