@@ -63,7 +63,6 @@ package ctc_model_pkg;
   // Noise monitor
   localparam int NOISE_MARGIN     = 8;
   localparam int NOISE_DECIDE     = 1024;
-  localparam int NOISE_ROOM_AT    = 4;
   localparam int NOISE_BANK_AT    = 8;
   localparam int NOISE_TAKE_AT    = 3;
   localparam int NOISE_MASK_AT    = 2;
@@ -3178,13 +3177,23 @@ package ctc_model_pkg;
       for (int c = 0; c < n_ch; c++) noise.count_words(c, vec[c], 0, PHASES, quiet);
     endfunction
 
-    // DECISION_WAITING shows from (E,0) + 1,024
+    // The flags, NOISE_FLAG_CNT, LIMIT_HIT and DECISION_WAITING read a
+    // decision from (E,0) + 1,024, so they change in the cycle before
     function void noise_timed(longint cycle);
       ctc_noise_decision d;
       d = noise.waiting;
-      if (d == null || d.shown || d.end_cycle + NOISE_DECIDE >= cycle + PHASES) return;
+      if (d == null || d.shown || d.end_cycle + NOISE_DECIDE - 1 >= cycle + PHASES) return;
       d.shown = 1;
+      noise_flag(d);
       publish_noise(d.end_cycle + NOISE_DECIDE, d.end_cycle + NOISE_DECIDE);
+      publish_noise_flagged(d.end_cycle + NOISE_DECIDE, d.end_cycle + NOISE_DECIDE);
+    endfunction
+
+    function void noise_flag(ctc_noise_decision d);
+      foreach (d.flagged[i]) noise.flagged[d.flagged[i]] = 1'b1;
+      if (d.flagged.size() == 0) return;
+      noise.flag_cnt  = sat16(noise.flag_cnt + d.flagged.size());
+      noise.limit_hit = 1;
     endfunction
 
     // Orbit boundary B of the current crossing, after the commit's load:
@@ -3322,20 +3331,12 @@ package ctc_model_pkg;
         if (d.masked.size() < room) d.masked.push_back(c);
         else d.flagged.push_back(c);
       end
-      foreach (d.flagged[i]) noise.flagged[d.flagged[i]] = 1'b1;
-      if (d.flagged.size() > 0) begin
-        noise.flag_cnt  = sat16(noise.flag_cnt + d.flagged.size());
-        noise.limit_hit = 1;
-        noise.note_update(cycle + NOISE_ROOM_AT, cycle + NOISE_DECIDE);
-        noise.cover_log.push_back(NOISE_COV_DECISION_LIMIT);
-      end
+      if (d.flagged.size() > 0) noise.cover_log.push_back(NOISE_COV_DECISION_LIMIT);
       if (d.masked.size() > 0) noise.cover_log.push_back(NOISE_COV_DECISION_ROOM);
       rec.decided = 1;
       noise.waiting = d;
       noise.decisions.push_back(d);
       while (noise.decisions.size() > 256) void'(noise.decisions.pop_front());
-      publish_noise(cycle + NOISE_ROOM_AT, cycle + NOISE_DECIDE);
-      publish_noise_flagged(cycle + NOISE_ROOM_AT, cycle + NOISE_DECIDE);
     endfunction
 
     // CMD.NOISE_RELEASE completed in the cycles lo to hi. An I2C write is
@@ -3376,6 +3377,14 @@ package ctc_model_pkg;
       noise.flag_cnt  = 0;
       noise.limit_hit = 0;
       noise.flagged   = '0;
+
+      // A decision whose flags the model took ahead of the clear keeps them
+      // when they count in the clear's cycle or later
+      if (noise.decisions.size() > 0) begin
+        ctc_noise_decision d;
+        d = noise.decisions[noise.decisions.size() - 1];
+        if (d.shown && d.end_cycle + NOISE_DECIDE - 1 >= hi) noise_flag(d);
+      end
       publish_noise(lo, hi + 2);
       publish_noise_flagged(lo, hi + 2);
     endfunction
