@@ -3217,7 +3217,7 @@ class ctc_tests extends ctc_env;
     int listed[$];
     int first_masked, events_masked;
     ctc_noise_decision d;
-    max_cycles = 16 * 35640;
+    max_cycles = 24 * 35640;
     hits.colliding_only = 1;
     hits.noise_ppm = 3000;
     hits.track_ppm = 30000;
