@@ -55,4 +55,13 @@ interface ctc_tb_if (
   logic [2:0][255:0] gap_landed;
   logic [2:0][255:0] gap_repaired;
   int                gap_copy_width;
+
+  // Bit flip in one AUTO_MASK copy (0 to 2 for copies A to C), with the
+  // three copies read before it, just after it and one rising edge later
+  logic              am_flip_request;
+  int                am_flip_copy;
+  int                am_flip_bit;
+  logic [2:0][255:0] am_before;
+  logic [2:0][255:0] am_landed;
+  logic [2:0][255:0] am_repaired;
 endinterface

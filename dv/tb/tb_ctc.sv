@@ -127,4 +127,29 @@ module tb_ctc #(
       vif.gap_flip_request = 1'b0;
     end
   end
+
+  // AUTO_MASK copy upsets in the configuration unit, read and repaired as
+  // the gap copies are
+  function automatic logic [2:0][255:0] am_copies();
+    return {256'(dut.u_cfg.u_automask.u_am_copy_c.copy_reg), 256'(dut.u_cfg.u_automask.u_am_copy_b.copy_reg),
+            256'(dut.u_cfg.u_automask.u_am_copy_a.copy_reg)};
+  endfunction
+
+  initial vif.am_flip_request = 1'b0;
+  always @(negedge clk) begin
+    if (vif.am_flip_request) begin
+      vif.am_before = am_copies();
+      case (vif.am_flip_copy)
+        0: dut.u_cfg.u_automask.u_am_copy_a.copy_reg[vif.am_flip_bit] = ~dut.u_cfg.u_automask.u_am_copy_a.copy_reg[vif.am_flip_bit];
+        1: dut.u_cfg.u_automask.u_am_copy_b.copy_reg[vif.am_flip_bit] = ~dut.u_cfg.u_automask.u_am_copy_b.copy_reg[vif.am_flip_bit];
+        default:
+        dut.u_cfg.u_automask.u_am_copy_c.copy_reg[vif.am_flip_bit] = ~dut.u_cfg.u_automask.u_am_copy_c.copy_reg[vif.am_flip_bit];
+      endcase
+      vif.am_landed = am_copies();
+      @(posedge clk);
+      #1;
+      vif.am_repaired = am_copies();
+      vif.am_flip_request = 1'b0;
+    end
+  end
 endmodule
