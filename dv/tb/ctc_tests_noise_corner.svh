@@ -130,21 +130,44 @@ class ctc_tests_noise_corner extends ctc_tests_noise;
   endfunction
 
   // A write of AUTO_MASK[c/16] with channel c's bit, by I2C, aimed to
-  // complete in the given cycle
+  // complete in the given cycle. The master reports a write to the model
+  // only after the acknowledge, up to 80 cycles after it completed, which
+  // is too late when a boundary falls in between. The transaction is
+  // therefore clocked here and reported at the SCL fall that completes it.
   task automatic clear_at_cycle(int c, longint target);
-    longint call;
-    bit ok;
-    call = target - i2c.done_delay();
+    bit [15:0] pointer, data;
+    longint call, done;
+    bit ack, ok, nack;
+    pointer = A_AUTO_MASK + c / 16;
+    data    = 16'(1 << (c % 16));
+    call    = target - i2c.done_delay();
     if (clock.cycle >= call) begin
       fail($sformatf("clear of channel %0d aimed at cycle %0d asked for in cycle %0d, too late", c, target,
                      clock.cycle));
       return;
     end
     while (clock.cycle < call) @(negedge vif.clk);
-    i2c.write(A_AUTO_MASK + c / 16, '{16'(1 << (c % 16))}, ok);
+    i2c.busy = 1;
+    ok = 1;
+    i2c.start();
+    i2c.write_byte({i2c.address, 1'b0}, ack);
+    ok &= ack;
+    i2c.write_byte(pointer[15:8], ack);
+    ok &= ack;
+    i2c.write_byte(pointer[7:0], ack);
+    ok &= ack;
+    i2c.write_byte(data[15:8], ack);
+    ok &= ack;
+    for (int k = 7; k >= 0; k--) i2c.send_bit(data[k]);
+    done = clock.cycle + 1 + I2C_DONE_CYCLES;
+    if (ok) model.i2c_write(pointer, data, done, done);
+    i2c.receive_bit(nack);
+    ok &= !nack;
+    i2c.stop();
+    i2c.busy = 0;
     if (!ok) fail($sformatf("clear of channel %0d not acknowledged", c));
-    if (i2c.done_cycle != target)
-      fail($sformatf("clear of channel %0d completes in cycle %0d, aimed at %0d", c, i2c.done_cycle, target));
+    if (done != target)
+      fail($sformatf("clear of channel %0d completes in cycle %0d, aimed at %0d", c, done, target));
   endtask
 
   // Traffic only in colliding crossings, so that the gap holds the placed
@@ -271,6 +294,11 @@ class ctc_tests_noise_corner extends ctc_tests_noise;
     end
     noise_check_counts();
     noise_check_status();
+  endtask
+
+  // A fresh interval whose end the bank will take
+  task automatic fresh_interval();
+    wait_interval_end();
     noise_release();
   endtask
 
@@ -305,8 +333,7 @@ class ctc_tests_noise_corner extends ctc_tests_noise;
 
     // Gap pulse in G and a TP in r, each with edges in its first busy
     // crossing, the last crossing of its margin and the first one after it
-    noise_release();
-    wait_interval_end();
+    fresh_interval();
     gap = xing_at_bcid(3470);
     r   = xing_at_bcid(3500);
     schedule(r - skew, FC_TP);
@@ -325,12 +352,12 @@ class ctc_tests_noise_corner extends ctc_tests_noise;
     tp_window_case("gap pulse and TP", counted);
 
     // A burst over the whole window; the gap pulse is skipped
-    wait_interval_end();
+    fresh_interval();
     r = xing_at_bcid(3436);
     schedule(r - skew, FC_CAL);
     skipped = model.drift.skipped_busy;
     pulse_at(far_first + 8, r + QUIET_FIRST - 3436, 0, 2);
-    wait_xing(r + 130);
+    wait_xing(r + 120);
     if (model.tp_busy_from != r || model.tp_busy_until != r + 10 + 52 * 2)
       fail($sformatf("calibration burst not released in crossing %0d", r));
     if (model.drift.skipped_busy == skipped) fail("gap pulse not skipped during the burst");
@@ -339,7 +366,7 @@ class ctc_tests_noise_corner extends ctc_tests_noise;
 
     // A burst from before the window to inside it, with edges at the end of
     // its margin
-    wait_interval_end();
+    fresh_interval();
     r = xing_at_bcid(3380);
     schedule(r - skew, FC_CAL);
     pulse_at(far_first + 9, r + 122, 39, 1);
@@ -364,8 +391,7 @@ class ctc_tests_noise_corner extends ctc_tests_noise;
     longint w;
     ctc_noise_interval iv;
     int strips[$];
-    noise_release();
-    wait_interval_end();
+    fresh_interval();
 
     // Probes on channels at coarse 15, fine 39 and PHASE 39: an edge in
     // bin 5 or later of a crossing is assigned 17 crossings on
@@ -566,7 +592,7 @@ class ctc_tests_noise_corner extends ctc_tests_noise;
     int before_reset, after_reset, waiting_ch;
     longint e, w, x0;
     ctc_noise_interval iv;
-    max_cycles = 16 * BCID_BINS * PHASES;
+    max_cycles = 24 * BCID_BINS * PHASES;
     i2c.half = 40;
     gap_clean_traffic();
     threshold = 3;
