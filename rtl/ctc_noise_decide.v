@@ -13,7 +13,7 @@ module ctc_noise_decide #(
     input wire                          i_start,
     input wire [`CTC_NOISE_LIMIT_W-1:0] i_limit,
 
-    // Channel state
+    // Channel state, i_over in (E, 0) + 3
     input wire [N_CH-1:0] i_over,
     input wire [N_CH-1:0] i_auto_mask,
 

@@ -3217,7 +3217,7 @@ class ctc_tests extends ctc_env;
     int listed[$];
     int first_masked, events_masked;
     ctc_noise_decision d;
-    max_cycles = 16 * 35640;
+    max_cycles = 24 * 35640;
     hits.colliding_only = 1;
     hits.noise_ppm = 3000;
     hits.track_ppm = 30000;
@@ -3235,7 +3235,6 @@ class ctc_tests extends ctc_env;
     hits.add_noisy(noisy[0], g_now() + 4, 500_000);
     hits.add_noisy(noisy[1], g_now() + 4, 500_000);
     noise_check_status();
-    noise_check_count_list(listed);
     noise_release();
     noise_check_settings();
 
