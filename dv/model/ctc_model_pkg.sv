@@ -1309,6 +1309,7 @@ package ctc_model_pkg;
     bit      bank_valid;
     bit      bank_cut;
     int      bank_num;
+    longint  release_cycle;
 
     // AUTO_MASK, its versions by first crossing, and the clear requests
     // with the cycles they completed in
@@ -1369,6 +1370,7 @@ package ctc_model_pkg;
       bank_valid    = 0;
       bank_cut      = 0;
       bank_num      = 0;
+      release_cycle = -1000;
       auto_mask     = '0;
       pending_clear = '0;
       mask_version.delete();
@@ -3284,6 +3286,7 @@ package ctc_model_pkg;
         noise_take_bank(rec);
         publish_noise_bank(cycle, cycle + NOISE_BANK_AT);
         noise.cover_log.push_back(NOISE_COV_BANK_TAKEN);
+        if (noise.release_cycle > cycle - PHASES) noise.cover_log.push_back(NOISE_COV_RELEASE_AT_END);
       end else begin
         noise.skip_cnt = sat16(noise.skip_cnt + 1);
         noise.note_update(cycle, cycle + NOISE_BANK_AT);
@@ -3351,7 +3354,7 @@ package ctc_model_pkg;
         if (noise.intervals.size() > 1 && lo <= noise.intervals[noise.intervals.size() - 2].end_cycle)
           warnings.push_back($sformatf("noise release reported after two interval ends"));
         if (rec.bank_taken || !noise.bank_valid) return;
-        if (lo == rec.end_cycle) noise.cover_log.push_back(NOISE_COV_RELEASE_AT_END);
+        if (lo > rec.end_cycle - PHASES) noise.cover_log.push_back(NOISE_COV_RELEASE_AT_END);
         noise.skip_cnt = (noise.skip_cnt > 0) ? noise.skip_cnt - 1 : 0;
         noise_take_bank(rec);
         noise.cover_log.push_back(NOISE_COV_BANK_TAKEN);
@@ -3362,7 +3365,8 @@ package ctc_model_pkg;
       if (!noise.bank_valid) return;
       if (rec != null && rec.bank_taken && lo <= rec.end_cycle + NOISE_BANK_AT)
         warnings.push_back($sformatf("noise release while the bank of interval %0d is loaded", rec.number));
-      noise.bank_valid = 0;
+      noise.bank_valid    = 0;
+      noise.release_cycle = hi;
       publish_noise(lo + 1, hi + 1);
       publish_noise_bank(lo + 1, hi + 1);
     endfunction

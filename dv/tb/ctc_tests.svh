@@ -3216,6 +3216,7 @@ class ctc_tests extends ctc_env;
     int noisy[2];
     int listed[$];
     int first_masked, events_masked;
+    longint release_end;
     ctc_noise_decision d;
     max_cycles = 24 * 35640;
     hits.colliding_only = 1;
@@ -3260,6 +3261,14 @@ class ctc_tests extends ctc_env;
     wait_interval_end();
     noise_check_automask();
     noise_check_status();
+
+    // A release decoded in the last crossing of an interval frees the bank
+    // for that interval
+    while (crossings_to_boundary() < 40) wait_crossings(10);
+    release_end = model.xing + 1 + crossings_to_boundary();
+    schedule_write(release_end - 1, A_CMD, 16'd1 << CMD_BIT_NOISE_RELEASE);
+    wait_interval_end();
+    noise_check_status();
     hits.clear_noisy();
     events_masked = events_checked - first_masked;
     drain();
@@ -3279,6 +3288,8 @@ class ctc_tests extends ctc_env;
       require(d.apply_xing >= 0, "the first decision applied");
     end
     require(model.noise.mask_cnt >= 2, "the channel masked twice");
+    require(model.noise.intervals[model.noise.intervals.size() - 1].end_xing >= release_end &&
+            cov.noise_count("release_at_end") > 0, "a release in the last crossing of an interval");
     require(events_masked > 0, "events compared while the channel was masked");
     require(noise_reads_checked >= 7 * 4 + n_ch, "noise registers read");
   endtask
