@@ -825,8 +825,16 @@ class ctc_tests_noise extends ctc_tests_failover;
     end
   endtask
 
+  // The flags of a decision count 1,023 cycles after its interval end
+  task automatic settled_flags(output int value);
+    ctc_noise_interval iv;
+    iv = last_interval();
+    while (iv != null && clock.cycle < iv.end_cycle + NOISE_DELAY + 10) @(posedge vif.clk);
+    value = model.noise.flag_cnt;
+  endtask
+
   task automatic test_noise_limit();
-    int noisy[$], limit, threshold, flags_before;
+    int noisy[$], limit, threshold, flags_before, flags_now;
     bit [MAX_CH-1:0] masked, flagged;
     ctc_noise_decision d;
     max_cycles = 30 * ORBIT * PHASES;
@@ -854,20 +862,24 @@ class ctc_tests_noise extends ctc_tests_failover;
     wait_decision("limit 3, eight noisy", d);
     if (d == null) return;
     expect_decision(d, noisy, masked, flagged, limit, "limit 3, eight noisy");
-    if (!model.noise.limit_hit || model.noise.flag_cnt != 5)
+    settled_flags(flags_before);
+    if (!model.noise.limit_hit || flags_before != 5)
       fail($sformatf("LIMIT_HIT %0d and NOISE_FLAG_CNT %0d after the first decision, 1 and 5 expected",
-                     model.noise.limit_hit, model.noise.flag_cnt));
+                     model.noise.limit_hit, flags_before));
     noise_check_regs();
 
     // The next interval has no room: its noisy channels are flagged again
-    flags_before = model.noise.flag_cnt;
+    settled_flags(flags_before);
     wait_decision("no room", d);
     if (d == null) return;
     expect_decision(d, noisy, masked, flagged, limit, "no room");
-    if (model.noise.flag_cnt != flags_before + 5) fail("NOISE_FLAG_CNT did not count the five flags again");
+    settled_flags(flags_now);
+    if (flags_now != flags_before + 5)
+      fail($sformatf("NOISE_FLAG_CNT went from %0d to %0d at a decision with five flags", flags_before, flags_now));
     noise_check_regs();
 
     // CMD.CLEAR clears the flags, counters and LIMIT_HIT, not AUTO_MASK
+    settled_flags(flags_now);
     i2c_command(16'h0008);
     wait_crossings(2);
     if (model.noise.limit_hit || model.noise.flagged != 0 || model.noise.flag_cnt != 0)
