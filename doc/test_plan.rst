@@ -292,8 +292,8 @@ fixed seed of the following table.
                                        crossings apart, every coarse offset and PHASE 39
    ==========================  ======  ========================================================
 
-The streaming tests are given in section 5.3 and the failover tests in
-section 9.2.
+The streaming tests are given in section 5.3, the failover tests in section
+9.2 and the noise monitor tests in section 10.2.
 
 3 Coverage
 ==========
@@ -1803,3 +1803,256 @@ following table.
    failover_reset        3 resets under traffic, the failover after the first 16         8.6 s
                          crossings after reset
    ====================  ==============================================================  =========
+
+
+10 Noise Monitor
+================
+
+10.1 Environment
+----------------
+
+The model follows section 17 of the specification. It counts the leading
+edges of every channel in the sampled words the block receives, before any
+mask, and keeps the test-pulse generator's busy state of every crossing for
+the quiet rule. It ends each interval by its length or by a cut, fills or
+holds the bank, makes each decision with the room left at (E, 0) + 4, and
+applies it at the first boundary 1,024 cycles or more after the interval
+end. It holds ``AUTO_MASK`` with the waiting clears and removes the hits of
+a channel masked by ``CH_MASK`` or ``AUTO_MASK`` from the expected trigger
+maps, records, events, frames, histograms and drift samples from the first
+crossing the mask covers. The noise registers are compared with the value
+history of the model, so a read passes only with a value the model held
+during the transaction.
+
+The hit generator adds the sources of the following table for these tests.
+
+.. table:: Noise stimulus
+
+   ===============  ==========================================================
+   Source           Function
+   ===============  ==========================================================
+   Colliding mode   Tracks and ordinary noise only for hits assigned to
+                    bunches 0 to 3443
+   Noise floor      A pulse of 2 to 6 bins on every channel in every crossing
+                    at a set rate
+   Noisy channel    A pulse of 2 to 6 bins at a set rate from a chosen
+                    crossing on, until it is stopped
+   Early channel    A cable and flight time for which the calibration gives
+                    ``COARSE_OFF`` 13 to 15, so that the hits of the first
+                    bunches arrive up to 17 crossings before the orbit ends
+   ===============  ==========================================================
+
+The noise tests add the checks of the following table to those of section
+1.3.
+
+.. table:: Noise monitor checks
+
+   ================  ==========================================================
+   Check             Rule
+   ================  ==========================================================
+   Decision rule     Every decision of the model is worked out again from its
+                     interval's counts, the threshold and limit the interval
+                     latched and the ``AUTO_MASK`` in force at its end. The
+                     noisy channels not yet masked are taken in ascending
+                     order, the first ones up to the room are masked and the
+                     others flagged
+   Apply boundary    The new bits are absent before and present in the first
+                     crossing of the first boundary whose phase 0 comes 1,024
+                     cycles or more after the interval end, no earlier
+                     boundary qualified, and the bits set there stay within
+                     the interval's limit
+   Readout scan      Every hit and map word of a channel that a test makes
+                     noisy is traced to the crossing of its block. A hit of
+                     crossing A fails when the channel was masked in every
+                     crossing from A-17 to A, which hold its leading edge
+   Test-pulse edges  Every rising edge on ``m_tp_samples`` is traced through
+                     each channel's delay to the crossing in which it reaches
+                     ``i_samples``. An edge in a quiet BCID is counted as
+                     inside a busy window, in the eight crossings after one,
+                     or unguarded, and an unguarded one fails
+   Registers         ``NOISE_STATUS`` with the interval numbers and the four
+                     counters, ``NOISE_FLAGGED``, ``AUTO_MASK``, the settings
+                     and ``NOISE_COUNT`` against the model's value history
+   ================  ==========================================================
+
+10.2 Tests
+----------
+
+The noise monitor tests are given in the following table. Every test runs
+under tracks, noise and L1As, fails when a case it names is not reached in
+the model, and ends with a read of every noise register against the model.
+
+.. table:: Noise monitor tests
+
+   ================  ======  ===========================================================
+   Test              Boards  Content
+   ================  ======  ===========================================================
+   noise_smoke       4       Default window, one noisy channel, the bank read and
+                             released, one decision and its mask
+   noise_main        4       Six phases of random settings (window inside the gap,
+                             empty or clamped at 3546, intervals of one or two orbits,
+                             threshold 2 to 30, ``NOISE_AUTOMASK`` on and off, limit 1
+                             to 8), committed at a BCR or at a wrap, two noisy channels
+                             per phase at 0.2% or 10% to 100%, bank reads of eight
+                             channels and releases by I2C and fast command,
+                             ``AUTO_MASK`` clears, ``CMD.CLEAR``, streaming on in the
+                             middle phases, the whole bank read at the end (two seeds)
+   noise_limit       4       Eight channels noisy in one interval with
+                             ``NOISE_MASK_LIMIT`` 3. The three lowest are masked, five
+                             flagged, ``NOISE_FLAG_CNT`` 5 and ``LIMIT_HIT``, flagged
+                             again in the next interval. ``CMD.CLEAR`` clears the flags
+                             and counters but not ``AUTO_MASK``. Two masked channels
+                             quiet and cleared leave room for the next two. A commit of
+                             limit 2 below the three bits set clears none and sets none,
+                             and two more clears leave room for one. Every decision is
+                             compared with the sets the test keeps itself
+   noise_commits     4       A chain of commits at consecutive wraps with intervals of
+                             two orbits. Each ``NOISE_*`` setting changed at the end of
+                             an interval's first orbit cuts it, with no decision
+                             although a channel made noisy at the interval's start
+                             counts above the threshold and is unmasked, then changed
+                             back (a second cut, or a length end after
+                             ``NOISE_PERIOD`` 0). Then a commit of unchanged values (no
+                             cut, its boundary counts), a commit at a length end (no
+                             cut, a decision) and a commit at that decision's boundary
+                             (the decision applies, the interval is cut). ``BANK_CUT``
+                             and ``NOISE_CUT_CNT`` read after each cut
+   noise_release     4       An empty bank (counts read 0, a release ignored), a cut
+                             interval filling it, a bank held over three interval ends
+                             (``NOISE_SKIP_CNT`` 3, counts unchanged), a release in
+                             mid-interval and the next interval's number, releases
+                             completed in the crossing before an interval end (taken)
+                             and in the end crossing (skipped, then released),
+                             ``CMD.CLEAR`` leaving the bank and numbers alone
+   noise_target      16      Target (section 10.3)
+   ================  ======  ===========================================================
+
+10.3 Target
+-----------
+
+The noise target runs 16 boards calibrated at k0 = 16, eight channels early
+at ``COARSE_OFF`` 13 to 15, 2% occupancy and tracks in colliding crossings
+only and a floor of 200 ppm per crossing on every channel. Drift tracking
+fires a gap pulse at BCID 3500 in every orbit, and a CAL burst of three
+pulses 12 crossings apart is released at BCID 3450 in every orbit with
+``TP_COARSE`` 7, so that the edges of its last pulse reach the channels in
+the crossings after its busy window. The default window (3444 to 3546)
+is used with ``NOISE_PERIOD`` 1, ``NOISE_THRESHOLD`` 3, ``NOISE_MASK_LIMIT``
+16 and ``NOISE_AUTOMASK`` 1. Ten channels, one of them early, turn noisy
+at random crossings of the first eleven orbits at ten times the threshold
+rate of the quiet crossings left by the test pulses (36.6% per crossing).
+The run lasts 22 orbits under L1As, with a BCR in every orbit. The bank is
+read and released at interval ends, the noisy and early channels with the
+first two boards, and the whole bank once.
+
+The target holds when each of the following holds, each printed as a
+``NOISE TARGET`` line. Every noisy channel is masked at the boundary the
+model gives for the first interval in which its count exceeds the
+threshold. No other channel is masked or flagged, early ones included. No
+test-pulse edge is counted, which shows as every ``NOISE_COUNT`` read
+equal to the model's count, while pulse edges fall both inside busy
+windows and in the eight crossings after them in quiet BCIDs, where a wrong
+busy rule would count them. ``AUTO_MASK`` stays within the limit. No hit
+of a masked channel reaches the readout after its mask (section 10.1), and
+hits of every noisy channel are read out before it.
+
+The targets are given in the following table.
+
+.. table:: Noise monitor targets
+
+   ====================  ===========================================  ============
+   Target                Figure                                       Test
+   ====================  ===========================================  ============
+   Masking of noisy      Every noisy channel masked at the boundary   noise_target
+   channels              of its first interval above the threshold
+   Quiet channels        No quiet channel masked or flagged, early    noise_target
+                         channels included
+   Test pulses           No test-pulse edge counted, every            noise_target
+                         ``NOISE_COUNT`` read equal to the model
+   Limit                 ``AUTO_MASK`` bits within                    noise_target
+                         ``NOISE_MASK_LIMIT`` at every boundary
+   Masked hits           No hit of a masked channel in the readout    noise_target
+                         after its mask
+   Run time              Under 4 minutes                              noise_target
+   ====================  ===========================================  ============
+
+The figures measured by ``make test T="noise_target noise_smoke noise_main
+noise_main_seed2 noise_limit noise_commits noise_release" TEST_JOBS=1`` are
+given in the following table. The run took 258 s of wall time.
+
+.. table:: Measured noise monitor target
+
+   ============  ============================================================  =========
+   Test          Result                                                        Wall time
+   ============  ============================================================  =========
+   noise_target  1.12 M cycles. 10 noisy channels, each masked at the          105.1 s
+                 boundary of its first interval above the threshold (counts
+                 15 to 36 against 3), 4,116 to 9,790 crossings after its
+                 noise began. No quiet channel of 246 masked or flagged, the
+                 7 quiet early channels included. 19,296 test-pulse edges in
+                 busy windows and 6,048 in the eight crossings after them in
+                 quiet BCIDs, none unguarded, from 27 gap pulses and 24 CAL
+                 bursts. At most 10 ``AUTO_MASK`` bits against the limit of
+                 16. 1,705 hits of noisy channels read out before their
+                 masks and none after. 3 banks read, one of them whole, and
+                 472 noise register words equal to the model
+   ============  ============================================================  =========
+
+The other noise tests of the same run reached the features of the following
+table.
+
+.. table:: Noise monitor features reached
+
+   ================  ==========================================================  =========
+   Test              Result                                                      Wall time
+   ================  ==========================================================  =========
+   noise_smoke       18 interval ends (1 cut), 4 banks taken, a release at an    17.6 s
+                     interval end, 2 decisions with room and 12 beyond the
+                     limit
+   noise_main        35 interval ends (3 cut), 24 decisions checked, up to 4     35.6 s
+                     ``AUTO_MASK`` bits, 9 bank reads and releases, 6 clears, 4
+                     ``CMD.CLEAR``, 12,185 frames and 2,779 events
+   noise_main_seed2  25 interval ends (4 cut), 11 decisions checked, up to 4     36.5 s
+                     ``AUTO_MASK`` bits, 6 bank reads and releases, 4 clears, 3
+                     ``CMD.CLEAR``, 11,120 frames and 3,480 events
+   noise_limit       Channels 1, 17 and 21 masked and 25, 29, 30, 40 and 46      19.8 s
+                     flagged, flagged again without room, 2 then 1 channels
+                     masked after the clears, 18 decisions, 36 flags counted
+   noise_commits     16 commits, 13 intervals cut (12 by a changed setting, one  25.2 s
+                     at a decision's boundary), 2 commits at a length end, no
+                     cut by unchanged values, 16 channels made noisy
+   noise_release     A bank held over 3 interval ends, releases completed in     18.4 s
+                     the crossing before an end (taken) and in the end crossing
+                     (skipped), 11 intervals
+   ================  ==========================================================  =========
+
+10.4 Limits
+-----------
+
+The readout scan sees the crossings that L1As and frames read out, about
+one in fifteen in the target. The trigger map of the other crossings is checked
+only through the primitives, which the scoreboard compares in every
+crossing. A whole-bank read takes about 10 orbits at 16 boards even at 40
+core cycles per SCL half period, and the intervals that end meanwhile are
+skipped, so the target reads 3 of its 15 banks. The counts of the other
+intervals are checked only against the threshold, through the decisions
+they make.
+
+The test-pulse edges are classed from the strobe edges on ``m_tp_samples``
+and the testbench's own channel delays, so an edge that merges with another
+pulse on the channel is still counted in its class.
+
+The model applies an I2C write once the acknowledge of its low byte has been
+sampled, about two SCL half periods after the write completes. The noise
+registers are compared with a value history and are not affected, but
+``DROP_CNT`` has none. A probe run outside the test list, with four channels
+pulsing in every crossing, read 15 to 21 more drops after each I2C
+``CMD.CLEAR`` in the block than in the model. noise_main therefore pauses its noisy channels for 30 crossings
+before each ``CMD.CLEAR``.
+
+The tests of section 10.2 do not reach an interval cut by a waiting decision
+(a BCR at a wrong count), a reset in mid-interval, a mask or clear in the
+middle of a pulse, or a clear and a new bit of one channel at one boundary.
+noise_main makes no decision beyond the limit at either seed. The target runs
+one setting of the monitor with streaming off. Each test runs at one seed,
+noise_main at two.
