@@ -19,6 +19,7 @@ class ctc_tests_noise_corner extends ctc_tests_noise;
       "noise_tp_window":      test_noise_tp_window();
       "noise_early":          test_noise_early();
       "noise_clear_meet":     test_noise_clear_meet();
+      "noise_upset":          test_noise_upset();
       "noise_reset":          test_noise_reset();
       "noise_bcr":            test_noise_bcr();
       "noise_mask_pulse":     test_noise_mask_pulse();
@@ -556,6 +557,118 @@ class ctc_tests_noise_corner extends ctc_tests_noise;
     expect_masked(meet_i2c, b3, 1, "clear met by a new bit");
     expect_bin("unmask_mid_pulse");
     noise_check_regs();
+    drain();
+    final_reads();
+    noise_check_regs();
+  endtask
+
+  // =========================================================================
+  // Single upsets of the AUTO_MASK copies while masks are in force
+  // =========================================================================
+  // One flip in AUTO_MASK copy A, B or C (0 to 2), landing in the cycle
+  // after the call. The copies must agree before it, the flip must show in
+  // its copy alone, and one rising edge later all three must agree again:
+  // on the old value, or on the new one when the flip lands in the load
+  // cycle of a boundary that changes the mask.
+  task automatic automask_flip(int copy, int position, bit load_cycle, string what);
+    string name[3] = '{"A", "B", "C"};
+    vif.am_flip_copy    = copy;
+    vif.am_flip_bit     = position;
+    vif.am_flip_request = 1'b1;
+    wait (vif.am_flip_request === 1'b0);
+    model.cfg.scrub_cnt++;
+    for (int k = 0; k < 3; k++) begin
+      bit [255:0] flipped;
+      flipped = vif.am_before[k];
+      if (k == copy) flipped[position] = ~flipped[position];
+      if (vif.am_before[k] !== vif.am_before[0])
+        fail($sformatf("%s: AUTO_MASK copy %s %h differs from copy A %h before the flip", what, name[k],
+                       vif.am_before[k], vif.am_before[0]));
+      if (vif.am_landed[k] !== flipped)
+        fail($sformatf("%s: flip of copy %s bit %0d, copy %s reads %h, expected %h", what, name[copy], position,
+                       name[k], vif.am_landed[k], flipped));
+      if (vif.am_repaired[k] !== vif.am_repaired[0])
+        fail($sformatf("%s: AUTO_MASK copy %s %h differs from copy A %h a cycle after the flip", what, name[k],
+                       vif.am_repaired[k], vif.am_repaired[0]));
+      if (!load_cycle && vif.am_repaired[k] !== vif.am_before[k])
+        fail($sformatf("%s: AUTO_MASK copy %s reads %h a cycle after the flip, expected %h", what, name[k],
+                       vif.am_repaired[k], vif.am_before[k]));
+    end
+    if (load_cycle && vif.am_repaired[0] !== 256'(model.noise.auto_mask))
+      fail($sformatf("%s: AUTO_MASK copies read %h after the load, the model's mask %h", what, vif.am_repaired[0],
+                     256'(model.noise.auto_mask)));
+    $display("CORNER noise_upset %s: copy %s bit %0d", what, name[copy], position);
+  endtask
+
+  // The copies against the model's mask, away from a boundary
+  function void copies_match_model(string what);
+    bit [255:0] expected;
+    expected = 256'(model.noise.auto_mask);
+    if (vif.am_before[0] !== expected)
+      fail($sformatf("%s: AUTO_MASK copy A %h before the flip, the model's mask %h", what, vif.am_before[0],
+                     expected));
+  endfunction
+
+  task automatic test_noise_upset();
+    int threshold;
+    int picked[$];
+    int masked[$], spare[$];
+    longint e, b;
+    max_cycles = 14 * BCID_BINS * PHASES;
+    i2c.half = 40;
+    gap_clean_traffic();
+    threshold = $urandom_range(3, 6);
+    pick_channels(8, picked);
+    for (int i = 0; i < 4; i++) masked.push_back(picked[i]);
+    for (int i = 4; i < 8; i++) spare.push_back(picked[i]);
+    noise_commit_now(QUIET_FIRST, QUIET_LAST, 0, threshold, 1, 16);
+
+    // Four channels masked, then noisy in every crossing, so that any mask
+    // bit lost shows in the trigger map and the events
+    wait_interval_end();
+    foreach (masked[i]) edges_from(masked[i], xing_at_bcid(3450 + 6 * i), threshold + 2);
+    wait_interval_end();
+    wait_decision_applied();
+    foreach (masked[i]) begin
+      expect_masked(masked[i], model.xing, 1, "masks before the upsets");
+      hits.add_noisy(masked[i], g_now() + 4, 200000);
+    end
+    noise_check_automask();
+
+    // Flips far from a boundary in each copy: a set bit of a masked
+    // channel and a clear bit of an unmasked one
+    for (int i = 0; i < 6; i++) begin
+      int position;
+      position = (i % 2 == 0) ? masked[i / 2] : spare[i / 2];
+      wait_crossings($urandom_range(40, 300));
+      while (crossings_to_boundary() < 20 || model.bcid(model.xing) < 10) @(posedge vif.clk);
+      automask_flip(i % 3, position, 0, "mid-orbit");
+      copies_match_model("mid-orbit");
+      wait_crossings(2);
+    end
+    i2c_check(A_SCRUB_CNT, 1);
+    noise_check_automask();
+
+    // A boundary that clears one masked channel and masks a spare one,
+    // with flips in (B,0), in the load cycle (B,0)+1 on the bit it clears,
+    // and in (B,0)+2 on the bit it sets
+    wait_interval_end();
+    edges_from(spare[0], xing_at_bcid(3450), threshold + 2);
+    hits.stop_noisy(masked[0], g_now() + 3000);
+    automask_clear(masked[0] / 16, 16'(1 << (masked[0] % 16)));
+    e = xing_at_bcid(0, 1);
+    b = e + BCID_BINS;
+    wait_xing(e + 2);
+    wait_cycle_exact(port_cycle(b, 0) - 1);
+    automask_flip(1, masked[1], 0, "in (B,0)");
+    automask_flip(0, masked[0], 1, "in the load cycle (B,0)+1");
+    automask_flip(2, spare[0], 0, "in (B,0)+2");
+    wait_xing(b + 2);
+    expect_masked(masked[0], b, 0, "clear at the boundary of the upsets");
+    expect_masked(spare[0], b, 1, "new bit at the boundary of the upsets");
+    i2c_check(A_SCRUB_CNT, 1);
+    noise_check_regs();
+    foreach (masked[i]) hits.stop_noisy(masked[i], g_now() + 2);
     drain();
     final_reads();
     noise_check_regs();
