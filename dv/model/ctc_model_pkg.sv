@@ -63,8 +63,6 @@ package ctc_model_pkg;
   // Noise monitor
   localparam int NOISE_MARGIN     = 8;
   localparam int NOISE_DECIDE     = 1024;
-  localparam int NOISE_BANK_AT    = 8;
-  localparam int NOISE_TAKE_AT    = 3;
   localparam int NOISE_MASK_AT    = 2;
   localparam int NOISE_LAST_MAX   = 3546;
   localparam int NOISE_PERIOD_MAX = 12;
@@ -88,6 +86,20 @@ package ctc_model_pkg;
   localparam int NOISE_COV_UNMASK_MID_PULSE    = 10;
   localparam int NOISE_COV_COMMIT_AT_LENGTH_END = 11;
   localparam int NOISE_COV_BINS                = 12;
+
+  // Register changes of the noise monitor
+  localparam int NOISE_F_CLEAR    = 0;
+  localparam int NOISE_F_VALID    = 1;
+  localparam int NOISE_F_BANK     = 2;
+  localparam int NOISE_F_INTERVAL = 3;
+  localparam int NOISE_F_WAITING  = 4;
+  localparam int NOISE_F_SKIP     = 5;
+  localparam int NOISE_F_CUT      = 6;
+  localparam int NOISE_F_MASK     = 7;
+  localparam int NOISE_F_FLAGS    = 8;
+  localparam int NOISE_END_AT     = 7;
+  localparam int NOISE_RELEASE_IGNORED = 6;
+  localparam int NOISE_KEEP_CYCLES = 200000;
 
   // Fast-command data bits
   localparam int FC_L1A      = 0;
@@ -1084,6 +1096,20 @@ package ctc_model_pkg;
       return value.exists(address);
     endfunction
 
+    // Drops the changes visible from cycle t on, so that they can be placed
+    // again after a late write
+    function void rewind(int address, longint t);
+      int last;
+      if (!value.exists(address)) return;
+      while (value[address].size() > 1 && from_cycle[address][value[address].size() - 1] >= t) begin
+        void'(value[address].pop_back());
+        void'(from_cycle[address].pop_back());
+        void'(until_cycle[address].pop_back());
+      end
+      last = value[address].size() - 1;
+      if (last >= 0) until_cycle[address][last] = 64'h7FFF_FFFF_FFFF_FFFF;
+    endfunction
+
     // First cycle the current value may show in
     function longint since(int address);
       if (!value.exists(address) || value[address].size() == 0) return 0;
@@ -1285,6 +1311,107 @@ package ctc_model_pkg;
     bit     shown;
   endclass
 
+  // One change of the monitor's registers, made in cycle `cycle`. A clear
+  // acts first among the changes of its cycle, so they still count.
+  class ctc_noise_change;
+    longint cycle;
+    int     field;
+    int     value;
+    bit [MAX_CH-1:0] bits;
+    ctc_noise_interval rec;
+
+    function longint shown_from();
+      return cycle + 1;
+    endfunction
+
+    // Last cycle the value before the change may still be read. The clear
+    // keeps the tolerance of the other counters' clears.
+    function longint old_until();
+      return (field == NOISE_F_CLEAR) ? cycle + 2 : cycle;
+    endfunction
+
+    function bit precedes(ctc_noise_change other);
+      if (cycle != other.cycle) return cycle < other.cycle;
+      return field == NOISE_F_CLEAR && other.field != NOISE_F_CLEAR;
+    endfunction
+  endclass
+
+  // The monitor's registers as the block shows them
+  class ctc_noise_shown;
+    bit      valid;
+    bit      bank_cut;
+    bit      limit_hit;
+    bit      waiting;
+    int      bank_num;
+    int      interval;
+    int      skip_cnt;
+    int      cut_cnt;
+    int      mask_cnt;
+    int      flag_cnt;
+    bit [MAX_CH-1:0] flagged;
+    ctc_noise_interval bank;
+
+    function ctc_noise_shown copy();
+      copy = new();
+      copy.valid     = valid;
+      copy.bank_cut  = bank_cut;
+      copy.limit_hit = limit_hit;
+      copy.waiting   = waiting;
+      copy.bank_num  = bank_num;
+      copy.interval  = interval;
+      copy.skip_cnt  = skip_cnt;
+      copy.cut_cnt   = cut_cnt;
+      copy.mask_cnt  = mask_cnt;
+      copy.flag_cnt  = flag_cnt;
+      copy.flagged   = flagged;
+      copy.bank      = bank;
+    endfunction
+
+    function int add16(int a, int b);
+      return (a + b > 65535) ? 65535 : a + b;
+    endfunction
+
+    function void apply(ctc_noise_change ch);
+      case (ch.field)
+        NOISE_F_CLEAR: begin
+          skip_cnt  = 0;
+          cut_cnt   = 0;
+          mask_cnt  = 0;
+          flag_cnt  = 0;
+          limit_hit = 0;
+          flagged   = '0;
+        end
+        NOISE_F_VALID:    valid    = ch.value;
+        NOISE_F_BANK: begin
+          bank     = ch.rec;
+          bank_num = ch.rec.number;
+          bank_cut = ch.rec.cut;
+          valid    = 1;
+        end
+        NOISE_F_INTERVAL: interval = ch.value;
+        NOISE_F_WAITING:  waiting  = ch.value;
+        NOISE_F_SKIP:     skip_cnt = add16(skip_cnt, ch.value);
+        NOISE_F_CUT:      cut_cnt  = add16(cut_cnt, ch.value);
+        NOISE_F_MASK:     mask_cnt = add16(mask_cnt, ch.value);
+        NOISE_F_FLAGS: begin
+          flagged  |= ch.bits;
+          flag_cnt  = add16(flag_cnt, ch.value);
+          if (ch.value > 0) limit_hit = 1;
+        end
+        default: ;
+      endcase
+    endfunction
+
+    function bit [15:0] status();
+      return {12'd0, waiting, limit_hit, bank_cut, valid};
+    endfunction
+
+    function int count(int c);
+      if (!valid || bank == null || c >= bank.counts.size()) return 0;
+      return bank.counts[c];
+    endfunction
+  endclass
+
   class ctc_noise;
     int      n_ch;
 
@@ -1330,10 +1457,10 @@ package ctc_model_pkg;
     int      flag_cnt;
     bit      limit_hit;
 
-    // Cycles in which the block may update a counter, to find clears that
-    // meet them
-    longint  update_lo[$];
-    longint  update_hi[$];
+    // Register changes in cycle order, on top of the values shown before
+    // the oldest of them
+    ctc_noise_change changes[$];
+    ctc_noise_shown  shown_base;
 
     // Decisions and logs
     ctc_noise_decision waiting;
@@ -1387,8 +1514,8 @@ package ctc_model_pkg;
       mask_cnt      = 0;
       flag_cnt      = 0;
       limit_hit     = 0;
-      update_lo.delete();
-      update_hi.delete();
+      changes.delete();
+      shown_base = new();
       waiting       = null;
       intervals.delete();
       decisions.delete();
@@ -1438,24 +1565,30 @@ package ctc_model_pkg;
       return total;
     endfunction
 
-    function void note_update(longint lo, longint hi);
-      update_lo.push_back(lo);
-      update_hi.push_back(hi);
-      while (update_lo.size() > 16) begin
-        void'(update_lo.pop_front());
-        void'(update_hi.pop_front());
+    // Places a change in cycle order; changes long past fold into the base
+    function void add_change(ctc_noise_change ch);
+      int i;
+      i = changes.size();
+      while (i > 0 && ch.precedes(changes[i - 1])) i--;
+      changes.insert(i, ch);
+      while (changes.size() > 0 && changes[0].cycle < ch.cycle - NOISE_KEEP_CYCLES) begin
+        shown_base.apply(changes[0]);
+        void'(changes.pop_front());
       end
     endfunction
 
-    // Whether a clear in the cycles lo to hi meets a counter update whose
-    // order against it is open
-    function bit clear_meets(longint lo, longint hi);
-      foreach (update_lo[i]) begin
-        if (lo <= update_hi[i] && hi >= update_lo[i] && !(lo == hi && update_lo[i] == update_hi[i])) return 1;
-        // A clear that completed before an update the model has already made
-        if (hi < update_lo[i]) return 1;
-      end
-      return 0;
+    function ctc_noise_change change(longint cycle, int field, int value = 0);
+      change = new();
+      change.cycle = cycle;
+      change.field = field;
+      change.value = value;
+      add_change(change);
+    endfunction
+
+    // Values shown once every change so far has been made
+    function ctc_noise_shown shown_last();
+      shown_last = shown_base.copy();
+      foreach (changes[i]) shown_last.apply(changes[i]);
     endfunction
   endclass
 
@@ -3183,12 +3316,15 @@ package ctc_model_pkg;
     // decision from (E,0) + 1,024, so they change in the cycle before
     function void noise_timed(longint cycle);
       ctc_noise_decision d;
+      ctc_noise_change ch;
       d = noise.waiting;
       if (d == null || d.shown || d.end_cycle + NOISE_DECIDE - 1 >= cycle + PHASES) return;
       d.shown = 1;
       noise_flag(d);
-      publish_noise(d.end_cycle + NOISE_DECIDE, d.end_cycle + NOISE_DECIDE);
-      publish_noise_flagged(d.end_cycle + NOISE_DECIDE, d.end_cycle + NOISE_DECIDE);
+      ch = noise.change(d.end_cycle + NOISE_DECIDE - 1, NOISE_F_FLAGS, d.flagged.size());
+      foreach (d.flagged[i]) ch.bits[d.flagged[i]] = 1'b1;
+      void'(noise.change(d.end_cycle + NOISE_DECIDE - 1, NOISE_F_WAITING, 1));
+      publish_noise_changes(d.end_cycle + NOISE_DECIDE);
     endfunction
 
     function void noise_flag(ctc_noise_decision d);
@@ -3238,8 +3374,9 @@ package ctc_model_pkg;
         d.apply_cycle = cycle;
         noise.waiting = null;
         noise.mask_cnt = sat16(noise.mask_cnt + d.masked.size());
-        if (d.masked.size() > 0) noise.note_update(cycle, cycle + NOISE_TAKE_AT);
-        publish_noise(cycle, cycle + NOISE_TAKE_AT);
+        if (d.masked.size() > 0) void'(noise.change(cycle + NOISE_MASK_AT - 1, NOISE_F_MASK, d.masked.size()));
+        void'(noise.change(cycle + NOISE_MASK_AT - 1, NOISE_F_WAITING, 0));
+        publish_noise_changes(cycle + NOISE_MASK_AT);
       end
 
       // Clear first, then the new bits
@@ -3266,6 +3403,7 @@ package ctc_model_pkg;
 
     function void noise_end(ctc_settings now, bit commit_cut, longint cycle);
       ctc_noise_interval rec;
+      ctc_noise_change ch;
       bit waiting_cut;
       waiting_cut = (noise.waiting != null);
       rec = new();
@@ -3281,20 +3419,21 @@ package ctc_model_pkg;
       noise.cover_log.push_back(rec.ended_by == NOISE_CUT_WAITING ? NOISE_COV_CUT_WAITING :
                                 rec.ended_by == NOISE_CUT_COMMIT ? NOISE_COV_CUT_COMMIT : NOISE_COV_END_LENGTH);
 
-      // Bank, held or taken
+      // Bank, held or taken; every end effect is made in (E,0) + 7
       if (!noise.bank_valid) begin
         noise_take_bank(rec);
-        publish_noise_bank(cycle, cycle + NOISE_BANK_AT);
+        ch = noise.change(cycle + NOISE_END_AT, NOISE_F_BANK);
+        ch.rec = rec;
         noise.cover_log.push_back(NOISE_COV_BANK_TAKEN);
         if (noise.release_cycle > cycle - PHASES) noise.cover_log.push_back(NOISE_COV_RELEASE_AT_END);
       end else begin
         noise.skip_cnt = sat16(noise.skip_cnt + 1);
-        noise.note_update(cycle, cycle + NOISE_BANK_AT);
+        void'(noise.change(cycle + NOISE_END_AT, NOISE_F_SKIP, 1));
         noise.cover_log.push_back(NOISE_COV_BANK_SKIPPED);
       end
       if (rec.cut) begin
         noise.cut_cnt = sat16(noise.cut_cnt + 1);
-        noise.note_update(cycle, cycle + NOISE_BANK_AT);
+        void'(noise.change(cycle + NOISE_END_AT, NOISE_F_CUT, 1));
       end
       if (!rec.cut && noise.latched.noise_automask()) noise_decide(rec, cycle);
       noise.intervals.push_back(rec);
@@ -3302,8 +3441,9 @@ package ctc_model_pkg;
 
       // The next interval starts here
       noise.interval = (noise.interval + 1) & 16'hFFFF;
+      void'(noise.change(cycle + NOISE_END_AT, NOISE_F_INTERVAL, noise.interval));
       noise_start(now);
-      publish_noise(cycle, cycle + NOISE_BANK_AT);
+      publish_noise_changes(cycle + NOISE_END_AT + 1);
     endfunction
 
     function void noise_take_bank(ctc_noise_interval rec);
@@ -3342,55 +3482,64 @@ package ctc_model_pkg;
       while (noise.decisions.size() > 256) void'(noise.decisions.pop_front());
     endfunction
 
-    // CMD.NOISE_RELEASE completed in the cycles lo to hi. An I2C write is
+    // CMD.NOISE_RELEASE completed in cycle lo (= hi). An I2C write is
     // reported after its acknowledge, so it may have completed at or before
     // an interval end that the model has already stepped.
     function void noise_release(longint lo, longint hi);
       ctc_noise_interval rec;
-      rec = (noise.intervals.size() > 0) ? noise.intervals[noise.intervals.size() - 1] : null;
+      ctc_noise_change ch;
+      int last;
+      if (hi != lo) warnings.push_back($sformatf("noise release in the open cycles %0d to %0d", lo, hi));
+      last = noise.intervals.size() - 1;
+      rec  = (last >= 0) ? noise.intervals[last] : null;
+
+      // Completed at or before (E,0) of a held bank: the bank takes the
+      // interval ending at E after all
       if (rec != null && lo <= rec.end_cycle) begin
-        if (hi > rec.end_cycle)
-          warnings.push_back($sformatf("noise release around the interval end %0d", rec.end_xing));
-        if (noise.intervals.size() > 1 && lo <= noise.intervals[noise.intervals.size() - 2].end_cycle)
+        if (last > 0 && lo <= noise.intervals[last - 1].end_cycle + NOISE_END_AT)
           warnings.push_back($sformatf("noise release reported after two interval ends"));
         if (rec.bank_taken || !noise.bank_valid) return;
         if (lo > rec.end_cycle - PHASES) noise.cover_log.push_back(NOISE_COV_RELEASE_AT_END);
-        noise.skip_cnt = (noise.skip_cnt > 0) ? noise.skip_cnt - 1 : 0;
+        foreach (noise.changes[i])
+          if (noise.changes[i].field == NOISE_F_SKIP && noise.changes[i].cycle == rec.end_cycle + NOISE_END_AT) begin
+            noise.changes.delete(i);
+            break;
+          end
+        void'(noise.change(lo, NOISE_F_VALID, 0));
+        ch = noise.change(rec.end_cycle + NOISE_END_AT, NOISE_F_BANK);
+        ch.rec = rec;
         noise_take_bank(rec);
+        noise.skip_cnt = noise.shown_last().skip_cnt;
         noise.cover_log.push_back(NOISE_COV_BANK_TAKEN);
-        publish_noise(lo + 1, rec.end_cycle + NOISE_BANK_AT);
-        publish_noise_bank(lo + 1, rec.end_cycle + NOISE_BANK_AT);
+        publish_noise_changes(lo + 1);
         return;
       end
+
+      // From (E,0) + 1 to (E,0) + 6 a release finds BANK_VALID 0 while the
+      // bank takes interval E
       if (!noise.bank_valid) return;
-      if (rec != null && rec.bank_taken && lo <= rec.end_cycle + NOISE_BANK_AT)
-        warnings.push_back($sformatf("noise release while the bank of interval %0d is loaded", rec.number));
+      if (rec != null && rec.bank_taken && lo <= rec.end_cycle + NOISE_RELEASE_IGNORED) return;
       noise.bank_valid    = 0;
-      noise.release_cycle = hi;
-      publish_noise(lo + 1, hi + 1);
-      publish_noise_bank(lo + 1, hi + 1);
+      noise.release_cycle = lo;
+      void'(noise.change(lo, NOISE_F_VALID, 0));
+      publish_noise_changes(lo + 1);
     endfunction
 
-    // CMD.CLEAR: counters, LIMIT_HIT and NOISE_FLAGGED
+    // CMD.CLEAR completed in cycle lo (= hi): counters, LIMIT_HIT and
+    // NOISE_FLAGGED. Changes made in its cycle or later still count, also
+    // those the model has already stepped.
     function void noise_clear(longint lo, longint hi);
-      if (noise.clear_meets(lo, hi))
-        warnings.push_back($sformatf("clear in cycles %0d to %0d meets a noise counter update", lo, hi));
-      noise.skip_cnt  = 0;
-      noise.cut_cnt   = 0;
-      noise.mask_cnt  = 0;
-      noise.flag_cnt  = 0;
-      noise.limit_hit = 0;
-      noise.flagged   = '0;
-
-      // A decision whose flags the model took ahead of the clear keeps them
-      // when they count in the clear's cycle or later
-      if (noise.decisions.size() > 0) begin
-        ctc_noise_decision d;
-        d = noise.decisions[noise.decisions.size() - 1];
-        if (d.shown && d.end_cycle + NOISE_DECIDE - 1 >= hi) noise_flag(d);
-      end
-      publish_noise(lo, hi + 2);
-      publish_noise_flagged(lo, hi + 2);
+      ctc_noise_shown last;
+      if (hi != lo) warnings.push_back($sformatf("CMD.CLEAR in the open cycles %0d to %0d", lo, hi));
+      void'(noise.change(lo, NOISE_F_CLEAR));
+      last = noise.shown_last();
+      noise.skip_cnt  = last.skip_cnt;
+      noise.cut_cnt   = last.cut_cnt;
+      noise.mask_cnt  = last.mask_cnt;
+      noise.flag_cnt  = last.flag_cnt;
+      noise.limit_hit = last.limit_hit;
+      noise.flagged   = last.flagged;
+      publish_noise_changes(lo);
     endfunction
 
     // A write of AUTO_MASK[w]: marks for the next boundary
@@ -3414,33 +3563,56 @@ package ctc_model_pkg;
       return {12'd0, shown, noise.limit_hit, noise.bank_cut, noise.bank_valid};
     endfunction
 
-    function void publish_noise(longint lo, longint hi);
-      history.set(A_NOISE_STATUS, noise_status(), lo, hi);
-      history.set(A_NOISE_BANK_NUM, noise.bank_num, lo, hi);
-      history.set(A_NOISE_INTERVAL, noise.interval, lo, hi);
-      history.set(A_NOISE_SKIP_CNT, noise.skip_cnt, lo, hi);
-      history.set(A_NOISE_CUT_CNT, noise.cut_cnt, lo, hi);
-      history.set(A_NOISE_MASK_CNT, noise.mask_cnt, lo, hi);
-      history.set(A_NOISE_FLAG_CNT, noise.flag_cnt, lo, hi);
+    // Every register value of s, new from lo, the old ones kept up to hi
+    function void show_noise(ctc_noise_shown s, longint lo, longint hi, bit bank);
+      history.set(A_NOISE_STATUS, s.status(), lo, hi);
+      history.set(A_NOISE_BANK_NUM, s.bank_num, lo, hi);
+      history.set(A_NOISE_INTERVAL, s.interval, lo, hi);
+      history.set(A_NOISE_SKIP_CNT, s.skip_cnt, lo, hi);
+      history.set(A_NOISE_CUT_CNT, s.cut_cnt, lo, hi);
+      history.set(A_NOISE_MASK_CNT, s.mask_cnt, lo, hi);
+      history.set(A_NOISE_FLAG_CNT, s.flag_cnt, lo, hi);
+      for (int w = 0; w < n_boards; w++) history.set(A_NOISE_FLAGGED + w, s.flagged[16 * w +: 16], lo, hi);
+      if (bank) for (int c = 0; c < n_ch; c++) history.set(A_NOISE_COUNT + c, s.count(c), lo, hi);
     endfunction
 
-    function void publish_noise_flagged(longint lo, longint hi);
-      for (int w = 0; w < n_boards; w++) history.set(A_NOISE_FLAGGED + w, noise.flagged[16 * w +: 16], lo, hi);
+    // Places the register changes shown from cycle t on again, after a
+    // change has been added there
+    function void publish_noise_changes(longint t);
+      ctc_noise_shown s;
+      bit bank;
+      longint old_end;
+      s = noise.shown_base.copy();
+      foreach (noise.changes[i]) if (noise.changes[i].shown_from() < t) s.apply(noise.changes[i]);
+      history.rewind(A_NOISE_STATUS, t);
+      for (int a = A_NOISE_BANK_NUM; a <= A_NOISE_FLAG_CNT; a++) history.rewind(a, t);
+      for (int w = 0; w < n_boards; w++) history.rewind(A_NOISE_FLAGGED + w, t);
+      for (int c = 0; c < n_ch; c++) history.rewind(A_NOISE_COUNT + c, t);
+
+      // Changes shown from one cycle make one step of the registers
+      bank    = 0;
+      old_end = 0;
+      foreach (noise.changes[i]) begin
+        ctc_noise_change ch;
+        ch = noise.changes[i];
+        if (ch.shown_from() < t) continue;
+        s.apply(ch);
+        bank |= ch.field == NOISE_F_VALID || ch.field == NOISE_F_BANK;
+        if (ch.old_until() > old_end) old_end = ch.old_until();
+        if (i + 1 < noise.changes.size() && noise.changes[i + 1].shown_from() == ch.shown_from()) continue;
+        show_noise(s, ch.shown_from(), old_end, bank);
+        bank    = 0;
+        old_end = 0;
+      end
     endfunction
 
     function void publish_noise_mask(longint lo, longint hi);
       for (int w = 0; w < n_boards; w++) history.set(A_AUTO_MASK + w, noise.auto_mask[16 * w +: 16], lo, hi);
     endfunction
 
-    function void publish_noise_bank(longint lo, longint hi);
-      for (int c = 0; c < n_ch; c++) history.set(A_NOISE_COUNT + c, noise.bank_valid ? noise.bank[c] : 0, lo, hi);
-    endfunction
-
     function void publish_noise_all(longint lo, longint hi);
-      publish_noise(lo, hi);
-      publish_noise_flagged(lo, hi);
+      show_noise(noise.shown_base, lo, hi, 1);
       publish_noise_mask(lo, hi);
-      publish_noise_bank(lo, hi);
     endfunction
 
     // A noise register as a single read sees it: known once it has held its

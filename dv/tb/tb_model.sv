@@ -152,6 +152,31 @@ module tb_model;
     nm.i2c_write(address, data, ncycle - 5, ncycle - 5);
   endtask
 
+  // A write completed in the given cycle, reported now
+  task automatic nwrite_at(bit [15:0] address, bit [15:0] data, longint done);
+    nm.i2c_write(address, data, done, done);
+  endtask
+
+  // Steps through the next orbit boundary, returning its cycle (B,0)
+  task automatic nstep_boundary(output longint b);
+    nstep_to_bcid(0);
+    nstep();
+    b = nm.xing_cycle;
+  endtask
+
+  // Quiet edges of one channel in the crossing of BCID 100
+  task automatic nquiet_edges(int c, bit [BINS-1:0] v);
+    nstep_to_bcid(100);
+    nvec[c] = v;
+    nstep();
+  endtask
+
+  // Whether a read in one cycle can return the value
+  function automatic bit nshows(bit [15:0] address, int v, longint at);
+    bit [15:0] expected;
+    return nm.drift_read_ok(address, 16'(v), at, at, expected);
+  endfunction
+
   initial begin
     ctc_primitive p;
     ctc_record    r;
@@ -161,6 +186,8 @@ module tb_model;
     int           outcome;
     ctc_noise_decision d;
     longint       b1_cycle, b2_cycle, b3_cycle;
+    longint       e1, e2, e3, e4, e5, e6;
+    int           number, skips;
     bit           found;
     int           pushed;
 
@@ -1204,6 +1231,103 @@ module tb_model;
     check("flags cleared", nm.noise.flagged, 0);
     check("status after the clear", nm.noise_status(), 16'h0009);
     check("mask kept by the clear", nm.noise.auto_mask[5], 1);
+
+    // -----------------------------------------------------------------------
+    // Update cycles at an interval end E and a decision boundary B. The bank
+    // is held, channel 5 masked, no decision has room.
+    // -----------------------------------------------------------------------
+    // E1: a clear in (E,0) + 7 lets NOISE_SKIP_CNT count, and NOISE_INTERVAL
+    // changes from (E,0) + 8; DECISION_WAITING clears from (B,0) + 2
+    nwrite(A_AUTO_MASK, 16'h0020);
+    nstep_boundary(e1);
+    number = nm.noise.interval;
+    nwrite_at(A_CMD, 16'h0008, e1 + 7);
+    check("clear in (E,0) + 7 keeps the skip", nm.noise.skip_cnt, 1);
+    check("skip 0 after the clear", nshows(A_NOISE_SKIP_CNT, 0, e1 + 7), 1);
+    check("skip 1 from (E,0) + 8", nshows(A_NOISE_SKIP_CNT, 1, e1 + 8), 1);
+    check("skip not 1 in (E,0) + 7", nshows(A_NOISE_SKIP_CNT, 1, e1 + 7), 0);
+    check("interval number from (E,0) + 8", nshows(A_NOISE_INTERVAL, number, e1 + 8), 1);
+    check("old interval number in (E,0) + 7", nshows(A_NOISE_INTERVAL, number - 1, e1 + 7), 1);
+    check("new number not in (E,0) + 7", nshows(A_NOISE_INTERVAL, number, e1 + 7), 0);
+    check("waiting in (B,0) + 1", nshows(A_NOISE_STATUS, 16'h0009, e1 + 1), 1);
+    check("waiting cleared from (B,0) + 2", nshows(A_NOISE_STATUS, 16'h0001, e1 + 2), 1);
+    check("not cleared in (B,0) + 1", nshows(A_NOISE_STATUS, 16'h0001, e1 + 1), 0);
+    check("channel 5 unmasked at E1", nm.noise.auto_mask[5], 0);
+
+    // E2: channel 3 is noisy and gets the room; a clear in (E,0) + 8 wipes
+    // the skip counted in (E,0) + 7
+    nquiet_edges(3, 40'h1_0101);
+    nstep_boundary(e2);
+    nwrite_at(A_CMD, 16'h0008, e2 + 8);
+    check("clear in (E,0) + 8 wipes the skip", nm.noise.skip_cnt, 0);
+    check("skip 2 in (E,0) + 8", nshows(A_NOISE_SKIP_CNT, 2, e2 + 8), 1);
+    check("skip 0 after the clear", nshows(A_NOISE_SKIP_CNT, 0, e2 + 11), 1);
+    check("skip 2 gone after the clear", nshows(A_NOISE_SKIP_CNT, 2, e2 + 11), 0);
+    check("channel 3 decided", (nm.noise.waiting != null && nm.noise.waiting.masked.size() == 1) ?
+          nm.noise.waiting.masked[0] : -1, 3);
+    nquiet_edges(6, 40'h11);
+    repeat (200) nstep();
+    nwrite(A_CMD, 16'h0010);
+    check("bank released", nm.noise.bank_valid, 0);
+
+    // E3: the bank takes the interval, channel 3's bit and NOISE_MASK_CNT
+    // from (B,0) + 2; a release in (E,0) + 6 is ignored
+    nstep_boundary(e3);
+    number = nm.noise.bank_num;
+    nwrite_at(A_CMD, 16'h0010, e3 + 6);
+    check("release in (E,0) + 6 ignored", nm.noise.bank_valid, 1);
+    check("mask count from (B,0) + 2", nshows(A_NOISE_MASK_CNT, 1, e3 + 2), 1);
+    check("mask count 0 in (B,0) + 1", nshows(A_NOISE_MASK_CNT, 0, e3 + 1), 1);
+    check("mask count not 1 in (B,0) + 1", nshows(A_NOISE_MASK_CNT, 1, e3 + 1), 0);
+    check("status in (B,0) + 2", nshows(A_NOISE_STATUS, 16'h0000, e3 + 2), 1);
+    check("bank status from (E,0) + 8", nshows(A_NOISE_STATUS, 16'h0001, e3 + 8), 1);
+    check("no bank status in (E,0) + 7", nshows(A_NOISE_STATUS, 16'h0001, e3 + 7), 0);
+    check("count from (E,0) + 8", nshows(A_NOISE_COUNT + 6, 2, e3 + 8), 1);
+    check("count 0 in (E,0) + 7", nshows(A_NOISE_COUNT + 6, 0, e3 + 7), 1);
+    check("bank number from (E,0) + 8", nshows(A_NOISE_BANK_NUM, number, e3 + 8), 1);
+    check("old bank number in (E,0) + 7", nshows(A_NOISE_BANK_NUM, number, e3 + 7), 0);
+    nquiet_edges(6, 40'h11);
+    repeat (200) nstep();
+    nwrite(A_CMD, 16'h0010);
+
+    // E4: a release in (E,0) + 7 releases the new bank before it shows;
+    // NOISE_BANK_NUM keeps its number. Channel 7 is noisy with no room.
+    nstep_boundary(e4);
+    number = nm.noise.bank_num;
+    nwrite_at(A_CMD, 16'h0010, e4 + 7);
+    check("release in (E,0) + 7 frees the new bank", nm.noise.bank_valid, 0);
+    check("new counts never read", nm.drift_read_ok(A_NOISE_COUNT + 6, 16'd2, e4 - 100, e4 + 100, value), 0);
+    check("bank number kept after the release", nshows(A_NOISE_BANK_NUM, number, e4 + 8), 1);
+    check("BANK_VALID never read 1", nm.drift_read_ok(A_NOISE_STATUS, 16'h0001, e4 - 100, e4 + 100, value), 0);
+    nquiet_edges(7, 40'h1_0101);
+
+    // E5: the flags of channel 7 count in (E,0) + 1,023, also with a clear
+    // in that cycle
+    nstep_boundary(e5);
+    check("channel 7 decided", (nm.noise.waiting != null && nm.noise.waiting.flagged.size() == 1) ?
+          nm.noise.waiting.flagged[0] : -1, 7);
+    while (nm.xing_cycle < e5 + 1030) nstep();
+    nwrite_at(A_CMD, 16'h0008, e5 + 1023);
+    check("clear in (E,0) + 1,023 keeps the flag count", nm.noise.flag_cnt, 1);
+    check("flag count from (E,0) + 1,024", nshows(A_NOISE_FLAG_CNT, 1, e5 + 1024), 1);
+    check("flag count 0 after the clear", nshows(A_NOISE_FLAG_CNT, 0, e5 + 1023), 1);
+    check("flag 7 from (E,0) + 1,024", nshows(A_NOISE_FLAGGED, 16'h0080, e5 + 1024), 1);
+    check("waiting and limit hit from (E,0) + 1,024", nshows(A_NOISE_STATUS, 16'h000D, e5 + 1024), 1);
+
+    // E6: a release completed in (E,0) and reported after the model stepped
+    // E frees the held bank, which then takes the interval without a skip
+    skips = nm.noise.skip_cnt;
+    nstep_boundary(e6);
+    check("bank held at E6", nm.noise.skip_cnt, skips + 1);
+    nwrite_at(A_CMD, 16'h0010, e6);
+    check("late release at (E,0) takes the bank", nm.noise.bank_num, nm.noise.intervals[nm.noise.intervals.size() - 1].number);
+    check("no skip after the late release", nm.noise.skip_cnt, skips);
+    check("no skip shown", nshows(A_NOISE_SKIP_CNT, skips + 1, e6 + 8), 0);
+    check("bank number from (E,0) + 8", nshows(A_NOISE_BANK_NUM, nm.noise.bank_num, e6 + 8), 1);
+    check("bank valid in (E,0)", nshows(A_NOISE_STATUS, 16'h000D, e6), 1);
+    check("bank released in (E,0) + 1", nshows(A_NOISE_STATUS, 16'h000C, e6 + 1), 1);
+    check("bank of E6 from (E,0) + 8", nshows(A_NOISE_STATUS, 16'h0005, e6 + 8), 1);
+    foreach (nm.warnings[i]) $error("noise model warning: %s", nm.warnings[i]);
 
     // Ranges
     nwrite(A_NOISE_LAST, 16'd4000);
