@@ -154,9 +154,9 @@ SYNTH_SDC       = syn/ctc.sdc
 SYNTH_DIR       = $(BUILD)/synth
 
 UNITS        := u_timing u_cfg u_edge u_deskew u_coinc u_l1buf u_match u_derand u_pack u_tpgen u_scanmon \
-                u_drift
+                u_drift u_noise
 UNIT_MODULES := ctc_timing ctc_cfg ctc_edge ctc_deskew ctc_coinc ctc_l1buf ctc_match ctc_derand \
-                ctc_pack ctc_tpgen ctc_scanmon ctc_drift
+                ctc_pack ctc_tpgen ctc_scanmon ctc_drift ctc_noise
 TMR_MODULE   := ctc_cfg_tmr_copy
 TMR_COPIES   := u_cfg/u_copy_a u_cfg/u_copy_b u_cfg/u_copy_c
 
@@ -180,7 +180,7 @@ synth: $(BUILD)/design.f
 # before the other macros (syn/pnr/macro_place.tcl). Every step records its
 # outcome, and the summary decides.
 PNR_BLOCKS ?= ctc_top ctc_timing ctc_coinc ctc_l1buf ctc_match ctc_derand ctc_pack ctc_tpgen \
-              ctc_drift ctc_cfg ctc_edge ctc_deskew ctc_scanmon
+              ctc_drift ctc_cfg ctc_edge ctc_deskew ctc_scanmon ctc_noise
 PNR_DIR     = $(BUILD)/pnr
 PNR_CONFIG  = syn/pnr/config.mk
 PNR_SIGNOFF = syn/pnr/signoff.tcl
@@ -190,6 +190,7 @@ PNR_PARAMS_ctc_cfg     := N_BOARDS=4
 PNR_PARAMS_ctc_edge    := N_CH=128
 PNR_PARAMS_ctc_deskew  := N_BOARDS=2
 PNR_PARAMS_ctc_scanmon := N_BOARDS=4
+PNR_PARAMS_ctc_noise   := N_BOARDS=8
 PNR_KEEP_ctc_top   := $(TMR_MODULE)
 PNR_KEEP_ctc_cfg   := $(TMR_MODULE)
 PNR_FLOW_ctc_top   := CORE_UTILIZATION=40 MACRO_PLACEMENT_TCL=$(abspath syn/pnr/macro_place.tcl)
