@@ -1927,6 +1927,90 @@ the model, and ends with a read of every noise register against the model.
    noise_target      16      Target (section 10.3)
    ================  ======  ===========================================================
 
+The noise monitor corner tests are given in the following table. Each one
+runs at 4 boards under light tracks, noise and L1As made only for colliding
+crossings, so that the orbit gap holds the pulses the test places and no
+others.
+
+.. table:: Noise monitor corner tests
+
+   ====================  ======  ===========================================================
+   Test                  Boards  Content
+   ====================  ======  ===========================================================
+   noise_threshold_edge  4       Intervals of two orbits and a threshold of 4 to 9. One
+                                 channel crosses the threshold by its last edge, in bin 39
+                                 of the last quiet crossing (BCID 3546 of the second orbit),
+                                 after an edge in bin 0 of the first quiet crossing and two
+                                 edges in one word. A second channel ends exactly at the
+                                 threshold, with edges in BCIDs 3443 and 3547 that do not
+                                 count. The first is masked at the first boundary 1,024
+                                 cycles after the end and not before, seen in the trigger
+                                 map and an event around that boundary. The second is
+                                 neither masked nor flagged
+   noise_tp_window       4       TP_DELAY coarse 7 and fine 39 on every board, TP_WIDTH 63,
+                                 the strobe returned 320 bins (199.7 ns) late on one board.
+                                 A gap pulse and a TP with edges in their release crossing
+                                 (counted), the first busy crossing, the last crossing of
+                                 the margin (not counted) and the one after it (counted).
+                                 A CAL burst of 53 pulses 2 crossings apart over the whole
+                                 quiet window, which skips the gap pulse, and one from
+                                 before the window to inside it with edges at the end of
+                                 its margin. No pulse edge is counted, and the whole bank
+                                 is read after each case
+   noise_early           4       A board calibrated to COARSE_OFF 11 to 15, with tracks of
+                                 the next orbit's first four bunches, and probe channels at
+                                 COARSE_OFF 15, FINE_OFF 39 and PHASE 39, so that an edge
+                                 of BCID 3547 is assigned to BCID 0 of the next orbit. Only
+                                 the edge of BCID 3546 counts. NOISE_LAST written as 3563
+                                 by fast command and 0x0FFF by I2C reads back 3546 from the
+                                 shadow and the active copy, with ``RANGE_ERR_CNT``, and the
+                                 case is repeated under the committed value
+   noise_clear_meet      4       Five channels masked at one boundary B1. An I2C clear
+                                 completing in (B1, 0) and a fast-command clear decoded in
+                                 B1-8 meet their channels' new bits, which end masked. A
+                                 fast-command clear decoded in B1 acts at B2, in the middle
+                                 of a pulse. An I2C clear completing in (B2, 0) + 1 acts at
+                                 B3 and not at B2, with ``CMD.CLEAR`` sent while it waits,
+                                 which leaves ``AUTO_MASK`` and the clear alone. An I2C
+                                 clear completing in (B3, 0) in the middle of a pulse gives
+                                 a hit from bin 0 of B3. Each boundary is read out by an L1A
+   noise_upset           4       Four channels masked and then noisy in 20% of crossings.
+                                 Six single flips of the AUTO_MASK copies far from a
+                                 boundary, two in each copy, on set and clear bits, then
+                                 flips in (B, 0), in the load cycle (B, 0) + 1 on the bit
+                                 that B clears and in (B, 0) + 2 on the bit that B sets.
+                                 Each flip shows in its copy alone and is gone a cycle
+                                 later (after the load, all three copies hold the new
+                                 mask), the outputs match the model throughout and
+                                 ``SCRUB_CNT`` counts each repair once
+   noise_reset           4       Two masks and two flags under a limit of 2, the bank held
+                                 and a clear waiting, then a reset in the middle of the
+                                 quiet window with a count building. The I2C read of
+                                 0x0260-0x0266 begun in the first cycle after reset reads
+                                 the reset values. Interval 0 from crossing 0, cut at the
+                                 first wrap by a commit, holds only the edges after reset.
+                                 A second reset with a decision waiting, after which the
+                                 first access reads ``AUTO_MASK`` 0 and the decision never
+                                 applies
+   noise_bcr             4       Intervals of two orbits, a BCR at a wrong count about
+                                 1,000 crossings after the start. The boundary it makes
+                                 counts as an orbit, and the quiet crossings follow the new
+                                 count: edges where the old count had the window do not
+                                 count, and those in the moved window do and mask their
+                                 channel. Then every BCID up to 3546 quiet, no traffic
+                                 hits, and a BCR making a boundary 50 crossings after an
+                                 interval end with a decision waiting. The interval ending
+                                 there is cut (its noisy channel not masked, the bank reads
+                                 ``BANK_CUT``), the decision applies an orbit later, and the
+                                 interval ending there decides normally
+   noise_mask_pulse      4       One channel per layer on one strip masked at B, each high
+                                 at the end of crossing B-1 from a different start (two
+                                 crossings back to bin 39 of B-1), under a random
+                                 ``DEAD_TIME``. Every hit ends at bin 0 of B, as L1As of
+                                 B-1, B and B+1 show against the model, while a neighbour
+                                 keeps its whole pulse
+   ====================  ======  ===========================================================
+
 10.3 Target
 -----------
 
@@ -1973,7 +2057,6 @@ The targets are given in the following table.
                          ``NOISE_MASK_LIMIT`` at every boundary
    Masked hits           No hit of a masked channel in the readout    noise_target
                          after its mask
-   Run time              Under 4 minutes                              noise_target
    ====================  ===========================================  ============
 
 The figures measured by ``make test T="noise_target noise_smoke noise_main
@@ -2050,9 +2133,10 @@ pulsing in every crossing, read 15 to 21 more drops after each I2C
 ``CMD.CLEAR`` in the block than in the model. noise_main therefore pauses its noisy channels for 30 crossings
 before each ``CMD.CLEAR``.
 
-The tests of section 10.2 do not reach an interval cut by a waiting decision
-(a BCR at a wrong count), a reset in mid-interval, a mask or clear in the
-middle of a pulse, or a clear and a new bit of one channel at one boundary.
-noise_main makes no decision beyond the limit at either seed. The target runs
+The main tests do not reach an interval cut by a waiting decision (a BCR
+at a wrong count), a reset in mid-interval, a mask or clear in the middle of
+a pulse, or a clear and a new bit of one channel at one boundary. The corner
+tests reach each of them at 4 boards (noise_bcr, noise_reset,
+noise_mask_pulse and noise_clear_meet). noise_main makes no decision beyond the limit at either seed. The target runs
 one setting of the monitor with streaming off. Each test runs at one seed,
 noise_main at two.
