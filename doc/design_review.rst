@@ -310,3 +310,41 @@ following table.
           with a corrected active frame uses B's stale
           copy.
    =====  ===============================================  ========  ==========================================  ==============================
+
+8 Noise Monitor Review
+======================
+
+The findings of the plan's review of the noise monitor are fixed in section
+17 of the specification. Each is covered by the tests named in the following
+table.
+
+.. table:: Noise monitor review
+
+   =====  ===============================================  ========  ==========================================  ==============================
+   ID     Failing case                                     Severity  Fix                                         Covered by
+   =====  ===============================================  ========  ==========================================  ==============================
+   DR-28  A channel at ``COARSE_OFF`` 2 sees its hit of    High      ``NOISE_LAST`` defaults to 3546 and is      ``noise_early``,
+          the next orbit's bunch 0 in raw crossing 3562,             clamped there, since a raw crossing up to   ``noise_target``
+          inside a quiet window of 3444 to 3563. Early               17 before the orbit's end holds hits of
+          channels look noisy, 16 good channels are                  the next orbit's first bunches.
+          masked and the limit then stops the real ones.
+   DR-29  An edge in the last cycle before the boundary    High      A decision applies at the first boundary    ``noise_threshold_edge``,
+          is counted only at (B,0), the cycle in which               whose (B,0) comes at least 1,024 cycles     ``noise_limit``,
+          the mask would have to be in force, and the                after the interval's end, in ascending      ``noise_target``,
+          plan gave two boundaries for one decision.                 channel order up to the room under          ``noise_unit_decide``
+                                                                     ``NOISE_MASK_LIMIT``.
+   DR-30  A mask kept in ``CH_CFG`` is erased by a         High      A separate triplicated and scrubbed         ``noise_clear_meet``,
+          software write held across the boundary, an                ``AUTO_MASK``, set only by the monitor,     ``noise_upset``,
+          I2C read-modify-write spanning it or a drift               cleared only by software at the next        ``cfg_seed1``
+          move at the same boundary, or loses the move.              boundary and ORed with ``CH_MASK``.
+                                                                     ``CMD.CLEAR`` leaves it.
+   DR-31  Reading 256 counts over I2C takes about 52       Medium    The readable bank is held until             ``noise_release``,
+          orbits, so a bank swapped at every interval                ``CMD.NOISE_RELEASE``, carries its          ``noise_main``,
+          mixes intervals in one read.                               interval number, and an interval that       ``noise_target``
+                                                                     ends while it is held is counted in
+                                                                     ``NOISE_SKIP_CNT``.
+   DR-32  A commit of ``NOISE_PERIOD`` from 16 orbits to   Medium    Settings are latched at the interval's      ``noise_commits``,
+          2 five orbits into an interval: an equality                start, a commit that changes one cuts the   ``noise_bcr``
+          compare never ends the interval and quiet                  interval with no decision, and the length
+          channels pass the threshold.                               is compared by at least.
+   =====  ===============================================  ========  ==========================================  ==============================
