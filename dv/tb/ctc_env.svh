@@ -1203,6 +1203,33 @@ class ctc_env;
     i2c_write(A_CMD, '{value});
   endtask
 
+  // A command by I2C aimed to complete in port cycle target. The master
+  // reports it after the acknowledge, about 80 cycles later, so the model
+  // takes it after the crossings it may have met.
+  task automatic i2c_command_at(bit [15:0] value, longint target);
+    bit ok;
+    longint call;
+    call = target - i2c.done_delay();
+    if (clock.cycle >= call || i2c.busy) begin
+      fail($sformatf("command %04h aimed at cycle %0d asked for in cycle %0d, too late", value, target, clock.cycle));
+      return;
+    end
+    while (clock.cycle < call) @(negedge vif.clk);
+    i2c.write(A_CMD, '{value}, ok);
+    if (!ok) fail($sformatf("command %04h not acknowledged", value));
+    if (i2c.done_cycle != target)
+      fail($sformatf("command %04h completed in cycle %0d, aimed at %0d", value, i2c.done_cycle, target));
+  endtask
+
+  // Port cycle (B,0) of the next orbit boundary by counter wrap that an
+  // I2C command started now can still be aimed after
+  function longint next_boundary_cycle();
+    longint b;
+    b = model.cycle0 + PHASES * (model.xing + 1 + crossings_to_boundary());
+    if (b < clock.cycle + i2c.done_delay() + 400) b += BCID_BINS * PHASES;
+    return b;
+  endfunction
+
   // A BCR whose boundary closes well after every request so far
   task automatic bcr_boundary();
     extra_bits[FC_BCR] = 1;

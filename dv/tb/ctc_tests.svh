@@ -86,6 +86,7 @@ class ctc_tests extends ctc_env;
       "stream_strobe_cut": test_stream_strobe_cut();
       "failover_smoke":  test_failover_smoke();
       "noise_smoke":     test_noise_smoke();
+      "noise_end_cycles": test_noise_end_cycles();
       default: begin
         bit found;
         run_more(test_name, found);
@@ -3292,6 +3293,90 @@ class ctc_tests extends ctc_env;
             cov.noise_count("release_at_end") > 0, "a release in the last crossing of an interval");
     require(events_masked > 0, "events compared while the channel was masked");
     require(noise_reads_checked >= 7 * 4 + n_ch, "noise registers read");
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Noise monitor update cycles: CMD.CLEAR and CMD.NOISE_RELEASE by I2C aimed
+  // at the cycles in which the end effects, the flags and NOISE_MASK_CNT
+  // are made
+  // -------------------------------------------------------------------------
+  task automatic test_noise_end_cycles();
+    int noisy[2];
+    int listed[$];
+    longint e1, e2, e3, e4, e5;
+    bit skip_kept, flags_kept, mask_kept, release_ignored, release_taken;
+    max_cycles = 18 * 35640;
+    hits.colliding_only = 1;
+    hits.noise_ppm = 3000;
+    hits.track_ppm = 30000;
+    l1a_enable = 1;
+    l1a_mean   = 40;
+    noisy[0] = $urandom_range(0, 15);
+    noisy[1] = $urandom_range(16, n_ch - 1);
+    listed = '{noisy[0], noisy[1], n_ch - 1};
+    wait_crossings(40);
+
+    // The commit cuts interval 0 into the bank, which stays held; interval
+    // 1 masks the lower channel and flags the other
+    noise_commit_at_wrap(3444, 3546, 0, 20, 1, 1);
+    hits.add_noisy(noisy[0], g_now() + 4, 500_000);
+    hits.add_noisy(noisy[1], g_now() + 4, 500_000);
+    noise_check_status();
+
+    // E1: a clear in (E,0) + 7 keeps the skip of the held bank
+    e1 = next_boundary_cycle();
+    $display("NOISE end cycles: E1 at cycle %0d", e1);
+    i2c_command_at(16'd1 << CMD_BIT_CLEAR, e1 + 7);
+    wait_crossings(2);
+    skip_kept = model.noise.skip_cnt == 1;
+    noise_check_status();
+
+    // E2 applies the bit: a clear in (B,0) + 1 keeps NOISE_MASK_CNT
+    e2 = next_boundary_cycle();
+    i2c_command_at(16'd1 << CMD_BIT_CLEAR, e2 + 1);
+    wait_crossings(2);
+    mask_kept = model.noise.mask_cnt == 1;
+    noise_check_status();
+    noise_check_automask();
+
+    // E3: a release in (E,0) + 6 is ignored while the bank takes E3
+    e3 = next_boundary_cycle();
+    if (e3 < clock.cycle + 2 * i2c.done_delay() + 2000) e3 += BCID_BINS * PHASES;
+    i2c_command_at(16'd1 << CMD_BIT_NOISE_RELEASE, e3 - i2c.done_delay() - 1000);
+    i2c_command_at(16'd1 << CMD_BIT_NOISE_RELEASE, e3 + 6);
+    wait_crossings(2);
+    release_ignored = model.noise.bank_valid;
+    noise_check_status();
+    noise_check_count_list(listed);
+
+    // E4: a clear in (E,0) + 1,023 keeps the flag of the other channel
+    e4 = next_boundary_cycle();
+    i2c_command_at(16'd1 << CMD_BIT_CLEAR, e4 + 1023);
+    wait_crossings(2);
+    flags_kept = model.noise.flag_cnt == 1 && model.noise.limit_hit;
+    noise_check_status();
+    noise_check_flagged();
+
+    // E5: a release in (E,0) + 7 frees the bank it took
+    e5 = next_boundary_cycle();
+    if (e5 < clock.cycle + 2 * i2c.done_delay() + 2000) e5 += BCID_BINS * PHASES;
+    i2c_command_at(16'd1 << CMD_BIT_NOISE_RELEASE, e5 - i2c.done_delay() - 1000);
+    i2c_command_at(16'd1 << CMD_BIT_NOISE_RELEASE, e5 + 7);
+    wait_crossings(2);
+    release_taken = !model.noise.bank_valid &&
+                    model.noise.bank_num == model.noise.intervals[model.noise.intervals.size() - 1].number;
+    noise_check_status();
+    noise_check_count_list(listed);
+    hits.clear_noisy();
+    drain();
+    final_reads();
+    noise_check_regs();
+
+    require(skip_kept, "a CMD.CLEAR in (E,0) + 7 with the bank held");
+    require(flags_kept, "a CMD.CLEAR in (E,0) + 1,023 of a decision with a flag");
+    require(mask_kept, "a CMD.CLEAR in (B,0) + 1 of a boundary with a new bit");
+    require(release_ignored, "a release in (E,0) + 6 while the bank takes E");
+    require(release_taken, "a release in (E,0) + 7 after the bank took E");
   endtask
 
 endclass
