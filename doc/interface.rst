@@ -1313,8 +1313,9 @@ table. Bits and registers of boards at or above N_BOARDS are reserved, so
 ``TP_BOARD_MASK`` resets to ``2^N_BOARDS - 1``, and a ``HIST_BOARD`` value at
 or above N_BOARDS selects no board, so the BCID histogram adds 0. Kind S is static, C command, R status,
 and W1C a write-one-to-clear request (17.5). Counters are 16-bit saturating
-and are cleared with every sticky flag by ``CMD.CLEAR``. An event in the
-cycle of the clear is still counted. The clear leaves the lock flags, the
+and are cleared with every sticky flag by ``CMD.CLEAR``. The clear acts in
+the port cycle after its write completes, and an event in that cycle is
+still counted. The clear leaves the lock flags, the
 event counter, the frame counter, BCID, XING, the histograms,
 ``DRIFT_NET``, the failover state of section 4.8, the noise bank, the
 interval numbers, ``AUTO_MASK`` and its waiting clears alone. Counters that can rise by more than one in a cycle add
@@ -1800,7 +1801,8 @@ bank is held, the interval's counts are not copied and ``NOISE_SKIP_CNT``
 increments. The bank, ``BANK_VALID``, ``BANK_CUT``, ``NOISE_BANK_NUM``,
 ``NOISE_INTERVAL``, ``NOISE_SKIP_CNT`` and ``NOISE_CUT_CNT`` read the values
 of boundary E from (E, 0) + 8. The counters count in (E, 0) + 7, so a
-``CMD.CLEAR`` in that cycle still lets them count.
+``CMD.CLEAR`` completed in (E, 0) + 6 still lets them count, and one
+completed in (E, 0) + 7 clears the new counts too.
 
 Software reads the bank and writes ``CMD.NOISE_RELEASE``, which clears
 ``BANK_VALID`` in the cycle after the write completes. A release completed
@@ -1823,9 +1825,10 @@ bit is 0 at (E, 0) + 4 in ascending channel order. The first ones, up to the
 room, get a new mask bit. Each one after the room is full sets its bit of
 ``NOISE_FLAGGED``, adds 1 to ``NOISE_FLAG_CNT`` and sets the sticky
 ``LIMIT_HIT``. A noisy channel already masked gets nothing. The flags,
-``NOISE_FLAG_CNT`` and ``LIMIT_HIT`` change in (E, 0) + 1,023, so a
-``CMD.CLEAR`` in that cycle still lets them count, and read the decision
-from (E, 0) + 1,024. From then until its boundary ``DECISION_WAITING`` reads
+``NOISE_FLAG_CNT`` and ``LIMIT_HIT`` change in (E, 0) + 1,023 and read the
+decision from (E, 0) + 1,024, so a ``CMD.CLEAR`` completed in
+(E, 0) + 1,022 still lets them count, and one completed in (E, 0) + 1,023
+clears them. From then until its boundary ``DECISION_WAITING`` reads
 1. A decision counts as made from E on for the cut rule of 17.2.
 
 The new mask bits are applied at the first orbit boundary B whose cycle
