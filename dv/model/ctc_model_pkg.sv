@@ -3525,13 +3525,13 @@ package ctc_model_pkg;
       publish_noise_changes(lo + 1);
     endfunction
 
-    // CMD.CLEAR completed in cycle lo (= hi): counters, LIMIT_HIT and
-    // NOISE_FLAGGED. Changes made in its cycle or later still count, also
-    // those the model has already stepped.
+    // CMD.CLEAR completed in cycle lo (= hi) acts in lo + 1: counters,
+    // LIMIT_HIT and NOISE_FLAGGED. Changes made in that cycle or later still
+    // count, also those the model has already stepped.
     function void noise_clear(longint lo, longint hi);
       ctc_noise_shown last;
       if (hi != lo) warnings.push_back($sformatf("CMD.CLEAR in the open cycles %0d to %0d", lo, hi));
-      void'(noise.change(lo, NOISE_F_CLEAR));
+      void'(noise.change(lo + 1, NOISE_F_CLEAR));
       last = noise.shown_last();
       noise.skip_cnt  = last.skip_cnt;
       noise.cut_cnt   = last.cut_cnt;
@@ -3539,7 +3539,7 @@ package ctc_model_pkg;
       noise.flag_cnt  = last.flag_cnt;
       noise.limit_hit = last.limit_hit;
       noise.flagged   = last.flagged;
-      publish_noise_changes(lo);
+      publish_noise_changes(lo + 1);
     endfunction
 
     // A write of AUTO_MASK[w]: marks for the next boundary

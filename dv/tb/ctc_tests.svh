@@ -3323,17 +3323,19 @@ class ctc_tests extends ctc_env;
     hits.add_noisy(noisy[1], g_now() + 4, 500_000);
     noise_check_status();
 
-    // E1: a clear in (E,0) + 7 keeps the skip of the held bank
+    // E1: a clear completed in (E,0) + 7 acts in (E,0) + 8 and wipes the
+    // skip of the held bank counted in (E,0) + 7
     e1 = next_boundary_cycle();
     $display("NOISE end cycles: E1 at cycle %0d", e1);
     i2c_command_at(16'd1 << CMD_BIT_CLEAR, e1 + 7);
     wait_crossings(2);
-    skip_kept = model.noise.skip_cnt == 1;
+    skip_kept = model.noise.skip_cnt == 0;
     noise_check_status();
 
-    // E2 applies the bit: a clear in (B,0) + 1 keeps NOISE_MASK_CNT
+    // E2 applies the bit: a clear completed in (B,0) acts in (B,0) + 1 and
+    // keeps NOISE_MASK_CNT
     e2 = next_boundary_cycle();
-    i2c_command_at(16'd1 << CMD_BIT_CLEAR, e2 + 1);
+    i2c_command_at(16'd1 << CMD_BIT_CLEAR, e2);
     wait_crossings(2);
     mask_kept = model.noise.mask_cnt == 1;
     noise_check_status();
@@ -3349,9 +3351,10 @@ class ctc_tests extends ctc_env;
     noise_check_status();
     noise_check_count_list(listed);
 
-    // E4: a clear in (E,0) + 1,023 keeps the flag of the other channel
+    // E4: a clear completed in (E,0) + 1,022 keeps the flag of the other
+    // channel
     e4 = next_boundary_cycle();
-    i2c_command_at(16'd1 << CMD_BIT_CLEAR, e4 + 1023);
+    i2c_command_at(16'd1 << CMD_BIT_CLEAR, e4 + 1022);
     wait_crossings(2);
     flags_kept = model.noise.flag_cnt == 1 && model.noise.limit_hit;
     noise_check_status();
@@ -3372,9 +3375,9 @@ class ctc_tests extends ctc_env;
     final_reads();
     noise_check_regs();
 
-    require(skip_kept, "a CMD.CLEAR in (E,0) + 7 with the bank held");
-    require(flags_kept, "a CMD.CLEAR in (E,0) + 1,023 of a decision with a flag");
-    require(mask_kept, "a CMD.CLEAR in (B,0) + 1 of a boundary with a new bit");
+    require(skip_kept, "a CMD.CLEAR completed in (E,0) + 7 with the bank held");
+    require(flags_kept, "a CMD.CLEAR completed in (E,0) + 1,022 of a decision with a flag");
+    require(mask_kept, "a CMD.CLEAR completed in (B,0) of a boundary with a new bit");
     require(release_ignored, "a release in (E,0) + 6 while the bank takes E");
     require(release_taken, "a release in (E,0) + 7 after the bank took E");
   endtask

@@ -1236,13 +1236,13 @@ module tb_model;
     // Update cycles at an interval end E and a decision boundary B. The bank
     // is held, channel 5 masked, no decision has room.
     // -----------------------------------------------------------------------
-    // E1: a clear in (E,0) + 7 lets NOISE_SKIP_CNT count, and NOISE_INTERVAL
+    // E1: a clear completed in (E,0) + 6 lets NOISE_SKIP_CNT count, and NOISE_INTERVAL
     // changes from (E,0) + 8; DECISION_WAITING clears from (B,0) + 2
     nwrite(A_AUTO_MASK, 16'h0020);
     nstep_boundary(e1);
     number = nm.noise.interval;
-    nwrite_at(A_CMD, 16'h0008, e1 + 7);
-    check("clear in (E,0) + 7 keeps the skip", nm.noise.skip_cnt, 1);
+    nwrite_at(A_CMD, 16'h0008, e1 + 6);
+    check("clear completed in (E,0) + 6 keeps the skip", nm.noise.skip_cnt, 1);
     check("skip 0 after the clear", nshows(A_NOISE_SKIP_CNT, 0, e1 + 7), 1);
     check("skip 1 from (E,0) + 8", nshows(A_NOISE_SKIP_CNT, 1, e1 + 8), 1);
     check("skip not 1 in (E,0) + 7", nshows(A_NOISE_SKIP_CNT, 1, e1 + 7), 0);
@@ -1254,12 +1254,12 @@ module tb_model;
     check("not cleared in (B,0) + 1", nshows(A_NOISE_STATUS, 16'h0001, e1 + 1), 0);
     check("channel 5 unmasked at E1", nm.noise.auto_mask[5], 0);
 
-    // E2: channel 3 is noisy and gets the room; a clear in (E,0) + 8 wipes
-    // the skip counted in (E,0) + 7
+    // E2: channel 3 is noisy and gets the room; a clear completed in
+    // (E,0) + 7 wipes the skip counted in that cycle
     nquiet_edges(3, 40'h1_0101);
     nstep_boundary(e2);
-    nwrite_at(A_CMD, 16'h0008, e2 + 8);
-    check("clear in (E,0) + 8 wipes the skip", nm.noise.skip_cnt, 0);
+    nwrite_at(A_CMD, 16'h0008, e2 + 7);
+    check("clear completed in (E,0) + 7 wipes the skip", nm.noise.skip_cnt, 0);
     check("skip 2 in (E,0) + 8", nshows(A_NOISE_SKIP_CNT, 2, e2 + 8), 1);
     check("skip 0 after the clear", nshows(A_NOISE_SKIP_CNT, 0, e2 + 11), 1);
     check("skip 2 gone after the clear", nshows(A_NOISE_SKIP_CNT, 2, e2 + 11), 0);
@@ -1302,13 +1302,13 @@ module tb_model;
     nquiet_edges(7, 40'h1_0101);
 
     // E5: the flags of channel 7 count in (E,0) + 1,023, also with a clear
-    // in that cycle
+    // completed in the cycle before
     nstep_boundary(e5);
     check("channel 7 decided", (nm.noise.waiting != null && nm.noise.waiting.flagged.size() == 1) ?
           nm.noise.waiting.flagged[0] : -1, 7);
     while (nm.xing_cycle < e5 + 1030) nstep();
-    nwrite_at(A_CMD, 16'h0008, e5 + 1023);
-    check("clear in (E,0) + 1,023 keeps the flag count", nm.noise.flag_cnt, 1);
+    nwrite_at(A_CMD, 16'h0008, e5 + 1022);
+    check("clear completed in (E,0) + 1,022 keeps the flag count", nm.noise.flag_cnt, 1);
     check("flag count from (E,0) + 1,024", nshows(A_NOISE_FLAG_CNT, 1, e5 + 1024), 1);
     check("flag count 0 after the clear", nshows(A_NOISE_FLAG_CNT, 0, e5 + 1023), 1);
     check("flag 7 from (E,0) + 1,024", nshows(A_NOISE_FLAGGED, 16'h0080, e5 + 1024), 1);
