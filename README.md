@@ -2,10 +2,11 @@
 
 Clarksdale-TTC is the digital core of a 256-channel front-end ASIC for a muon
 trigger chamber. It runs on one 400.8 MHz clock, ten core cycles per 24.95 ns
-bunch crossing, and is written in Verilog-2005 for ASAP7. Release 1.3 adds
-a second fast-command input with failover between the two links to the
-drift tracking of release 1.2 and the triggerless streaming readout of
-release 1.1, and its version register reads 0x0130.
+bunch crossing, and is written in Verilog-2005 for ASAP7. Release 1.4 adds
+per-channel noise monitors with automatic masking to the command-input
+failover of release 1.3, the drift tracking of release 1.2 and the
+triggerless streaming readout of release 1.1, and its version register
+reads 0x0140.
 
 The block is specified in the
 [Clarksdale-TTC Interface Specification](doc/interface.rst) and verified as
@@ -38,6 +39,7 @@ and software takes the register map from `sw/ctc_regs.h`.
                                           +-------------+
    ctc_tpgen --> m_tp_samples (16 board strobes)
    ctc_drift <-- pops; moves --> ctc_cfg at the orbit boundary
+   ctc_noise <-- i_samples; AUTO_MASK bits --> ctc_cfg at the orbit boundary
 ```
 
 ## Features
@@ -86,6 +88,21 @@ and software takes the register map from `sw/ctc_regs.h`.
   three copies, refuses moves past the coarse limits and drops those of a
   channel that software has written. Net moves per channel and counters of
   pulses and moves are readable.
+- Noise monitors (`ctc_noise`): every channel's leading edges are counted
+  before any mask in the quiet crossings of the orbit gap (`NOISE_FIRST` to
+  `NOISE_LAST`, clamped at 3546 so that early channels' hits of the next
+  orbit never count), leaving out the test-pulse generator's busy windows
+  and 8 crossings after them. Intervals of 2^`NOISE_PERIOD` orbits latch
+  their settings, and a commit that changes one cuts the interval. Each
+  interval's counts go to a bank that is held until `CMD.NOISE_RELEASE`,
+  with its interval number and a count of intervals skipped meanwhile. With
+  `NOISE_AUTOMASK`, channels above `NOISE_THRESHOLD` in an uncut interval
+  are masked at the first orbit boundary 1,024 cycles after its end, in
+  ascending order up to `NOISE_MASK_LIMIT` set bits, and the others are
+  flagged. The mask (`AUTO_MASK`) is triplicated and scrubbed in the
+  configuration unit, ORed with `CH_MASK`, set only by the monitor and
+  cleared only by software, by a write-one-to-clear acting at the next
+  boundary.
 - Fine-time, hits-versus-BCID and three-bunch histograms, double-buffered with
   a swap at the orbit boundary.
 - I2C and fast-command configuration into shadow registers committed at the
@@ -108,8 +125,8 @@ constraint file, and then runs the gate-level checks of `make gls`. The
 timing, coincidence, level-1 buffer, matcher, derandomizer, packer,
 test-pulse and drift units are laid out at full size. Units above 40,000
 cells are laid out at a reduced size: the configuration unit and the scan
-monitor at 4 boards, the deskew unit at 2 boards and the edge extractor at
-128 channels.
+monitor at 4 boards, the noise monitor at 8 boards, the deskew unit at 2
+boards and the edge extractor at 128 channels.
 
 The tools behind each step and their versions are listed in
 `tools/README.rst`.
