@@ -1226,7 +1226,7 @@ the derandomizer and packer attached.
 8 Known Issues
 ==============
 
-The misses, limits and weaknesses known in release 1.3 are listed in this
+The misses, limits and weaknesses known in release 1.4 are listed in this
 section. Every test of the lists passes in ``make test`` except
 failover_both_triple and failover_target_seed2, which are listed as known
 issues in ``dv/tb/tests.list`` for KI-55. Each issue carries a label that later
@@ -1348,6 +1348,16 @@ The limits of the block's own behaviour are listed in the following table.
           4.8.6), so a standby one crossing apart never replaces a dead active
           input, and every command is lost until a commit makes the standby
           active. failover_late_switch checks that no switch follows.
+   KI-60  The noise monitor keeps the settings it latched for an interval, and
+          ``AUTO_MASK``'s waiting clears, in single flip-flops. An upset there
+          changes one interval's window, threshold or limit, or clears or keeps
+          a mask bit at the next boundary, until the next interval or boundary.
+          Only the active settings and ``AUTO_MASK`` itself are triplicated.
+   KI-61  Two interval ends less than 6 cycles apart, which need orbit
+          boundaries in consecutive crossings cut short by wrong-phase strobes,
+          find the first end's bank copy still on its way, and the second is
+          counted as skipped. The specification does not give this case and no
+          test builds it.
    =====  =========================================================================
 
 8.3 Reference model and checks
@@ -1433,6 +1443,13 @@ in the following table.
           lost, but not which ones are lost, nor the rule that the engines serve
           channels holding two increments first, because the specification leaves
           the engine timing open.
+   KI-62  The model applies an I2C write once the acknowledge of its low byte
+          has been sampled, about two SCL half periods after the write
+          completes. ``DROP_CNT`` keeps no value history, so a ``CMD.CLEAR``
+          sent by I2C during heavy drops leaves the model behind (a probe read
+          15 to 21 more drops in the block), and noise_main pauses its noisy
+          channels before each clear. Aimed AUTO_MASK clears at a boundary are
+          driven and reported by noise_clear_meet itself.
    =====  =========================================================================
 
 8.4 Stimulus
@@ -1475,6 +1492,11 @@ following table.
           is fixed for a whole run, so the slip of a trusted link of section
           4.8.8 of the specification is not applied. Input B is dead in
           failover_reset only and never stuck.
+   KI-63  The noise target reads 3 of its 15 banks, one of them whole, because
+          a whole-bank read takes about 10 orbits at 16 boards. The other
+          intervals are checked through their decisions only. The target runs
+          one monitor setting with streaming off, and the gate-level upset run
+          flips no ``AUTO_MASK`` copy.
    =====  =========================================================================
 
 8.5 Coverage
