@@ -2079,8 +2079,9 @@ class ctc_tests extends ctc_env;
           fail($sformatf("L1_LATENCY %0d not taken", setting_latency));
         $display("WINDOW length %0d pre %0d latency %0d from crossing %0d", len, pre, setting_latency,
                  model.xing);
-        // Pairs two crossings apart, and one apart for the short windows
-        for (int i = 0; i < 6; i++) begin
+        // Pairs two crossings apart, and one apart for the short windows.
+        // A random L1A between the two breaks a pair, so ten are sent.
+        for (int i = 0; i < 10; i++) begin
           longint x;
           x = model.xing + 4;
           schedule(x, FC_L1A);
@@ -3027,7 +3028,8 @@ class ctc_tests extends ctc_env;
   // -------------------------------------------------------------------------
   task automatic test_stream_bcr_short();
     bit [15:0] windows[2] = '{16'h0005, 16'h0045};
-    int        repeats = 60;
+    int        repeats = 64;
+    int        wanted = 180;
     int        short_before;
     max_cycles = 800_000;
     hits.noise_ppm = 5000;
@@ -3060,8 +3062,10 @@ class ctc_tests extends ctc_env;
       $display("PATTERN window %04h: %0d frames of one crossing compared, %0d frames lost, %0d busy events",
                windows[k], stream_cov.count(ctc_stream_coverage::SHORT_1) - short_before, model.frames_lost,
                busy_events_seen);
-      require(stream_cov.count(ctc_stream_coverage::SHORT_1) - short_before >= 3 * repeats,
-              $sformatf("%0d frames of one crossing at window %04h", 3 * repeats, windows[k]));
+      // A frame lost to a full pool is counted and not compared, so the
+      // pattern runs a few more times than the frames it needs
+      require(stream_cov.count(ctc_stream_coverage::SHORT_1) - short_before >= wanted,
+              $sformatf("%0d frames of one crossing at window %04h", wanted, windows[k]));
     end
     drain();
     final_reads();
