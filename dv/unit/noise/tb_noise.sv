@@ -772,6 +772,7 @@ module tb_noise #(
 
   task automatic setup();
     if (!$value$plusargs("TEST=%s", test)) test = "edges";
+    $display("TEST STARTED tb_noise %s N_BOARDS=%0d", test, N_BOARDS);
     n_boundaries   = 40;
     orbit_min      = 40;
     orbit_max      = 120;
