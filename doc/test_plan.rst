@@ -2083,24 +2083,26 @@ The targets are given in the following table.
 
 The figures measured by ``make test T="noise_target noise_smoke noise_main
 noise_main_seed2 noise_limit noise_commits noise_release" TEST_JOBS=1`` are
-given in the following table. The run took 258 s of wall time.
+given in the following table. The run took 258 s of wall time. The
+noise_target row is that of a later run of the same test on the final
+model and RTL, with the other noise tests on two jobs.
 
 .. table:: Measured noise monitor target
 
    ============  ============================================================  =========
    Test          Result                                                        Wall time
    ============  ============================================================  =========
-   noise_target  1.12 M cycles. 10 noisy channels, each masked at the          105.1 s
+   noise_target  1.12 M cycles. 10 noisy channels, each masked at the          97.8 s
                  boundary of its first interval above the threshold (counts
-                 15 to 36 against 3), 4,116 to 9,790 crossings after its
+                 14 to 40 against 3), 4,116 to 9,790 crossings after its
                  noise began. No quiet channel of 246 masked or flagged, the
                  7 quiet early channels included. 19,296 test-pulse edges in
                  busy windows and 6,048 in the eight crossings after them in
                  quiet BCIDs, none unguarded, from 27 gap pulses and 24 CAL
                  bursts. At most 10 ``AUTO_MASK`` bits against the limit of
-                 16. 1,705 hits of noisy channels read out before their
+                 16. 1,723 hits of noisy channels read out before their
                  masks and none after. 3 banks read, one of them whole, and
-                 472 noise register words equal to the model
+                 474 noise register words equal to the model
    ============  ============================================================  =========
 
 The other noise tests of the same run reached the features of the following
