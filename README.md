@@ -162,48 +162,54 @@ under a KI label, in the Clarksdale-TTC Top-Level Test Plan, section 8
 | Proofs of ordering, completeness, slot ownership, frame outcome, queue bounds, bounded progress, drift moves and the failover frame choice | decided | 15 of 19 proved in 208 s, each task inside its time-out (longest `derand:slots`, 59 s): 13 by k-induction, among them `cfg_move:move`, the slot store's `derand:store` and the frame-choice invariants `fsel:used`, `fsel:progress` and `fsel:choice`, and `fsel:active` and `fsel:model` by PDR; the matcher's two queue bounds and the two port-level stream proofs are open and run as bounded checks of 6 and 12 cycles, listed as known issues | `make formal` |
 | Mutants killed | 30 drawn, then the stream logic's, the drift tracker's and the frame choice's shares, at most 2 waived | 45 of 46 killed, 1 waived as equivalent (M042), 101 s | `make mutants` |
 | Wall time of a clean `.ci/run` on 8 cores | about 30 minutes | 27.8 minutes (1,668 s): tests 685 s, coverage 1,668 s, lint 418 s, proofs 208 s, mutants 101 s, elaboration 19 s, side by side | `make ci` |
-| Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +239.8 ps | `make synth` |
-| Cells, flops and area of the full design | | 570,778 cells, 113,094 flops, 145,861 µm² | `make synth` |
-| Flops in each configuration copy | three equal copies | 3,135, 3,135, 3,135 | `make synth` |
+| Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +154.3 ps | `make synth` |
+| Cells, flops and area of the full design | | 633,215 cells, 127,086 flops, 154,229 µm² | `make synth` |
+| Flops in each configuration copy | three equal copies | 3,189, 3,189, 3,189 | `make synth` |
 
 The full design of `make synth` is broken down by unit in the following
 table. Slacks are in ps with ideal clocks, before any repair. The worst path
 starts at `rst_n`, whose fan-out the whole design shares, so the slacks of
-unchanged units move from run to run of the synthesis. The release 1.2 RTL
-gives +185.7 ps with today's synthesis, against +263.1 ps at its release.
+unchanged units move from run to run of the synthesis. The noise monitor
+adds 50,971 cells and 12,660 flops, about 4,100 of them its counters and
+4,100 its bank at 256 channels.
 
 | Unit | Cells | Flops | Macros | Area µm² | Worst slack |
 |---|---|---|---|---|---|
-| u_timing | 9,888 | 2,294 | 0 | 1,373.3 | 337.3 |
-| u_cfg | 135,477 | 18,182 | 0 | 17,640.8 | 239.8 |
-| u_edge | 68,222 | 9,235 | 0 | 8,320.3 | 530.4 |
-| u_deskew | 178,566 | 42,671 | 0 | 26,661.8 | 689.1 |
-| u_coinc | 18,297 | 3,791 | 0 | 2,668.3 | 935.7 |
-| u_l1buf | 15,661 | 3,955 | 8 | 24,390.2 | 457.8 |
-| u_match | 14,006 | 3,905 | 0 | 2,079.4 | 623.6 |
-| u_derand | 11,421 | 2,934 | 8 | 18,679.9 | 412.3 |
-| u_pack | 1,956 | 262 | 0 | 253.7 | 511.4 |
-| u_tpgen | 6,123 | 980 | 0 | 781.9 | 483.3 |
-| u_scanmon | 64,264 | 11,280 | 10 | 35,736.0 | 377.4 |
-| u_drift | 46,844 | 13,605 | 0 | 7,267.1 | 467.2 |
+| u_timing | 9,965 | 2,294 | 0 | 1,378.2 | 428.1 |
+| u_cfg | 146,394 | 19,514 | 0 | 18,765.6 | 154.3 |
+| u_edge | 68,519 | 9,235 | 0 | 8,304.1 | 686.5 |
+| u_deskew | 179,710 | 42,671 | 0 | 26,707.6 | 511.2 |
+| u_coinc | 18,362 | 3,791 | 0 | 2,678.1 | 971.6 |
+| u_l1buf | 15,603 | 3,955 | 8 | 24,384.6 | 260.4 |
+| u_match | 14,039 | 3,905 | 0 | 2,081.1 | 600.5 |
+| u_derand | 11,392 | 2,934 | 8 | 18,677.6 | 299.6 |
+| u_pack | 1,943 | 262 | 0 | 253.1 | 458.6 |
+| u_tpgen | 6,093 | 980 | 0 | 783.1 | 776.4 |
+| u_scanmon | 63,519 | 11,280 | 10 | 35,662.5 | 259.2 |
+| u_drift | 46,647 | 13,605 | 0 | 7,272.9 | 475.1 |
+| u_noise | 50,971 | 12,660 | 0 | 7,270.7 | 712.9 |
 
 The layout results of `make pnr` at the slow (WC) and fast (BC) corners are
-given in the following table. Slacks are in ps after routing. In release 1.3
-the four-board top, timing unit and configuration unit were laid out. The
-rows of the edge extractor, deskew unit, scan monitor and derandomizer are
-those of release 1.2, and before them the test-pulse generator and drift
-tracker. The rows of the coincidence unit and level-1 buffer are those of
-release 1.0, and those of the matcher and packer of release 1.1. The top
-places its two register files by the script `syn/pnr/macro_place.tcl` in a
-column at the core's right edge, stepped left until no M5 track crosses
-their pins, and took 5 minutes with 4 cores for the router
-(`make pnr-ctc_top`).
+given in the following table. Slacks are in ps after routing. In release 1.4
+the four-board top, the noise monitor at 8 boards, the configuration unit
+and the test-pulse generator were laid out. The timing unit's row is that of
+release 1.3. The rows of the edge extractor, deskew unit, scan monitor and
+derandomizer are those of release 1.2, and before them the drift tracker.
+The rows of the coincidence unit and level-1 buffer are those of release
+1.0, and those of the matcher and packer of release 1.1. The top places its
+two register files by the script `syn/pnr/macro_place.tcl` in a column at
+the core's right edge, stepped left until no M5 track crosses their pins,
+and took 7 minutes with 3 cores for the router (`make pnr-ctc_top`). Its
+first layout in release 1.4, with the hold margin of the other blocks
+(5 ps), missed the fast-corner hold by 8.4 ps (WC setup +109.5 ps). The top
+now repairs hold with a 20 ps margin and closes as given.
 
 | Block | Routed cells | DRC | WC setup | WC hold | BC setup | BC hold | Equivalence |
 |---|---|---|---|---|---|---|---|
-| ctc_top, 4 boards | 263,319 | 0 | 78.4 | 30.1 | 276.2 | 1.8 | proved |
+| ctc_top, 4 boards | 307,054 | 0 | 108.0 | 64.5 | 294.0 | 11.1 | proved |
 | ctc_timing | 11,639 | 0 | 892.3 | 60.5 | 1210.9 | 6.4 | proved |
-| ctc_cfg, 4 boards | 40,730 | 0 | 778.5 | 61.5 | 1384.4 | 7.2 | proved |
+| ctc_cfg, 4 boards | 44,176 | 0 | 634.3 | 60.4 | 1265.6 | 6.5 | proved |
+| ctc_noise, 8 boards | 31,806 | 0 | 1063.3 | 54.3 | 1586.4 | 5.3 | proved |
 | ctc_edge, 128 channels | 34,154 | 0 | 970.6 | 55.3 | 1486.3 | 5.9 | proved |
 | ctc_deskew, 2 boards | 35,042 | 0 | 1126.9 | 53.9 | 1573.5 | 6.1 | proved |
 | ctc_coinc | 21,458 | 0 | 1637.7 | 59.5 | 1791.6 | 6.7 | proved |
@@ -211,19 +217,19 @@ their pins, and took 5 minutes with 4 cores for the router
 | ctc_match | 20,148 | 0 | 1238.5 | 59.6 | 1353.6 | 5.1 | proved |
 | ctc_derand | 18,220 | 0 | 802.5 | 55.0 | 1245.0 | 6.2 | proved |
 | ctc_pack | 3,015 | 0 | 1070.9 | 62.1 | 1268.2 | 7.3 | proved |
-| ctc_tpgen | 5,111 | 0 | 992.3 | 60.8 | 1227.6 | 7.8 | proved |
+| ctc_tpgen | 5,106 | 0 | 988.1 | 61.9 | 1274.0 | 7.4 | proved |
 | ctc_scanmon, 4 boards | 39,165 | 0 | 1032.4 | 34.6 | 1542.2 | 6.9 | proved |
 | ctc_drift | 65,656 | 0 | 1242.5 | 44.4 | 1630.2 | 5.8 | proved |
 
 The gate-level runs of `make gls` on the four-board top are given in the
 following table, on the synthesized netlist of the current RTL and on the
 routed netlist of the release 1.2 layout of `make pnr-ctc_top` (`make gls
-GLS_NETLIST=` its `6_final.v`), which was not run again on the release 1.3
-layout. `make pnr` runs them on the netlist of the layout's own synthesis.
+GLS_NETLIST=` its `6_final.v`), which was not run again on the layouts of
+releases 1.3 and 1.4. `make pnr` runs them on the netlist of the layout's own synthesis.
 The cells' timing is not simulated.
 
-| Run | Synthesized netlist, release 1.3 | Routed netlist, release 1.2 | Make target |
+| Run | Synthesized netlist, release 1.4 | Routed netlist, release 1.2 | Make target |
 |---|---|---|---|
-| Reset from X: every reset flip-flop known after reset, control outputs known for 600 cycles | pass, 13,962 flip-flops, 2 s | pass, 13,672 flip-flops, 3 s | `make gls` |
-| Top-level smoke test against the reference model | pass, 125,276 cycles, 263 s | pass, 125,276 cycles, 974 s | `make gls` |
-| Single-bit upsets in the configuration copies, each bit of a copy (903 in release 1.3, 893 in release 1.2) flipped once in a random copy plus 3 fixed flips, each seen to land and be repaired by the scrub with no effect at the outputs, then every static register read back (30 global words in release 1.3, 27 in release 1.2, 4 `TP_DELAY` and 64 `CH_CFG` words) | pass, 906 flips, 573,330 cycles, 1,213 s | pass, 896 flips, 559,606 cycles, 4,257 s (KI-3) | `make gls` |
+| Reset from X: every reset flip-flop known after reset, control outputs known for 600 cycles | pass, 14,904 flip-flops, 3 s | pass, 13,672 flip-flops, 3 s | `make gls` |
+| Top-level smoke test against the reference model | pass, 125,276 cycles, 262 s | pass, 125,276 cycles, 974 s | `make gls` |
+| Single-bit upsets in the configuration copies, each bit of a copy (957 in release 1.4, 893 in release 1.2) flipped once in a random copy plus 3 fixed flips, each seen to land and be repaired by the scrub with no effect at the outputs, then every static register read back (36 global words in release 1.4, 27 in release 1.2, 4 `TP_DELAY` and 64 `CH_CFG` words) | pass, 960 flips, 584,262 cycles, 1,155 s | pass, 896 flips, 559,606 cycles, 4,257 s (KI-3) | `make gls` |
