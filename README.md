@@ -232,4 +232,4 @@ The cells' timing is not simulated.
 |---|---|---|---|
 | Reset from X: every reset flip-flop known after reset, control outputs known for 600 cycles | pass, 14,904 flip-flops, 3 s | pass, 13,672 flip-flops, 3 s | `make gls` |
 | Top-level smoke test against the reference model | pass, 125,276 cycles, 262 s | pass, 125,276 cycles, 974 s | `make gls` |
-| Single-bit upsets in the configuration copies, each bit of a copy (957 in release 1.4, 893 in release 1.2) flipped once in a random copy plus 3 fixed flips, each seen to land and be repaired by the scrub with no effect at the outputs, then every static register read back (36 global words in release 1.4, 27 in release 1.2, 4 `TP_DELAY` and 64 `CH_CFG` words) | pass, 960 flips, 584,262 cycles, 1,155 s | pass, 896 flips, 559,606 cycles, 4,257 s (KI-3) | `make gls` |
+| Single-bit upsets in the configuration copies, each bit of a copy (957 in release 1.4, 893 in release 1.2) flipped once in a random copy plus 3 fixed flips, each seen to land and be repaired by the scrub with no effect at the outputs, then the static registers read back (30 global words in release 1.4, whose six `NOISE_*` words are flipped but not read back, 27 in release 1.2, 4 `TP_DELAY` and 64 `CH_CFG` words) | pass, 960 flips, 584,262 cycles, 1,155 s | pass, 896 flips, 559,606 cycles, 4,257 s (KI-3) | `make gls` |
