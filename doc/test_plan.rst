@@ -1495,8 +1495,9 @@ following table.
    KI-63  The noise target reads 3 of its 15 banks, one of them whole, because
           a whole-bank read takes about 10 orbits at 16 boards. The other
           intervals are checked through their decisions only. The target runs
-          one monitor setting with streaming off, and the gate-level upset run
-          flips no ``AUTO_MASK`` copy.
+          one monitor setting with streaming off. The gate-level upset run
+          flips no ``AUTO_MASK`` copy, and it flips the six ``NOISE_*`` words
+          of the copies but does not read them back.
    =====  =========================================================================
 
 8.5 Coverage
