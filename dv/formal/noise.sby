@@ -1,0 +1,45 @@
+# =============================================================================
+# noise.sby : automatic mask proofs at four boards
+# =============================================================================
+# The time base is the timing unit's phase counter with a free strobe and a
+# free BCR, so crossings may be cut short and a boundary may come at any
+# crossing. Samples, busy state, commands, reads, clear writes and reset are
+# free in every cycle, and a commit may change every noise setting at every
+# boundary within its clamped range. The counters keep their full width.
+#
+# hold runs the mask unit alone with a free decision and single upsets of
+# the copies. limit and noisy run it with the monitor.
+
+[tasks]
+hold
+limit
+noisy
+
+[options]
+mode prove
+hold: depth 2
+limit: depth 3
+noisy: depth 3
+timeout 500
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+hold: read_slang -DFV_HOLD -I. ctc_defs.vh ctc_cfg_tmr_copy.v ctc_cfg_vote.v ctc_cfg_automask.v ctc_fv_noise.sv --top ctc_fv_noise
+limit: read_slang -DFV_LIMIT -I. ctc_defs.vh ctc_cfg_tmr_copy.v ctc_cfg_vote.v ctc_cfg_automask.v ctc_noise_count.v ctc_noise_decide.v ctc_noise.v ctc_fv_noise.sv --top ctc_fv_noise
+noisy: read_slang -DFV_NOISY -I. ctc_defs.vh ctc_cfg_tmr_copy.v ctc_cfg_vote.v ctc_cfg_automask.v ctc_noise_count.v ctc_noise_decide.v ctc_noise.v ctc_fv_noise.sv --top ctc_fv_noise
+prep -top ctc_fv_noise
+# An upset is given to a copy by cutting its register
+hold: cutpoint ctc_fv_noise/w:u_am.u_am_copy_a.copy_reg ctc_fv_noise/w:u_am.u_am_copy_b.copy_reg ctc_fv_noise/w:u_am.u_am_copy_c.copy_reg
+hold: prep -top ctc_fv_noise
+
+[files]
+../../rtl/ctc_defs.vh
+../../rtl/ctc_cfg_tmr_copy.v
+../../rtl/ctc_cfg_vote.v
+../../rtl/ctc_cfg_automask.v
+../../rtl/ctc_noise_count.v
+../../rtl/ctc_noise_decide.v
+../../rtl/ctc_noise.v
+ctc_fv_noise.sv
