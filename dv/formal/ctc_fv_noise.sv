@@ -198,13 +198,17 @@ module ctc_fv_noise #(
   );
 
   // ---------------------------------------------------------------------------
-  // Time base invariants
+  // Time base and settings invariants
   // ---------------------------------------------------------------------------
   always @(*) begin
     if (!init_reg) begin
       assert (phase_reg <= PHASE_LAST);
       assert (bcid_reg <= `CTC_BCID_LAST);
       if (orbit_reg) assert (run_reg && phase_reg == 0 && bcid_reg == 0);
+      assert (first_reg <= `CTC_NOISE_BCID_MAX);
+      assert (last_reg <= `CTC_NOISE_BCID_MAX);
+      assert (period_reg <= `CTC_NOISE_PERIOD_MAX);
+      assert (limit_reg <= N_CH);
     end
   end
 
@@ -225,12 +229,19 @@ module ctc_fv_noise #(
     new_prev_reg  <= mask_new;
   end
 
+  // Counted as a tree of pairs, which the solvers take far better than a
+  // chain when they compare counts of related vectors
   function automatic [LIMIT_W-1:0] ones;
     input [N_CH-1:0] bits;
-    integer index;
+    reg     [LIMIT_W-1:0] level[0:N_CH-1];
+    integer               index;
+    integer               width;
     begin
-      ones = {LIMIT_W{1'b0}};
-      for (index = 0; index < N_CH; index = index + 1) ones = ones + {{(LIMIT_W - 1) {1'b0}}, bits[index]};
+      for (index = 0; index < N_CH; index = index + 1) level[index] = {{(LIMIT_W - 1) {1'b0}}, bits[index]};
+      for (width = N_CH / 2; width >= 1; width = width / 2) begin
+        for (index = 0; index < width; index = index + 1) level[index] = level[2*index] + level[2*index+1];
+      end
+      ones = level[0];
     end
   endfunction
 
@@ -248,8 +259,8 @@ module ctc_fv_noise #(
   // Upsets
   // ---------------------------------------------------------------------------
   // Each copy's register is cut in the script and given here as the value
-  // the copy would have written, with at most one bit flipped. A new flip
-  // comes only while the three copies agree, so at most one copy is upset.
+  // the copy would have written, with any bits flipped but never one bit in
+  // two copies. New flips come only while the three copies agree.
   wire [N_CH-1:0] copy_a = u_am.u_am_copy_a.o_copy;
   wire [N_CH-1:0] copy_b = u_am.u_am_copy_b.o_copy;
   wire [N_CH-1:0] copy_c = u_am.u_am_copy_c.o_copy;
@@ -292,7 +303,7 @@ module ctc_fv_noise #(
       assume (copy_b == written_b_reg);
       assume (copy_c == written_c_reg);
     end
-    assume (ones(upset_a) + ones(upset_b) + ones(upset_c) <= 1);
+    assume (((upset_a & upset_b) | (upset_a & upset_c) | (upset_b & upset_c)) == 0);
     if (copy_a != copy_b || copy_a != copy_c) assume ({upset_a, upset_b, upset_c} == 0);
   end
 
@@ -354,7 +365,7 @@ module ctc_fv_noise #(
       assert (((copy_a ^ auto_mask) & ~upset_a_reg) == 0);
       assert (((copy_b ^ auto_mask) & ~upset_b_reg) == 0);
       assert (((copy_c ^ auto_mask) & ~upset_c_reg) == 0);
-      assert (ones(upset_a_reg) + ones(upset_b_reg) + ones(upset_c_reg) <= 1);
+      assert (((upset_a_reg & upset_b_reg) | (upset_a_reg & upset_c_reg) | (upset_b_reg & upset_c_reg)) == 0);
     end
     if (rst_n && !init_reg) begin
       assert (mask_take == (boundary && mask_ready));
@@ -492,10 +503,15 @@ module ctc_fv_noise #(
   // The decision is applied in the load cycle (B, 0) + 1 of a boundary B at
   // least 1,024 cycles after (E, 0)
   always @(*) begin
+    if (rst_n && !init_reg && mask_take) assert (decision_age_reg >= `CTC_NOISE_DECIDE + 1);
+`ifdef FV_LIMIT
     if (checking_reg && take_prev_reg && new_prev_reg != 0) begin
       assert (ones(auto_mask) <= limit_taken_reg);
     end
-    if (rst_n && !init_reg && mask_take) assert (decision_age_reg >= `CTC_NOISE_DECIDE + 1);
+    if (rst_n && !init_reg && mask_take && mask_new != 0) begin
+      assert (ones(auto_mask | mask_new) <= decision_limit_reg);
+    end
+`endif
   end
 `endif
 
@@ -564,14 +580,19 @@ module ctc_fv_noise #(
   // ---------------------------------------------------------------------------
   // Invariants for the induction
   // ---------------------------------------------------------------------------
-  // The monitor's word stages, interval state and decision state follow the
-  // harness's own records. No property above reads the monitor's internals.
+  // Without upsets the mask copies agree. The monitor's word stages,
+  // interval state and decision state follow the harness's own records. No
+  // property above reads the monitor's internals.
+  wire [N_CH-1:0] copy_a = u_am.u_am_copy_a.o_copy;
+  wire [N_CH-1:0] copy_b = u_am.u_am_copy_b.o_copy;
+  wire [N_CH-1:0] copy_c = u_am.u_am_copy_c.o_copy;
   wire [SET_W-1:0] monitor_latched = {u_noise.first_bcid_reg, u_noise.last_bcid_reg, u_noise.period_reg,
                                       u_noise.threshold_reg, u_noise.automask_reg, u_noise.limit_reg};
 
   always @(*) begin
+    assert (init_reg == (settle_reg == 2'd0));
+    if (settle_reg == 2'd1) assert (!valid_judge_reg && !started_reg);
     if (!init_reg) begin
-      assert (settle_reg != 2'd0);
       if (settled_port) assert (u_noise.samples_reg == word_port_reg);
       assert (u_noise.busy_reg == busy_port_reg);
       if (settled_judge) assert (u_noise.word_reg == word_judge_reg);
@@ -580,6 +601,7 @@ module ctc_fv_noise #(
       assert (u_noise.orbit_reg == orbit_judge_reg);
       assert (u_noise.bcid_reg == bcid_judge_reg);
       assert (u_noise.busy_first_reg == busy_judge_reg);
+      assert (copy_a == copy_b && copy_b == copy_c);
       assert (u_noise.started_reg == started_reg);
       assert (u_noise.orbits_reg == orbits_reg);
       assert (orbits_reg < (13'd1 << latched_period));
@@ -615,31 +637,27 @@ module ctc_fv_noise #(
 
 `ifndef FV_HOLD
   // Decision steps, counted in cycles from (E, 0). The walk takes one
-  // channel a cycle from step 7 and rotates the candidates and new bits,
-  // so after walked channels channel j sits at bit (j - walked) mod N_CH.
-  wire              pending = u_noise.u_decide.pending_reg;
-  wire [AGE_W-1:0]  age = u_noise.u_decide.age_reg;
-  wire [      7:0]  walked = age < 11'd7 ? 8'd0 : age >= 11'd7 + N_CH ? N_CH : age - 11'd7;
-  wire [N_CH-1:0]   cand = u_noise.u_decide.cand_reg;
-  wire [N_CH-1:0]   given = u_noise.u_decide.new_reg;
+  // channel a cycle from step 7 and rotates the candidates and new bits, so
+  // after k walked channels channel j sits at bit (j - k) mod N_CH, and the
+  // new bits of the walked channels fill the top k bits. used_reg holds the
+  // mask bits of step 4, which the monitor counts for the room.
+  wire               pending = u_noise.u_decide.pending_reg;
+  wire [  AGE_W-1:0] age = u_noise.u_decide.age_reg;
+  wire [        7:0] walked = age < 11'd7 ? 8'd0 : age >= 11'd7 + N_CH ? N_CH : age - 11'd7;
+  wire [        7:0] turn = walked == N_CH ? 8'd0 : walked;
+  wire [ N_CH-1:0]   cand = u_noise.u_decide.cand_reg;
+  wire [ N_CH-1:0]   given = u_noise.u_decide.new_reg;
   wire [LIMIT_W-1:0] room = u_noise.u_decide.room_reg;
   wire [LIMIT_W-1:0] given_count = u_noise.u_decide.new_count_reg;
-  reg  [N_CH-1:0]   cand_order;
-  reg  [N_CH-1:0]   given_order;
-  reg  [N_CH-1:0]   walked_order;
-  reg  [LIMIT_W-1:0] used_reg;
-  integer           order;
-
-  always @(*) begin
-    for (order = 0; order < N_CH; order = order + 1) begin
-      cand_order[order]   = cand[(order - walked) & (N_CH - 1)];
-      given_order[order]  = given[(order - walked) & (N_CH - 1)];
-      walked_order[order] = order < walked;
-    end
-  end
+  wire [ N_CH-1:0]   walked_bits = ~({N_CH{1'b1}} >> walked);
+  reg  [ N_CH-1:0]   used_reg;
+  wire [LIMIT_W-1:0] used_count = ones(used_reg);
+  wire [LIMIT_W-1:0] room_start = decision_limit_reg > used_count ? decision_limit_reg - used_count : 0;
+  wire [2*N_CH-1:0]  used_twice = {used_reg, used_reg} >> turn;
+  wire [ N_CH-1:0]   used_walked = used_twice[N_CH-1:0];
 
   always @(posedge clk) begin
-    if (pending && age == 11'd4) used_reg <= ones(auto_mask);
+    if (pending && age == 11'd4) used_reg <= auto_mask;
   end
 
   always @(*) begin
@@ -650,23 +668,31 @@ module ctc_fv_noise #(
       end
       assert (u_noise.u_decide.ready_reg == (pending && decision_age_reg > `CTC_NOISE_DECIDE));
       assert (u_noise.u_decide.waiting_reg == (pending && decision_age_reg >= `CTC_NOISE_DECIDE));
-      if (pending && age == 11'd5) assert (u_noise.u_decide.used_sum == used_reg);
-      if (pending && age == 11'd6) assert (u_noise.u_decide.used_reg == used_reg);
-      if (pending && age >= 11'd5) assert (ones(auto_mask) <= used_reg);
-      if (pending && age >= 11'd7) begin
-        assert ({1'b0, room} + {1'b0, given_count} ==
-                (decision_limit_reg > used_reg ? decision_limit_reg - used_reg : 0));
-        assert (ones(given_order & walked_order) == given_count);
+`ifdef FV_LIMIT
+      if (pending && age == 11'd5) assert (u_noise.u_decide.used_sum == used_count);
+      if (pending && age == 11'd6) assert (u_noise.u_decide.used_reg == used_count);
+      if (pending && age >= 11'd5) begin
+        assert ((auto_mask & ~used_reg) == 0);
+        assert ((cand & used_walked) == 0);
       end
+      if (pending && age >= 11'd7) begin
+        assert ({1'b0, room} + {1'b0, given_count} == {1'b0, room_start});
+        assert ((given & walked_bits & used_walked) == 0);
+        assert (ones(given & walked_bits) == given_count);
+      end
+`endif
     end
   end
 `endif
 
 `ifdef FV_NOISY
+  wire [2*N_CH-1:0] noisy_twice = {noisy_reg, noisy_reg} >> turn;
+  wire [  N_CH-1:0] noisy_walked = noisy_twice[N_CH-1:0];
+
   always @(*) begin
     if (!init_reg && pending) begin
-      assert ((cand_order & ~noisy_reg) == 0);
-      assert ((given_order & walked_order & ~noisy_reg) == 0);
+      assert ((cand & ~noisy_walked) == 0);
+      assert ((given & walked_bits & ~noisy_walked) == 0);
     end
   end
 `endif

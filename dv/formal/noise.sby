@@ -7,8 +7,10 @@
 # free in every cycle, and a commit may change every noise setting at every
 # boundary within its clamped range. The counters keep their full width.
 #
-# hold runs the mask unit alone with a free decision and single upsets of
-# the copies. limit and noisy run it with the monitor.
+# hold runs the mask unit alone with a free decision and upsets of the
+# copies. limit and noisy run it with the monitor. limit cuts the channels'
+# noisy flags to free values, as the bound holds for any candidates, which
+# keeps the counts out of that proof.
 
 [tasks]
 hold
@@ -18,8 +20,8 @@ noisy
 [options]
 mode prove
 hold: depth 2
-limit: depth 3
-noisy: depth 3
+limit: depth 1
+noisy: depth 1
 timeout 500
 
 [engines]
@@ -30,6 +32,8 @@ hold: read_slang -DFV_HOLD -I. ctc_defs.vh ctc_cfg_tmr_copy.v ctc_cfg_vote.v ctc
 limit: read_slang -DFV_LIMIT -I. ctc_defs.vh ctc_cfg_tmr_copy.v ctc_cfg_vote.v ctc_cfg_automask.v ctc_noise_count.v ctc_noise_decide.v ctc_noise.v ctc_fv_noise.sv --top ctc_fv_noise
 noisy: read_slang -DFV_NOISY -I. ctc_defs.vh ctc_cfg_tmr_copy.v ctc_cfg_vote.v ctc_cfg_automask.v ctc_noise_count.v ctc_noise_decide.v ctc_noise.v ctc_fv_noise.sv --top ctc_fv_noise
 prep -top ctc_fv_noise
+limit: cutpoint ctc_fv_noise/w:u_noise.over
+limit: prep -top ctc_fv_noise
 # An upset is given to a copy by cutting its register
 hold: cutpoint ctc_fv_noise/w:u_am.u_am_copy_a.copy_reg ctc_fv_noise/w:u_am.u_am_copy_b.copy_reg ctc_fv_noise/w:u_am.u_am_copy_c.copy_reg
 hold: prep -top ctc_fv_noise

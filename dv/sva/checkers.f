@@ -4,6 +4,7 @@ dv/sva/ctc_timing_sva.sv
 dv/sva/ctc_timing_fsel_sva.sv
 dv/sva/ctc_cfg_sva.sv
 dv/sva/ctc_cfg_move_sva.sv
+dv/sva/ctc_cfg_automask_sva.sv
 dv/sva/ctc_edge_sva.sv
 dv/sva/ctc_deskew_sva.sv
 dv/sva/ctc_coinc_sva.sv
@@ -15,3 +16,4 @@ dv/sva/ctc_tpgen_sva.sv
 dv/sva/ctc_scanmon_sva.sv
 dv/sva/ctc_drift_sva.sv
 dv/sva/ctc_intake_sva.sv
+dv/sva/ctc_noise_sva.sv

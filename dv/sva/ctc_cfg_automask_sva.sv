@@ -72,10 +72,12 @@ module ctc_cfg_automask_sva #(
     target    <= i_load ? loaded : o_auto_mask;
   end
 
-  // The testbench flips single bits of a copy between two clock edges, so the
-  // copies may stray from the value written by one bit in all
-  wire [31:0] strayed = $countones(copy_a ^ target) + $countones(copy_b ^ target) +
-      $countones(copy_c ^ target);
+  // A testbench may flip bits of the copies between two clock edges, so a
+  // copy may stray from the value written, but never two copies in one bit
+  wire [N_CH-1:0] stray_a = copy_a ^ target;
+  wire [N_CH-1:0] stray_b = copy_b ^ target;
+  wire [N_CH-1:0] stray_c = copy_c ^ target;
+  wire [N_CH-1:0] outvoted = (stray_a & stray_b) | (stray_a & stray_c) | (stray_b & stray_c);
 
   // ---------------------------------------------------------------------------
   // Take and repair flags
@@ -106,11 +108,11 @@ module ctc_cfg_automask_sva #(
 
   a_load :
   assert property (@(posedge clk) disable iff (!rst_n) checking && load_prev |-> o_auto_mask == target)
-  else $error("ctc_cfg_automask: AUTO_MASK loaded %h, expected %h", o_auto_mask, target);
+  else $error("ctc_cfg_automask: AUTO_MASK loaded %h, expected %h", $sampled(o_auto_mask), $sampled(target));
 
   a_copies :
-  assert property (@(posedge clk) disable iff (!rst_n) checking |-> strayed <= 1)
-  else $error("ctc_cfg_automask: copies differ from the value written in %0d bits", strayed);
+  assert property (@(posedge clk) disable iff (!rst_n) checking |-> outvoted == '0)
+  else $error("ctc_cfg_automask: two copies differ from the value written in bits %h", $sampled(outvoted));
 
 endmodule
 

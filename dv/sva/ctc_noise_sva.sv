@@ -247,6 +247,14 @@ module ctc_noise_sva #(
   // ---------------------------------------------------------------------------
   // New bits within the limit and on noisy channels only
   // ---------------------------------------------------------------------------
+  // The bits set at (E, 0) + 4 can only be cleared until the boundary and
+  // the new bits were clear then, so the take cycle already bounds the count
+  a_limit_take :
+  assert property (@(posedge clk) disable iff (!rst_n) i_mask_take && o_mask_new != '0 |->
+      $countones(i_auto_mask | o_mask_new) <= decision_limit)
+  else $error("ctc_noise: %0d AUTO_MASK bits with the new ones against a limit of %0d",
+              $countones(i_auto_mask | o_mask_new), decision_limit);
+
   a_limit :
   assert property (@(posedge clk) disable iff (!rst_n) checking && take_prev && new_prev != '0 |->
       $countones(i_auto_mask) <= limit_taken)
