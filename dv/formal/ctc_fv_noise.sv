@@ -501,13 +501,17 @@ module ctc_fv_noise #(
   end
 
   // The decision is applied in the load cycle (B, 0) + 1 of a boundary B at
-  // least 1,024 cycles after (E, 0)
+  // least 1,024 cycles after (E, 0). The count of the mask with the new bits
+  // in that cycle and the count after the load are proved in two tasks, as
+  // each takes the solver long.
   always @(*) begin
     if (rst_n && !init_reg && mask_take) assert (decision_age_reg >= `CTC_NOISE_DECIDE + 1);
-`ifdef FV_LIMIT
+`ifdef FV_LIMIT_LOAD
     if (checking_reg && take_prev_reg && new_prev_reg != 0) begin
       assert (ones(auto_mask) <= limit_taken_reg);
     end
+`endif
+`ifdef FV_LIMIT_TAKE
     if (rst_n && !init_reg && mask_take && mask_new != 0) begin
       assert (ones(auto_mask | mask_new) <= decision_limit_reg);
     end
