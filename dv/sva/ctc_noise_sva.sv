@@ -242,7 +242,7 @@ module ctc_noise_sva #(
   // boundary at least 1,024 cycles after (E, 0)
   a_take_late :
   assert property (@(posedge clk) disable iff (!rst_n) i_mask_take |-> decision_age >= DECIDE + 1)
-  else $error("ctc_noise: decision taken %0d cycles after its interval end", decision_age);
+  else $error("ctc_noise: decision taken %0d cycles after its interval end", $sampled(decision_age));
 
   // ---------------------------------------------------------------------------
   // New bits within the limit and on noisy channels only
@@ -253,17 +253,17 @@ module ctc_noise_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) i_mask_take && o_mask_new != '0 |->
       $countones(i_auto_mask | o_mask_new) <= decision_limit)
   else $error("ctc_noise: %0d AUTO_MASK bits with the new ones against a limit of %0d",
-              $countones(i_auto_mask | o_mask_new), decision_limit);
+              $countones($sampled(i_auto_mask | o_mask_new)), $sampled(decision_limit));
 
   a_limit :
   assert property (@(posedge clk) disable iff (!rst_n) checking && take_prev && new_prev != '0 |->
       $countones(i_auto_mask) <= limit_taken)
-  else $error("ctc_noise: %0d AUTO_MASK bits set against a limit of %0d", $countones(i_auto_mask),
-              limit_taken);
+  else $error("ctc_noise: %0d AUTO_MASK bits set against a limit of %0d", $countones($sampled(i_auto_mask)),
+              $sampled(limit_taken));
 
   a_noisy :
   assert property (@(posedge clk) disable iff (!rst_n) i_mask_take |-> (o_mask_new & ~noisy) == '0)
-  else $error("ctc_noise: new mask bits %h on channels that were not noisy", o_mask_new & ~noisy);
+  else $error("ctc_noise: new mask bits %h on channels that were not noisy", $sampled(o_mask_new & ~noisy));
 
 endmodule
 
