@@ -56,9 +56,10 @@ module ctc_fv_noise #(
   end
 
   // The word registers have no reset and agree with the harness's own from
-  // the first and second cycle on
+  // the first, second and third cycle on
   wire settled_port = settle_reg >= 2'd1;
   wire settled_judge = settle_reg >= 2'd2;
+  wire settled_count = settle_reg == 2'd3;
 
   // ---------------------------------------------------------------------------
   // Time base
@@ -381,8 +382,8 @@ module ctc_fv_noise #(
   // Own record of the word stages
   // ---------------------------------------------------------------------------
   // A word and the busy state of its port cycle are met with the time base a
-  // cycle later, and judged and counted once more a cycle later, when a
-  // boundary's new settings show.
+  // cycle later, and judged once more a cycle later, when a boundary's new
+  // settings show. The counts take the judged word in the cycle after that.
   reg [4*N_CH-1:0] word_port_reg;
   reg              busy_port_reg;
   reg [4*N_CH-1:0] word_judge_reg;
@@ -421,6 +422,7 @@ module ctc_fv_noise #(
   reg  [     12:0] orbits_reg;
   reg  [SET_W-1:0] latched_reg;
   reg              decision_reg;
+  reg  [  CNT_W-1:0] decision_threshold_reg;
   reg  [LIMIT_W-1:0] decision_limit_reg;
   reg  [  AGE_W-1:0] decision_age_reg;
 
@@ -460,7 +462,8 @@ module ctc_fv_noise #(
       end
     end
     if (decides) begin
-      decision_limit_reg <= latched_limit;
+      decision_threshold_reg <= latched_threshold;
+      decision_limit_reg     <= latched_limit;
       decision_age_reg   <= 11'd3;
     end else if (decision_age_reg != AGE_MAX) begin
       decision_age_reg <= decision_age_reg + 11'd1;
@@ -474,6 +477,11 @@ module ctc_fv_noise #(
   // before the judged one
   reg [`CTC_NOISE_GUARD-1:0] busy_history_reg;
   reg                        quiet_reg;
+  reg [         4*N_CH-1:0] word_count_reg;
+  reg                        valid_count_reg;
+  reg                        quiet_count_reg;
+  reg                        restart_reg;
+  reg                        deciding_reg;
 
   wire [BCID_W-1:0] window_first = (start || ends) ? first_reg : latched_first;
   wire [BCID_W-1:0] window_last = (start || ends) ? last_reg : latched_last;
@@ -488,6 +496,21 @@ module ctc_fv_noise #(
     end else if (first_judge_reg) begin
       busy_history_reg <= {busy_history_reg[`CTC_NOISE_GUARD-2:0], busy_judge_reg};
       quiet_reg        <= quiet_first;
+    end
+  end
+
+  always @(posedge clk) begin
+    word_count_reg <= word_judge_reg;
+    if (!rst_n) begin
+      valid_count_reg <= 1'b0;
+      quiet_count_reg <= 1'b0;
+      restart_reg     <= 1'b0;
+      deciding_reg    <= 1'b0;
+    end else begin
+      valid_count_reg <= valid_judge_reg;
+      quiet_count_reg <= valid_judge_reg && quiet;
+      restart_reg     <= start || ends;
+      deciding_reg    <= decides;
     end
   end
 
@@ -523,7 +546,8 @@ module ctc_fv_noise #(
   // ---------------------------------------------------------------------------
   // Own record of the counts
   // ---------------------------------------------------------------------------
-  // The counts become valid with the first interval start after reset. A
+  // The counts become valid with the first restart after reset. At an
+  // interval end they hold the completed interval until the restart, and a
   // deciding end keeps its noisy channels until the next one.
   reg [      N_CH-1:0] last_bit_reg;
   reg [CNT_W*N_CH-1:0] count_reg;
@@ -540,14 +564,14 @@ module ctc_fv_noise #(
     count_next = count_reg;
     noisy_next = noisy_reg;
     for (channel = 0; channel < N_CH; channel = channel + 1) begin
-      word  = word_judge_reg[4*channel+:4];
+      word  = word_count_reg[4*channel+:4];
       edges = {2'd0, word[0] & !last_bit_reg[channel]} + {2'd0, word[1] & !word[0]} +
               {2'd0, word[2] & !word[1]} + {2'd0, word[3] & !word[2]};
-      if (!(valid_judge_reg && quiet)) edges = 3'd0;
-      if (decides) noisy_next[channel] = count_reg[CNT_W*channel+:CNT_W] > latched_threshold;
-      if (start || ends) begin
+      if (!quiet_count_reg) edges = 3'd0;
+      if (deciding_reg) noisy_next[channel] = count_reg[CNT_W*channel+:CNT_W] > decision_threshold_reg;
+      if (restart_reg) begin
         count_next[CNT_W*channel+:CNT_W] = {{(CNT_W - 3) {1'b0}}, edges};
-      end else if (valid_judge_reg) begin
+      end else if (valid_count_reg) begin
         sum = {1'b0, count_reg[CNT_W*channel+:CNT_W]} + {{(CNT_W - 2) {1'b0}}, edges};
         count_next[CNT_W*channel+:CNT_W] = sum[CNT_W] ? CNT_MAX : sum[CNT_W-1:0];
       end
@@ -561,9 +585,9 @@ module ctc_fv_noise #(
       noisy_reg    <= {N_CH{1'b0}};
     end else begin
       for (channel = 0; channel < N_CH; channel = channel + 1) begin
-        if (valid_judge_reg) last_bit_reg[channel] <= word_judge_reg[4*channel+3];
+        if (valid_count_reg) last_bit_reg[channel] <= word_count_reg[4*channel+3];
       end
-      if (start) counting_reg <= 1'b1;
+      if (restart_reg) counting_reg <= 1'b1;
       noisy_reg <= noisy_next;
     end
     count_reg <= count_next;
@@ -595,7 +619,8 @@ module ctc_fv_noise #(
 
   always @(*) begin
     assert (init_reg == (settle_reg == 2'd0));
-    if (settle_reg == 2'd1) assert (!valid_judge_reg && !started_reg);
+    if (settle_reg == 2'd1) assert (!valid_judge_reg && !orbit_judge_reg && !started_reg && !valid_count_reg);
+    if (settle_reg == 2'd2) assert (!valid_count_reg && !restart_reg);
     if (!init_reg) begin
       if (settled_port) assert (u_noise.samples_reg == word_port_reg);
       assert (u_noise.busy_reg == busy_port_reg);
@@ -603,7 +628,8 @@ module ctc_fv_noise #(
       assert (u_noise.valid_reg == valid_judge_reg);
       assert (u_noise.first_reg == first_judge_reg);
       assert (u_noise.orbit_reg == orbit_judge_reg);
-      assert (u_noise.bcid_reg == bcid_judge_reg);
+      assert (u_noise.window_reg == (bcid_judge_reg >= latched_first && bcid_judge_reg <= latched_last));
+      if (orbit_judge_reg) assert (bcid_judge_reg == 0);
       assert (u_noise.busy_first_reg == busy_judge_reg);
       assert (copy_a == copy_b && copy_b == copy_c);
       assert (u_noise.started_reg == started_reg);
@@ -614,6 +640,16 @@ module ctc_fv_noise #(
       assert (u_noise.decision_pending == decision_reg);
       assert (u_noise.busy_history_reg == busy_history_reg);
       assert (u_noise.quiet_hold_reg == quiet_reg);
+      assert (u_noise.count_valid_reg == valid_count_reg);
+      assert (u_noise.count_quiet_reg == quiet_count_reg);
+      assert (u_noise.restart_reg == restart_reg);
+      assert (deciding_reg == (decision_reg && decision_age_reg == 11'd3));
+      if (restart_reg) assert (started_reg);
+      if (quiet_count_reg) assert (valid_count_reg);
+      if (settled_count) assert (u_noise.count_word_reg == word_count_reg);
+      if (decision_reg && u_noise.u_decide.age_reg == 11'd3) begin
+        assert (u_noise.decide_threshold_reg == decision_threshold_reg);
+      end
       if (decision_reg) assert (u_noise.u_decide.limit_reg == decision_limit_reg);
     end
   end
@@ -622,7 +658,9 @@ module ctc_fv_noise #(
 `ifdef FV_NOISY
   always @(*) begin
     if (!init_reg) begin
-      assert (counting_reg == started_reg);
+      if (counting_reg) assert (started_reg);
+      if (deciding_reg) assert (restart_reg && counting_reg);
+      if (started_reg && !restart_reg) assert (counting_reg);
     end
   end
 
@@ -694,7 +732,7 @@ module ctc_fv_noise #(
   wire [  N_CH-1:0] noisy_walked = noisy_twice[N_CH-1:0];
 
   always @(*) begin
-    if (!init_reg && pending) begin
+    if (!init_reg && pending && age >= 11'd4) begin
       assert ((cand & ~noisy_walked) == 0);
       assert ((given & walked_bits & ~noisy_walked) == 0);
     end
