@@ -247,7 +247,7 @@ module ctc_fv_noise #(
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Property 2, first part: a load without new bits sets no bit
+  // A load without new bits sets no bit
   // ---------------------------------------------------------------------------
   always @(*) begin
     if (checking_reg && load_prev_reg && !(take_prev_reg && new_prev_reg != 0)) begin
@@ -343,7 +343,7 @@ module ctc_fv_noise #(
   end
 
   // ---------------------------------------------------------------------------
-  // Property 1: AUTO_MASK moves only in a boundary's load cycle
+  // AUTO_MASK moves only in a boundary's load cycle
   // ---------------------------------------------------------------------------
   // Outside a load cycle the vote holds and every copy takes the vote, which
   // repairs an upset copy. A load writes the clears and new bits into all
@@ -515,7 +515,7 @@ module ctc_fv_noise #(
   end
 
   // ---------------------------------------------------------------------------
-  // Property 2: a decision's bits stay within its interval's limit
+  // A decision's bits stay within its interval's limit
   // ---------------------------------------------------------------------------
   reg [LIMIT_W-1:0] limit_taken_reg;
 
@@ -594,7 +594,7 @@ module ctc_fv_noise #(
   end
 
   // ---------------------------------------------------------------------------
-  // Property 3: only a noisy channel of an uncut interval gets a bit
+  // Only a noisy channel of an uncut interval gets a bit
   // ---------------------------------------------------------------------------
   always @(*) begin
     if (rst_n && !init_reg) begin
