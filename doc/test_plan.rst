@@ -1053,61 +1053,81 @@ The proofs are listed in the following table.
 
 .. table:: Proofs
 
-   ==================  ===============================================  ==============
-   Proof               Property                                         Result
-   ==================  ===============================================  ==============
-   ``cfg_move:move``   A channel's active offsets change only in the    induction k=5
-                       deskew load cycle of an accepted commit, to the
-                       loaded value or one bin from it toward a taken
-                       move, or in the move cycle of a boundary that
-                       took moves, by one bin toward the move
-   ``derand:order``    Every accepted L1A leaves the descriptor queue   induction k=2
-                       once, in order, including busy events and runs
-   ``derand:slots``    Every slot is in exactly one place, and the      induction k=1
-                       packer is never handed a slot it holds
-   ``derand:stream``   Descriptors leave in request order, each         induction k=2
-                       stream request with a slot as one frame
-                       descriptor with its frame number, and lost
-                       frames are skipped
-   ``derand:outcome``  A stream request gets a slot or one step of the  induction k=1
-                       lost count, never both, and a descriptor holds
-                       until the packer takes it
-   ``derand:count``    The free count equals the number of free slots   induction k=1
-   ``derand:store``    No bank of the slot store is read and written    induction k=4
-                       in one cycle, every read and write is served,
-                       and a read returns the row's newest record and
-                       holds it until the next read
-   ``fsel:used``       At most one frame is used in a step, a usable    induction k=1
-                       frame of the input it is taken from, with that
-                       input's data
-   ``fsel:progress``   A step with a usable active frame, or a usable   induction k=1
-                       frame of an up and trusted standby, uses a
-                       frame
-   ``fsel:choice``     The used frame follows the order of              induction k=1
-                       specification 4.8.2, with its flags
-   ``fsel:active``     The active input changes only by the commit or   PDR
-                       switch rule of specification 4.8.6, and the
-                       change flag says so
-   ``fsel:model``      Every output and state of the frame choice       PDR
-                       equals a reference of specification 4.8.2 to
-                       4.8.6 at full width
-   ``match:queue``     The matcher's request queue holds at most 3      open, bounded
-                       requests, and no request finds it full           check depth 6
-   ``match:wait``      A window record waits at most 1 cycle for the    open, bounded
-                       derandomizer                                     check depth 6
-   ``pack:events``     Headers L to L+count-1 in order, a frame header  induction k=2
-                       0 with its number for each frame, one trailer
-                       per event, each slot freed once after its
-                       trailer
-   ``pack:progress``   With ``m_data_ready`` high, a trailer leaves     induction k=1
-                       within 178 cycles of its header 0
-   ``relq:release``    Each command leaves once, in order, in crossing  induction k=1
-                       max(t, r_prev+1), with its payload
-   ``stream:order``    Each header 0 at the port in request order,      open, bounded
-                       with matcher, derandomizer and packer            check depth 12
-   ``stream:outcome``  Each stream request yields one frame or one      open, bounded
-                       lost count at the port                           check depth 12
-   ==================  ===============================================  ==============
+   ======================  ===============================================  ==============
+   Proof                   Property                                         Result
+   ======================  ===============================================  ==============
+   ``cfg_move:move``       A channel's active offsets change only in the    induction k=5
+                           deskew load cycle of an accepted commit, to the
+                           loaded value or one bin from it toward a taken
+                           move, or in the move cycle of a boundary that
+                           took moves, by one bin toward the move
+   ``derand:order``        Every accepted L1A leaves the descriptor queue   induction k=2
+                           once, in order, including busy events and runs
+   ``derand:slots``        Every slot is in exactly one place, and the      induction k=1
+                           packer is never handed a slot it holds
+   ``derand:stream``       Descriptors leave in request order, each         induction k=2
+                           stream request with a slot as one frame
+                           descriptor with its frame number, and lost
+                           frames are skipped
+   ``derand:outcome``      A stream request gets a slot or one step of the  induction k=1
+                           lost count, never both, and a descriptor holds
+                           until the packer takes it
+   ``derand:count``        The free count equals the number of free slots   induction k=1
+   ``derand:store``        No bank of the slot store is read and written    induction k=4
+                           in one cycle, every read and write is served,
+                           and a read returns the row's newest record and
+                           holds it until the next read
+   ``fsel:used``           At most one frame is used in a step, a usable    induction k=1
+                           frame of the input it is taken from, with that
+                           input's data
+   ``fsel:progress``       A step with a usable active frame, or a usable   induction k=1
+                           frame of an up and trusted standby, uses a
+                           frame
+   ``fsel:choice``         The used frame follows the order of              induction k=1
+                           specification 4.8.2, with its flags
+   ``fsel:active``         The active input changes only by the commit or   PDR
+                           switch rule of specification 4.8.6, and the
+                           change flag says so
+   ``fsel:model``          Every output and state of the frame choice       PDR
+                           equals a reference of specification 4.8.2 to
+                           4.8.6 at full width
+   ``noise:hold``          ``AUTO_MASK`` (the vote and each copy) changes   induction k=2
+                           only in a boundary's load cycle, where all
+                           three copies load the vote without the clears,
+                           with the new bits. Elsewhere every copy takes
+                           the vote, so an upset copy is repaired and the
+                           vote never moves. A load without new bits sets
+                           no bit
+   ``noise:limit_take``    In the cycle that takes a decision with new      induction k=1
+                           bits, ``AUTO_MASK`` with them counts at most
+                           the ``NOISE_MASK_LIMIT`` the deciding interval
+                           latched, and the take comes no earlier than
+                           (E,0) + 1,025
+   ``noise:limit_load``    After that load ``AUTO_MASK`` counts at most     induction k=1
+                           that limit
+   ``noise:noisy``         A decision waits only after an uncut interval    induction k=1
+                           with ``NOISE_AUTOMASK`` 1, and its new bits are
+                           on channels whose count, kept by the harness
+                           from the samples and its own quiet rule and
+                           interval ends, exceeded that interval's
+                           threshold
+   ``match:queue``         The matcher's request queue holds at most 3      open, bounded
+                           requests, and no request finds it full           check depth 6
+   ``match:wait``          A window record waits at most 1 cycle for the    open, bounded
+                           derandomizer                                     check depth 6
+   ``pack:events``         Headers L to L+count-1 in order, a frame header  induction k=2
+                           0 with its number for each frame, one trailer
+                           per event, each slot freed once after its
+                           trailer
+   ``pack:progress``       With ``m_data_ready`` high, a trailer leaves     induction k=1
+                           within 178 cycles of its header 0
+   ``relq:release``        Each command leaves once, in order, in crossing  induction k=1
+                           max(t, r_prev+1), with its payload
+   ``stream:order``        Each header 0 at the port in request order,      open, bounded
+                           with matcher, derandomizer and packer            check depth 12
+   ``stream:outcome``      Each stream request yields one frame or one      open, bounded
+                           lost count at the port                           check depth 12
+   ======================  ===============================================  ==============
 
 The frame-choice proofs run ``ctc_timing_fsel`` alone from reset, with
 the step, the frames, their data and the settings free in every cycle. They
@@ -1115,6 +1135,20 @@ assume only one outcome per frame and a limit of 1 to 255 in a step.
 ``fsel:active`` and ``fsel:model`` keep the ports of the previous step,
 which no number of cycles bounds before the first step, so k-induction
 cannot close them and PDR does.
+
+The noise proofs run ``ctc_noise`` with ``ctc_cfg_automask`` at four
+boards (64 channels) with full counter widths. The time base is a copy of
+the timing unit's phase counter with a free strobe and a free BCR, and the
+samples, the busy state, the commands, the reads, the clear writes and
+reset are free. Every ``NOISE_*`` setting is free at every boundary within
+its clamped range. ``noise:hold`` runs the mask unit alone with a free
+decision and upsets given by cutting the copies' registers, never one bit
+in two copies. The limit proofs cut the channels' noisy flags to free
+values, which is sound because the bound holds for any set of candidates,
+and they and ``noise:noisy`` inject no upset. The harness's induction
+invariants name registers inside the monitor and the mask unit, so a
+rename there must follow in ``dv/formal/ctc_fv_noise.sv``. Each proof was
+seen to fail on a fault planted in a copy of the RTL.
 
 The drift move proof runs the configuration unit with every input free,
 the move vectors and their ready flag included, and follows one watched
