@@ -331,12 +331,12 @@ table.
    DR-29  An edge in the last cycle before the boundary    High      A decision applies at the first boundary    ``noise_threshold_edge``,
           is counted only at (B,0), the cycle in which               whose (B,0) comes at least 1,024 cycles     ``noise_limit``,
           the mask would have to be in force, and the                after the interval's end, in ascending      ``noise_target``,
-          plan gave two boundaries for one decision.                 channel order up to the room under          ``noise_unit_decide``
-                                                                     ``NOISE_MASK_LIMIT``.
+          plan gave two boundaries for one decision.                 channel order up to the room under          ``noise_unit_decide``,
+                                                                     ``NOISE_MASK_LIMIT``.                       ``noise:limit_take``
    DR-30  A mask kept in ``CH_CFG`` is erased by a         High      A separate triplicated and scrubbed         ``noise_clear_meet``,
           software write held across the boundary, an                ``AUTO_MASK``, set only by the monitor,     ``noise_upset``,
-          I2C read-modify-write spanning it or a drift               cleared only by software at the next        ``cfg_seed1``
-          move at the same boundary, or loses the move.              boundary and ORed with ``CH_MASK``.
+          I2C read-modify-write spanning it or a drift               cleared only by software at the next        ``cfg_seed1``,
+          move at the same boundary, or loses the move.              boundary and ORed with ``CH_MASK``.         ``noise:hold``
                                                                      ``CMD.CLEAR`` leaves it.
    DR-31  Reading 256 counts over I2C takes about 52       Medium    The readable bank is held until             ``noise_release``,
           orbits, so a bank swapped at every interval                ``CMD.NOISE_RELEASE``, carries its          ``noise_main``,
