@@ -1262,8 +1262,10 @@ the derandomizer and packer attached.
 
 The misses, limits and weaknesses known in release 1.4 are listed in this
 section. Every test of the lists passes in ``make test`` except
-failover_both_triple and failover_target_seed2, which are listed as known
-issues in ``dv/tb/tests.list`` for KI-55. Each issue carries a label that later
+failover_both_triple, which is listed as a known issue in
+``dv/tb/tests.list`` for KI-55. failover_target_seed2 is listed for the
+same issue and passes at present, as its crossing without a used frame
+carries no command. Each issue carries a label that later
 changes cite. A label stays with its issue when the issue changes and is not
 reused once the issue is closed.
 
@@ -1366,11 +1368,13 @@ The limits of the block's own behaviour are listed in the following table.
           standby's frame is clean. failover_both_triple (``make test
           T=failover_both_triple``) counts 97 such crossings in 11,904, one of
           them with an L1A, at 0.5% triple errors on each input. The failover
-          target meets its figures at seed 422, but of five seeds tried, two lost
-          one L1A sent in this way (seeds 503 and 504, 0.1% triple errors on A),
-          and failover_a_faults, which does not check it, loses two command
-          frames so. failover_both_triple and failover_target_seed2 (seed 503)
-          are listed as known issues in ``dv/tb/tests.list``.
+          target meets its figures at seed 422, but of five seeds tried in
+          release 1.3, two lost one L1A sent in this way (seeds 503 and 504,
+          0.1% triple errors on A), and failover_a_faults, which does not check
+          it, loses two command frames so. The testbench's random streams
+          changed in release 1.4, and seed 503 now loses an idle crossing only.
+          failover_both_triple and failover_target_seed2 (seed 503) are listed
+          as known issues in ``dv/tb/tests.list``.
    KI-56  A three-bit error decodes as a single error at a wrong position, so a
           frame with wrong data is used wherever no clean frame comes before it,
           and its commands act (failover_both_triple has 310 events for 303 L1As

@@ -147,12 +147,12 @@ class ctc_tests_noise extends ctc_tests_failover;
     endcase
   endfunction
 
-  task automatic noisy_start(int c, longint first_g, int ppm);
+  function void noisy_start(int c, longint first_g, int ppm);
     hits.add_noisy(c, first_g, ppm);
     noisy_ch.push_back(c);
     noisy_from.push_back(first_g);
     watched[c] = 1;
-  endtask
+  endfunction
 
   // A register read must not hold the bank while the test waits for one
   task automatic release_checked(bit by_i2c);

@@ -143,18 +143,18 @@ under a KI label, in the Clarksdale-TTC Top-Level Test Plan, section 8
 | Channels within ±2.5 ns after one calibration pass, 16 boards | 99% | 256 of 256 (100%), no misses | `make test T=cal_align` |
 | Trigger-primitive latency from the start of the assigned crossing | one constant, at most 30 cycles | 24 cycles for every primitive | `make test T=trig_latency` |
 | Lost or busy events at 1 MHz Poisson L1As, 2-crossing spacing, serializer at one word per two cycles, 16 boards | 0 | 20,001 events, 0 lost, 0 busy | `make test T=zero_loss` |
-| Phase scan with the three-bunch counters | within 2 bins | -8 bins injected, -7.4 found | `make test T=phase_scan` |
-| BCR placement from the hits-versus-BCID histogram | found | 69 injected, 69 found | `make test T=bcr_place` |
-| Streaming with a serializer at one word per cycle, 1 MHz Poisson L1As, 2-crossing spacing, 2% occupancy, 16 boards, every frame and event matching the model | 0 lost frames, 0 busy events | 21,367 crossings, 5,342 frames and 546 events, 0 lost frames, 0 busy events | `make test T=stream_target_full` |
-| Streaming as above with a serializer at one word per two cycles | lost frames counted and flagged as the model predicts, 0 busy events | 3,361 frames and 519 events, 1,981 lost frames each counted and flagged as predicted, 0 busy events | `make test T=stream_target_half` |
-| Readout words while `m_data_ready` is high and a word is due | one per cycle | no drop in 156,554 cycles | `make test T=stream_target_full` |
+| Phase scan with the three-bunch counters | within 2 bins | -4 bins injected, -3.4 found | `make test T=phase_scan` |
+| BCR placement from the hits-versus-BCID histogram | found | 988 injected, 988 found | `make test T=bcr_place` |
+| Streaming with a serializer at one word per cycle, 1 MHz Poisson L1As, 2-crossing spacing, 2% occupancy, 16 boards, every frame and event matching the model | 0 lost frames, 0 busy events | 21,367 crossings, 5,342 frames and 513 events, 0 lost frames, 0 busy events | `make test T=stream_target_full` |
+| Streaming as above with a serializer at one word per two cycles | lost frames counted and flagged as the model predicts, 0 busy events | 3,383 frames and 531 events, 1,959 lost frames each counted and flagged as predicted, 0 busy events | `make test T=stream_target_half` |
+| Readout words while `m_data_ready` is high and a word is due | one per cycle | no drop in 155,857 cycles | `make test T=stream_target_full` |
 | Channels within ±2.5 ns at every check after the first convergence, drift tracking on, boards drifting up to ±6 bins at most one bin per four tracking periods, 16 boards | 99% | 53 checks, 256 of 256 channels (100%) at every check, worst 2 bins, no misses | `make test T=drift_target` |
 | Channels outside ±2.5 ns with the same drift and tracking off, 16 boards | more than 1% | 62.5% at the worst check, worst 6 bins | `make test T=drift_target_off` |
-| Phase scan with drift tracking on | within 2 bins | -4 bins injected, -3.4 found | `make test T=drift_phase_scan` |
-| Failover at 4 boards: input A with random missing, single-, double- and triple-error frames, a stuck-at-zero period and a dead period of 1,000 crossings, input B clean, 1 MHz L1As, BCRs, ECRs and addressed writes | every command as the model predicts, every L1A an event with consecutive L1IDs, failover within `FAILOVER_LIMIT` + 1 crossings of A going down | seed 422: 11,393 crossings, 238 of 238 L1As acted and gave events, every command as predicted, 224 substitutions, 2 switches, worst failover 16 crossings (limit 16). Seed 503: one of 287 L1As lost, in a crossing with A missing while B was clean but untrusted after a triple-error mismatch (KI-55) | `make test T=failover_target`, `make test T=failover_target_seed2` |
-| Independent random missing, single- and double-error frames on both inputs | commands lost only in crossings where neither input is usable | 697 substitutions, 13 crossings without a usable frame on either input, no command lost in any other | `make test T=failover_both_faults` |
-| The same with triple-error frames on both inputs | as above | 97 crossings without a used frame while the standby's frame was usable, one of them carrying an L1A, each after a triple-error mismatch (KI-55) | `make test T=failover_both_triple` |
-| Input B one crossing late, then early, with faults on A | no command repeated or dropped | 145 of 145 and 157 of 157 L1As acted once, B never used, `OFFSET` read back | `make test T=failover_b_late`, `make test T=failover_b_early` |
+| Phase scan with drift tracking on | within 2 bins | -6 bins injected, -5.4 found | `make test T=drift_phase_scan` |
+| Failover at 4 boards: input A with random missing, single-, double- and triple-error frames, a stuck-at-zero period and a dead period of 1,000 crossings, input B clean, 1 MHz L1As, BCRs, ECRs and addressed writes | every command as the model predicts, every L1A an event with consecutive L1IDs, failover within `FAILOVER_LIMIT` + 1 crossings of A going down | seed 422: 11,386 crossings, 263 of 263 L1As acted and gave events, every command as predicted, 188 substitutions, 2 switches, worst failover 16 crossings (limit 16). Seed 503: 11,652 crossings, 245 of 245 L1As acted, worst failover 16 crossings; one idle crossing had A missing while B was clean but untrusted after a triple-error mismatch (KI-55) | `make test T=failover_target`, `make test T=failover_target_seed2` |
+| Independent random missing, single- and double-error frames on both inputs | commands lost only in crossings where neither input is usable | 706 substitutions, 20 crossings without a usable frame on either input, no command lost in any other | `make test T=failover_both_faults` |
+| The same with triple-error frames on both inputs | as above | 72 crossings without a used frame while the standby's frame was usable, one of them carrying a command, each after a triple-error mismatch (KI-55) | `make test T=failover_both_triple` |
+| Input B one crossing late, then early, with faults on A | no command repeated or dropped | 140 of 140 and 165 of 165 L1As usable on A acted once, B never used, `OFFSET` read back | `make test T=failover_b_late`, `make test T=failover_b_early` |
 | Tests of the lists | | 235 of 237 pass; failover_both_triple and failover_target_seed2 fail and are listed as known issues (KI-55) | `make test` |
 | Line coverage of the RTL by the coverage list | 90% | 95.9% (1,702 of 1,775 points), 141 runs | `make coverage` |
 | Branch coverage of the RTL by the coverage list | 90% | 93.0% (3,027 of 3,254 points) | `make coverage` |
