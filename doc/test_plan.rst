@@ -351,13 +351,15 @@ every job slot, and each build starts its own runs as soon as it is done. The de
 optimization, because their builds take far longer than their runs. The list
 holds every unit, wrapper and proof-harness test but those named below, and
 the top-level tests l1_upset, random_main, derand_full, window_sweep,
-stream_lost_slots and failover_target.
+stream_lost_slots, failover_target, noise_smoke, noise_bcr, noise_mask_pulse
+and noise_threshold_edge.
 The coverage build runs a top-level test about ten times as long as the
 simulator, and a top-level build takes several minutes, so the list holds
 only 4-board top-level tests, chosen for the units that no unit test holds
 (the top level itself, the scan monitor's wiring, the streaming path from
 frame to packer, both command inputs) and for the streaming, derandomizer
-and failover bins. The figures of
+and failover bins, and the noise monitor's intervals, cuts, masks in the
+middle of a pulse and threshold edge. The figures of
 the whole list are those of ``make coverage`` in the README.
 
 The tests of the lists that the coverage list leaves out are the following,
@@ -1551,9 +1553,9 @@ table.
    =====  =========================================================================
    KI-40  ``make coverage`` runs the tests of ``dv/coverage.list``, which are every
           unit, wrapper and proof-harness test but the long configuration and
-          matcher wrap tests, and six 4-board top-level tests (section 3.1). The
+          matcher wrap tests, and ten 4-board top-level tests (section 3.1). The
           other top-level tests are not run in the coverage build, so their points
-          are not counted. The coverage list alone hits 69 of the 113
+          are not counted. The coverage list alone hits 79 of the 125
           cover-point bins (``make coverage``). Every bin is judged over the
           whole test list by ``make test``.
    KI-41  The coverage figures are the coverage tool's totals of points, which

@@ -138,6 +138,12 @@ requirements' own figures. The known issues of this release are listed, each
 under a KI label, in the Clarksdale-TTC Top-Level Test Plan, section 8
 (Known Issues).
 
+The test figures are those of the clean `.ci/run` of release 1.4. The
+testbench's random streams changed with the noise monitor's model, so the
+stimulus of a seed differs from release 1.3, and the figures of the phase
+scans, the BCR placement, the stream targets and the failover tests moved
+with it. Each still meets its target.
+
 | Item | Target | Measured | Make target |
 |---|---|---|---|
 | Channels within ±2.5 ns after one calibration pass, 16 boards | 99% | 256 of 256 (100%), no misses | `make test T=cal_align` |
@@ -155,13 +161,14 @@ under a KI label, in the Clarksdale-TTC Top-Level Test Plan, section 8
 | Independent random missing, single- and double-error frames on both inputs | commands lost only in crossings where neither input is usable | 706 substitutions, 20 crossings without a usable frame on either input, no command lost in any other | `make test T=failover_both_faults` |
 | The same with triple-error frames on both inputs | as above | 72 crossings without a used frame while the standby's frame was usable, one of them carrying a command, each after a triple-error mismatch (KI-55) | `make test T=failover_both_triple` |
 | Input B one crossing late, then early, with faults on A | no command repeated or dropped | 140 of 140 and 165 of 165 L1As usable on A acted once, B never used, `OFFSET` read back | `make test T=failover_b_late`, `make test T=failover_b_early` |
-| Tests of the lists | | 235 of 237 pass; failover_both_triple and failover_target_seed2 fail and are listed as known issues (KI-55) | `make test` |
-| Line coverage of the RTL by the coverage list | 90% | 95.9% (1,702 of 1,775 points), 141 runs | `make coverage` |
-| Branch coverage of the RTL by the coverage list | 90% | 93.0% (3,027 of 3,254 points) | `make coverage` |
-| Cover-point bins of the test plan | the test plan's cover points | 113 of 113, each hit by a passing test of the whole list | `make test` |
-| Proofs of ordering, completeness, slot ownership, frame outcome, queue bounds, bounded progress, drift moves and the failover frame choice | decided | 15 of 19 proved in 208 s, each task inside its time-out (longest `derand:slots`, 59 s): 13 by k-induction, among them `cfg_move:move`, the slot store's `derand:store` and the frame-choice invariants `fsel:used`, `fsel:progress` and `fsel:choice`, and `fsel:active` and `fsel:model` by PDR; the matcher's two queue bounds and the two port-level stream proofs are open and run as bounded checks of 6 and 12 cycles, listed as known issues | `make formal` |
-| Mutants killed | 30 drawn, then the stream logic's, the drift tracker's and the frame choice's shares, at most 2 waived | 45 of 46 killed, 1 waived as equivalent (M042), 101 s | `make mutants` |
-| Wall time of a clean `.ci/run` on 8 cores | about 30 minutes | 27.8 minutes (1,668 s): tests 685 s, coverage 1,668 s, lint 418 s, proofs 208 s, mutants 101 s, elaboration 19 s, side by side | `make ci` |
+| Noise monitor at 16 boards: 2% occupancy in colliding crossings, a noise floor on every channel, 10 channels turning noisy at random times at ten times the threshold rate, calibration bursts and gap pulses running | every noisy channel masked at the boundary of its first interval above the threshold as the model predicts, no quiet channel masked (early channels included), no test-pulse edge counted, the limit held, no hit of a masked channel after its mask, every count read back equal to the model | 10 of 10 noisy channels masked at the model's boundary, 4,116 to 9,790 crossings after their noise began; none of the 246 quiet channels masked or flagged, the 7 quiet early channels at `COARSE_OFF` 13 to 15 included; 19,296 test-pulse edges in busy windows and 6,048 in the 8 crossings after them, none counted; at most 10 `AUTO_MASK` bits against a limit of 16; 1,723 hits of noisy channels read out before their masks and none after; 3 banks read, one whole, and 474 noise register words equal to the model | `make test T=noise_target` |
+| Tests of the lists | | 272 of 273 pass; failover_both_triple fails and is listed as a known issue (KI-55), and failover_target_seed2, listed for the same issue, passes | `make test` |
+| Line coverage of the RTL by the coverage list | 90% | 96.1% (1,785 of 1,858 points), 145 runs | `make coverage` |
+| Branch coverage of the RTL by the coverage list | 90% | 93.4% (3,172 of 3,396 points) | `make coverage` |
+| Cover-point bins of the test plan | the test plan's cover points | 125 of 125, each hit by a passing test of the whole list | `make test` |
+| Proofs of ordering, completeness, slot ownership, frame outcome, queue bounds, bounded progress, drift moves, the failover frame choice and the automatic mask | decided | 19 of 23 proved in 467 s, each task inside its time-out (longest `noise:limit_take`, 136 s): 17 by k-induction, among them `cfg_move:move`, the slot store's `derand:store`, the frame-choice invariants `fsel:used`, `fsel:progress` and `fsel:choice`, and the automatic mask's `noise:hold`, `noise:limit_take`, `noise:limit_load` and `noise:noisy` at 4 boards, and `fsel:active` and `fsel:model` by PDR; the matcher's two queue bounds and the two port-level stream proofs are open and run as bounded checks of 6 and 12 cycles, listed as known issues | `make formal` |
+| Mutants killed | 30 drawn, then the stream logic's, the drift tracker's, the frame choice's and the noise monitor's shares, at most 2 waived | 50 of 52 killed, 2 waived as equivalent (M042, M052), 153 s | `make mutants` |
+| Wall time of a clean `.ci/run` on 8 cores | about 30 minutes | 28.5 minutes (1,711 s): tests 879 s, coverage 1,712 s, lint 450 s, proofs 467 s, mutants 153 s, elaboration 13 s, side by side | `make ci` |
 | Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +154.3 ps | `make synth` |
 | Cells, flops and area of the full design | | 633,215 cells, 127,086 flops, 154,229 µm² | `make synth` |
 | Flops in each configuration copy | three equal copies | 3,189, 3,189, 3,189 | `make synth` |
