@@ -246,7 +246,8 @@ addressed write.
    d3     TP         Test pulse
    d4     CAL        Calibration burst
    d5     WR_VALID   Frame carries a write nibble
-   d6     WR_FIRST   First frame of an addressed write
+   d6     WR_FIRST   First frame of an addressed write; without
+                     WR_VALID a regional readout request (18.1)
    d10:7  WR_NIBBLE  Write nibble, d10 most significant
    =====  =========  ==============================================
 
@@ -260,14 +261,16 @@ write is applied to the register space in the decode crossing of the eighth
 frame, before phase 9, exactly as an I2C write (section 13).
 
 A sequence is broken by a crossing without a used frame (section 4.8), a
-used frame without WR_VALID, or a new WR_FIRST before eight frames. The used
+used frame without WR_VALID other than an R3 with a nonzero mask, or a new WR_FIRST before eight frames. The used
 frames form one stream whichever input gave them, so a write continues across
 substitutions and switches of the active input. A broken sequence is
 discarded, ``WRITE_ERR_CNT`` increments once and sticky ``WRITE_ERR`` is set.
-A WR_FIRST frame always starts a new sequence. A WR_VALID frame without
+A frame with WR_FIRST and WR_VALID always starts a new sequence. A WR_VALID frame without
 WR_FIRST outside a sequence is discarded and counted the same way. WR_FIRST
-without WR_VALID counts as a frame without WR_VALID, so it breaks an active
-sequence and starts none.
+without WR_VALID is a regional readout request (section 18.1): with a
+nonzero mask it pauses an active sequence, which neither breaks nor
+advances, and with mask 0 it counts as a frame without WR_VALID, so it
+breaks an active sequence and starts none.
 
 4.4 Command delays and release
 ------------------------------
@@ -284,7 +287,8 @@ previous command of the same type. No command is lost, repeated or
 reordered when a delay changes. Release happens before phase 5 of crossing r.
 
 Within one release crossing the commands act in this order: BCR, ECR, L1A,
-TP, CAL. Each crossing index gets exactly one release step, so the step
+R3, TP, CAL. The regional readout request (R3) passes the L1A delay and has
+its own queue (section 18.1). Each crossing index gets exactly one release step, so the step
 crossing advances by one per step.
 
 4.5 Level-1 accept
@@ -921,7 +925,7 @@ L1As of later crossings as well.
 The slot store holds one record and its three flags per row, in two banks
 of single-port RAM that each have a place for every row. Position p of slot
 s is row 8s + p, so the 16 slots take rows 0 to 127. The rows after them
-are reserved for single-record buffers and are not written in this release.
+are the single-record buffers of regional readout requests (section 18.4).
 Their number is the derandomizer parameter ``BUFFER_ROWS`` (default 16, rows
 128 to 143).
 
@@ -994,6 +998,9 @@ word.
 
 10 Event Format
 ===============
+
+Events and frames are given here, and the packets of regional readout
+requests in section 18.6.
 
 10.1 Event structure
 --------------------
@@ -1316,7 +1323,8 @@ and W1C a write-one-to-clear request (17.5). Counters are 16-bit saturating
 and are cleared with every sticky flag by ``CMD.CLEAR``. The clear acts in
 the port cycle after its write completes, and an event in that cycle is
 still counted. The clear leaves the lock flags, the
-event counter, the frame counter, BCID, XING, the histograms,
+event counter, the frame counter, the R3 counter and the pending R3 flags
+(18.4), BCID, XING, the histograms,
 ``DRIFT_NET``, the failover state of section 4.8, the noise bank, the
 interval numbers, ``AUTO_MASK`` and its waiting clears alone. Counters that can rise by more than one in a cycle add
 the whole amount and stop at 0xFFFF.
@@ -1327,7 +1335,7 @@ the whole amount and stop at 0xFFFF.
    Address         Name                    Kind  Reset    Fields, range and out-of-range write
    ==============  ======================  ====  =======  ===============================================
    0x0000          CHIP_ID                 R     0xC7C1   Identifier
-   0x0001          VERSION                 R     0x0140   Version
+   0x0001          VERSION                 R     0x0150   Version
    0x0002          CMD                     C     0        [0] COMMIT, [1] SWAP, [2] RELEASE, [3] CLEAR,
                                                           [4] NOISE_RELEASE (17.3)
    0x0003          CFG_STATUS              R     0        [0] COMMIT_PENDING, [1] COMMIT_REFUSED
@@ -1370,6 +1378,9 @@ the whole amount and stop at 0xFFFF.
    0x002B          FAILOVER_EN             S     1        [0] 1 lets a down active input switch (4.8.6)
    0x002C          FCMD_PRIMARY            S     0        [0] preferred input, 0 for A, 1 for B (4.8.6)
    0x002D          FAILOVER_LIMIT          S     16       [7:0] crossings, 1 to 255, clamped (4.8.5)
+   0x002E          R3_LATENCY              S     400      [8:0] 16 to 480, clamped (18.1)
+   0x002F          R3_BUFFERS              S     8        [4:0] buffers R3s may hold, 1 to 16,
+                                                          clamped (18.4)
    0x0030+b        TP_DELAY[b]             S     0        [5:0] fine 0 to 39, [10:8] coarse 0 to 7;
                                                           refused when fine is above 39
    0x0040          NOISE_FIRST             S     3444     [11:0] first quiet BCID, 0 to 3546, clamped
@@ -1381,7 +1392,8 @@ the whole amount and stop at 0xFFFF.
    0x0100+c        CH_CFG[c]               S     0        [5:0] FINE_OFF 0 to 39, [11:8] COARSE_OFF,
                                                           [15] CH_MASK; refused when FINE_OFF > 39
    0x0200          TIMING_STATUS           R     0        [0] RUNNING, [1] BC_LOCKED, [2] STROBE_ERR,
-                                                          [3] ORBIT_ERR, [4] FRAME_DBE, [5] WRITE_ERR
+                                                          [3] ORBIT_ERR, [4] FRAME_DBE, [5] WRITE_ERR,
+                                                          [6] R3_MASK_ERR (18.1)
    0x0201          FRAME_SBE_CNT           R     0        Used frames that were corrected (4.8.3)
    0x0202          FRAME_DBE_CNT           R     0        Crossings without a used frame and with a
                                                           double error (4.8.3)
@@ -1394,15 +1406,20 @@ the whole amount and stop at 0xFFFF.
    0x0209          XING                    R     0        Current crossing index
    0x020A          FRAME_NUM_LO            R     0        Next frame number [15:0]
    0x020B          FRAME_NUM_HI            R     0        Next frame number [23:16]
+   0x020C          R3_NUM_LO               R     0        Next request number [15:0] (18.1)
+   0x020D          R3_NUM_HI               R     0        Next request number [23:16]
+   0x020E          R3_MASK_ERR_CNT         R     0        R3 frames with mask 0 (18.1)
    0x0210+b        DROP_CNT[b]             R     0        Hits dropped on full queues, board b
    0x0220          L1_SBE_CNT              R     0        Corrected level-1 words
    0x0221          L1_DBE_CNT              R     0        Uncorrectable level-1 words
    0x0222          L1_STALE_CNT            R     0        Level-1 reads whose entry held another
                                                           crossing (8.4)
    0x0228          READOUT_STATUS          R     0x1000   [0] RUN_LOST, [1] m_busy, [2] STREAM_LOST
-                                                          (sticky), [12:8] free slots
+                                                          (sticky), [3] R3_LOST (sticky, 18.4),
+                                                          [12:8] free slots
    0x0229          BUSY_EVENT_CNT          R     0        Busy events
    0x022A          STREAM_LOST_CNT         R     0        Lost frames (9.4)
+   0x022B          R3_LOST_CNT             R     0        Lost R3s (18.4)
    0x0230          TP_IGNORED_CNT          R     0        TPs and CALs ignored while busy
    0x0231          TP_STATUS               R     0        [0] generator busy, [1] TP_IGNORED
    0x0238          SCAN_STATUS             R     0        [0] HIST_READY, [1] FROZEN_VALID,
@@ -1482,7 +1499,7 @@ crossing after reset is served, its window records being no-data records
 =====================
 
 The following table gives the outcome wherever two requests meet on one
-resource.
+resource. Section 18.8 gives the cases of regional readout requests.
 
 .. table:: Outcomes of meeting requests
 
@@ -1908,3 +1925,242 @@ can complete in the first cycle after reset ends: an I2C transaction needs
 a START after four filtered samples (section 13.2), and a fast-command
 write needs the time base. Every register reads its reset value until an
 access or an event changes it.
+
+18 Regional Readout Requests
+============================
+
+A second trigger level, a fixed-latency system of its own, asks for the
+data of one crossing in a region of the chamber with a regional readout
+request (R3). An R3 reuses the triggered path: its own release queue, the
+matcher's request queue, single-record buffers in the slot store, and the
+packer, which sends it as a packet with a bounded priority over events and
+frames.
+
+18.1 Command
+------------
+
+A used frame with WR_FIRST = 1 and WR_VALID = 0 is an R3, and its WR_NIBBLE
+(d10:7) is the region mask. It shares a frame with any other command bit.
+
+* **Nonzero mask.** The R3 is accepted. Inside an active write sequence
+  (section 4.3) it pauses the sequence: the frame neither breaks nor advances
+  it, and the write completes with its eighth WR_VALID frame. Outside a
+  sequence it starts none and counts no write error.
+* **Mask 0.** The frame requests nothing and takes no number.
+  ``R3_MASK_ERR_CNT`` increments and the sticky ``R3_MASK_ERR`` is set. It
+  breaks an active sequence as a frame without WR_VALID did before
+  (``WRITE_ERR_CNT`` +1 and ``WRITE_ERR``), and outside a sequence it counts
+  no write error.
+
+An accepted R3 decoded in crossing d passes the L1A delay: it is stamped
+``t = d + L1A_DELAY`` and reads crossing ``T = t - R3_LATENCY``, both with the
+values in force at d (the decode step of section 4.4, after the commit
+switch of a boundary). It has an in-order release queue of its own of 16
+entries and is released in ``r = max(t, r_prev + 1)`` like every other
+command type, so no R3 is lost, repeated or reordered when a delay
+changes. Within one release crossing the commands act in the order BCR,
+ECR, L1A, R3, TP, CAL.
+
+Each R3 carries a FRAME_LOSS bit fixed at decode. It is 1 when a crossing
+without a used frame (section 4.8.3, a missing or dropped frame) came after
+the decode crossing of the previous accepted R3, or since the time base
+started after reset when there is none. The condition then starts afresh.
+An R3 frame that is itself dropped is therefore seen by the next accepted
+R3.
+
+The R3 counter is 0 after reset. It gives its value to every R3 at release
+and then increments modulo 2^24, so it counts accepted R3s only. ECRs, L1As
+and frames leave it alone. ``R3_NUM_LO`` and ``R3_NUM_HI`` read the number
+of the next R3 to be released.
+
+An R3 released in crossing r reaches the matcher and the derandomizer at
+(r, 3), in the same cycle as an L1A released in r and behind it in order.
+
+18.2 Region
+-----------
+
+Bit q of the mask covers strips ``q*N_STRIPS/4`` to ``(q+1)*N_STRIPS/4 - 1``
+of all four layers. Channel c belongs to region q when
+``(c / 16) mod 4 = q``, so at 16 boards region q is boards q, q+4, q+8 and
+q+12, and at 4 boards it is board q. A channel is in the request's region
+when its region's bit is set.
+
+18.3 Matcher
+------------
+
+An R3 enters the matcher's in-order request queue (section 8.3) behind the
+L1A of its release crossing. It reads the one record of crossing T as a
+window record at position 0, with no T-1 or T+1 read and no three-bunch
+update. The queue takes every request presented to it in one cycle, in the
+order stream request, L1A, R3, so a wrong-phase strobe that brings the
+requests of two crossings into one cycle loses none. ``R3_LATENCY`` has the
+legal range of ``L1_LATENCY``, 16 to 480, and
+is clamped like it, so record T is written before it is read and not yet
+overwritten. The read follows every rule of the record timing table of
+section 9.3.
+
+With L1As, stream requests and R3s released in every crossing, any 4
+consecutive crossings need at most 24 L1A reads, 7 stream reads and 4 R3
+reads, 35 of the 36 cycles in which the level-1 buffer accepts reads, so a
+backlog does not grow from one crossing to the next. The queue then holds
+at most N = 4 requests and a window record waits at most B = 1 cycle to be
+taken. Both bounds are asserted in every simulation by the matcher's bound
+checker and proved at 4 boards (``make formal``).
+
+18.4 Buffers
+------------
+
+Packets never take one of the 16 event slots. The slot store's rows 128 to
+143 (section 9.3) are 16 single-record buffers, of which R3s may hold
+``R3_BUFFERS`` (1 to 16, default 8). An R3 released in crossing r is decided
+at (r, 9), in the cycle of an L1A decision of that crossing and after it.
+It takes a buffer when fewer than ``R3_BUFFERS`` buffers are held, counting
+every buffer taken by an earlier decision whose packet's trailer transferred
+less than two cycles before, or not at all. Otherwise the R3 is lost whole.
+
+A lost R3 increments ``R3_LOST_CNT``, sets the sticky ``R3_LOST`` flag and
+sets a pending lost flag, and its FRAME_LOSS bit is ORed into a pending
+FRAME_LOSS flag. The next R3 that takes a buffer carries both pending flags
+in its header, ORed with its own FRAME_LOSS bit, and they then clear.
+``CMD.CLEAR`` clears ``R3_LOST_CNT`` and ``R3_LOST`` but leaves the pending
+flags and the R3 counter, which only reset clears. A lost R3's record is
+taken and dropped, and it sends no word.
+
+After a commit that lowers ``R3_BUFFERS``, packets already holding buffers
+keep them until their trailers transfer, and new R3s are lost until fewer
+than the new value are held. L1As and frames keep all 16 slots and every
+rule of section 9, and ``m_busy`` keeps its meaning.
+
+The R3's record is taken from the matcher by the rules of section 9.3 and
+written to its buffer. The region's COUNT, a population count of the
+record's MAP bits in the region, is formed by a pipeline as the record is
+taken. The packet's descriptor enters the packet queue of 16 entries in its
+enqueue cycle, ``CTC_R3_COUNT_LAG`` (4) cycles after its record is taken.
+The packet queue is never full, because at most 16 buffers are held.
+
+18.5 Priority
+-------------
+
+The packer takes descriptors from two queues: the descriptor queue of
+events and frames (section 9.2) and the packet queue. A unit is an event,
+one event of a busy run, a frame or a packet. The packer chooses at every
+boundary between units and never inside one. A descriptor is waiting in a
+cycle from two cycles after its enqueue cycle on; for the second and later
+events of a busy run, from the cycle after the run's previous event's
+trailer is first offered.
+
+At a boundary the packer sends a waiting packet first, unless the unit it
+just sent was a packet and an event or frame is waiting. The boundary is the
+first cycle in which the trailer of the unit before is offered on
+``m_data``. When nothing is waiting then, the packer takes the first
+descriptor that becomes waiting, and when both kinds become waiting in one
+cycle it applies the same rule. After reset the unit before counts as not a
+packet. The packer takes a descriptor in the cycle in which it chooses it,
+and places header 0 in its output buffer in that cycle, so section 9.2's take
+rule holds with "the event before k" read as the unit before.
+
+Packets therefore alternate with events and frames whenever both kinds wait.
+A packet waits at most for the unit in progress and one event or frame per
+packet ahead of it, an event or frame waits at most one packet per unit ahead
+of it, and R3s at any rate never starve events. Events keep L1ID order,
+frames keep theirs and packets leave in request order. The packer still
+sends one word in every cycle in which a word is queued and ``m_data_ready``
+is high (section 10.3), across every kind of unit.
+
+18.6 Packet format
+------------------
+
+A packet is two header words, one block for crossing T and a trailer. The
+block is never suppressed. It is the crossing word, then one hit word for
+each kept slot whose channel is in the region, in slot order, then the 8 map
+words (N_CH/32) when TRUNC is set, with every bit outside the region
+cleared. The crossing word's COUNT is the region's count (18.4), and its
+other fields are those of an event's crossing word at position 0. A no-data
+or double-error record gives the crossing word alone with its flag, as in
+events (section 10.1).
+
+.. table:: Packet words
+
+   ===============  ====================================================================
+   Word             Bits
+   ===============  ====================================================================
+   Packet header 0  [31:28] 0x6, [27:24] region mask, [23:0] request number
+   Packet header 1  [31:28] 0x7, [27] LOST, [26] FRAME_LOSS, [25] NODATA, [24] DBE,
+                    [23] SBE, [22] TRUNC, [21] OVERFLOW, [20:12] 0, [11:0] BCID of T
+                    (0 when NODATA or DBE)
+   Crossing         As in events (section 10.2), position 0, COUNT of the region
+   Hit              As in events
+   Map              MAP[32j+31:32j] with the bits outside the region cleared
+   Packet trailer   [31:28] 0xE, [27:16] request number[11:0], [15:0] words in the
+                    packet, trailer included
+   ===============  ====================================================================
+
+NODATA, DBE, SBE, TRUNC and OVERFLOW are those of record T. LOST and
+FRAME_LOSS are the flags of section 18.4. ``m_data_last`` is high on the
+trailer only.
+
+18.7 Registers and reset
+------------------------
+
+The R3 registers are given in the following table (section 13.6).
+
+.. table:: Regional readout registers
+
+   ===============  =======  ====  ======  ==========================================
+   Register         Address  Kind  Reset   Meaning
+   ===============  =======  ====  ======  ==========================================
+   R3_LATENCY       0x002E   S     400     [8:0] 16 to 480, clamped
+   R3_BUFFERS       0x002F   S     8       [4:0] buffers R3s may hold, 1 to 16,
+                                           clamped
+   R3_NUM_LO        0x020C   R     0       Next request number [15:0]
+   R3_NUM_HI        0x020D   R     0       Next request number [23:16]
+   R3_MASK_ERR_CNT  0x020E   R     0       R3 frames with mask 0
+   R3_LOST_CNT      0x022B   R     0       Lost R3s (18.4)
+   ===============  =======  ====  ======  ==========================================
+
+``TIMING_STATUS`` bit 6 is the sticky ``R3_MASK_ERR`` and ``READOUT_STATUS``
+bit 3 the sticky ``R3_LOST``. Both settings are static and commit like the
+others. A queued R3 carries its T, fixed at decode, so a commit of
+``R3_LATENCY`` while R3s wait moves only the R3s decoded from the boundary
+on. ``R3_BUFFERS`` is judged at each decision with the value in force then.
+
+Reset clears the R3 counter, the release queue, the pending LOST and
+FRAME_LOSS flags, the FRAME_LOSS condition, the held buffers and the packet
+queue, and abandons packets in flight like events. No register access can
+complete in the first cycle after reset ends (section 17.6), and every R3
+register reads its reset value until an access or an event changes it.
+
+18.8 Requests that meet
+-----------------------
+
+.. table:: Outcomes of meeting requests with R3s
+
+   =================================================  ============================================
+   Case                                               Outcome
+   =================================================  ============================================
+   R3 and L1A in one frame or one release crossing    Both served; the L1A first in the matcher
+                                                      queue and at the decisions (18.1, 18.4)
+   R3 and stream request in one release crossing      Stream request first (4.7, 18.1)
+   R3 in an addressed write                           The write pauses and completes with its
+                                                      eighth WR_VALID frame (18.1)
+   R3 with mask 0 in an addressed write               Write broken and counted, R3 counted as a
+                                                      mask error (18.1)
+   R3 frame with a double error                       Dropped, no number; FRAME_LOSS on the next
+                                                      accepted R3 (18.1)
+   R3 and commit of ``R3_LATENCY`` while R3s wait     Waiting R3s keep the T of their decode
+                                                      (18.7)
+   R3 and commit of ``R3_BUFFERS``                    The decision uses the value in force at
+                                                      it (18.4)
+   R3 with ``R3_BUFFERS`` buffers held                Lost, counted, next R3 with a buffer
+                                                      flagged (18.4)
+   R3 in the crossing of a BCR or ECR                 Served; its number and T are unchanged,
+                                                      and its BCID is the record's (18.1, 18.6)
+   Packet and event or frame waiting at a boundary    Packet first unless a packet was just sent
+                                                      (18.5)
+   Wrong-phase strobe                                 The release step and the decision follow
+                                                      sections 2.1 and 9.1 as for an L1A; no R3
+                                                      is lost or reordered
+   Reset in mid-request                               R3s and packets in flight abandoned, the
+                                                      counter and flags reset (18.7)
+   Register access in the first cycle after reset     Cannot complete; reset values (18.7)
+   =================================================  ============================================

@@ -140,6 +140,28 @@
 `define CTC_STREAM_SLOTS_W    5
 
 // ---------------------------------------------------------------------------
+// Regional readout requests (interface 18)
+// ---------------------------------------------------------------------------
+`define CTC_R3_MASK_W         4
+`define CTC_R3_NUM_W          24
+`define CTC_R3_BUFFERS        16
+`define CTC_R3_BUF_W          4
+`define CTC_R3_BUFFERS_W      5
+`define CTC_R3_QUEUE_DEPTH    16
+`define CTC_R3_COUNT_LAG      4
+`define CTC_WT_PKT_HDR0       4'h6
+`define CTC_WT_PKT_HDR1       4'h7
+// Packet flags, in header-1 order from bit 27 down
+`define CTC_PKF_LOST          6
+`define CTC_PKF_FLOSS         5
+`define CTC_PKF_NODATA        4
+`define CTC_PKF_DBE           3
+`define CTC_PKF_SBE           2
+`define CTC_PKF_TRUNC         1
+`define CTC_PKF_OVF           0
+`define CTC_PKF_W             7
+
+// ---------------------------------------------------------------------------
 // Drift tracking
 // ---------------------------------------------------------------------------
 `define CTC_GAP_BCID_MIN      12'd3444
@@ -213,7 +235,7 @@
 `define CTC_REG_DW            16
 `define CTC_REG_TIMEOUT       64
 `define CTC_CHIP_ID           16'hC7C1
-`define CTC_VERSION           16'h0140
+`define CTC_VERSION           16'h0150
 
 // ---------------------------------------------------------------------------
 // Register map
@@ -257,8 +279,10 @@
 `define CTC_A_FAILOVER_EN     16'h002B
 `define CTC_A_FCMD_PRIMARY    16'h002C
 `define CTC_A_FAILOVER_LIMIT  16'h002D
+`define CTC_A_R3_LATENCY      16'h002E
+`define CTC_A_R3_BUFFERS      16'h002F
 // End of the global static range
-`define CTC_A_GLOBAL_LAST     `CTC_A_FAILOVER_LIMIT
+`define CTC_A_GLOBAL_LAST     `CTC_A_R3_BUFFERS
 `define CTC_A_TP_DELAY        16'h0030
 `define CTC_A_NOISE_FIRST     16'h0040
 `define CTC_A_NOISE_LAST      16'h0041
@@ -280,6 +304,9 @@
 `define CTC_A_XING            16'h0209
 `define CTC_A_FRAME_NUM_LO    16'h020A
 `define CTC_A_FRAME_NUM_HI    16'h020B
+`define CTC_A_R3_NUM_LO       16'h020C
+`define CTC_A_R3_NUM_HI       16'h020D
+`define CTC_A_R3_MASK_ERR_CNT 16'h020E
 `define CTC_A_DROP_CNT        16'h0210
 `define CTC_A_L1_SBE_CNT      16'h0220
 `define CTC_A_L1_DBE_CNT      16'h0221
@@ -287,6 +314,7 @@
 `define CTC_A_READOUT_STATUS  16'h0228
 `define CTC_A_BUSY_EVENT_CNT  16'h0229
 `define CTC_A_STREAM_LOST_CNT 16'h022A
+`define CTC_A_R3_LOST_CNT     16'h022B
 `define CTC_A_TP_IGNORED_CNT  16'h0230
 `define CTC_A_TP_STATUS       16'h0231
 `define CTC_A_SCAN_STATUS     16'h0238
