@@ -348,3 +348,42 @@ table.
           compare never ends the interval and quiet                  interval with no decision, and the length
           channels pass the threshold.                               is compared by at least.
    =====  ===============================================  ========  ==========================================  ==============================
+
+9 Regional Readout Review
+=========================
+
+The findings of the plan's review of the regional readout request are fixed
+in section 18 of the specification. Each is covered by the tests named in the
+following table.
+
+.. table:: Regional readout review
+
+   =====  ===============================================  ========  ==========================================  ==============================
+   ID     Failing case                                     Severity  Fix                                         Covered by
+   =====  ===============================================  ========  ==========================================  ==============================
+   DR-18  Packets inside the 16 event slots with a cap of  High      Packets have ``R3_BUFFERS`` single-record   ``r3_target_half``,
+          2: a 20-word event holds a half-rate link for              buffers in rows 128 to 143 of the slot      ``r3_lost``
+          40 cycles, R3s in c and c+1 take both slots and            store, outside the event slots. L1As and
+          an R3 in c+2 is lost, about 1% of packets at               frames keep all 16 slots.
+          one R3 per 10 crossings. A larger cap takes
+          slots from L1As.
+   DR-19  Strict packet priority with an R3 in every       High      Bounded priority: a packet goes first       ``r3_target_every``,
+          crossing and mask 0xF at a half-rate link: a               unless the unit just sent was a packet and  ``r3:wait``
+          packet always waits at a boundary, the event at            an event or frame waits, so the two kinds
+          the head never starts, and after about 12 L1As             alternate.
+          every L1A is busy.
+   DR-20  An R3 needed in crossing d+3 of an addressed     High      An R3 with a nonzero mask pauses an active  ``r3_write_pause``
+          write: WR_FIRST without WR_VALID breaks the                write sequence, which neither breaks nor
+          write, and delaying the R3 reads the wrong                 advances.
+          crossing. About half of the fast-command writes
+          meet an R3 at one per 10 crossings.
+   DR-21  An R3 frame with a double error is dropped: no   Medium    Numbers count accepted R3s. The FRAME_LOSS  ``r3_dbe``
+          number is taken, no loss is counted, and the               flag of header 1 says that a frame was
+          next packet carries the number the second                  dropped or missing since the previous
+          level expected for the lost one.                           accepted R3, and a lost R3 passes its flag
+                                                                     on.
+   DR-22  The lost flag on "the next packet that leaves"   Medium    The pending lost flag goes to the next R3   ``r3_lost``
+          lands before or after the gap depending on the             that takes a buffer, at its decision, as
+          link's timing, which a transaction-level model             for frames.
+          cannot predict.
+   =====  ===============================================  ========  ==========================================  ==============================
