@@ -16,6 +16,8 @@ module ctc_match #(
     input  wire [                `CTC_XING_W-1:0] s_str_first,
     input  wire [           `CTC_FRAME_LEN_W-1:0] s_str_len,
     input  wire [                `CTC_BCID_W-1:0] s_str_bcid,
+    input  wire                                   s_r3_valid,
+    input  wire [                `CTC_XING_W-1:0] s_r3_trig,
     output wire                                   m_rd_valid,
     input  wire                                   m_rd_ready,
     output wire [                `CTC_XING_W-1:0] m_rd_xing,
