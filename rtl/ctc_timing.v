@@ -27,6 +27,7 @@ module ctc_timing (
     input wire                   i_failover_en,
     input wire                   i_fcmd_primary,
     input wire [            7:0] i_failover_limit,
+    input wire [            8:0] i_r3_latency,
 
     // Time base
     output wire                    o_run,
@@ -51,6 +52,13 @@ module ctc_timing (
     output reg [            2:0] m_l1a_len,
     output reg                   o_tp,
     output reg                   o_cal,
+
+    // Regional readout requests
+    output wire                     m_r3_valid,
+    output wire [  `CTC_XING_W-1:0] m_r3_trig,
+    output wire [`CTC_R3_MASK_W-1:0] m_r3_mask,
+    output wire [ `CTC_R3_NUM_W-1:0] m_r3_num,
+    output wire                     m_r3_floss,
 
     // Stream requests
     output wire                        m_str_valid,
@@ -391,6 +399,15 @@ module ctc_timing (
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Regional readout requests
+  // ---------------------------------------------------------------------------
+  assign m_r3_valid = 1'b0;
+  assign m_r3_trig  = {XING_W{1'b0}};
+  assign m_r3_mask  = {`CTC_R3_MASK_W{1'b0}};
+  assign m_r3_num   = {`CTC_R3_NUM_W{1'b0}};
+  assign m_r3_floss = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Stream requests

@@ -44,6 +44,7 @@ module tb_timing;
     logic        failover_en;
     logic        primary;
     logic [7:0]  limit;
+    logic [8:0]  r3_latency;
   } cfg_t;
 
   localparam cfg_t CFG_RESET = '{
@@ -58,7 +59,8 @@ module tb_timing;
       stream_en: 1'b0,
       failover_en: 1'b1,
       primary: 1'b0,
-      limit: 8'd16
+      limit: 8'd16,
+      r3_latency: 9'd400
   };
 
   // ---------------------------------------------------------------------------
@@ -101,6 +103,11 @@ module tb_timing;
   wire         reg_ack;
   wire  [15:0] reg_rdata;
   wire         strobe_err;
+  wire         r3_valid;
+  wire  [15:0] r3_trig;
+  wire  [ 3:0] r3_mask;
+  wire  [23:0] r3_num;
+  wire         r3_floss;
 
   always #5 clk = ~clk;
 
@@ -124,6 +131,7 @@ module tb_timing;
       .i_failover_en(cfg.failover_en),
       .i_fcmd_primary(cfg.primary),
       .i_failover_limit(cfg.limit),
+      .i_r3_latency(cfg.r3_latency),
       .o_run       (run),
       .o_phase     (phase),
       .o_xing      (xing),
@@ -139,6 +147,11 @@ module tb_timing;
       .m_l1a_len   (l1a_len),
       .o_tp        (tp),
       .o_cal       (cal),
+      .m_r3_valid  (r3_valid),
+      .m_r3_trig   (r3_trig),
+      .m_r3_mask   (r3_mask),
+      .m_r3_num    (r3_num),
+      .m_r3_floss  (r3_floss),
       .m_str_valid (str_valid),
       .m_str_first (str_first),
       .m_str_len   (str_len),
