@@ -21,6 +21,12 @@ module ctc_derand #(
     input wire                        s_str_valid,
     input wire [`CTC_FRAME_NUM_W-1:0] s_str_num,
 
+    // Released regional readout requests
+    input wire                         s_r3_valid,
+    input wire [ `CTC_R3_NUM_W-1:0]    s_r3_num,
+    input wire [`CTC_R3_MASK_W-1:0]    s_r3_mask,
+    input wire                         s_r3_floss,
+
     // Window records from the matcher
     input  wire                               s_rec_valid,
     output wire                               s_rec_ready,
@@ -33,6 +39,7 @@ module ctc_derand #(
     // Configuration
     input wire [    `CTC_BUSY_THR_W-1:0] i_busy_threshold,
     input wire [`CTC_STREAM_SLOTS_W-1:0] i_stream_slots,
+    input wire [  `CTC_R3_BUFFERS_W-1:0] i_r3_buffers,
 
     // Descriptors to the packer
     output wire                      m_desc_valid,
@@ -47,8 +54,19 @@ module ctc_derand #(
     output wire [`CTC_RUN_CNT_W-1:0] m_desc_count,
     output wire                      m_desc_frame,
 
+    // Packet descriptors to the packer
+    output wire                          m_pkt_valid,
+    input  wire                          m_pkt_ready,
+    output wire [   `CTC_R3_NUM_W-1:0]   m_pkt_num,
+    output wire [  `CTC_R3_MASK_W-1:0]   m_pkt_mask,
+    output wire [     `CTC_BCID_W-1:0]   m_pkt_bcid,
+    output wire [      `CTC_PKF_W-1:0]   m_pkt_flags,
+    output wire [     `CTC_COUNT_W-1:0]   m_pkt_count,
+    output wire [   `CTC_R3_BUF_W-1:0]   m_pkt_buf,
+
     // Slot reads from the packer
     input  wire                               s_drd_valid,
+    input  wire                               s_drd_buf,
     input  wire [         `CTC_SLOT_ID_W-1:0] s_drd_slot,
     input  wire [                        2:0] s_drd_pos,
     output wire                               m_drd_valid,
@@ -59,6 +77,10 @@ module ctc_derand #(
     input wire                      s_free_valid,
     input wire [`CTC_SLOT_ID_W-1:0] s_free_slot,
     input wire                      s_start_valid,
+
+    // Buffer release from the packer
+    input wire                     s_pfree_valid,
+    input wire [`CTC_R3_BUF_W-1:0] s_pfree_buf,
 
     // Busy
     output wire o_busy,
@@ -455,6 +477,14 @@ module ctc_derand #(
       end
     end
   end
+
+  assign m_pkt_valid = 1'b0;
+  assign m_pkt_num   = {`CTC_R3_NUM_W{1'b0}};
+  assign m_pkt_mask  = {`CTC_R3_MASK_W{1'b0}};
+  assign m_pkt_bcid  = {`CTC_BCID_W{1'b0}};
+  assign m_pkt_flags = {`CTC_PKF_W{1'b0}};
+  assign m_pkt_count = {`CTC_COUNT_W{1'b0}};
+  assign m_pkt_buf   = {`CTC_R3_BUF_W{1'b0}};
 
   assign o_reg_ack   = reg_ack_reg;
   assign o_reg_rdata = reg_rdata_reg;
