@@ -22,10 +22,21 @@ module ctc_pack #(
     input  wire [`CTC_RUN_CNT_W-1:0] s_desc_count,
     input  wire                      s_desc_frame,
 
+    // Packet descriptors from the derandomizer
+    input  wire                      s_pkt_valid,
+    output wire                      s_pkt_ready,
+    input  wire [ `CTC_R3_NUM_W-1:0] s_pkt_num,
+    input  wire [`CTC_R3_MASK_W-1:0] s_pkt_mask,
+    input  wire [   `CTC_BCID_W-1:0] s_pkt_bcid,
+    input  wire [    `CTC_PKF_W-1:0] s_pkt_flags,
+    input  wire [  `CTC_COUNT_W-1:0] s_pkt_count,
+    input  wire [ `CTC_R3_BUF_W-1:0] s_pkt_buf,
+
     // Slot reads
     output wire                               m_drd_valid,
     output wire [         `CTC_SLOT_ID_W-1:0] m_drd_slot,
     output wire [                        2:0] m_drd_pos,
+    output wire                               m_drd_buf,
     input  wire                               s_drd_valid,
     input  wire [`CTC_REC_W(16*N_BOARDS)-1:0] s_drd_rec,
     // The SBE flag of a record is unused here, because the header carries it
@@ -36,6 +47,10 @@ module ctc_pack #(
     // Slot release
     output wire                      m_free_valid,
     output wire [`CTC_SLOT_ID_W-1:0] m_free_slot,
+
+    // Buffer release
+    output wire                      m_pfree_valid,
+    output wire [ `CTC_R3_BUF_W-1:0] m_pfree_buf,
 
     // Header-0 transfers
     output wire m_start_valid,
@@ -453,5 +468,10 @@ module ctc_pack #(
   assign m_free_valid  = free_valid_reg;
   assign m_free_slot   = free_slot_reg;
   assign m_start_valid = start_valid_reg;
+
+  assign s_pkt_ready   = 1'b0;
+  assign m_drd_buf     = 1'b0;
+  assign m_pfree_valid = 1'b0;
+  assign m_pfree_buf   = {`CTC_R3_BUF_W{1'b0}};
 
 endmodule
