@@ -67,6 +67,8 @@ module ctc_cfg #(
     output wire [   `CTC_NOISE_CNT_W-1:0] o_noise_threshold,
     output wire                           o_noise_automask,
     output wire [ `CTC_NOISE_LIMIT_W-1:0] o_noise_limit,
+    output wire [         `CTC_LAT_W-1:0] o_r3_latency,
+    output wire [  `CTC_R3_BUFFERS_W-1:0] o_r3_buffers,
 
     // Automatic mask
     input  wire                   i_mask_ready,
@@ -277,6 +279,8 @@ module ctc_cfg #(
   assign load[F_NOISE_THR+:16]         = {16{load_now}};
   assign load[F_NOISE_AUTOMASK]        = load_now;
   assign load[F_NOISE_LIMIT+:9]        = {9{load_now}};
+  assign load[F_R3_LATENCY+:9]         = {9{load_now}};
+  assign load[F_R3_BUFFERS+:5]         = {5{load_now}};
   assign load[F_TP_MASK+:N_BOARDS]     = {N_BOARDS{load_now}};
   assign load[F_TP_FINE+:6*N_BOARDS]   = {6 * N_BOARDS{load_now}};
   assign load[F_TP_COARSE+:3*N_BOARDS] = {3 * N_BOARDS{load_now}};
@@ -700,5 +704,7 @@ module ctc_cfg #(
   assign o_noise_threshold = active[F_NOISE_THR+:16];
   assign o_noise_automask = active[F_NOISE_AUTOMASK];
   assign o_noise_limit    = active[F_NOISE_LIMIT+:9];
+  assign o_r3_latency     = active[F_R3_LATENCY+:9];
+  assign o_r3_buffers     = active[F_R3_BUFFERS+:5];
 
 endmodule

@@ -46,7 +46,9 @@ localparam F_NOISE_PERIOD = 183;
 localparam F_NOISE_THR = 187;
 localparam F_NOISE_AUTOMASK = 203;
 localparam F_NOISE_LIMIT = 204;
-localparam F_TP_MASK = 213;
+localparam F_R3_LATENCY = 213;
+localparam F_R3_BUFFERS = 222;
+localparam F_TP_MASK = 227;
 localparam F_TP_FINE = F_TP_MASK + N_BOARDS;
 localparam F_TP_COARSE = F_TP_FINE + 6 * N_BOARDS;
 localparam F_CH_MASK = F_TP_COARSE + 3 * N_BOARDS;
@@ -89,13 +91,15 @@ localparam R_DRIFT_CAP = 26;
 localparam R_FAILOVER_EN = 27;
 localparam R_FCMD_PRIMARY = 28;
 localparam R_FAILOVER_LIMIT = 29;
-localparam R_NOISE_FIRST = 30;
-localparam R_NOISE_LAST = 31;
-localparam R_NOISE_PERIOD = 32;
-localparam R_NOISE_THR = 33;
-localparam R_NOISE_AUTOMASK = 34;
-localparam R_NOISE_LIMIT = 35;
-localparam R_GLOBALS = 36;
+localparam R_R3_LATENCY = 30;
+localparam R_R3_BUFFERS = 31;
+localparam R_NOISE_FIRST = 32;
+localparam R_NOISE_LAST = 33;
+localparam R_NOISE_PERIOD = 34;
+localparam R_NOISE_THR = 35;
+localparam R_NOISE_AUTOMASK = 36;
+localparam R_NOISE_LIMIT = 37;
+localparam R_GLOBALS = 38;
 localparam R_TP_DELAY = R_GLOBALS;
 localparam R_CH_CFG = R_TP_DELAY + N_BOARDS;
 localparam N_REGS = R_CH_CFG + N_CH;
@@ -103,6 +107,9 @@ localparam N_REGS = R_CH_CFG + N_CH;
 // ---------------------------------------------------------------------------
 // Reset values
 // ---------------------------------------------------------------------------
+localparam [8:0] RST_R3_LATENCY = 9'd400;
+localparam [4:0] RST_R3_BUFFERS = 5'd8;
+
 localparam [CFG_W-1:0] CFG_RESET =
     ({{(CFG_W - 6) {1'b0}}, `CTC_RST_DEAD_TIME} << F_DEAD_TIME) |
     ({{(CFG_W - 4) {1'b0}}, `CTC_RST_SKEW_SEL} << F_SKEW_SEL) |
@@ -129,6 +136,8 @@ localparam [CFG_W-1:0] CFG_RESET =
     ({{(CFG_W - 4) {1'b0}}, `CTC_RST_NOISE_PERIOD} << F_NOISE_PERIOD) |
     ({{(CFG_W - 16) {1'b0}}, `CTC_RST_NOISE_THR} << F_NOISE_THR) |
     ({{(CFG_W - 9) {1'b0}}, `CTC_RST_NOISE_LIMIT} << F_NOISE_LIMIT) |
+    ({{(CFG_W - 9) {1'b0}}, RST_R3_LATENCY} << F_R3_LATENCY) |
+    ({{(CFG_W - 5) {1'b0}}, RST_R3_BUFFERS} << F_R3_BUFFERS) |
     ({{(CFG_W - N_BOARDS) {1'b0}}, {N_BOARDS{1'b1}}} << F_TP_MASK);
 `pragma diagnostic pop
 /* verilator lint_on UNUSEDPARAM */

@@ -37,6 +37,7 @@ module ctc_cfg_legal #(
   localparam [11:0] NOISE_BCID_MAX = `CTC_NOISE_BCID_MAX;
   localparam [3:0] NOISE_PERIOD_MAX = `CTC_NOISE_PERIOD_MAX;
   localparam [8:0] NOISE_LIMIT_MAX = 9'd256;
+  localparam [4:0] R3_BUFFERS_MAX = `CTC_R3_BUFFERS;
 
   wire               mapped;
   wire               is_global;
@@ -170,6 +171,28 @@ module ctc_cfg_legal #(
         R_FAILOVER_LIMIT: begin
           value = {8'd0, (i_data[7:0] == 8'd0) ? 8'd1 : i_data[7:0]};
           clamp = i_data[7:0] == 8'd0;
+        end
+        R_R3_LATENCY: begin
+          if (i_data[8:0] < `CTC_LAT_MIN) begin
+            value = {7'd0, `CTC_LAT_MIN};
+            clamp = 1'b1;
+          end else if (i_data[8:0] > `CTC_LAT_MAX) begin
+            value = {7'd0, `CTC_LAT_MAX};
+            clamp = 1'b1;
+          end else begin
+            value = {7'd0, i_data[8:0]};
+          end
+        end
+        R_R3_BUFFERS: begin
+          if (i_data[4:0] == 5'd0) begin
+            value = 16'd1;
+            clamp = 1'b1;
+          end else if (i_data[4:0] > R3_BUFFERS_MAX) begin
+            value = {11'd0, R3_BUFFERS_MAX};
+            clamp = 1'b1;
+          end else begin
+            value = {11'd0, i_data[4:0]};
+          end
         end
         R_NOISE_FIRST, R_NOISE_LAST: begin
           value = {4'd0, (i_data[11:0] > NOISE_BCID_MAX) ? NOISE_BCID_MAX : i_data[11:0]};

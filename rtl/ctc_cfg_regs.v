@@ -337,6 +337,12 @@ module ctc_cfg_regs #(
     if (write_enable[R_FAILOVER_LIMIT]) begin
       shadow_next[F_FAILOVER_LIMIT+:8] = write_words[16*R_FAILOVER_LIMIT+:8];
     end
+    if (write_enable[R_R3_LATENCY]) begin
+      shadow_next[F_R3_LATENCY+:9] = write_words[16*R_R3_LATENCY+:9];
+    end
+    if (write_enable[R_R3_BUFFERS]) begin
+      shadow_next[F_R3_BUFFERS+:5] = write_words[16*R_R3_BUFFERS+:5];
+    end
     if (write_enable[R_NOISE_FIRST]) begin
       shadow_next[F_NOISE_FIRST+:12] = write_words[16*R_NOISE_FIRST+:12];
     end

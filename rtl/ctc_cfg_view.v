@@ -46,6 +46,8 @@ module ctc_cfg_view #(
   assign o_words[16*R_FAILOVER_EN+:16]    = {15'd0, i_cfg[F_FAILOVER_EN]};
   assign o_words[16*R_FCMD_PRIMARY+:16]   = {15'd0, i_cfg[F_FCMD_PRIMARY]};
   assign o_words[16*R_FAILOVER_LIMIT+:16] = {8'd0, i_cfg[F_FAILOVER_LIMIT+:8]};
+  assign o_words[16*R_R3_LATENCY+:16]     = {7'd0, i_cfg[F_R3_LATENCY+:9]};
+  assign o_words[16*R_R3_BUFFERS+:16]     = {11'd0, i_cfg[F_R3_BUFFERS+:5]};
   assign o_words[16*R_NOISE_FIRST+:16]    = {4'd0, i_cfg[F_NOISE_FIRST+:12]};
   assign o_words[16*R_NOISE_LAST+:16]     = {4'd0, i_cfg[F_NOISE_LAST+:12]};
   assign o_words[16*R_NOISE_PERIOD+:16]   = {12'd0, i_cfg[F_NOISE_PERIOD+:4]};

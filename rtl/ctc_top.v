@@ -103,6 +103,8 @@ module ctc_top #(
   wire [   `CTC_NOISE_CNT_W-1:0] cfg_noise_threshold;
   wire                           cfg_noise_automask;
   wire [ `CTC_NOISE_LIMIT_W-1:0] cfg_noise_limit;
+  wire [         `CTC_LAT_W-1:0] cfg_r3_latency;
+  wire [  `CTC_R3_BUFFERS_W-1:0] cfg_r3_buffers;
   wire [               N_CH-1:0] cfg_auto_mask;
   wire                           cmd_swap;
   wire                           cmd_release;
@@ -149,6 +151,11 @@ module ctc_top #(
   wire [   `CTC_FRAME_LEN_W-1:0] str_len;
   wire [        `CTC_BCID_W-1:0] str_bcid;
   wire [   `CTC_FRAME_NUM_W-1:0] str_num;
+  wire                           r3_valid;
+  wire [        `CTC_XING_W-1:0] r3_trig;
+  wire [     `CTC_R3_MASK_W-1:0] r3_mask;
+  wire [      `CTC_R3_NUM_W-1:0] r3_num;
+  wire                           r3_floss;
   wire                           tp_fire;
   wire                           cal_fire;
   wire                           tp_busy;
@@ -237,6 +244,21 @@ module ctc_top #(
   wire [     `CTC_SLOT_ID_W-1:0] free_slot;
 
   // -------------------------------------------------------------------------
+  // Regional readout packets
+  // -------------------------------------------------------------------------
+  wire                           pkt_valid;
+  wire                           pkt_ready;
+  wire [      `CTC_R3_NUM_W-1:0] pkt_num;
+  wire [     `CTC_R3_MASK_W-1:0] pkt_mask;
+  wire [        `CTC_BCID_W-1:0] pkt_bcid;
+  wire [         `CTC_PKF_W-1:0] pkt_flags;
+  wire [       `CTC_COUNT_W-1:0] pkt_count;
+  wire [      `CTC_R3_BUF_W-1:0] pkt_buf;
+  wire                           drd_buf;
+  wire                           pfree_valid;
+  wire [      `CTC_R3_BUF_W-1:0] pfree_buf;
+
+  // -------------------------------------------------------------------------
   // Fast commands and timing
   // -------------------------------------------------------------------------
   ctc_timing u_timing (
@@ -259,6 +281,7 @@ module ctc_top #(
       .i_win_pre       (cfg_win_pre),
       .i_ecr_reset     (cfg_ecr_reset),
       .i_stream_en     (cfg_stream_en),
+      .i_r3_latency    (cfg_r3_latency),
       .o_run           (tb_run),
       .o_phase         (tb_phase),
       .o_xing          (tb_xing),
@@ -277,6 +300,11 @@ module ctc_top #(
       .m_str_len       (str_len),
       .m_str_bcid      (str_bcid),
       .m_str_num       (str_num),
+      .m_r3_valid      (r3_valid),
+      .m_r3_trig       (r3_trig),
+      .m_r3_mask       (r3_mask),
+      .m_r3_num        (r3_num),
+      .m_r3_floss      (r3_floss),
       .o_tp            (tp_fire),
       .o_cal           (cal_fire),
       .m_wr_valid      (wr_valid),
@@ -347,6 +375,8 @@ module ctc_top #(
       .o_noise_threshold(cfg_noise_threshold),
       .o_noise_automask (cfg_noise_automask),
       .o_noise_limit    (cfg_noise_limit),
+      .o_r3_latency     (cfg_r3_latency),
+      .o_r3_buffers     (cfg_r3_buffers),
       .i_mask_ready     (mask_ready),
       .i_mask_new       (mask_new),
       .o_mask_take      (mask_take),
@@ -495,6 +525,8 @@ module ctc_top #(
       .s_str_first  (str_first),
       .s_str_len    (str_len),
       .s_str_bcid   (str_bcid),
+      .s_r3_valid   (r3_valid),
+      .s_r3_trig    (r3_trig),
       .m_rd_valid   (l1rd_valid),
       .m_rd_ready   (l1rd_ready),
       .m_rd_xing    (l1rd_xing),
@@ -526,6 +558,10 @@ module ctc_top #(
       .s_l1a_l1id      (l1a_l1id),
       .s_str_valid     (str_valid),
       .s_str_num       (str_num),
+      .s_r3_valid      (r3_valid),
+      .s_r3_num        (r3_num),
+      .s_r3_mask       (r3_mask),
+      .s_r3_floss      (r3_floss),
       .s_rec_valid     (mrec_valid),
       .s_rec_ready     (mrec_ready),
       .s_rec           (mrec_data),
@@ -535,6 +571,7 @@ module ctc_top #(
       .s_rec_bcid_na   (mrec_bcid_na),
       .i_busy_threshold(cfg_busy_threshold),
       .i_stream_slots  (cfg_stream_slots),
+      .i_r3_buffers    (cfg_r3_buffers),
       .m_desc_valid    (desc_valid),
       .m_desc_ready    (desc_ready),
       .m_desc_l1id     (desc_l1id),
@@ -546,14 +583,25 @@ module ctc_top #(
       .m_desc_xing_only(desc_xing_only),
       .m_desc_count    (desc_count),
       .m_desc_frame    (desc_frame),
+      .m_pkt_valid     (pkt_valid),
+      .m_pkt_ready     (pkt_ready),
+      .m_pkt_num       (pkt_num),
+      .m_pkt_mask      (pkt_mask),
+      .m_pkt_bcid      (pkt_bcid),
+      .m_pkt_flags     (pkt_flags),
+      .m_pkt_count     (pkt_count),
+      .m_pkt_buf       (pkt_buf),
       .s_drd_valid     (drd_valid),
       .s_drd_slot      (drd_slot),
       .s_drd_pos       (drd_pos),
+      .s_drd_buf       (drd_buf),
       .m_drd_valid     (drsp_valid),
       .m_drd_rec       (drsp_rec),
       .m_drd_flags     (drsp_flags),
       .s_free_valid    (free_valid),
       .s_free_slot     (free_slot),
+      .s_pfree_valid   (pfree_valid),
+      .s_pfree_buf     (pfree_buf),
       .s_start_valid   (start_valid),
       .o_busy          (m_busy),
       .i_clear         (cmd_clear),
@@ -582,14 +630,25 @@ module ctc_top #(
       .s_desc_xing_only(desc_xing_only),
       .s_desc_count    (desc_count),
       .s_desc_frame    (desc_frame),
+      .s_pkt_valid     (pkt_valid),
+      .s_pkt_ready     (pkt_ready),
+      .s_pkt_num       (pkt_num),
+      .s_pkt_mask      (pkt_mask),
+      .s_pkt_bcid      (pkt_bcid),
+      .s_pkt_flags     (pkt_flags),
+      .s_pkt_count     (pkt_count),
+      .s_pkt_buf       (pkt_buf),
       .m_drd_valid     (drd_valid),
       .m_drd_slot      (drd_slot),
       .m_drd_pos       (drd_pos),
+      .m_drd_buf       (drd_buf),
       .s_drd_valid     (drsp_valid),
       .s_drd_rec       (drsp_rec),
       .s_drd_flags     (drsp_flags),
       .m_free_valid    (free_valid),
       .m_free_slot     (free_slot),
+      .m_pfree_valid   (pfree_valid),
+      .m_pfree_buf     (pfree_buf),
       .m_start_valid   (start_valid),
       .m_data          (m_data),
       .m_data_valid    (m_data_valid),

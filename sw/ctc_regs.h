@@ -18,7 +18,7 @@
 #define CTC_LOAD_ERR_CNT            0x0008u
 
 #define CTC_CHIP_ID_VALUE           0xC7C1u
-#define CTC_VERSION_VALUE           0x0140u
+#define CTC_VERSION_VALUE           0x0150u
 
 #define CTC_CMD_COMMIT              (1u << 0)
 #define CTC_CMD_SWAP                (1u << 1)
@@ -64,6 +64,8 @@
 #define CTC_FAILOVER_EN             0x002Bu
 #define CTC_FCMD_PRIMARY            0x002Cu
 #define CTC_FAILOVER_LIMIT          0x002Du
+#define CTC_R3_LATENCY              0x002Eu
+#define CTC_R3_BUFFERS              0x002Fu
 #define CTC_NOISE_FIRST             0x0040u
 #define CTC_NOISE_LAST              0x0041u
 #define CTC_NOISE_PERIOD            0x0042u
@@ -103,6 +105,10 @@
 #define CTC_NOISE_BCID_MAX          3546u
 #define CTC_NOISE_PERIOD_MAX        12u
 #define CTC_NOISE_MASK_LIMIT_MAX    256u
+#define CTC_R3_LATENCY_MIN          16u
+#define CTC_R3_LATENCY_MAX          480u
+#define CTC_R3_BUFFERS_MIN          1u
+#define CTC_R3_BUFFERS_MAX          16u
 
 /* Reset values of the noise monitor settings */
 #define CTC_NOISE_FIRST_RESET       3444u
@@ -111,6 +117,10 @@
 #define CTC_NOISE_THRESHOLD_RESET   100u
 #define CTC_NOISE_AUTOMASK_RESET    0u
 #define CTC_NOISE_MASK_LIMIT_RESET  16u
+
+/* Reset values of the regional readout settings */
+#define CTC_R3_LATENCY_RESET        400u
+#define CTC_R3_BUFFERS_RESET        8u
 
 /* --------------------------------------------------------------------------
  * Status
@@ -127,6 +137,9 @@
 #define CTC_XING                    0x0209u
 #define CTC_FRAME_NUM_LO            0x020Au
 #define CTC_FRAME_NUM_HI            0x020Bu
+#define CTC_R3_NUM_LO               0x020Cu
+#define CTC_R3_NUM_HI               0x020Du
+#define CTC_R3_MASK_ERR_CNT         0x020Eu
 #define CTC_DROP_CNT(b)             (0x0210u + (unsigned)(b))
 #define CTC_L1_SBE_CNT              0x0220u
 #define CTC_L1_DBE_CNT              0x0221u
@@ -134,6 +147,7 @@
 #define CTC_READOUT_STATUS          0x0228u
 #define CTC_BUSY_EVENT_CNT          0x0229u
 #define CTC_STREAM_LOST_CNT         0x022Au
+#define CTC_R3_LOST_CNT             0x022Bu
 #define CTC_TP_IGNORED_CNT          0x0230u
 #define CTC_TP_STATUS               0x0231u
 #define CTC_SCAN_STATUS             0x0238u
@@ -175,10 +189,12 @@
 #define CTC_TIMING_STATUS_ORBIT_ERR   (1u << 3)
 #define CTC_TIMING_STATUS_FRAME_DBE   (1u << 4)
 #define CTC_TIMING_STATUS_WRITE_ERR   (1u << 5)
+#define CTC_TIMING_STATUS_R3_MASK_ERR (1u << 6)
 
 #define CTC_READOUT_STATUS_RUN_LOST   (1u << 0)
 #define CTC_READOUT_STATUS_BUSY       (1u << 1)
 #define CTC_READOUT_STATUS_STREAM_LOST (1u << 2)
+#define CTC_READOUT_STATUS_R3_LOST    (1u << 3)
 #define CTC_READOUT_STATUS_FREE_SHIFT 8
 #define CTC_READOUT_STATUS_FREE_MASK  0x1F00u
 
@@ -242,6 +258,8 @@
 #define CTC_WT_TRAILER              0xEu
 #define CTC_WT_FRAME_HDR0           0x9u
 #define CTC_WT_FRAME_HDR1           0xDu
+#define CTC_WT_PKT_HDR0             0x6u
+#define CTC_WT_PKT_HDR1             0x7u
 
 #define CTC_HDR1_BUSY               (1u << 27)
 #define CTC_HDR1_BCID_NA            (1u << 26)
@@ -253,5 +271,21 @@
 #define CTC_FRAME_HDR1_LOST         (1u << 27)
 #define CTC_HDR1_LEN_SHIFT          12
 #define CTC_HDR1_LEN_MASK           0x7000u
+
+/* Regional readout packets */
+#define CTC_PKT_HDR0_MASK_SHIFT     24
+#define CTC_PKT_HDR0_MASK_MASK      0x0F000000u
+#define CTC_PKT_HDR0_NUM_MASK       0x00FFFFFFu
+#define CTC_PKT_HDR1_LOST           (1u << 27)
+#define CTC_PKT_HDR1_FRAME_LOSS     (1u << 26)
+#define CTC_PKT_HDR1_NODATA         (1u << 25)
+#define CTC_PKT_HDR1_DBE            (1u << 24)
+#define CTC_PKT_HDR1_SBE            (1u << 23)
+#define CTC_PKT_HDR1_TRUNC          (1u << 22)
+#define CTC_PKT_HDR1_OVERFLOW       (1u << 21)
+#define CTC_PKT_HDR1_BCID_MASK      0x0FFFu
+
+/* Channel c lies in region ((c / 16) mod 4) of the request mask */
+#define CTC_R3_REGION(c)            (((unsigned)(c) >> 4) & 3u)
 
 #endif
