@@ -40,7 +40,11 @@ package ctc_model_pkg;
   localparam int FRAME_ARRIVAL = 1;
   localparam int FIRST_READ   = 2;
   localparam int PACKER_TAKE  = 2;
-  localparam int VERSION      = 16'h0140;
+  localparam int R3_QUEUE     = 16;
+  localparam int R3_BUFFERS   = 16;
+  localparam int COUNT_LAG    = 4;
+  localparam int R3_QUIET     = 30000;
+  localparam int VERSION      = 16'h0150;
 
   // Redundant fast-command inputs
   localparam bit [15:0] FRAME_XOR = 16'h5A35;
@@ -170,6 +174,8 @@ package ctc_model_pkg;
   localparam bit [15:0] A_FAILOVER_EN     = 16'h002B;
   localparam bit [15:0] A_FCMD_PRIMARY    = 16'h002C;
   localparam bit [15:0] A_FAILOVER_LIMIT  = 16'h002D;
+  localparam bit [15:0] A_R3_LATENCY      = 16'h002E;
+  localparam bit [15:0] A_R3_BUFFERS      = 16'h002F;
   localparam bit [15:0] A_TP_DELAY        = 16'h0030;
   localparam bit [15:0] A_NOISE_FIRST     = 16'h0040;
   localparam bit [15:0] A_NOISE_LAST      = 16'h0041;
@@ -190,6 +196,9 @@ package ctc_model_pkg;
   localparam bit [15:0] A_XING            = 16'h0209;
   localparam bit [15:0] A_FRAME_NUM_LO    = 16'h020A;
   localparam bit [15:0] A_FRAME_NUM_HI    = 16'h020B;
+  localparam bit [15:0] A_R3_NUM_LO       = 16'h020C;
+  localparam bit [15:0] A_R3_NUM_HI       = 16'h020D;
+  localparam bit [15:0] A_R3_MASK_ERR_CNT = 16'h020E;
   localparam bit [15:0] A_DROP_CNT        = 16'h0210;
   localparam bit [15:0] A_L1_SBE_CNT      = 16'h0220;
   localparam bit [15:0] A_L1_DBE_CNT      = 16'h0221;
@@ -197,6 +206,7 @@ package ctc_model_pkg;
   localparam bit [15:0] A_READOUT_STATUS  = 16'h0228;
   localparam bit [15:0] A_BUSY_EVENT_CNT  = 16'h0229;
   localparam bit [15:0] A_STREAM_LOST_CNT = 16'h022A;
+  localparam bit [15:0] A_R3_LOST_CNT     = 16'h022B;
   localparam bit [15:0] A_TP_IGNORED_CNT  = 16'h0230;
   localparam bit [15:0] A_TP_STATUS       = 16'h0231;
   localparam bit [15:0] A_SCAN_STATUS     = 16'h0238;
@@ -270,6 +280,13 @@ package ctc_model_pkg;
   localparam bit [3:0] WT_TRAILER = 4'hE;
   localparam bit [3:0] WT_FRAME0  = 4'h9;
   localparam bit [3:0] WT_FRAME1  = 4'hD;
+  localparam bit [3:0] WT_PKT0    = 4'h6;
+  localparam bit [3:0] WT_PKT1    = 4'h7;
+
+  // Request kinds of the record intake, in their order within a crossing
+  localparam int REQ_STREAM = 0;
+  localparam int REQ_L1A    = 1;
+  localparam int REQ_R3     = 2;
 
   // =========================================================================
   // Fast-command frame code
@@ -377,6 +394,8 @@ package ctc_model_pkg;
     function int noise_threshold(); return get(A_NOISE_THRESHOLD);           endfunction
     function bit noise_automask();  return get(A_NOISE_AUTOMASK) & 16'h1;    endfunction
     function int noise_limit();     return get(A_NOISE_LIMIT) & 16'h1FF;     endfunction
+    function int r3_latency();      return get(A_R3_LATENCY) & 16'h1FF;      endfunction
+    function int r3_buffers();      return get(A_R3_BUFFERS) & 16'h1F;       endfunction
 
     // Whether any noise monitor setting differs from another version's
     function bit noise_differs(ctc_settings other);
@@ -459,6 +478,8 @@ package ctc_model_pkg;
       shadow.value[A_FAILOVER_EN]     = 1;
       shadow.value[A_FCMD_PRIMARY]    = 0;
       shadow.value[A_FAILOVER_LIMIT]  = 16;
+      shadow.value[A_R3_LATENCY]      = 400;
+      shadow.value[A_R3_BUFFERS]      = 8;
       shadow.value[A_NOISE_FIRST]     = 3444;
       shadow.value[A_NOISE_LAST]      = 3546;
       shadow.value[A_NOISE_PERIOD]    = 4;
@@ -509,7 +530,7 @@ package ctc_model_pkg;
         if (v > 39) begin count_range_error(); return 0; end
       end else if (address == A_DEAD_TIME) v = data & 16'h3F;
       else if (address inside {A_L1A_DELAY, A_SKEW_A, A_SKEW_B, A_SKEW_SEL}) v = data & 16'hF;
-      else if (address == A_L1_LATENCY) begin
+      else if (address inside {A_L1_LATENCY, A_R3_LATENCY}) begin
         v = data & 16'h1FF;
         if (v < 16)  begin v = 16;  count_range_error(); end
         if (v > 480) begin v = 480; count_range_error(); end
@@ -543,6 +564,11 @@ package ctc_model_pkg;
       else if (address == A_STREAM_SLOTS) begin
         v = data & 16'h1F;
         if (v > EVENT_SLOTS) begin v = EVENT_SLOTS; count_range_error(); end
+      end
+      else if (address == A_R3_BUFFERS) begin
+        v = data & 16'h1F;
+        if (v < 1)          begin v = 1;          count_range_error(); end
+        if (v > R3_BUFFERS) begin v = R3_BUFFERS; count_range_error(); end
       end
       else if (address == A_DRIFT_EN) v = data & 16'h1;
       else if (address == A_GAP_BCID) begin
@@ -740,9 +766,31 @@ package ctc_model_pkg;
     longint release_xing;
   endclass
 
+  // Regional readout request: decode, target and read crossing T, fixed at
+  // decode; number at release
+  class ctc_r3;
+    longint   decode;
+    longint   target;
+    longint   trig;
+    bit [3:0] mask;
+    bit       floss;
+    longint   release_xing;
+    int       number;
+  endclass
+
   class ctc_event;
     int        l1id;
     bit        busy;
+    // A packet carries its request number in l1id and T in trig
+    bit        packet;
+    bit [3:0]  mask;
+    bit        lost_flag_r3;
+    bit        floss_flag;
+    longint    record_take;
+    // Packer choice: cycle taken (-1 before) and the ordinal of an event
+    // or frame since reset
+    longint    chosen_cycle = -1;
+    longint    ordinal = -1;
     // A frame carries its number in l1id and its first crossing in first
     bit        frame;
     int        length;
@@ -765,8 +813,11 @@ package ctc_model_pkg;
 
     function string sprint();
       string s;
-      if (frame) s = $sformatf("frame=%06h F=%0d length=%0d lost=%0d released=%0d words=%0d:", l1id,
-                               first, length, lost_flag, release_xing, words.size());
+      if (packet) s = $sformatf("packet=%06h mask=%1h T=%0d lost=%0d floss=%0d released=%0d enqueued=%0d words=%0d:",
+                                l1id, mask, trig, lost_flag_r3, floss_flag, release_xing, enqueue_cycle,
+                                words.size());
+      else if (frame) s = $sformatf("frame=%06h F=%0d length=%0d lost=%0d released=%0d words=%0d:", l1id,
+                                    first, length, lost_flag, release_xing, words.size());
       else s = $sformatf("l1id=%06h busy=%0d run form=%0d T=%0d enqueued=%0d at %0d entries words=%0d:",
                          l1id, busy, run_form, trig, enqueue_cycle, entries_in_use, words.size());
       foreach (words[i]) s = {s, $sformatf(" %08h", words[i])};
@@ -1600,7 +1651,7 @@ package ctc_model_pkg;
   // decision
   typedef struct {
     longint   key;
-    bit       l1a;
+    int       kind;
     longint   release_xing;
     longint   arrive;
     bit       late;
@@ -1611,9 +1662,19 @@ package ctc_model_pkg;
     int       taken;
     longint   decided;
     longint   enqueue;
+    longint   last_take;
     bit       lost;
     ctc_event ev;
   } ctc_request;
+
+  // One choice of the packer: its cycle, the kind of unit, and whether it
+  // took a descriptor (every unit but a later event of a busy run)
+  typedef struct {
+    longint cycle;
+    bit     packet;
+    bit     takes;
+    bit     other_waiting;
+  } ctc_choice;
 
   // A window read waiting for the derandomizer to take its record
   typedef struct {
@@ -1876,6 +1937,52 @@ package ctc_model_pkg;
     longint        stream_first_xing;
     longint        stream_last_xing;
 
+    // Regional readout requests: the release queue, requests released and
+    // waiting for their decision, packets expected in request order, the
+    // pending flags and the buffers held, counted from transfers two cycles
+    // old
+    ctc_r3         r3_queue[$];
+    longint        r3_last_release;
+    ctc_r3         r3_released[$];
+    ctc_event      packet_queue[$];
+    int            r3_counter;
+    bit            r3_floss_cond;
+    bit            r3_pending_lost;
+    bit            r3_pending_floss;
+    int            r3_mask_err_cnt;
+    bit            r3_mask_err;
+    int            r3_lost_cnt;
+    bit            r3_lost;
+    int            r3_held;
+    longint        r3_free_cycle[$];
+    longint        r3_change_cycle;
+    longint        r3_numbered;
+    longint        r3_taken;
+    longint        r3_lost_since_reset;
+    longint        r3_accepted;
+    longint        r3_lost_total;
+    longint        r3_mask0_total;
+    longint        r3_packets_total;
+    int            r3_held_max;
+    longint        r3_num_history_cycle[$];
+    int            r3_num_history_value[$];
+    longint        r3_lost_history_cycle[$];
+    int            r3_lost_history_value[$];
+    longint        r3_mask_history_cycle[$];
+    int            r3_mask_history_value[$];
+
+    // Packer choices: whether a boundary waits for a choice, whether the
+    // unit before was a packet, the choices not yet seen on m_data, the
+    // take cycle of every event or frame by ordinal and the first trailer
+    // offer of the last event or frame
+    bit            arb_open;
+    bit            arb_last_packet;
+    longint        arb_boundary;
+    bit            arb_driven;
+    ctc_choice     choices[$];
+    longint        take_of[longint];
+    longint        last_event_offer;
+
     // Values of moving counters with the cycle each was set
     longint        lost_history_cycle[$];
     int            lost_history_value[$];
@@ -2000,6 +2107,39 @@ package ctc_model_pkg;
       number_history_value.delete();
       note_history(lost_history_cycle, lost_history_value, xing_cycle, 0);
       note_history(number_history_cycle, number_history_value, xing_cycle, 0);
+      r3_queue.delete();
+      r3_last_release = -1000;
+      r3_released.delete();
+      packet_queue.delete();
+      r3_counter       = 0;
+      r3_floss_cond    = 0;
+      r3_pending_lost  = 0;
+      r3_pending_floss = 0;
+      r3_mask_err_cnt  = 0;
+      r3_mask_err      = 0;
+      r3_lost_cnt      = 0;
+      r3_lost          = 0;
+      r3_held          = 0;
+      r3_free_cycle.delete();
+      r3_change_cycle  = -R3_QUIET;
+      r3_numbered      = 0;
+      r3_taken         = 0;
+      r3_lost_since_reset = 0;
+      r3_num_history_cycle.delete();
+      r3_num_history_value.delete();
+      r3_lost_history_cycle.delete();
+      r3_lost_history_value.delete();
+      r3_mask_history_cycle.delete();
+      r3_mask_history_value.delete();
+      note_history(r3_num_history_cycle, r3_num_history_value, xing_cycle, 0);
+      note_history(r3_lost_history_cycle, r3_lost_history_value, xing_cycle, 0);
+      note_history(r3_mask_history_cycle, r3_mask_history_value, xing_cycle, 0);
+      arb_open         = 1;
+      arb_last_packet  = 0;
+      arb_boundary     = -1;
+      choices.delete();
+      take_of.delete();
+      last_event_offer = -1;
       for (int b = 0; b < 16; b++) begin
         tp_start[b].delete();
         tp_end[b].delete();
@@ -2349,10 +2489,13 @@ package ctc_model_pkg;
       bit [10:0]  d;
       bit         write_done;
       bit [31:0]  write_word;
+      bit         r3_frame;
       foreach (step_inc[k]) step_inc[k] = 0;
       write_done = 0;
       failover_step(a_valid, a_frame, b_valid, b_frame, s, st);
       d = st.used_data;
+      r3_frame = st.used && d[FC_WR_FIRST] && !d[FC_WR_VALID];
+      if (!st.used) r3_floss_cond = 1;
       if (st.used && st.used_corr) begin
         if (frame_sbe_cnt < 65535) frame_sbe_cnt++;
         step_inc[FR_FRAME_SBE] = 1;
@@ -2384,7 +2527,7 @@ package ctc_model_pkg;
           write_done  = 1;
           write_word  = write_shift;
         end
-      end else begin
+      end else if (!r3_frame || d[10:7] == 0) begin
         break_write();
       end
       if (step_inc[FR_WRITE_ERR]) step_inc[FR_WERR_FLAG] = 1;
@@ -2409,6 +2552,27 @@ package ctc_model_pkg;
             cmd_queue[k].push_back(cmd);
           end
         end
+
+      // Regional readout request, or a mask-0 frame that requests nothing
+      if (r3_frame && d[10:7] == 0) begin
+        r3_mask_err_cnt = sat16(r3_mask_err_cnt + 1);
+        r3_mask_err     = 1;
+        r3_change_cycle = xing_cycle;
+        r3_mask0_total++;
+        note_history(r3_mask_history_cycle, r3_mask_history_value, xing_cycle + 3, r3_mask_err_cnt);
+      end else if (r3_frame) begin
+        ctc_r3 q = new();
+        q.decode = xing;
+        q.target = xing + s.l1a_delay();
+        q.trig   = q.target - s.r3_latency();
+        q.mask   = d[10:7];
+        q.floss  = r3_floss_cond;
+        r3_floss_cond = 0;
+        if (r3_queue.size() >= R3_QUEUE)
+          warnings.push_back($sformatf("crossing %0d: R3 release queue over %0d", xing, R3_QUEUE));
+        r3_queue.push_back(q);
+        r3_accepted++;
+      end
 
       // The step's counts show from (X,3); a write completes there too
       fo_log_regs(0, xing_cycle + 2);
@@ -2841,6 +3005,14 @@ package ctc_model_pkg;
       stream_lost_cnt   = 0;
       stream_lost       = 0;
       note_history(lost_history_cycle, lost_history_value, xing_cycle, 0);
+      // The pending R3 flags and the R3 counter stay
+      r3_mask_err_cnt   = 0;
+      r3_mask_err       = 0;
+      r3_lost_cnt       = 0;
+      r3_lost           = 0;
+      r3_change_cycle   = xing_cycle;
+      note_history(r3_lost_history_cycle, r3_lost_history_value, xing_cycle, 0);
+      note_history(r3_mask_history_cycle, r3_mask_history_value, xing_cycle, 0);
       drift.sent_cnt     = 0;
       drift.skip_cnt     = 0;
       drift.void_cnt     = 0;
@@ -2851,10 +3023,18 @@ package ctc_model_pkg;
       drift.move_refused = 0;
     endfunction
 
+    // Types in their order within a release crossing, the R3 as -1
     function void release_commands(ctc_settings s);
-      for (int k = 0; k < CMD_TYPES; k++) begin
+      int order[CMD_TYPES + 1] = '{CMD_BCR, CMD_ECR, CMD_L1A, -1, CMD_TP, CMD_CAL};
+      foreach (order[i]) begin
         ctc_l1a cmd;
         longint r;
+        int     k;
+        k = order[i];
+        if (k < 0) begin
+          release_r3();
+          continue;
+        end
         if (cmd_queue[k].size() == 0) continue;
         cmd = cmd_queue[k][0];
         r = cmd.target;
@@ -2878,13 +3058,33 @@ package ctc_model_pkg;
             cmd.l1id = evcnt;
             evcnt = (evcnt + 1) % L1ID_MOD;
             released.push_back(cmd);
-            add_request(1, xing, (cmd.first == cmd.trig), cmd.win_len,
+            add_request(REQ_L1A, xing, (cmd.first == cmd.trig), cmd.win_len,
                         (cmd.first + cmd.win_len - 1 == cmd.trig));
             three_bunch(cmd.trig);
           end
           default: ;
         endcase
       end
+    endfunction
+
+    // An R3 takes its number at release and reads record T alone
+    function void release_r3();
+      ctc_r3  q;
+      longint r;
+      if (r3_queue.size() == 0) return;
+      q = r3_queue[0];
+      r = q.target;
+      if (r3_last_release + 1 > r) r = r3_last_release + 1;
+      if (r > xing) return;
+      void'(r3_queue.pop_front());
+      r3_last_release = xing;
+      q.release_xing  = xing;
+      q.number        = r3_counter;
+      r3_counter      = (r3_counter + 1) % L1ID_MOD;
+      r3_numbered++;
+      r3_released.push_back(q);
+      add_request(REQ_R3, xing, 0, 1, 0);
+      note_history(r3_num_history_cycle, r3_num_history_value, xing_cycle, r3_counter);
     endfunction
 
     // Hits per board of records T-1, T and T+1; no-data and double-error
@@ -3744,15 +3944,119 @@ package ctc_model_pkg;
     function void decide(longint r, longint cycle, bit l1a_step);
       count_transfers(cycle);
       forever begin
-        bit stream_ready, l1a_ready, stream_first;
-        stream_ready = stream_released.size() > 0 && stream_released[0].release_xing <= r;
-        l1a_ready    = released.size() > 0 && released[0].release_xing <= r;
-        stream_first = stream_ready &&
-                       (!l1a_ready || stream_released[0].release_xing <= released[0].release_xing);
-        if (stream_first && !l1a_step) decide_stream(stream_released.pop_front(), r, cycle);
-        else if (l1a_ready && !stream_first && l1a_step) decide_l1a(released.pop_front(), cycle);
-        else break;
+        longint key[3];
+        int     next;
+        key[REQ_STREAM] = (stream_released.size() > 0 && stream_released[0].release_xing <= r) ?
+                          4 * stream_released[0].release_xing + REQ_STREAM : -1;
+        key[REQ_L1A]    = (released.size() > 0 && released[0].release_xing <= r) ?
+                          4 * released[0].release_xing + REQ_L1A : -1;
+        key[REQ_R3]     = (r3_released.size() > 0 && r3_released[0].release_xing <= r) ?
+                          4 * r3_released[0].release_xing + REQ_R3 : -1;
+        next = -1;
+        foreach (key[k]) if (key[k] >= 0 && (next < 0 || key[k] < key[next])) next = k;
+        if (next < 0 || (next == REQ_STREAM) == l1a_step) break;
+        case (next)
+          REQ_STREAM: decide_stream(stream_released.pop_front(), r, cycle);
+          REQ_L1A:    decide_l1a(released.pop_front(), cycle);
+          default:    decide_r3(r3_released.pop_front(), r, cycle);
+        endcase
       end
+    endfunction
+
+    // Buffer rule of an R3 at its decision, with the R3_BUFFERS in force
+    function void decide_r3(ctc_r3 q, longint r, longint cycle);
+      ctc_event e;
+      int limit;
+      while (r3_free_cycle.size() > 0 && r3_free_cycle[0] <= cycle) begin
+        void'(r3_free_cycle.pop_front());
+        r3_held--;
+      end
+      limit = cfg.at(r).r3_buffers();
+      if (r3_held < limit) begin
+        r3_held++;
+        if (r3_held > r3_held_max) r3_held_max = r3_held;
+        e = build_packet(q, r3_pending_lost, r3_pending_floss | q.floss, 1);
+        r3_pending_lost  = 0;
+        r3_pending_floss = 0;
+        packet_queue.push_back(e);
+        request_decided(REQ_R3, q.release_xing, cycle, 0, e);
+        r3_taken++;
+        r3_packets_total++;
+        return;
+      end
+      void'(build_packet(q, 0, 0, 1));
+      request_decided(REQ_R3, q.release_xing, cycle, 1, null);
+      r3_lost_cnt      = sat16(r3_lost_cnt + 1);
+      r3_lost          = 1;
+      r3_pending_lost  = 1;
+      r3_pending_floss |= q.floss;
+      r3_lost_since_reset++;
+      r3_lost_total++;
+      note_history(r3_lost_history_cycle, r3_lost_history_value, cycle, r3_lost_cnt);
+    endfunction
+
+    // Trailer of a packet transferred in this cycle; its buffer counts as
+    // held at decisions up to two cycles later
+    function void packet_trailer_transferred(longint cycle);
+      r3_free_cycle.push_back(cycle + 2);
+    endfunction
+
+    // Packet of an R3 with the flags it carries; the record read counts
+    // in the level-1 counters whether or not the R3 is lost
+    function ctc_event build_packet(ctc_r3 q, bit lost, bit floss, bit count);
+      ctc_event  e;
+      ctc_record rec;
+      bit [MAX_CH-1:0] region;
+      bit sbe;
+      int bcid_t, count_r;
+      e = new();
+      e.packet       = 1;
+      e.l1id         = q.number;
+      e.mask         = q.mask;
+      e.trig         = q.trig;
+      e.first        = q.trig;
+      e.length       = 1;
+      e.release_xing = q.release_xing;
+      e.lost_flag_r3 = lost;
+      e.floss_flag   = floss;
+      e.enqueue_cycle = -1;
+      e.record_take  = -1;
+      region = region_map(q.mask);
+      rec = level1_read(q.trig, q.release_xing, count);
+      sbe = rec.sbe_words > 0 && !rec.nodata;
+      if (count && sbe) l1_sbe_cnt = sat16(l1_sbe_cnt + rec.sbe_words);
+      if (count && rec.dbe && !rec.nodata) l1_dbe_cnt = sat16(l1_dbe_cnt + rec.dbe_words);
+      bcid_t = (rec.nodata || rec.dbe) ? 0 : rec.bcid;
+      e.words.push_back({WT_PKT0, q.mask, 24'(q.number)});
+      if (rec.dbe && !rec.nodata) begin
+        e.words.push_back({WT_PKT1, lost, floss, 1'b0, 1'b1, sbe, 1'b0, 1'b0, 9'd0, 12'd0});
+        e.words.push_back({WT_XING, 3'd0, 1'b0, 1'b1, 1'b0, 1'b0, 9'd0, 12'd0});
+      end else begin
+        count_r = $countones(rec.map & region);
+        e.words.push_back({WT_PKT1, lost, floss, rec.nodata, 1'b0, sbe, rec.trunc, rec.overflow, 9'd0,
+                           12'(bcid_t)});
+        e.words.push_back({WT_XING, 3'd0, rec.nodata, 1'b0, rec.trunc, rec.overflow, 9'(count_r),
+                           12'(rec.bcid)});
+        for (int j = 0; j < rec.count && j < REC_SLOTS; j++)
+          if (region[rec.slot_ch[j]])
+            e.words.push_back({WT_HIT, 3'd0, rec.slot_double[j], 8'(rec.slot_ch[j]), 2'd0,
+                               6'(rec.slot_fine[j]), 2'd0, 6'(rec.slot_tot[j])});
+        if (rec.trunc) begin
+          bit [MAX_CH-1:0] kept;
+          kept = rec.map & region;
+          for (int j = 0; j < n_ch / 32; j++) e.words.push_back(kept[32 * j +: 32]);
+        end
+      end
+      e.words.push_back({WT_TRAILER, 12'(q.number), 16'(e.words.size() + 1)});
+      return e;
+    endfunction
+
+    // Channels of the region: channel c is in region (c / 16) mod 4
+    function bit [MAX_CH-1:0] region_map(bit [3:0] mask);
+      bit [MAX_CH-1:0] m;
+      m = '0;
+      for (int c = 0; c < n_ch; c++) m[c] = mask[(c / 16) % 4];
+      return m;
     endfunction
 
     // The slot decision looks at the free slots only. The descriptor entries
@@ -3769,7 +4073,7 @@ package ctc_model_pkg;
       requests_decided++;
       if (cmd.release_xing == last_stream_xing) stream_cover.push_back(STREAM_SAME_XING);
       e = build_event(cmd, busy);
-      request_decided(1, cmd.release_xing, cycle, 0, e);
+      request_decided(REQ_L1A, cmd.release_xing, cycle, 0, e);
       event_queue.push_back(e);
       events_total++;
     endfunction
@@ -3791,14 +4095,14 @@ package ctc_model_pkg;
         requests_decided++;
         if (frames_held > max_frames_held) max_frames_held = frames_held;
         event_queue.push_back(build_frame(q, lost_pending));
-        request_decided(0, q.release_xing, cycle, 0, event_queue[$]);
+        request_decided(REQ_STREAM, q.release_xing, cycle, 0, event_queue[$]);
         lost_pending     = 0;
         last_stream_xing = q.release_xing;
         frames_total++;
         return;
       end
       void'(build_frame(q, 1'b0));
-      request_decided(0, q.release_xing, cycle, 1, null);
+      request_decided(REQ_STREAM, q.release_xing, cycle, 1, null);
       stream_lost_cnt = sat16(stream_lost_cnt + 1);
       stream_lost     = 1;
       lost_pending    = 1;
@@ -3821,11 +4125,11 @@ package ctc_model_pkg;
     // -----------------------------------------------------------------------
     // Requests in release order, a stream request ahead of the L1A of its
     // own crossing
-    function void add_request(bit l1a, longint r, int lead, int window, int trail);
+    function void add_request(int kind, longint r, int lead, int window, int trail);
       ctc_request q;
       int at;
-      q.key          = 2 * r + l1a;
-      q.l1a          = l1a;
+      q.key          = 4 * r + kind;
+      q.kind         = kind;
       q.release_xing = r;
       q.arrive       = -1;
       q.late         = 0;
@@ -3836,6 +4140,7 @@ package ctc_model_pkg;
       q.taken        = 0;
       q.decided      = -1;
       q.enqueue      = -1;
+      q.last_take    = -1;
       q.lost         = 0;
       q.ev           = null;
       at = intake.size();
@@ -3843,9 +4148,9 @@ package ctc_model_pkg;
       intake.insert(at, q);
     endfunction
 
-    function void request_decided(bit l1a, longint r, longint cycle, bit lost, ctc_event e);
+    function void request_decided(int kind, longint r, longint cycle, bit lost, ctc_event e);
       foreach (intake[i]) begin
-        if (intake[i].key != 2 * r + l1a) continue;
+        if (intake[i].key != 4 * r + kind) continue;
         intake[i].decided = cycle;
         intake[i].lost    = lost;
         intake[i].ev      = e;
@@ -3858,11 +4163,78 @@ package ctc_model_pkg;
     function void trailer_offered(longint cycle);
       offer_cycle[trailers_offered] = cycle;
       trailers_offered++;
+      last_event_offer = cycle;
     endfunction
 
-    // The cycle in which the packer took an entry, -1 while not known
+    // -----------------------------------------------------------------------
+    // Packer choices between events, frames and packets
+    // -----------------------------------------------------------------------
+    // First trailer cycle of the unit on m_data, a boundary
+    function void unit_trailer_offered(longint cycle, bit packet);
+      if (!packet) trailer_offered(cycle);
+      arb_open        = 1;
+      arb_last_packet = packet;
+      arb_boundary    = cycle;
+    endfunction
+
+    // Oldest event or frame the packer has not chosen, and whether it
+    // waits in cycle n
+    function bit event_waiting(longint n, output ctc_event e);
+      e = null;
+      foreach (event_queue[i]) begin
+        if (event_queue[i].chosen_cycle >= 0) continue;
+        e = event_queue[i];
+        break;
+      end
+      if (e == null || e.enqueue_cycle < 0) return 0;
+      if (e.run_form == 1) return last_event_offer >= 0 && n >= last_event_offer + 1;
+      return n >= e.enqueue_cycle + PACKER_TAKE;
+    endfunction
+
+    function bit packet_waiting(longint n, output ctc_event e);
+      e = null;
+      foreach (packet_queue[i]) begin
+        if (packet_queue[i].chosen_cycle >= 0) continue;
+        e = packet_queue[i];
+        break;
+      end
+      return e != null && e.enqueue_cycle >= 0 && n >= e.enqueue_cycle + PACKER_TAKE;
+    endfunction
+
+    // The choice of cycle n, made from the boundary on: a waiting packet
+    // first, unless the unit before was a packet and an event or frame waits
+    function void arbitrate(longint n);
+      ctc_event ev, pk;
+      bit ev_wait, pk_wait, pick_packet;
+      ctc_choice c;
+      arb_driven = 1;
+      if (!arb_open) return;
+      ev_wait = event_waiting(n, ev);
+      pk_wait = packet_waiting(n, pk);
+      if (!ev_wait && !pk_wait) return;
+      pick_packet = pk_wait && (!arb_last_packet || !ev_wait);
+      c.cycle  = n;
+      c.packet = pick_packet;
+      c.other_waiting = pick_packet ? ev_wait : pk_wait;
+      if (pick_packet) begin
+        pk.chosen_cycle = n;
+        c.takes = 1;
+      end else begin
+        ev.chosen_cycle = n;
+        c.takes = (ev.run_form != 1);
+        if (c.takes && ev.ordinal >= 0) take_of[ev.ordinal] = n;
+      end
+      choices.push_back(c);
+      arb_open = 0;
+    endfunction
+
+    // The cycle in which the packer took an entry, -1 while not known. When
+    // the packer's choices are not stepped, no packet is sent, and the
+    // entry is taken at the later of its wait and the trailer before it.
     function longint take_cycle(ctc_descriptor d);
       longint take;
+      if (take_of.exists(d.first)) return take_of[d.first];
+      if (arb_driven) return -1;
       take = d.enqueue + PACKER_TAKE;
       if (d.first == 0) return take;
       if (!offer_cycle.exists(d.first - 1)) return -1;
@@ -3892,7 +4264,7 @@ package ctc_model_pkg;
         longint r;
         if (intake[i].arrive >= 0) continue;
         r = intake[i].release_xing;
-        phase = intake[i].l1a ? L1A_ARRIVAL : FRAME_ARRIVAL;
+        phase = (intake[i].kind != REQ_STREAM) ? L1A_ARRIVAL : FRAME_ARRIVAL;
         if (x < r || (x == r && p < phase)) continue;
         intake[i].arrive = n;
         if (xing_start.exists(r) && xing_start[r] + phase < n) begin
@@ -3954,6 +4326,7 @@ package ctc_model_pkg;
           if (intake[j].decided < 0 || intake[j].decided >= n) break;
           window_reads[i].take = n;
           intake[j].taken++;
+          intake[j].last_take = n;
           if (intake[j].taken == intake[j].reads_window) intake[j].enqueue = n + 1;
           break;
         end
@@ -3971,6 +4344,13 @@ package ctc_model_pkg;
       bit  joins;
       longint enqueue;
       enqueue = q.enqueue;
+      if (q.kind == REQ_R3) begin
+        if (!q.lost && q.ev != null) begin
+          q.ev.record_take   = q.last_take;
+          q.ev.enqueue_cycle = q.last_take + COUNT_LAG;
+        end
+        return;
+      end
       last_enqueue = enqueue;
       if (q.lost) return;
       if (q.ev == null) begin
@@ -3989,6 +4369,7 @@ package ctc_model_pkg;
       tail = used - 1;
       if (used > most_entries) most_entries = used;
       e = q.ev;
+      e.ordinal        = events_entered;
       e.enqueue_cycle  = enqueue;
       e.entries_in_use = used;
       if (enqueue < loose_until && used >= DESC_SINGLE - 2)
@@ -4087,6 +4468,10 @@ package ctc_model_pkg;
       return 0;
     endfunction
 
+    function bit r3_pending();
+      return r3_queue.size() > 0 || r3_released.size() > 0;
+    endfunction
+
     function bit stream_pending();
       return frame_first >= 0 || stream_closed.size() > 0 || stream_released.size() > 0;
     endfunction
@@ -4105,7 +4490,7 @@ package ctc_model_pkg;
         q.number = frame_counter;
         frame_counter = (frame_counter + 1) % L1ID_MOD;
         stream_released.push_back(q);
-        add_request(0, q.release_xing, 0, q.length, 0);
+        add_request(REQ_STREAM, q.release_xing, 0, q.length, 0);
         note_history(number_history_cycle, number_history_value, xing_cycle, frame_counter);
       end
     endfunction
@@ -4313,7 +4698,8 @@ package ctc_model_pkg;
         A_RANGE_ERR_CNT:  value = sat16(cfg.range_err_cnt);
         A_COMMIT_CNT:     value = sat16(cfg.commit_cnt);
         A_COMMIT_REF_CNT: value = sat16(cfg.commit_refused_cnt);
-        A_TIMING_STATUS:  value = {10'd0, write_err, frame_dbe, orbit_err, strobe_err, bc_locked, running};
+        A_TIMING_STATUS:  value = {9'd0, r3_mask_err, write_err, frame_dbe, orbit_err, strobe_err, bc_locked,
+                                   running};
         A_FRAME_SBE_CNT:  value = sat16(frame_sbe_cnt);
         A_FRAME_DBE_CNT:  value = sat16(frame_dbe_cnt);
         A_WRITE_ERR_CNT:  value = sat16(write_err_cnt);
@@ -4329,9 +4715,26 @@ package ctc_model_pkg;
         // Quiet state: no slot taken or freed for as long as a read lasts,
         // since the read samples the register somewhere inside it
         A_READOUT_STATUS: begin
-          if (event_queue.size() > 0 || released.size() > 0 || stream_pending()) return 0;
+          if (event_queue.size() > 0 || released.size() > 0 || stream_pending() || r3_pending()) return 0;
           if (xing_cycle - slot_change_cycle < SLOT_QUIET) return 0;
-          value = {3'd0, 5'(free_slots(xing_cycle)), 5'd0, stream_lost, busy_at(xing_cycle), run_lost};
+          value = {3'd0, 5'(free_slots(xing_cycle)), 4'd0, r3_lost, stream_lost, busy_at(xing_cycle), run_lost};
+        end
+        // Quiet state: no R3 waiting for its release or its decision
+        A_R3_NUM_LO: begin
+          if (r3_pending()) return 0;
+          value = r3_counter[15:0];
+        end
+        A_R3_NUM_HI: begin
+          if (r3_pending()) return 0;
+          value = {8'd0, r3_counter[23:16]};
+        end
+        A_R3_LOST_CNT: begin
+          if (r3_pending()) return 0;
+          value = sat16(r3_lost_cnt);
+        end
+        A_R3_MASK_ERR_CNT: begin
+          if (xing_cycle - r3_change_cycle < R3_QUIET) return 0;
+          value = sat16(r3_mask_err_cnt);
         end
         // Quiet state: no frame open or waiting
         A_STREAM_LOST_CNT: begin

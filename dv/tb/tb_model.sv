@@ -526,7 +526,7 @@ module tb_model;
     cycle += 1000;
     idle(2);
     void'(model.read_register(A_VERSION, value));
-    check("version", value, 16'h0140);
+    check("version", value, 16'h0150);
     void'(model.read_register(A_STREAM_SLOTS, value));
     check("stream slots at reset", value, 8);
     void'(model.read_register(A_FRAME_NUM_LO, value));
