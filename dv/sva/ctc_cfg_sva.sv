@@ -53,6 +53,8 @@ module ctc_cfg_sva #(
     input wire [   `CTC_NOISE_CNT_W-1:0] o_noise_threshold,
     input wire                           o_noise_automask,
     input wire [ `CTC_NOISE_LIMIT_W-1:0] o_noise_limit,
+    input wire [         `CTC_LAT_W-1:0] o_r3_latency,
+    input wire [  `CTC_R3_BUFFERS_W-1:0] o_r3_buffers,
     input wire                           o_move_take,
     input wire                           o_swap,
     input wire                           o_release,
@@ -187,7 +189,9 @@ module ctc_cfg_sva #(
         o_noise_period,
         o_noise_threshold,
         o_noise_automask,
-        o_noise_limit
+        o_noise_limit,
+        o_r3_latency,
+        o_r3_buffers
       }
   ) |-> orbit_history[0] || $past(
       !rst_n
@@ -242,7 +246,9 @@ module ctc_cfg_sva #(
       o_gap_bcid <= `CTC_BCID_LAST && o_drift_period != 8'd0 && o_drift_target <= `CTC_FINE_LAST &&
       o_drift_avg <= `CTC_DRIFT_AVG_MAX && o_drift_thr != 4'd0 && o_failover_limit != 8'd0 &&
       o_noise_first <= `CTC_NOISE_BCID_MAX && o_noise_last <= `CTC_NOISE_BCID_MAX &&
-      o_noise_period <= `CTC_NOISE_PERIOD_MAX && o_noise_limit <= 9'd256)
+      o_noise_period <= `CTC_NOISE_PERIOD_MAX && o_noise_limit <= 9'd256 &&
+      o_r3_latency >= `CTC_LAT_MIN && o_r3_latency <= `CTC_LAT_MAX && o_r3_buffers >= 5'd1 &&
+      o_r3_buffers <= `CTC_R3_BUFFERS)
   else $error("ctc_cfg: illegal active value");
 
   a_legal_fine :
@@ -379,6 +385,8 @@ bind ctc_cfg ctc_cfg_sva #(
     .o_noise_threshold(o_noise_threshold),
     .o_noise_automask(o_noise_automask),
     .o_noise_limit(o_noise_limit),
+    .o_r3_latency(o_r3_latency),
+    .o_r3_buffers(o_r3_buffers),
     .o_move_take(o_move_take),
     .o_swap(o_swap),
     .o_release(o_release),

@@ -12,7 +12,7 @@ module tb_cfg;
 
   localparam N_CH = 16 * N_BOARDS;
   // Register number of CH_CFG[0] in the shadow word vector
-  localparam int R_CH_CFG = 36 + N_BOARDS;
+  localparam int R_CH_CFG = 38 + N_BOARDS;
   localparam int DELAY_EDGE = `CTC_CDLY_EDGE;
   localparam int DELAY_DESKEW = `CTC_CDLY_DESKEW;
   localparam int DELAY_COINC = `CTC_CDLY_COINC;
@@ -101,6 +101,8 @@ module tb_cfg;
   wire  [           15:0] noise_threshold;
   wire                    noise_automask;
   wire  [            8:0] noise_limit;
+  wire  [            8:0] r3_latency;
+  wire  [            4:0] r3_buffers;
   logic                   mask_ready = 1'b0;
   logic [       N_CH-1:0] mask_new = '0;
   wire                    mask_take;
@@ -179,6 +181,8 @@ module tb_cfg;
       .o_noise_threshold(noise_threshold),
       .o_noise_automask (noise_automask),
       .o_noise_limit    (noise_limit),
+      .o_r3_latency     (r3_latency),
+      .o_r3_buffers     (r3_buffers),
       .i_mask_ready     (mask_ready),
       .i_mask_new       (mask_new),
       .o_mask_take      (mask_take),
@@ -294,7 +298,7 @@ module tb_cfg;
   int     i2c_sent_cycle[$];
 
   function automatic bit is_static(input int addr);
-    return (addr >= 'h10 && addr <= 'h2D) || (addr >= 'h40 && addr <= 'h45) ||
+    return (addr >= 'h10 && addr <= 'h2F) || (addr >= 'h40 && addr <= 'h45) ||
         (addr >= 'h30 && addr < 'h30 + N_BOARDS) || (addr >= 'h100 && addr < 'h100 + N_CH);
   endfunction
 
@@ -319,6 +323,8 @@ module tb_cfg;
       'h2A: return 16'd4;
       'h2B: return 16'd1;
       'h2D: return 16'd16;
+      'h2E: return 16'd400;
+      'h2F: return 16'd8;
       'h40: return 16'd3444;
       'h41: return 16'd3546;
       'h42: return 16'd4;
@@ -458,6 +464,18 @@ module tb_cfg;
             range_err = 1;
           end
         end
+        'h2E: begin
+          value = {7'd0, data[8:0]};
+          if (data[8:0] < 16) value = 16;
+          if (data[8:0] > 480) value = 480;
+          range_err = value != {7'd0, data[8:0]};
+        end
+        'h2F: begin
+          value = {11'd0, data[4:0]};
+          if (data[4:0] < 1) value = 1;
+          if (data[4:0] > 16) value = 16;
+          range_err = value != {11'd0, data[4:0]};
+        end
         'h40, 'h41: begin
           value = {4'd0, data[11:0]};
           if (data[11:0] > 3546) begin
@@ -520,25 +538,25 @@ module tb_cfg;
   function automatic void shadow_field(input int position, output int addr, output int word_bit);
     int base;
     int index;
-    int offsets[36] = '{0, 6, 12, 16, 20, 24, 28, 37, 40, 43, 59, 67, 69, 74, 80, 88, 96, 100, 101,
+    int offsets[38] = '{0, 6, 12, 16, 20, 24, 28, 37, 40, 43, 59, 67, 69, 74, 80, 88, 96, 100, 101,
                         106, 107, 119, 127, 132, 138, 141, 145, 149, 150, 151,
-                        159, 171, 183, 187, 203, 204};
-    int widths[36] = '{6, 6, 4, 4, 4, 4, 9, 3, 3, 16, 8, 2, 5, 6, 8, 8, 4, 1, 5,
-                       1, 12, 8, 5, 6, 3, 4, 4, 1, 1, 8, 12, 12, 4, 16, 1, 9};
-    int addrs[36] = '{'h10, 'h11, 'h12, 'h13, 'h14, 'h15, 'h16, 'h17, 'h17, 'h18, 'h19, 'h1A,
+                        159, 171, 183, 187, 203, 204, 213, 222};
+    int widths[38] = '{6, 6, 4, 4, 4, 4, 9, 3, 3, 16, 8, 2, 5, 6, 8, 8, 4, 1, 5,
+                       1, 12, 8, 5, 6, 3, 4, 4, 1, 1, 8, 12, 12, 4, 16, 1, 9, 9, 5};
+    int addrs[38] = '{'h10, 'h11, 'h12, 'h13, 'h14, 'h15, 'h16, 'h17, 'h17, 'h18, 'h19, 'h1A,
                       'h1B, 'h1D, 'h1E, 'h1F, 'h20, 'h21, 'h22,
                       'h23, 'h24, 'h25, 'h26, 'h27, 'h28, 'h29, 'h2A, 'h2B, 'h2C, 'h2D,
-                      'h40, 'h41, 'h42, 'h43, 'h44, 'h45};
-    int shifts[36] = '{0, 0, 0, 0, 0, 0, 0, 0, 4, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
-                       0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
-    for (int field = 0; field < 36; field++) begin
+                      'h40, 'h41, 'h42, 'h43, 'h44, 'h45, 'h2E, 'h2F};
+    int shifts[38] = '{0, 0, 0, 0, 0, 0, 0, 0, 4, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+                       0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+    for (int field = 0; field < 38; field++) begin
       if (position >= offsets[field] && position < offsets[field] + widths[field]) begin
         addr     = addrs[field];
         word_bit = shifts[field] + position - offsets[field];
         return;
       end
     end
-    base = 213;
+    base = 227;
     if (position < base + N_BOARDS) begin
       addr     = 'h1C;
       word_bit = position - base;
@@ -653,7 +671,7 @@ module tb_cfg;
   function automatic logic [15:0] status_word(input int addr);
     case (addr)
       0: return `CTC_CHIP_ID;
-      1: return `CTC_VERSION;
+      1: return 16'h0150;
       3: return {12'd0, m_load_err_flag, m_range_flag, m_refused_flag, m_armed};
       4: return m_scrub_cnt;
       5: return m_range_cnt;
@@ -771,6 +789,8 @@ module tb_cfg;
     check16("FAILOVER_EN", {15'd0, failover_en}, m_active['h2B]);
     check16("FCMD_PRIMARY", {15'd0, fcmd_primary}, m_active['h2C]);
     check16("FAILOVER_LIMIT", {8'd0, failover_limit}, m_active['h2D]);
+    check16("R3_LATENCY", {7'd0, r3_latency}, m_active['h2E]);
+    check16("R3_BUFFERS", {11'd0, r3_buffers}, m_active['h2F]);
     check16("NOISE_FIRST", {4'd0, noise_first}, m_active['h40]);
     check16("NOISE_LAST", {4'd0, noise_last}, m_active['h41]);
     check16("NOISE_PERIOD", {12'd0, noise_period}, m_active['h42]);
@@ -2273,6 +2293,178 @@ module tb_cfg;
     failover_read_check("after the upsets", shadow, active);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Regional readout settings
+  // ---------------------------------------------------------------------------
+  typedef logic [15:0] r3_words_t[2];
+
+  function automatic r3_words_t r3_outputs();
+    r3_words_t words;
+    words[0] = {7'd0, r3_latency};
+    words[1] = {11'd0, r3_buffers};
+    return words;
+  endfunction
+
+  task automatic r3_output_check(input string what, input r3_words_t want);
+    r3_words_t got;
+    got = r3_outputs();
+    check16({"R3_LATENCY output ", what}, got[0], want[0]);
+    check16({"R3_BUFFERS output ", what}, got[1], want[1]);
+  endtask
+
+  task automatic r3_read_check(input string what, input r3_words_t shadow, input r3_words_t active,
+                               input bit voted = 1);
+    logic [15:0] words[$];
+    i2c_read(`CTC_A_R3_LATENCY, 2, words);
+    for (int index = 0; index < 2; index++)
+      check16($sformatf("shadow 0x%04h %s", `CTC_A_R3_LATENCY + index, what), words[index],
+              shadow[index]);
+    if (!voted) return;
+    i2c_read('h8000 | `CTC_A_R3_LATENCY, 2, words);
+    for (int index = 0; index < 2; index++)
+      check16($sformatf("active 0x%04h %s", `CTC_A_R3_LATENCY + index, what), words[index],
+              active[index]);
+  endtask
+
+  task automatic r3_boundary(input r3_words_t old_words, input r3_words_t new_words);
+    @(posedge clk);
+    #1;
+    orbit = 1'b1;
+    #1;
+    r3_output_check("in (B, 0)", old_words);
+    @(posedge clk);
+    #1;
+    orbit = 1'b0;
+    r3_output_check("in (B, 0) + 1", new_words);
+    idle(DELAY_MAX + 5);
+  endtask
+
+  task automatic r3_write(input logic [15:0] data[2], inout r3_words_t shadow,
+                          inout int range_errors);
+    bit          accept;
+    bit          range_err;
+    logic [15:0] value;
+    for (int index = 0; index < 2; index++) begin
+      legalize(`CTC_A_R3_LATENCY + index, data[index], accept, range_err, value);
+      if (accept) shadow[index] = value;
+      range_errors += range_err;
+      fc_write(16'(`CTC_A_R3_LATENCY + index), data[index]);
+    end
+  endtask
+
+  task automatic scenario_r3_settings();
+    logic [15:0] words   [$];
+    logic [15:0] data    [2];
+    logic [15:0] patterns[8][2] = '{
+        '{16'h0000, 16'h0000},
+        '{16'h000F, 16'h0011},
+        '{16'h0010, 16'h0001},
+        '{16'h01E0, 16'h0010},
+        '{16'h01E1, 16'h001F},
+        '{16'hFFFF, 16'hFFE0},
+        '{16'hFE11, 16'hFFE5},
+        '{16'h0123, 16'h0007}
+    };
+    r3_words_t   shadow;
+    r3_words_t   active;
+    logic [15:0] count_before;
+    int          range_errors;
+    $display("tb_cfg: cycle %0d: regional readout settings", cycle);
+
+    // Reset values
+    apply_reset(3);
+    idle(10);
+    for (int index = 0; index < 2; index++) begin
+      shadow[index] = reset_value(`CTC_A_R3_LATENCY + index);
+      active[index] = shadow[index];
+    end
+    r3_output_check("after reset", active);
+    r3_read_check("after reset", shadow, active);
+
+    // Both ends of each range, clamps from either side and reserved bits
+    i2c_read(`CTC_A_RANGE_ERR_CNT, 1, words);
+    count_before = words[0];
+    range_errors = 0;
+    foreach (patterns[round]) begin
+      data = patterns[round];
+      r3_write(data, shadow, range_errors);
+      r3_read_check($sformatf("after writing pattern %0d", round), shadow, active,
+                    round == $size(patterns) - 1);
+    end
+    i2c_read(`CTC_A_RANGE_ERR_CNT, 1, words);
+    check16("RANGE_ERR_CNT after the regional readout writes", words[0],
+            16'(count_before + range_errors));
+    checks++;
+    if (range_errors < 8) fail($sformatf("only %0d clamped regional readout writes", range_errors));
+
+    // Commit, loaded without delay with L1_LATENCY and STREAM_SLOTS
+    data = '{16'd16, 16'd1};
+    r3_write(data, shadow, range_errors);
+    fc_write(`CTC_A_CMD, 16'h0001);
+    idle(3);
+    r3_boundary(active, shadow);
+    active = shadow;
+    r3_read_check("after a commit to the lower ends", shadow, active);
+    data = '{16'd480, 16'd16};
+    r3_write(data, shadow, range_errors);
+    fc_write(`CTC_A_CMD, 16'h0001);
+    idle(3);
+    r3_boundary(active, shadow);
+    active = shadow;
+
+    // A write in the cycle after the boundary is held for the next commit
+    fc_write(`CTC_A_CMD, 16'h0001);
+    idle(3);
+    fc_around_boundary(1, `CTC_A_R3_BUFFERS, 16'h0000);
+    idle(DELAY_MAX + 5);
+    begin
+      bit accept;
+      bit range_err;
+      legalize(`CTC_A_R3_BUFFERS, 16'h0000, accept, range_err, shadow[1]);
+    end
+    r3_read_check("after a held write", shadow, active);
+    fc_write(`CTC_A_CMD, 16'h0001);
+    idle(3);
+    r3_boundary(active, shadow);
+    active = shadow;
+
+    // A shadow upset in R3_LATENCY refuses the commit whole, until the
+    // register is written again
+    data = '{16'd200, 16'd12};
+    r3_write(data, shadow, range_errors);
+    i2c_read(`CTC_A_COMMIT_REF_CNT, 1, words);
+    count_before = words[0];
+    flip_shadow(shadow_position(`CTC_A_R3_LATENCY, 8));
+    shadow[0][8] = !shadow[0][8];
+    fc_write(`CTC_A_CMD, 16'h0001);
+    idle(3);
+    r3_boundary(active, active);
+    i2c_read(`CTC_A_COMMIT_REF_CNT, 1, words);
+    check16("COMMIT_REFUSED_CNT after an R3_LATENCY upset", words[0], 16'(count_before + 1));
+    r3_read_check("after a refused commit", shadow, active);
+    r3_write(data, shadow, range_errors);
+    fc_write(`CTC_A_CMD, 16'h0001);
+    idle(3);
+    r3_boundary(active, shadow);
+    active = shadow;
+
+    // Every bit of both registers upset in a random copy, each repaired in
+    // one cycle without reaching the outputs
+    i2c_read(`CTC_A_SCRUB_CNT, 1, words);
+    count_before = words[0];
+    for (int index = 0; index < 2; index++) begin
+      for (int word_bit = 0; word_bit < (index == 0 ? 9 : 5); word_bit++) begin
+        upset_copy_bit($urandom_range(0, 2), shadow_position(`CTC_A_R3_LATENCY + index, word_bit));
+        r3_output_check("after an upset", active);
+        idle(2);
+      end
+    end
+    idle(10);
+    i2c_read(`CTC_A_SCRUB_CNT, 1, words);
+    check16("SCRUB_CNT after fourteen upsets", words[0], 16'(count_before + 14));
+    r3_read_check("after the upsets", shadow, active);
+  endtask
+
   task automatic scenario_reset_mid_transfer();
     logic [15:0] words[$];
     $display("tb_cfg: cycle %0d: reset in the middle of transfers", cycle);
@@ -2571,7 +2763,7 @@ module tb_cfg;
   task automatic noise_shadow_check(input string what);
     for (int addr = 'h40; addr <= 'h45; addr++) begin
       check16($sformatf("shadow 0x%04h %s", addr, what),
-              dut.u_regs.o_shadow_words[16*(30+addr-'h40)+:16], m_shadow[addr]);
+              dut.u_regs.o_shadow_words[16*(32+addr-'h40)+:16], m_shadow[addr]);
     end
   endtask
 
@@ -2954,7 +3146,7 @@ module tb_cfg;
   initial begin
     int seed;
     $display("TEST STARTED tb_cfg");
-    for (int addr = 'h10; addr <= 'h2D; addr++) static_addrs.push_back(addr);
+    for (int addr = 'h10; addr <= 'h2F; addr++) static_addrs.push_back(addr);
     for (int addr = 'h40; addr <= 'h45; addr++) static_addrs.push_back(addr);
     for (int board = 0; board < N_BOARDS; board++) static_addrs.push_back('h30 + board);
     for (int channel = 0; channel < N_CH; channel++) static_addrs.push_back('h100 + channel);
@@ -2973,8 +3165,8 @@ module tb_cfg;
     scenario_first_cycle();
     read_check('h18, 1);
     read_check('h1D, 2);
-    read_check('h23, 11);
-    read_check('h8023, 11);
+    read_check('h23, 13);
+    read_check('h8023, 13);
 
     if (!SHORT) begin
       scenario_basic();
@@ -2992,6 +3184,7 @@ module tb_cfg;
     scenario_commands();
     scenario_stream();
     scenario_failover();
+    scenario_r3_settings();
     scenario_moves();
     scenario_noise_settings();
     scenario_auto_mask();
