@@ -27,7 +27,7 @@ module ctc_timing (
     input wire                   i_failover_en,
     input wire                   i_fcmd_primary,
     input wire [            7:0] i_failover_limit,
-    input wire [            8:0] i_r3_latency,
+    input wire [ `CTC_LAT_W-1:0] i_r3_latency,
 
     // Time base
     output wire                    o_run,
@@ -54,11 +54,11 @@ module ctc_timing (
     output reg                   o_cal,
 
     // Regional readout requests
-    output wire                     m_r3_valid,
-    output wire [  `CTC_XING_W-1:0] m_r3_trig,
-    output wire [`CTC_R3_MASK_W-1:0] m_r3_mask,
-    output wire [ `CTC_R3_NUM_W-1:0] m_r3_num,
-    output wire                     m_r3_floss,
+    output reg                      m_r3_valid,
+    output reg  [   `CTC_XING_W-1:0] m_r3_trig,
+    output reg  [`CTC_R3_MASK_W-1:0] m_r3_mask,
+    output reg  [ `CTC_R3_NUM_W-1:0] m_r3_num,
+    output reg                       m_r3_floss,
 
     // Stream requests
     output wire                        m_str_valid,
@@ -93,6 +93,9 @@ module ctc_timing (
   localparam HIST_DEPTH = `CTC_BCID_HIST_DEPTH;
   localparam HIST_ADDR_W = 5;
   localparam NUM_W = `CTC_FRAME_NUM_W;
+  localparam MASK_W = `CTC_R3_MASK_W;
+  localparam R3_NUM_W = `CTC_R3_NUM_W;
+  localparam R3_PAYLOAD_W = 1 + MASK_W + XING_W;
 
   localparam [PHASE_W-1:0] PHASE_LAST = `CTC_PHASES - 1;
   localparam [`CTC_REG_AW-1:0] REG_BASE = `CTC_A_TIMING_STATUS;
@@ -127,6 +130,9 @@ module ctc_timing (
   localparam [3:0] REG_XING = 4'h9;
   localparam [3:0] REG_FRAME_NUM_LO = 4'hA;
   localparam [3:0] REG_FRAME_NUM_HI = 4'hB;
+  localparam [3:0] REG_R3_NUM_LO = 4'hC;
+  localparam [3:0] REG_R3_NUM_HI = 4'hD;
+  localparam [3:0] REG_R3_MASK_ERR_CNT = 4'hE;
 
   // Failover register offsets from FAILOVER_STATUS
   localparam [3:0] REG_FAILOVER_STATUS = 4'h0;
@@ -246,6 +252,10 @@ module ctc_timing (
   wire              frame_sbe;
   wire              frame_dbe;
   wire              write_err;
+  wire              no_frame;
+  wire              cmd_r3;
+  wire [MASK_W-1:0] r3_mask;
+  wire              r3_mask_err;
   wire [       1:0] in_miss;
   wire [       1:0] in_sbe;
   wire [       1:0] in_dbe;
@@ -279,6 +289,10 @@ module ctc_timing (
       .o_sbe           (frame_sbe),
       .o_dbe           (frame_dbe),
       .o_write_err     (write_err),
+      .o_no_frame      (no_frame),
+      .o_r3            (cmd_r3),
+      .o_r3_mask       (r3_mask),
+      .o_r3_mask_err   (r3_mask_err),
       .o_in_miss       (in_miss),
       .o_in_sbe        (in_sbe),
       .o_in_dbe        (in_dbe),
@@ -403,11 +417,66 @@ module ctc_timing (
   // ---------------------------------------------------------------------------
   // Regional readout requests
   // ---------------------------------------------------------------------------
-  assign m_r3_valid = 1'b0;
-  assign m_r3_trig  = {XING_W{1'b0}};
-  assign m_r3_mask  = {`CTC_R3_MASK_W{1'b0}};
-  assign m_r3_num   = {`CTC_R3_NUM_W{1'b0}};
-  assign m_r3_floss = 1'b0;
+  // The R3 queue is a second instance, one type wide, stamped with the L1A
+  // delay. Its release sits in the same step as the L1A's, so the register
+  // stage below puts both pulses in the same port cycle.
+  reg                     frame_loss_reg;
+  reg  [    R3_NUM_W-1:0] r3_count_reg;
+  wire [      XING_W-1:0] r3_trig_xing;
+  wire [R3_PAYLOAD_W-1:0] r3_payload;
+  wire                    r3_release;
+  wire [R3_PAYLOAD_W-1:0] r3_release_payload;
+
+  assign r3_trig_xing = step_xing + {{(XING_W - DELAY_W) {1'b0}}, i_l1a_delay} -
+                        {{(XING_W - `CTC_LAT_W) {1'b0}}, i_r3_latency};
+  assign r3_payload   = {frame_loss_reg, r3_mask, r3_trig_xing};
+
+  ctc_timing_relq #(
+      .TYPES       (1),
+      .DELAY_W     (DELAY_W),
+      .PAYLOAD_TYPE(0),
+      .PAYLOAD_W   (R3_PAYLOAD_W)
+  ) u_r3q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .i_step   (step),
+      .i_xing   (step_xing[DELAY_W-1:0]),
+      .i_push   (cmd_r3),
+      .i_delay  (i_l1a_delay),
+      .i_payload(r3_payload),
+      .o_release(r3_release),
+      .o_payload(r3_release_payload)
+  );
+
+  // Frame loss since the previous accepted R3
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frame_loss_reg <= 1'b0;
+    end else if (step) begin
+      frame_loss_reg <= no_frame | (frame_loss_reg & !cmd_r3);
+    end
+  end
+
+  // Release and numbering
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r3_count_reg <= {R3_NUM_W{1'b0}};
+      m_r3_valid   <= 1'b0;
+      m_r3_trig    <= {XING_W{1'b0}};
+      m_r3_mask    <= {MASK_W{1'b0}};
+      m_r3_num     <= {R3_NUM_W{1'b0}};
+      m_r3_floss   <= 1'b0;
+    end else begin
+      m_r3_valid <= r3_release;
+      if (r3_release) begin
+        r3_count_reg <= r3_count_reg + 1'b1;
+        m_r3_num     <= r3_count_reg;
+        m_r3_trig    <= r3_release_payload[0+:XING_W];
+        m_r3_mask    <= r3_release_payload[XING_W+:MASK_W];
+        m_r3_floss   <= r3_release_payload[XING_W+MASK_W];
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Stream requests
@@ -442,32 +511,38 @@ module ctc_timing (
   reg [CNT_W-1:0] write_err_cnt_reg;
   reg [CNT_W-1:0] orbit_err_cnt_reg;
   reg [CNT_W-1:0] strobe_err_cnt_reg;
+  reg [CNT_W-1:0] r3_mask_err_cnt_reg;
   reg             frame_dbe_flag_reg;
   reg             write_err_flag_reg;
   reg             orbit_err_flag_reg;
   reg             strobe_err_flag_reg;
+  reg             r3_mask_err_flag_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      sbe_cnt_reg         <= {CNT_W{1'b0}};
-      dbe_cnt_reg         <= {CNT_W{1'b0}};
-      write_err_cnt_reg   <= {CNT_W{1'b0}};
-      orbit_err_cnt_reg   <= {CNT_W{1'b0}};
-      strobe_err_cnt_reg  <= {CNT_W{1'b0}};
-      frame_dbe_flag_reg  <= 1'b0;
-      write_err_flag_reg  <= 1'b0;
-      orbit_err_flag_reg  <= 1'b0;
-      strobe_err_flag_reg <= 1'b0;
+      sbe_cnt_reg          <= {CNT_W{1'b0}};
+      dbe_cnt_reg          <= {CNT_W{1'b0}};
+      write_err_cnt_reg    <= {CNT_W{1'b0}};
+      orbit_err_cnt_reg    <= {CNT_W{1'b0}};
+      strobe_err_cnt_reg   <= {CNT_W{1'b0}};
+      r3_mask_err_cnt_reg  <= {CNT_W{1'b0}};
+      frame_dbe_flag_reg   <= 1'b0;
+      write_err_flag_reg   <= 1'b0;
+      orbit_err_flag_reg   <= 1'b0;
+      strobe_err_flag_reg  <= 1'b0;
+      r3_mask_err_flag_reg <= 1'b0;
     end else begin
-      sbe_cnt_reg         <= count_next(sbe_cnt_reg, i_clear, frame_sbe);
-      dbe_cnt_reg         <= count_next(dbe_cnt_reg, i_clear, frame_dbe);
-      write_err_cnt_reg   <= count_next(write_err_cnt_reg, i_clear, write_err);
-      orbit_err_cnt_reg   <= count_next(orbit_err_cnt_reg, i_clear, orbit_error);
-      strobe_err_cnt_reg  <= count_next(strobe_err_cnt_reg, i_clear, strobe_error);
-      frame_dbe_flag_reg  <= (frame_dbe_flag_reg & !i_clear) | frame_dbe;
-      write_err_flag_reg  <= (write_err_flag_reg & !i_clear) | write_err;
-      orbit_err_flag_reg  <= (orbit_err_flag_reg & !i_clear) | orbit_error;
-      strobe_err_flag_reg <= (strobe_err_flag_reg & !i_clear) | strobe_error;
+      sbe_cnt_reg          <= count_next(sbe_cnt_reg, i_clear, frame_sbe);
+      dbe_cnt_reg          <= count_next(dbe_cnt_reg, i_clear, frame_dbe);
+      write_err_cnt_reg    <= count_next(write_err_cnt_reg, i_clear, write_err);
+      orbit_err_cnt_reg    <= count_next(orbit_err_cnt_reg, i_clear, orbit_error);
+      strobe_err_cnt_reg   <= count_next(strobe_err_cnt_reg, i_clear, strobe_error);
+      r3_mask_err_cnt_reg  <= count_next(r3_mask_err_cnt_reg, i_clear, r3_mask_err);
+      frame_dbe_flag_reg   <= (frame_dbe_flag_reg & !i_clear) | frame_dbe;
+      write_err_flag_reg   <= (write_err_flag_reg & !i_clear) | write_err;
+      orbit_err_flag_reg   <= (orbit_err_flag_reg & !i_clear) | orbit_error;
+      strobe_err_flag_reg  <= (strobe_err_flag_reg & !i_clear) | strobe_error;
+      r3_mask_err_flag_reg <= (r3_mask_err_flag_reg & !i_clear) | r3_mask_err;
     end
   end
 
@@ -513,7 +588,7 @@ module ctc_timing (
   // ---------------------------------------------------------------------------
   // Status register reads
   // ---------------------------------------------------------------------------
-  // Two blocks answer: TIMING_STATUS to FRAME_NUM_HI and FAILOVER_STATUS to
+  // Two blocks answer: TIMING_STATUS to R3_MASK_ERR_CNT and FAILOVER_STATUS to
   // MISMATCH_CNT. The active input always reads trusted.
   wire             timing_hit;
   wire             failover_hit;
@@ -523,7 +598,7 @@ module ctc_timing (
   wire [CNT_W-1:0] reg_value;
 
   assign timing_hit   = (i_reg_addr[`CTC_REG_AW-1:4] == REG_BASE[`CTC_REG_AW-1:4]) &&
-                        (i_reg_addr[3:0] <= REG_FRAME_NUM_HI);
+                        (i_reg_addr[3:0] <= REG_R3_MASK_ERR_CNT);
   assign failover_hit = (i_reg_addr[`CTC_REG_AW-1:4] == FAILOVER_BASE[`CTC_REG_AW-1:4]) &&
                         (i_reg_addr[3:0] <= REG_MISMATCH_CNT);
   assign reg_hit      = timing_hit | failover_hit;
@@ -558,7 +633,8 @@ module ctc_timing (
     case (i_reg_addr[3:0])
       REG_STATUS: begin
         timing_value = {
-          {(CNT_W - 6) {1'b0}},
+          {(CNT_W - 7) {1'b0}},
+          r3_mask_err_flag_reg,
           write_err_flag_reg,
           frame_dbe_flag_reg,
           orbit_err_flag_reg,
@@ -567,18 +643,21 @@ module ctc_timing (
           run_reg
         };
       end
-      REG_SBE_CNT:        timing_value = sbe_cnt_reg;
-      REG_DBE_CNT:        timing_value = dbe_cnt_reg;
-      REG_WRITE_ERR_CNT:  timing_value = write_err_cnt_reg;
-      REG_ORBIT_ERR_CNT:  timing_value = orbit_err_cnt_reg;
-      REG_STROBE_ERR_CNT: timing_value = strobe_err_cnt_reg;
-      REG_BCID:           timing_value = {{(CNT_W - BCID_W) {1'b0}}, bcid_reg};
-      REG_EVCNT_LO:       timing_value = evcnt_reg[CNT_W-1:0];
-      REG_EVCNT_HI:       timing_value = {{(2 * CNT_W - L1ID_W) {1'b0}}, evcnt_reg[L1ID_W-1:CNT_W]};
-      REG_XING:           timing_value = xing_reg;
-      REG_FRAME_NUM_LO:   timing_value = frame_num[CNT_W-1:0];
-      REG_FRAME_NUM_HI:   timing_value = {{(2 * CNT_W - NUM_W) {1'b0}}, frame_num[NUM_W-1:CNT_W]};
-      default:            timing_value = {CNT_W{1'b0}};
+      REG_SBE_CNT:         timing_value = sbe_cnt_reg;
+      REG_DBE_CNT:         timing_value = dbe_cnt_reg;
+      REG_WRITE_ERR_CNT:   timing_value = write_err_cnt_reg;
+      REG_ORBIT_ERR_CNT:   timing_value = orbit_err_cnt_reg;
+      REG_STROBE_ERR_CNT:  timing_value = strobe_err_cnt_reg;
+      REG_BCID:            timing_value = {{(CNT_W - BCID_W) {1'b0}}, bcid_reg};
+      REG_EVCNT_LO:        timing_value = evcnt_reg[CNT_W-1:0];
+      REG_EVCNT_HI:        timing_value = {{(2 * CNT_W - L1ID_W) {1'b0}}, evcnt_reg[L1ID_W-1:CNT_W]};
+      REG_XING:            timing_value = xing_reg;
+      REG_FRAME_NUM_LO:    timing_value = frame_num[CNT_W-1:0];
+      REG_FRAME_NUM_HI:    timing_value = {{(2 * CNT_W - NUM_W) {1'b0}}, frame_num[NUM_W-1:CNT_W]};
+      REG_R3_NUM_LO:       timing_value = r3_count_reg[CNT_W-1:0];
+      REG_R3_NUM_HI:       timing_value = {{(2 * CNT_W - R3_NUM_W) {1'b0}}, r3_count_reg[R3_NUM_W-1:CNT_W]};
+      REG_R3_MASK_ERR_CNT: timing_value = r3_mask_err_cnt_reg;
+      default:             timing_value = {CNT_W{1'b0}};
     endcase
   end
 

@@ -31,6 +31,12 @@ module ctc_timing_fcdec (
     output wire                   o_sbe,
     output wire                   o_dbe,
     output wire                   o_write_err,
+    output wire                   o_no_frame,
+
+    // Regional readout request
+    output wire                      o_r3,
+    output wire [`CTC_R3_MASK_W-1:0] o_r3_mask,
+    output wire                      o_r3_mask_err,
 
     // Input events and failover state of the step
     output wire [1:0] o_in_miss,
@@ -162,13 +168,29 @@ module ctc_timing_fcdec (
   assign o_in_miss   = miss;
   assign o_in_sbe    = corr;
   assign o_in_dbe    = dbe;
+  assign o_no_frame  = slot2_reg & !used;
+
+  // ---------------------------------------------------------------------------
+  // Regional readout request
+  // ---------------------------------------------------------------------------
+  wire [NIBBLE_W-1:0] nibble;
+  wire                r3_frame;
+  wire                r3_accept;
+
+  assign nibble        = data[`CTC_FC_NIBBLE_LSB+:NIBBLE_W];
+  assign r3_frame      = used & data[`CTC_FC_WR_FIRST] & !data[`CTC_FC_WR_VALID];
+  assign r3_accept     = r3_frame & (nibble != {NIBBLE_W{1'b0}});
+  assign o_r3          = r3_accept;
+  assign o_r3_mask     = nibble;
+  assign o_r3_mask_err = r3_frame & !r3_accept;
 
   // ---------------------------------------------------------------------------
   // Addressed write assembly
   // ---------------------------------------------------------------------------
   // The used frames form one stream whichever input gave them. A crossing
   // without a used frame carries no nibble, so it breaks a sequence like a
-  // frame without WR_VALID.
+  // frame without WR_VALID. An accepted R3 holds the sequence where it is,
+  // while an R3 with mask 0 breaks it like any other frame without WR_VALID.
   reg                   wr_active_reg;
   reg  [WR_COUNT_W-1:0] wr_count_reg;
   reg  [   SHIFT_W-1:0] wr_shift_reg;
@@ -179,14 +201,12 @@ module ctc_timing_fcdec (
   wire                  wr_last;
   wire                  wr_break;
   wire                  wr_stray;
-  wire [  NIBBLE_W-1:0] nibble;
 
-  assign nibble = data[`CTC_FC_NIBBLE_LSB+:NIBBLE_W];
   assign wr_frame = used & data[`CTC_FC_WR_VALID];
   assign wr_first = wr_frame & data[`CTC_FC_WR_FIRST];
   assign wr_next = wr_frame & !data[`CTC_FC_WR_FIRST];
   assign wr_last = wr_active_reg & wr_next & (wr_count_reg == WR_FRAMES[WR_COUNT_W-1:0] - 1'b1);
-  assign wr_break = slot2_reg & wr_active_reg & !wr_next;
+  assign wr_break = slot2_reg & wr_active_reg & !wr_next & !r3_accept;
   assign wr_stray = !wr_active_reg & wr_next;
 
   assign o_write_err = wr_break | wr_stray;
@@ -205,7 +225,7 @@ module ctc_timing_fcdec (
         wr_active_reg <= !wr_last;
         wr_count_reg  <= wr_count_reg + 1'b1;
         wr_shift_reg  <= {wr_shift_reg[SHIFT_W-NIBBLE_W-1:0], nibble};
-      end else begin
+      end else if (!r3_accept) begin
         wr_active_reg <= 1'b0;
       end
     end

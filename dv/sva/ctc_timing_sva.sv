@@ -39,6 +39,17 @@ module ctc_timing_sva #(
     input wire [     `CTC_BCID_W-1:0] m_str_bcid,
     input wire [`CTC_FRAME_NUM_W-1:0] m_str_num,
 
+    // Regional readout requests
+    input wire                      r3_push,
+    input wire [`CTC_XING_W+4:0]    r3_payload,
+    input wire                      r3_release,
+    input wire                      m_r3_valid,
+    input wire [   `CTC_XING_W-1:0] m_r3_trig,
+    input wire [`CTC_R3_MASK_W-1:0] m_r3_mask,
+    input wire [ `CTC_R3_NUM_W-1:0] m_r3_num,
+    input wire                      m_r3_floss,
+    input wire [       COUNT_W-1:0] r3_queue_count,
+
     // Release queues
     input wire [TYPES*COUNT_W-1:0] queue_count,
     input wire [        TYPES-1:0] queue_store,
@@ -100,6 +111,7 @@ module ctc_timing_sva #(
         o_cal,
         m_wr_valid,
         m_str_valid,
+        m_r3_valid,
         o_reg_ack
       }
   ))
@@ -139,7 +151,7 @@ module ctc_timing_sva #(
   // Pulses land in phase 3, which the time base reports as phase 2
   a_pulse_phase :
   assert property (@(posedge clk) disable iff (!rst_n || strobe_err_flag)
-      (m_l1a_valid || o_tp || o_cal || m_wr_valid) |-> o_phase == 2)
+      (m_l1a_valid || m_r3_valid || o_tp || o_cal || m_wr_valid) |-> o_phase == 2)
   else $error("ctc_timing: release or write pulse at time-base phase %0d", o_phase);
 
   // ---------------------------------------------------------------------------
@@ -207,6 +219,95 @@ module ctc_timing_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       m_l1a_valid && (l1a_seen_reg || ecr_seen_reg) |-> m_l1a_l1id == l1id_expect_reg)
   else $error("ctc_timing: L1ID %0h where %0h follows", m_l1a_l1id, l1id_expect_reg);
+
+  // ---------------------------------------------------------------------------
+  // Regional readout requests
+  // ---------------------------------------------------------------------------
+  // A shadow queue in decode order holds each accepted R3's payload and
+  // decode crossing. Every release must match its head, so no R3 is
+  // reordered or repeated, and the head must leave within 15 crossings of
+  // its decode, so none is lost. Numbers follow on from 0 after reset.
+  localparam R3_PAYLOAD_W = `CTC_XING_W + 5;
+  localparam [`CTC_R3_NUM_W-1:0] R3_NUM_ONE = 1;
+
+  reg [R3_PAYLOAD_W-1:0] r3_shadow_payload[0:DEPTH-1];
+  reg [`CTC_XING_W-1:0] r3_shadow_xing[0:DEPTH-1];
+  reg [3:0] r3_shadow_wr_reg;
+  reg [3:0] r3_shadow_rd_reg;
+  reg [COUNT_W-1:0] r3_shadow_count_reg;
+  reg r3_seen_reg;
+  reg [`CTC_R3_NUM_W-1:0] r3_num_expect_reg;
+  reg [R3_PAYLOAD_W-1:0] r3_out_expect_reg;
+
+  wire r3_shadow_empty = (r3_shadow_count_reg == 0);
+  wire [R3_PAYLOAD_W-1:0] r3_head = r3_shadow_empty ? r3_payload : r3_shadow_payload[r3_shadow_rd_reg];
+  wire [`CTC_XING_W-1:0] r3_head_age = step_xing - r3_shadow_xing[r3_shadow_rd_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r3_shadow_wr_reg    <= 4'd0;
+      r3_shadow_rd_reg    <= 4'd0;
+      r3_shadow_count_reg <= {COUNT_W{1'b0}};
+      r3_seen_reg         <= 1'b0;
+      r3_num_expect_reg   <= {`CTC_R3_NUM_W{1'b0}};
+      r3_out_expect_reg   <= {R3_PAYLOAD_W{1'b0}};
+    end else begin
+      if (r3_push && !(r3_release && r3_shadow_empty)) begin
+        r3_shadow_payload[r3_shadow_wr_reg] <= r3_payload;
+        r3_shadow_xing[r3_shadow_wr_reg]    <= step_xing;
+        r3_shadow_wr_reg                    <= r3_shadow_wr_reg + 1'b1;
+      end
+      if (r3_release && !r3_shadow_empty) r3_shadow_rd_reg <= r3_shadow_rd_reg + 1'b1;
+      r3_shadow_count_reg <= r3_shadow_count_reg +
+          (r3_push && !(r3_release && r3_shadow_empty)) - (r3_release && !r3_shadow_empty);
+      if (r3_release) r3_out_expect_reg <= r3_head;
+      if (m_r3_valid) begin
+        r3_seen_reg       <= 1'b1;
+        r3_num_expect_reg <= m_r3_num + R3_NUM_ONE;
+      end
+    end
+  end
+
+  a_r3_release_at_step :
+  assert property (@(posedge clk) disable iff (!rst_n) (r3_release || r3_push) |-> step)
+  else $error("ctc_timing: R3 pushed or released outside a step");
+
+  a_r3_release_has_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r3_release |-> !r3_shadow_empty || r3_push)
+  else $error("ctc_timing: R3 released with none waiting");
+
+  a_r3_queue_agrees :
+  assert property (@(posedge clk) disable iff (!rst_n) r3_queue_count == r3_shadow_count_reg)
+  else $error("ctc_timing: R3 queue holds %0d, %0d waiting", r3_queue_count, r3_shadow_count_reg);
+
+  a_r3_none_lost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step && !r3_shadow_empty |-> r3_head_age < 16 && (r3_head_age < 15 || r3_release))
+  else $error("ctc_timing: R3 of crossing %0d still waits in crossing %0d",
+              r3_shadow_xing[r3_shadow_rd_reg], step_xing);
+
+  a_r3_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && r3_release |=> m_r3_valid)
+  else $error("ctc_timing: R3 release without its pulse");
+
+  a_r3_pulse_released :
+  assert property (@(posedge clk) disable iff (!rst_n) m_r3_valid |-> $past(r3_release))
+  else $error("ctc_timing: R3 pulse without a release");
+
+  a_r3_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_r3_valid |-> {m_r3_floss, m_r3_mask, m_r3_trig} == r3_out_expect_reg)
+  else $error("ctc_timing: R3 T %0d mask %h out of decode order", m_r3_trig, m_r3_mask);
+
+  a_r3_mask_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) m_r3_valid |-> m_r3_mask != 0)
+  else $error("ctc_timing: R3 released with mask 0");
+
+  a_r3_num :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_r3_valid |-> m_r3_num == (r3_seen_reg ? r3_num_expect_reg : {`CTC_R3_NUM_W{1'b0}}))
+  else $error("ctc_timing: R3 number %0d where %0d follows", m_r3_num, r3_num_expect_reg);
 
   // ---------------------------------------------------------------------------
   // Stream requests
@@ -311,7 +412,7 @@ module ctc_timing_sva #(
   // ---------------------------------------------------------------------------
   // Register bus
   // ---------------------------------------------------------------------------
-  wire owned = ((i_reg_addr >= `CTC_A_TIMING_STATUS) && (i_reg_addr <= `CTC_A_FRAME_NUM_HI)) ||
+  wire owned = ((i_reg_addr >= `CTC_A_TIMING_STATUS) && (i_reg_addr <= `CTC_A_R3_MASK_ERR_CNT)) ||
                ((i_reg_addr >= `CTC_A_FAILOVER_STATUS) && (i_reg_addr <= `CTC_A_MISMATCH_CNT));
 
   a_rdata_zero :
@@ -361,6 +462,15 @@ bind ctc_timing ctc_timing_sva #(
     .m_str_len(m_str_len),
     .m_str_bcid(m_str_bcid),
     .m_str_num(m_str_num),
+    .r3_push(cmd_r3),
+    .r3_payload(r3_payload),
+    .r3_release(r3_release),
+    .m_r3_valid(m_r3_valid),
+    .m_r3_trig(m_r3_trig),
+    .m_r3_mask(m_r3_mask),
+    .m_r3_num(m_r3_num),
+    .m_r3_floss(m_r3_floss),
+    .r3_queue_count(u_r3q.g_type[0].count_reg),
     .queue_count({
       u_relq.g_type[4].count_reg,
       u_relq.g_type[3].count_reg,

@@ -20,7 +20,7 @@ module tb_timing;
   localparam int CNT_MAX = 16'hFFFF;
   localparam int STREAM_LAG = `CTC_STREAM_LAG;
   localparam int FRAME_XINGS = `CTC_FRAME_XINGS;
-  localparam int REG_LAST = 16'h020B;
+  localparam int REG_LAST = 16'h020E;
   localparam int FO_FIRST = 16'h0250;
   localparam int FO_LAST = 16'h0259;
   localparam logic [15:0] FRAME_XOR = `CTC_FRAME_XOR;
@@ -196,6 +196,14 @@ module tb_timing;
   int     n_str_zero = 0;
   int     n_str_starts = 0;
   int     n_str_stops = 0;
+  int     n_r3 = 0;
+  int     n_r3_floss = 0;
+  int     n_r3_with_l1a = 0;
+  int     n_r3_mask_err = 0;
+  int     n_r3_paused = 0;
+  int     n_r3_pause_position [8];
+  int     n_r3_break = 0;
+  int     n_r3_queue_max = 0;
   bit     check_cmds = 1'b1;
   bit     dut_ready = 1'b0;
   bit     verbose = 1'b0;
@@ -285,6 +293,28 @@ module tb_timing;
   bit            m_flag_strobe;
   bit            m_strobe_err;
   bit            m_strobe_wrong;
+
+  // Regional readout requests, section 18.1
+  typedef struct {
+    int          release_xing;
+    logic [15:0] trig;
+    logic [3:0]  mask;
+    bit          floss;
+  } r3_entry_t;
+
+  r3_entry_t     r3_queue          [$];
+  int            r3_last_release;
+  bit            r3_last_valid;
+  bit            r3_pending;
+  logic   [ 3:0] r3_pending_mask;
+  bit            r3_pending_floss;
+  bit            m_r3_floss;
+  logic   [23:0] m_r3_num;
+  int            m_cnt_r3_mask;
+  bit            m_flag_r3_mask;
+  bit            exp_r3;
+  r3_entry_t     exp_r3_entry;
+  logic   [23:0] exp_r3_num;
 
   // Frame of the current crossing, decoded in phase 0 and stamped in phase 2
   bit            m_cmd_pending;
@@ -452,12 +482,22 @@ module tb_timing;
     s_frames.delete();
     m_frame_num = '0;
     exp_str     = 1'b0;
+    r3_queue.delete();
+    r3_last_valid    = 1'b0;
+    r3_pending       = 1'b0;
+    m_r3_floss       = 1'b0;
+    m_r3_num         = '0;
+    m_cnt_r3_mask    = 0;
+    m_flag_r3_mask   = 1'b0;
+    exp_r3           = 1'b0;
   endfunction
 
   function automatic logic [15:0] model_register(input logic [15:0] addr);
     case (addr)
       16'h0200:
-      return {10'd0, m_flag_write, m_flag_dbe, m_flag_orbit, m_flag_strobe, m_locked, m_run};
+      return {
+        9'd0, m_flag_r3_mask, m_flag_write, m_flag_dbe, m_flag_orbit, m_flag_strobe, m_locked, m_run
+      };
       16'h0201: return m_cnt_sbe[15:0];
       16'h0202: return m_cnt_dbe[15:0];
       16'h0203: return m_cnt_write[15:0];
@@ -469,6 +509,9 @@ module tb_timing;
       16'h0209: return m_xing[15:0];
       16'h020A: return m_frame_num[15:0];
       16'h020B: return {8'd0, m_frame_num[23:16]};
+      16'h020C: return m_r3_num[15:0];
+      16'h020D: return {8'd0, m_r3_num[23:16]};
+      16'h020E: return m_cnt_r3_mask[15:0];
       16'h0250:
       return {
         10'd0,
@@ -560,6 +603,7 @@ module tb_timing;
       end
     end else begin
       n_none++;
+      m_r3_floss = 1'b1;
       if (kind[0] == CLASS_DBE || kind[1] == CLASS_DBE) begin
         m_cnt_dbe  = sat_inc(m_cnt_dbe);
         m_flag_dbe = 1'b1;
@@ -651,8 +695,30 @@ module tb_timing;
   // Commands and write assembly of the used frame, sections 4.2 and 4.3
   function automatic void model_frame(input bit used, input logic [10:0] data, input int step_xing);
     bit nibble_frame;
+    bit r3_frame;
+    bit r3_accepted;
     m_cmd_pending = used;
     m_cmd_data    = data;
+
+    // R3: WR_FIRST without WR_VALID, accepted with a nonzero mask
+    r3_frame    = used && data[`CTC_FC_WR_FIRST] && !data[`CTC_FC_WR_VALID];
+    r3_accepted = r3_frame && data[10:7] != 4'h0;
+    if (r3_frame && !r3_accepted) begin
+      m_cnt_r3_mask  = sat_inc(m_cnt_r3_mask);
+      m_flag_r3_mask = 1'b1;
+      n_r3_mask_err++;
+      if (m_wr_active) n_r3_break++;
+    end
+    if (r3_accepted) begin
+      r3_pending       = 1'b1;
+      r3_pending_mask  = data[10:7];
+      r3_pending_floss = m_r3_floss;
+      m_r3_floss       = 1'b0;
+      if (m_wr_active) begin
+        n_r3_paused++;
+        n_r3_pause_position[m_wr_count]++;
+      end
+    end
 
     // Addressed write assembly
     nibble_frame = used && data[`CTC_FC_WR_VALID];
@@ -678,7 +744,7 @@ module tb_timing;
       end else begin
         write_error();
       end
-    end else if (m_wr_active) begin
+    end else if (m_wr_active && !r3_accepted) begin
       write_error();
       m_wr_active = 1'b0;
     end
@@ -717,6 +783,32 @@ module tb_timing;
         end
       end
       m_cmd_pending = 1'b0;
+    end
+
+    // R3 stamps, with the L1A delay and R3_LATENCY in force in the step
+    if (r3_pending) begin
+      r3_entry_t entry;
+      int        target = step_xing + cfg.l1a_delay;
+      entry.release_xing = target;
+      if (r3_last_valid && r3_last_release + 1 > target) entry.release_xing = r3_last_release + 1;
+      entry.trig  = 16'(target - cfg.r3_latency);
+      entry.mask  = r3_pending_mask;
+      entry.floss = r3_pending_floss;
+      r3_last_release = entry.release_xing;
+      r3_last_valid = 1'b1;
+      r3_queue.push_back(entry);
+      r3_pending = 1'b0;
+      if (r3_queue.size() > n_r3_queue_max) n_r3_queue_max = r3_queue.size();
+    end
+    exp_r3 = 1'b0;
+    if (r3_queue.size() != 0) begin
+      if (r3_queue[0].release_xing < step_xing && check_cmds) fail("model: R3 missed its crossing");
+      if (r3_queue[0].release_xing == step_xing) begin
+        exp_r3_entry = r3_queue.pop_front();
+        exp_r3       = 1'b1;
+        exp_r3_num   = m_r3_num;
+        m_r3_num     = m_r3_num + 1'b1;
+      end
     end
 
     for (int t = 0; t < TYPES; t++) begin
@@ -909,6 +1001,8 @@ module tb_timing;
         m_flag_write  = 1'b0;
         m_flag_orbit  = 1'b0;
         m_flag_strobe = 1'b0;
+        m_cnt_r3_mask  = 0;
+        m_flag_r3_mask = 1'b0;
       end
       model_cycle();
     end
@@ -987,7 +1081,33 @@ module tb_timing;
                ));
       end
     end
+    // R3 release, in the cycle of an L1A released in the same crossing
+    if (check_cmds) begin
+      checks++;
+      if (r3_valid !== exp_r3) begin
+        fail($sformatf("R3 pulse %b expected %b", r3_valid, exp_r3));
+      end else if (exp_r3) begin
+        checks++;
+        n_r3++;
+        if (exp_r3_entry.floss) n_r3_floss++;
+        if (exp_pulse[T_L1A]) n_r3_with_l1a++;
+        if (r3_trig !== exp_r3_entry.trig || r3_mask !== exp_r3_entry.mask ||
+            r3_num !== exp_r3_num || r3_floss !== exp_r3_entry.floss)
+          fail($sformatf(
+               "R3 num %0d T %0d mask %h floss %b expected num %0d T %0d mask %h floss %b",
+               r3_num,
+               r3_trig,
+               r3_mask,
+               r3_floss,
+               exp_r3_num,
+               exp_r3_entry.trig,
+               exp_r3_entry.mask,
+               exp_r3_entry.floss
+               ));
+      end
+    end
     for (int t = 0; t < TYPES; t++) exp_pulse[t] = 1'b0;
+    exp_r3 = 1'b0;
 
     // Stream requests, one pulse at (r, 1) in every regime of the strobe
     checks++;
@@ -1184,6 +1304,7 @@ module tb_timing;
     value.failover_en = CFG_RESET.failover_en;
     value.primary = CFG_RESET.primary;
     value.limit = CFG_RESET.limit;
+    value.r3_latency = 9'($urandom_range(480, 16));
     return value;
   endfunction
 
@@ -1518,7 +1639,7 @@ module tb_timing;
     idle(2);
     read_all_status();
     read_all_status();
-    read_queue.push_back(16'h020C);
+    read_queue.push_back(16'h021E);
     read_queue.push_back(16'h020F);
     read_queue.push_back(16'h01FF);
     read_queue.push_back(16'h0210);
@@ -2501,6 +2622,7 @@ module tb_timing;
     if (m_queue[t].size() != 0)
       fail($sformatf("type %0d left %0d commands queued", t, m_queue[t].size()));
     if (exp_wr_pending) fail("a write never came out");
+    if (r3_queue.size() != 0) fail($sformatf("%0d R3s left queued", r3_queue.size()));
     // Streaming stops, and every frame closed by then must leave
     cfg.stream_en <= 1'b0;
     idle(FRAME_XINGS + STREAM_LAG + 2);
@@ -2529,6 +2651,12 @@ module tb_timing;
     $display("tb_timing %s: up rise=%0d fall=%0d none=%0d used A %0d/%0d B %0d/%0d", test_name,
              n_up_rise, n_up_fall, n_none, n_used_class[0][0], n_used_class[0][1],
              n_used_class[1][0], n_used_class[1][1]);
+    $display("tb_timing %s: r3=%0d floss=%0d with_l1a=%0d mask_err=%0d paused=%0d broken=%0d",
+             test_name, n_r3, n_r3_floss, n_r3_with_l1a, n_r3_mask_err, n_r3_paused, n_r3_break);
+    $display("tb_timing %s: r3 pauses at write frame 1..7 %0d %0d %0d %0d %0d %0d %0d queue=%0d",
+             test_name, n_r3_pause_position[1], n_r3_pause_position[2], n_r3_pause_position[3],
+             n_r3_pause_position[4], n_r3_pause_position[5], n_r3_pause_position[6],
+             n_r3_pause_position[7], n_r3_queue_max);
     if (errors == 0 && checks > 1000 && n_reads > 0 && enough()) begin
       $display("TEST PASSED tb_timing %s", test_name);
     end else begin
