@@ -494,3 +494,99 @@ class ctc_stream_coverage;
     $display("BINS stream missed %0d of %0d:%s", k.num() - hits, k.num(), missed);
   endfunction
 endclass
+
+// ===========================================================================
+// Regional readout requests
+// ===========================================================================
+class ctc_r3_coverage;
+  typedef enum int {
+    PKT_LOST,
+    PKT_FRAME_LOSS,
+    PKT_NODATA,
+    PKT_DBE,
+    PKT_SBE,
+    PKT_TRUNC,
+    PKT_OVERFLOW,
+    LOST_DELIVERED,
+    ALTERNATION,
+    WITH_L1A,
+    PAUSE_1,
+    PAUSE_2,
+    PAUSE_3,
+    PAUSE_4,
+    PAUSE_5,
+    PAUSE_6,
+    PAUSE_7
+  } r3_bin_t;
+
+  r3_bin_t kind;
+  int      reached[int];
+
+  covergroup cg_r3;
+    cp_kind: coverpoint kind {
+      bins pkt_lost       = {PKT_LOST};
+      bins pkt_frame_loss = {PKT_FRAME_LOSS};
+      bins pkt_nodata     = {PKT_NODATA};
+      bins pkt_dbe        = {PKT_DBE};
+      bins pkt_sbe        = {PKT_SBE};
+      bins pkt_trunc      = {PKT_TRUNC};
+      bins pkt_overflow   = {PKT_OVERFLOW};
+      bins lost_delivered = {LOST_DELIVERED};
+      bins alternation    = {ALTERNATION};
+      bins with_l1a       = {WITH_L1A};
+      bins pause[]        = {[PAUSE_1:PAUSE_7]};
+    }
+  endgroup
+
+  function new();
+    cg_r3 = new();
+  endfunction
+
+  function void sample(r3_bin_t k);
+    kind = k;
+    if (!reached.exists(int'(k))) reached[int'(k)] = 0;
+    reached[int'(k)]++;
+    cg_r3.sample();
+  endfunction
+
+  function int count(r3_bin_t k);
+    return reached.exists(int'(k)) ? reached[int'(k)] : 0;
+  endfunction
+
+  // Header 1 flags of a packet seen on m_data
+  function void sample_packet(bit [31:0] header1, bit gap);
+    if (header1[27]) sample(PKT_LOST);
+    if (header1[26]) sample(PKT_FRAME_LOSS);
+    if (header1[25]) sample(PKT_NODATA);
+    if (header1[24]) sample(PKT_DBE);
+    if (header1[23]) sample(PKT_SBE);
+    if (header1[22]) sample(PKT_TRUNC);
+    if (header1[21]) sample(PKT_OVERFLOW);
+    if (header1[27] && gap) sample(LOST_DELIVERED);
+  endfunction
+
+  // An R3 frame with a nonzero mask after write frame position of an
+  // active sequence (1 to 7)
+  function void sample_pause(int position);
+    if (position >= 1 && position <= 7) sample(r3_bin_t'(int'(PAUSE_1) + position - 1));
+  endfunction
+
+  function void report();
+    string line, missed;
+    int    hits;
+    r3_bin_t k;
+    line   = "";
+    missed = "";
+    hits   = 0;
+    k = k.first();
+    forever begin
+      line = {line, $sformatf(" %s=%0d", k.name(), count(k))};
+      if (count(k) == 0) missed = {missed, " ", k.name()};
+      else hits++;
+      if (k == k.last()) break;
+      k = k.next();
+    end
+    $display("COVERAGE r3=%0.1f%s", cg_r3.get_coverage(), line);
+    $display("BINS r3 missed %0d of %0d:%s", k.num() - hits, k.num(), missed);
+  endfunction
+endclass

@@ -87,6 +87,24 @@ class ctc_tests extends ctc_env;
       "failover_smoke":  test_failover_smoke();
       "noise_smoke":     test_noise_smoke();
       "noise_end_cycles": test_noise_end_cycles();
+      "r3_basic":        test_r3_basic();
+      "r3_l1a":          test_r3_l1a();
+      "r3_stream":       test_r3_stream();
+      "r3_backpressure": test_r3_backpressure();
+      "r3_reset":        test_r3_reset();
+      "r3_first_access": test_r3_first_access();
+      "r3_write_pause":  test_r3_write_pause();
+      "r3_dbe":          test_r3_dbe();
+      "r3_lost":         test_r3_lost();
+      "r3_mask0":        test_r3_mask0();
+      "r3_records":      test_r3_records();
+      "r3_latency_ends": test_r3_latency_ends();
+      "r3_commit":       test_r3_commit();
+      "r3_bcr_ecr":      test_r3_bcr_ecr();
+      "r3_strobe":       test_r3_strobe();
+      "r3_target_half":  test_r3_target_half();
+      "r3_target_stream": test_r3_target_stream();
+      "r3_target_every": test_r3_target_every();
       default: begin
         bit found;
         run_more(test_name, found);
@@ -3386,4 +3404,5 @@ class ctc_tests extends ctc_env;
     require(release_taken, "a release in (E,0) + 7 after the bank took E");
   endtask
 
+  `include "ctc_tests_r3.svh"
 endclass
