@@ -27,6 +27,8 @@ module tb_derand #(
   localparam [15:0] A_STATUS = `CTC_A_READOUT_STATUS;
   localparam [15:0] A_BUSY_CNT = `CTC_A_BUSY_EVENT_CNT;
   localparam [15:0] A_LOST_CNT = `CTC_A_STREAM_LOST_CNT;
+  localparam [15:0] A_R3_LOST_CNT = `CTC_A_R3_LOST_CNT;
+  localparam R3_LAG = `CTC_R3_COUNT_LAG;
 
   typedef logic [REC_W-1:0] rec_t;
 
@@ -58,6 +60,13 @@ module tb_derand #(
   bit                check_due;  // no gap while a descriptor waits or a word is due
   bit                hover_limit;  // after the stall, ready only while 112 requests wait
   bit                back_to_back;  // matcher offers every record with no gap
+  int                r3_gap_min, r3_gap_max;  // crossings between R3s, 0 for none
+  int                n_r3;  // R3s to release
+  int                r3_buffers_set;
+  bit                r3_vary;  // R3_BUFFERS changed during the run
+  int                pct_floss;  // R3s carrying FRAME_LOSS from the decoder
+  int unsigned       r3_num_start;
+  bit                check_priority;  // descriptor take cycles and the packet priority
 
   // ---------------------------------------------------------------------------
   // Clock, reset and time base
@@ -115,6 +124,22 @@ module tb_derand #(
   wire              data_valid;
   wire              data_last;
   logic             data_ready = 1'b0;
+  logic             r3_valid = 1'b0;
+  logic [     23:0] r3_num = '0;
+  logic [      3:0] r3_mask = '0;
+  logic             r3_floss = 1'b0;
+  logic [      4:0] r3_buffers = 5'd8;
+  wire              pkt_valid;
+  wire              pkt_ready;
+  wire  [     23:0] pkt_num;
+  wire  [      3:0] pkt_mask;
+  wire  [     11:0] pkt_bcid;
+  wire  [      6:0] pkt_flags;
+  wire  [      8:0] pkt_count;
+  wire  [      3:0] pkt_buf;
+  wire              drd_buf;
+  wire              pfree_valid;
+  wire  [      3:0] pfree_buf;
 
   ctc_derand #(
       .N_BOARDS(N_BOARDS)
@@ -126,6 +151,10 @@ module tb_derand #(
       .s_l1a_l1id      (l1a_l1id),
       .s_str_valid     (str_valid),
       .s_str_num       (str_num),
+      .s_r3_valid      (r3_valid),
+      .s_r3_num        (r3_num),
+      .s_r3_mask       (r3_mask),
+      .s_r3_floss      (r3_floss),
       .s_rec_valid     (rec_valid),
       .s_rec_ready     (rec_ready),
       .s_rec           (rec_data),
@@ -135,6 +164,7 @@ module tb_derand #(
       .s_rec_bcid_na   (rec_bcid_na),
       .i_busy_threshold(threshold),
       .i_stream_slots  (stream_slots),
+      .i_r3_buffers    (r3_buffers),
       .m_desc_valid    (desc_valid),
       .m_desc_ready    (desc_ready),
       .m_desc_l1id     (desc_l1id),
@@ -146,7 +176,16 @@ module tb_derand #(
       .m_desc_xing_only(desc_xing_only),
       .m_desc_count    (desc_count),
       .m_desc_frame    (desc_frame),
+      .m_pkt_valid     (pkt_valid),
+      .m_pkt_ready     (pkt_ready),
+      .m_pkt_num       (pkt_num),
+      .m_pkt_mask      (pkt_mask),
+      .m_pkt_bcid      (pkt_bcid),
+      .m_pkt_flags     (pkt_flags),
+      .m_pkt_count     (pkt_count),
+      .m_pkt_buf       (pkt_buf),
       .s_drd_valid     (drd_valid),
+      .s_drd_buf       (drd_buf),
       .s_drd_slot      (drd_slot),
       .s_drd_pos       (drd_pos),
       .m_drd_valid     (drsp_valid),
@@ -155,6 +194,8 @@ module tb_derand #(
       .s_free_valid    (free_valid),
       .s_free_slot     (free_slot),
       .s_start_valid   (start_valid),
+      .s_pfree_valid   (pfree_valid),
+      .s_pfree_buf     (pfree_buf),
       .o_busy          (busy),
       .i_clear         (clear),
       .i_reg_rd        (reg_rd),
@@ -179,7 +220,16 @@ module tb_derand #(
       .s_desc_xing_only(desc_xing_only),
       .s_desc_count    (desc_count),
       .s_desc_frame    (desc_frame),
+      .s_pkt_valid     (pkt_valid),
+      .s_pkt_ready     (pkt_ready),
+      .s_pkt_num       (pkt_num),
+      .s_pkt_mask      (pkt_mask),
+      .s_pkt_bcid      (pkt_bcid),
+      .s_pkt_flags     (pkt_flags),
+      .s_pkt_count     (pkt_count),
+      .s_pkt_buf       (pkt_buf),
       .m_drd_valid     (drd_valid),
+      .m_drd_buf       (drd_buf),
       .m_drd_slot      (drd_slot),
       .m_drd_pos       (drd_pos),
       .s_drd_valid     (drsp_valid),
@@ -187,6 +237,8 @@ module tb_derand #(
       .s_drd_flags     (drsp_flags),
       .m_free_valid    (free_valid),
       .m_free_slot     (free_slot),
+      .m_pfree_valid   (pfree_valid),
+      .m_pfree_buf     (pfree_buf),
       .m_start_valid   (start_valid),
       .m_data          (data),
       .m_data_valid    (data_valid),
@@ -229,6 +281,27 @@ module tb_derand #(
   int clears_at_decision = 0;
   int limit_edge_taken = 0;
   int limit_edge_lost = 0;
+  int r3_released = 0;
+  int packets_sent = 0;
+  int packets_lost_flag = 0;
+  int packets_floss_flag = 0;
+  int packets_nodata = 0;
+  int packets_dbe = 0;
+  int packets_trunc = 0;
+  int r3_lost_by_buffers = 0;
+  int r3_lost_model = 0;
+  bit r3_lost_flag = 0;
+  int take_checks = 0;
+  int both_waiting_packet = 0;
+  int both_waiting_event = 0;
+  int packet_waits = 0;
+  int buffers_at_one = 0;
+  int buffers_at_sixteen = 0;
+  int buffer_changes = 0;
+  int clears_at_r3 = 0;
+  int runs_in_take_check = 0;
+  int packet_after_event = 0;
+  int event_after_packet = 0;
 
   task automatic fail(input string text);
     errors++;
@@ -252,6 +325,15 @@ module tb_derand #(
     bit                 lost;
     bit                 decided;
     bit                 post_jump;
+    bit                 r3;
+    logic        [ 3:0] mask;
+    bit                 floss;
+    bit                 dropped;
+    bit                 pkt_lost;
+    bit                 pkt_floss;
+    logic        [ 6:0] pkt_flags;
+    logic        [ 8:0] pkt_count;
+    logic        [11:0] pkt_bcid;
     logic        [31:0] words     [$];
   endclass
 
@@ -405,6 +487,73 @@ module tb_derand #(
     it.words.push_back({4'hE, it.l1id[11:0], 16'd3});
   endfunction
 
+  // Region bits of an R3 mask, board by board
+  function automatic logic [N_CH-1:0] region_bits(input logic [3:0] mask);
+    logic [N_CH-1:0] bits;
+    for (int c = 0; c < N_CH; c++) bits[c] = mask[(c/16)%4];
+    return bits;
+  endfunction
+
+  // Words of a regional readout packet, from the packet format
+  function automatic void build_packet(l1a_item it);
+    rec_t            r;
+    logic            nodata, dbe, sbe, trunc, ovf;
+    logic [N_CH-1:0] region;
+    logic [    11:0] bcid;
+    int              count;
+    r      = it.rec[0];
+    nodata = it.flags[0][F_NODATA];
+    dbe    = it.flags[0][F_DBE];
+    sbe    = it.flags[0][F_SBE];
+    trunc  = dbe ? 1'b0 : r[R_TRUNC];
+    ovf    = dbe ? 1'b0 : r[R_OVF];
+    bcid   = (nodata || dbe) ? 12'd0 : r[R_BCID+:12];
+    region = region_bits(it.mask);
+    it.pkt_flags = {it.pkt_lost, it.pkt_floss, nodata, dbe, sbe, trunc, ovf};
+    it.pkt_count = dbe ? 9'd0 : 9'(popcount(r[N_CH-1:0] & region));
+    it.pkt_bcid = bcid;
+    it.words.delete();
+    it.words.push_back({4'h6, it.mask, it.l1id[23:0]});
+    it.words.push_back({
+                       4'h7, it.pkt_lost, it.pkt_floss, nodata, dbe, sbe, trunc, ovf, 9'd0, bcid
+                       });
+    if (nodata) packets_nodata++;
+    if (dbe) packets_dbe++;
+    if (trunc) packets_trunc++;
+    if (dbe) begin
+      it.words.push_back({4'hC, 3'b000, 1'b0, 1'b1, 2'b00, 9'd0, 12'd0});
+    end else begin
+      count = r[R_COUNT+:9];
+      it.words.push_back({
+                         4'hC,
+                         3'b000,
+                         nodata,
+                         1'b0,
+                         trunc,
+                         ovf,
+                         9'(popcount(r[N_CH-1:0] & region)),
+                         r[R_BCID+:12]
+                         });
+      begin
+        int j = 0;
+        for (int c = 0; c < N_CH && j < 32 && j < count; c++) begin
+          if (r[c]) begin
+            logic [12:0] slot;
+            slot = r[R_SLOT+13*j+:13];
+            if (region[c])
+              it.words.push_back({4'h8, 3'b000, slot[12], c[7:0], 2'b00, slot[5:0], 2'b00,
+                                  slot[11:6]});
+            j++;
+          end
+        end
+      end
+      if (trunc) begin
+        for (int m = 0; m < MAP_WORDS; m++) it.words.push_back(r[32*m+:32] & region[32*m+:32]);
+      end
+    end
+    it.words.push_back({4'hE, it.l1id[11:0], 16'(it.words.size() + 1)});
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Model state
   // ---------------------------------------------------------------------------
@@ -427,6 +576,21 @@ module tb_derand #(
   int write_run = 0;
   int write_run_max = 0;
   int reads_in_write_run = 0;
+
+  // Packets and buffers
+  l1a_item pkt_expect_q[$];  // R3s with a buffer, words not all seen
+  longint pfree_q[$];  // trailer transfers of packets
+  int buffers_held = 0;
+  bit r3_lost_pending = 0;
+  bit r3_floss_pending = 0;
+
+  // Descriptor takes: cycles from which each queue's head waits
+  longint ev_wait_q[$];
+  longint pk_wait_q[$];
+  bit boundary_open = 1;
+  bit last_packet = 0;
+  bit trailer_offered = 0;
+  bit take_kind_q[$];  // 1 for a packet, in take order
 
   // Output monitor state
   l1a_item cur = null;
@@ -486,6 +650,19 @@ module tb_derand #(
     send_index = 0;
     busy_model_count = 0;
     for (int i = 0; i < 3; i++) free_hist[i] = SLOTS;
+    pkt_expect_q.delete();
+    pfree_q.delete();
+    buffers_held = 0;
+    r3_lost_pending = 0;
+    r3_floss_pending = 0;
+    r3_lost_model = 0;
+    r3_lost_flag = 0;
+    ev_wait_q.delete();
+    pk_wait_q.delete();
+    boundary_open = 1;
+    last_packet = 0;
+    trailer_offered = 0;
+    take_kind_q.delete();
   endfunction
 
   function automatic int free_now();
@@ -500,6 +677,7 @@ module tb_derand #(
     if (!rst_n) begin
       phase <= 4'd0;
       l1a_valid <= 1'b0;
+      r3_valid <= 1'b0;
       rec_valid <= 1'b0;
       if (reset_cycles_left > 0) reset_cycles_left--;
       if (reset_cycles_left == 0) begin
@@ -523,15 +701,21 @@ module tb_derand #(
       void'(start_q.pop_front());
       waiting_requests--;
     end
+    while (pfree_q.size() > 0 && pfree_q[0] <= cycle - 2) begin
+      void'(pfree_q.pop_front());
+      buffers_held--;
+    end
 
     check_busy();
     check_intake();
     decide();
+    check_take();
     monitor_output();
     check_due_word();
     drive_matcher();
     drive_stream();
     drive_l1a();
+    drive_r3();
     drive_ready();
     drive_slots();
     watch_register();
@@ -543,8 +727,11 @@ module tb_derand #(
       rst_n <= 1'b0;
       reset_cycles_left = $urandom_range(2, 8);
       l1a_valid <= 1'b0;
+      r3_valid <= 1'b0;
       rec_valid <= 1'b0;
       flush_model();
+      next_r3_num = 0;
+      xing_to_r3 = 1;
       reg_busy = 0;
       resets_done++;
       force_l1a = l1a_on;
@@ -587,23 +774,57 @@ module tb_derand #(
     intake_checks++;
     if (!rec_ready)
       fail($sformatf("record of %s %0d held back after the decision",
-                     match_q[0].frame ? "frame" : "L1ID", match_q[0].l1id));
+                     match_q[0].r3 ? "R3" : match_q[0].frame ? "frame" : "L1ID", match_q[0].l1id));
   endtask
 
   // Slot decisions in release order, an L1A at (r,9) and a frame at (r,2)
   task automatic decide();
-    l1a_item it;
-    bit share_ok, free_ok, limit_ok;
-    // A clear empties the lost count and flag, and a loss in its cycle counts
+    bit done;
+    // A clear empties the lost counts and flags, and a loss in its cycle counts
     if (clear) begin
       lost_model = 0;
       stream_lost_flag = 0;
+      r3_lost_model = 0;
+      r3_lost_flag = 0;
     end
+    // An R3 is decided in the cycle of the L1A of its crossing, after it
+    do decide_one(done); while (done);
+  endtask
+
+  task automatic decide_one(output bit done);
+    l1a_item it;
+    bit share_ok, free_ok, limit_ok;
+    done = 0;
     if (undecided_q.size() == 0) return;
     it = undecided_q[0];
     if (phase != (it.frame ? 4'd1 : 4'd8)) return;
     void'(undecided_q.pop_front());
     it.decided = 1;
+    done = 1;
+    if (it.r3) begin
+      if (r3_buffers == 5'd1) buffers_at_one++;
+      if (r3_buffers == 5'd16) buffers_at_sixteen++;
+      if (buffers_held < r3_buffers) begin
+        it.pkt_lost = r3_lost_pending;
+        it.pkt_floss = r3_floss_pending || it.floss;
+        r3_lost_pending = 0;
+        r3_floss_pending = 0;
+        buffers_held++;
+        if (it.pkt_lost) packets_lost_flag++;
+        if (it.pkt_floss) packets_floss_flag++;
+        build_packet(it);
+        pkt_expect_q.push_back(it);
+      end else begin
+        // Record taken and dropped, no word sent
+        it.dropped = 1;
+        r3_lost_by_buffers++;
+        r3_lost_pending = 1;
+        r3_floss_pending |= it.floss;
+        r3_lost_flag = 1;
+        if (r3_lost_model < 65535) r3_lost_model++;
+      end
+      return;
+    end
     if (it.frame) begin
       share_ok = frames_in_use < stream_slots;
       free_ok  = in_use < SLOTS;
@@ -620,6 +841,7 @@ module tb_derand #(
         expect_q.push_back(it);
       end else begin
         // Records are dropped and no word is sent
+        it.dropped = 1;
         if (!share_ok) lost_by_share++;
         else if (!free_ok) lost_by_slots++;
         else lost_by_limit++;
@@ -659,7 +881,7 @@ module tb_derand #(
     end
     if (!(data_valid && data_ready)) return;
     if (port_in_event == 0) begin
-      start_q.push_back(cycle);
+      if (data[31:28] != 4'h6) start_q.push_back(cycle);
       headers_owed--;
     end
     port_in_event = !data_last;
@@ -668,17 +890,31 @@ module tb_derand #(
       return;
     end
     if (cur == null) begin
-      if (expect_q.size() == 0) begin
-        fail($sformatf("word %h with no event expected", data));
-        return;
+      if (data[31:28] == 4'h6) begin
+        if (pkt_expect_q.size() == 0) begin
+          fail($sformatf("packet word %h with no packet expected", data));
+          return;
+        end
+        cur = pkt_expect_q.pop_front();
+      end else begin
+        if (expect_q.size() == 0) begin
+          fail($sformatf("word %h with no event expected", data));
+          return;
+        end
+        cur = expect_q.pop_front();
       end
-      cur = expect_q.pop_front();
       word_index = 0;
+      if (check_priority) begin
+        checks++;
+        if (take_kind_q.size() == 0) fail($sformatf("unit %h sent with no descriptor taken", data));
+        else if (take_kind_q.pop_front() != cur.r3)
+          fail($sformatf("unit %h sent, the descriptor taken was of the other kind", data));
+      end
     end
     want = cur.words[word_index];
     is_last = word_index == cur.words.size() - 1;
     checks++;
-    if (cur.busy && word_index == 1 && data !== want && prev_valid && prev_busy &&
+    if (!cur.r3 && cur.busy && word_index == 1 && data !== want && prev_valid && prev_busy &&
         (((prev_l1id + 1) & L1ID_MASK) == cur.l1id) &&
         data === {4'hB, 1'b1, 1'b1, 5'b0, 6'b0, 3'b000, 12'b0}) begin
       // Later event of a busy run
@@ -686,7 +922,8 @@ module tb_derand #(
       if (ecr_jump && cur.post_jump && cur.l1id == 0) fail("first L1A after the ECR joined a run");
     end else if (data !== want) begin
       fail($sformatf(
-           "L1ID %0d word %0d: %h expected %h%s",
+           "%s %0d word %0d: %h expected %h%s",
+           cur.r3 ? "R3" : cur.frame ? "frame" : "L1ID",
            cur.l1id,
            word_index,
            data,
@@ -702,7 +939,11 @@ module tb_derand #(
       ecr_checks++;
     if (data_last !== is_last) fail($sformatf("m_data_last %b on word %0d", data_last, word_index));
     word_index++;
-    if (is_last) begin
+    if (is_last && cur.r3) begin
+      packets_sent++;
+      pfree_q.push_back(cycle);
+      cur = null;
+    end else if (is_last) begin
       if (cur.busy) events_busy++;
       else begin
         if (cur.frame) frames_sent++;
@@ -781,7 +1022,65 @@ module tb_derand #(
       if (!data_valid) fail("m_data_valid low while a word is due");
     end
     if (desc_valid && desc_ready) headers_owed += desc_count;
-    due_reg = desc_valid || headers_owed > 0 || port_in_event;
+    if (pkt_valid && pkt_ready) headers_owed += 1;
+    due_reg = desc_valid || pkt_valid || headers_owed > 0 || port_in_event;
+  endtask
+
+  // The packer chooses at the first offer of each trailer, or after it at
+  // the first cycle in which a descriptor waits. A waiting packet goes first
+  // unless the unit before was a packet and an event or frame waits.
+  task automatic check_take();
+    bit ev_waiting, pk_waiting, ev_taken, pk_taken, want_packet;
+    if (data_valid && data_last && !trailer_offered) boundary_open = 1;
+    trailer_offered = data_valid && data_last && !data_ready;
+    ev_taken = desc_valid && desc_ready;
+    pk_taken = pkt_valid && pkt_ready;
+    if (!check_priority) return;
+    if (ev_taken && desc_count != 1) runs_in_take_check++;
+    ev_waiting = ev_wait_q.size() > 0 && ev_wait_q[0] <= cycle;
+    pk_waiting = pk_wait_q.size() > 0 && pk_wait_q[0] <= cycle;
+    if (pk_wait_q.size() > 0 && pk_wait_q[0] < cycle && !pk_taken) packet_waits++;
+    if (ev_taken && pk_taken) fail("an event or frame and a packet taken in one cycle");
+    if (boundary_open && (ev_waiting || pk_waiting)) begin
+      want_packet = pk_waiting && (!ev_waiting || !last_packet);
+      take_checks++;
+      if (ev_waiting && pk_waiting) begin
+        if (want_packet) both_waiting_packet++;
+        else both_waiting_event++;
+      end
+      if (want_packet && !pk_taken)
+        fail($sformatf("packet not taken: waiting since %0d, event waiting %b, packet before %b",
+                       pk_wait_q[0], ev_waiting, last_packet));
+      else if (!want_packet && !ev_taken)
+        fail($sformatf("event or frame not taken: waiting since %0d, packet waiting %b%s",
+                       ev_wait_q[0], pk_waiting, pk_taken ? ", packet taken" : ""));
+    end else if (ev_taken || pk_taken) begin
+      fail($sformatf("%s taken %s", pk_taken ? "packet" : "event or frame",
+                     boundary_open ? "before it waits" : "inside a unit"));
+    end
+    // Descriptor fields at the take, ahead of the words they make
+    if (pk_taken && pkt_expect_q.size() > 0) begin
+      l1a_item it;
+      it = pkt_expect_q[0];
+      checks++;
+      if (pkt_num !== it.l1id[23:0] || pkt_mask !== it.mask || pkt_bcid !== it.pkt_bcid ||
+          pkt_flags !== it.pkt_flags || pkt_count !== it.pkt_count)
+        fail($sformatf(
+             "R3 %0d descriptor num %h mask %h bcid %h flags %b count %0d, expected %h %h %h %b %0d",
+             it.l1id, pkt_num, pkt_mask, pkt_bcid, pkt_flags, pkt_count, it.l1id[23:0], it.mask,
+             it.pkt_bcid, it.pkt_flags, it.pkt_count));
+    end
+
+    // Follow the design's own takes so that one fault is reported once
+    if (ev_taken || pk_taken) begin
+      if (pk_taken && !last_packet && pk_wait_q.size() > 0 && ev_waiting) packet_after_event++;
+      if (ev_taken && last_packet && pk_waiting) event_after_packet++;
+      boundary_open = 0;
+      last_packet = pk_taken;
+      take_kind_q.push_back(pk_taken);
+      if (ev_taken && ev_wait_q.size() > 0) void'(ev_wait_q.pop_front());
+      if (pk_taken && pk_wait_q.size() > 0) void'(pk_wait_q.pop_front());
+    end
   endtask
 
   // Coverage probes only, never an expected value
@@ -808,6 +1107,10 @@ module tb_derand #(
       if (send_index == it.win_len) begin
         void'(match_q.pop_front());
         send_index = 0;
+        // Enqueue cycles: the next one for events and frames, the count lag
+        // after the record for packets; each waits two cycles later
+        if (it.r3 && !it.dropped) pk_wait_q.push_back(cycle + R3_LAG + 2);
+        if (!it.r3 && !it.dropped) ev_wait_q.push_back(cycle + 3);
       end
       rec_valid <= 1'b0;
       gap_left = $urandom_range(3) == 0 ? $urandom_range(1, 4) : 0;
@@ -916,9 +1219,53 @@ module tb_derand #(
     next_frame = (next_frame + 1) & L1ID_MASK;
   endtask
 
+  // R3 at (r,3) beside the L1A of its crossing and behind it, with the
+  // number the timing unit would give
+  int unsigned next_r3_num;
+  int xing_to_r3 = 1;
+
+  task automatic drive_r3();
+    l1a_item it;
+    r3_valid <= 1'b0;
+    r3_num   <= 24'($urandom);
+    r3_mask  <= 4'($urandom);
+    r3_floss <= 1'($urandom);
+    if (phase != 4'd1 || !traffic_on || r3_gap_max == 0) return;
+    xing_to_r3--;
+    if (xing_to_r3 > 0 || r3_released >= n_r3) return;
+    xing_to_r3 = $urandom_range(r3_gap_min, r3_gap_max);
+    it = new();
+    it.r3 = 1;
+    it.l1id = next_r3_num;
+    it.win_len = 1;
+    it.win_pre = 0;
+    it.mask = 4'($urandom_range(1, 15));
+    it.floss = $urandom_range(99) < pct_floss;
+    for (int p = 0; p < 5; p++) begin
+      it.rec[p]   = '0;
+      it.flags[p] = '0;
+    end
+    make_record(it.rec[0], it.flags[0]);
+    it.bcid = it.rec[0][R_BCID+:12];
+    it.bcid_na = it.flags[0][F_NODATA] || it.flags[0][F_DBE];
+    it.start = cycle + $urandom_range(1, 24);
+    match_q.push_back(it);
+    undecided_q.push_back(it);
+    r3_released++;
+    r3_valid <= 1'b1;
+    r3_num   <= it.l1id[23:0];
+    r3_mask  <= it.mask;
+    r3_floss <= it.floss;
+    next_r3_num = (next_r3_num + 1) & L1ID_MASK;
+  endtask
+
   // STREAM_SLOTS, held or changed now and then
   task automatic drive_slots();
     if (slots_vary && $urandom_range(999) == 0) stream_slots <= 5'($urandom_range(17));
+    if (r3_vary && $urandom_range(799) == 0) begin
+      r3_buffers <= 5'($urandom_range(1, 16));
+      buffer_changes++;
+    end
   endtask
 
   task automatic drive_ready();
@@ -1029,6 +1376,14 @@ module tb_derand #(
     check_due = 0;
     hover_limit = 0;
     back_to_back = 0;
+    r3_gap_min = 0;
+    r3_gap_max = 0;
+    n_r3 = 0;
+    r3_buffers_set = 8;
+    r3_vary = 0;
+    pct_floss = 10;
+    r3_num_start = 24'hFFFF80;
+    check_priority = 0;
     case (mode)
       "random": ;
       "win1": begin
@@ -1205,6 +1560,120 @@ module tb_derand #(
         stream_slots_set = 4;
         resets_wanted = 3;
       end
+      "r3_alone": begin
+        l1a_on = 0;
+        n_l1a = 0;
+        r3_gap_min = 1;
+        r3_gap_max = 4;
+        n_r3 = 600;
+        ready_pct = 70;
+        check_priority = 1;
+        check_rate = 1;
+      end
+      "r3_mixed": begin
+        // R3s beside L1As and frames, the three kinds often in one crossing
+        stream_every = 4;
+        n_frames = 300;
+        n_l1a = 300;
+        gap_min = 1;
+        gap_max = 4;
+        r3_gap_min = 1;
+        r3_gap_max = 3;
+        n_r3 = 400;
+        ready_pct = 80;
+        check_priority = 1;
+      end
+      "r3_ready_high": begin
+        stream_every = 4;
+        n_frames = 300;
+        n_l1a = 250;
+        gap_min = 1;
+        gap_max = 6;
+        r3_gap_min = 1;
+        r3_gap_max = 4;
+        n_r3 = 400;
+        density = 2;
+        ready_pct = 100;
+        stream_slots_set = 16;
+        check_rate = 1;
+        check_due = 1;
+        check_priority = 1;
+      end
+      "r3_lost": begin
+        // An R3 in every crossing against a link taking every other word
+        n_l1a = 200;
+        gap_min = 2;
+        gap_max = 8;
+        r3_gap_min = 1;
+        r3_gap_max = 1;
+        n_r3 = 500;
+        ready_alternate = 1;
+        pct_floss = 20;
+        check_priority = 1;
+      end
+      "r3_buffers1": begin
+        n_l1a = 200;
+        gap_min = 2;
+        gap_max = 6;
+        r3_gap_min = 1;
+        r3_gap_max = 3;
+        n_r3 = 400;
+        r3_buffers_set = 1;
+        ready_pct = 60;
+        check_priority = 1;
+      end
+      "r3_buffers16": begin
+        n_l1a = 200;
+        gap_min = 2;
+        gap_max = 6;
+        r3_gap_min = 1;
+        r3_gap_max = 1;
+        n_r3 = 500;
+        r3_buffers_set = 16;
+        ready_pct = 50;
+        check_priority = 1;
+      end
+      "r3_change": begin
+        stream_every = 4;
+        n_frames = 200;
+        n_l1a = 200;
+        gap_min = 2;
+        gap_max = 6;
+        r3_gap_min = 1;
+        r3_gap_max = 2;
+        n_r3 = 600;
+        r3_vary = 1;
+        ready_pct = 45;
+        check_priority = 1;
+      end
+      "r3_records": begin
+        // No-data, double-error and truncated records of T
+        n_l1a = 200;
+        r3_gap_min = 1;
+        r3_gap_max = 3;
+        n_r3 = 500;
+        pct_nodata = 20;
+        pct_dbe = 20;
+        pct_sbe = 20;
+        pct_ovf = 20;
+        ready_pct = 70;
+        check_priority = 1;
+      end
+      "r3_backpressure": begin
+        // The link stops, then takes one word in five
+        stream_every = 4;
+        n_frames = 200;
+        n_l1a = 150;
+        gap_min = 3;
+        gap_max = 8;
+        r3_gap_min = 1;
+        r3_gap_max = 2;
+        n_r3 = 400;
+        stall_from = 2000;
+        stall_to = 3500;
+        ready_pct = 20;
+        check_priority = 1;
+      end
       default: begin
         $error("TEST FAILED tb_derand: unknown mode %s", mode);
         $fatal(1);
@@ -1212,8 +1681,10 @@ module tb_derand #(
     endcase
     // Poisson gaps average 41 crossings, so those runs get twice the mean
     watchdog_cycles = (poisson ? 82 : 40) * n_l1a * 10 + 80 * n_frames * stream_every +
-        stall_to + 20000;
+        stall_to + 400 * n_r3 + 20000;
     next_l1id = l1id_start;
+    next_r3_num = r3_num_start;
+    r3_buffers = 5'(r3_buffers_set);
     next_frame = frame_start;
     stream_slots = 5'(stream_slots_set);
     force_l1a = 0;
@@ -1239,8 +1710,9 @@ module tb_derand #(
     if (run_lost_test)
       return released >= n_l1a && match_q.size() == 0 && seen_events == released && !data_valid &&
           undecided_q.size() == 0;
-    return released >= n_l1a && frames_released >= n_frames && match_q.size() == 0 &&
-        expect_q.size() == 0 && cur == null && undecided_q.size() == 0 && !data_valid;
+    return released >= n_l1a && frames_released >= n_frames && r3_released >= n_r3 &&
+        match_q.size() == 0 && expect_q.size() == 0 && pkt_expect_q.size() == 0 && cur == null &&
+        undecided_q.size() == 0 && !data_valid;
   endfunction
 
   initial begin
@@ -1251,7 +1723,7 @@ module tb_derand #(
     reset_cycles_left = 4;
     repeat (6) @(posedge clk);
     read_and_wait("unowned 0x0227", 16'h0227, 0, 16'h0, 16'h0, 0);
-    read_and_wait("unowned 0x022B", 16'h022B, 0, 16'h0, 16'h0, 0);
+    read_and_wait("R3_LOST_CNT after reset", A_R3_LOST_CNT, 1, 16'h0, 16'hFFFF, 0);
     read_and_wait("STREAM_LOST_CNT after reset", A_LOST_CNT, 1, 16'h0, 16'hFFFF, 0);
 
     traffic_on = 1;
@@ -1287,6 +1759,17 @@ module tb_derand #(
           clear <= 1'b0;
           clears_at_decision++;
         end
+        if (mode == "r3_lost") begin
+          // Clear in the cycle of an R3 decision while R3s are being lost
+          while (r3_lost_model < 20) @(posedge clk);
+          while (phase != 4'd7 || reg_busy || undecided_q.size() == 0 ||
+                 !(undecided_q[0].r3 || (undecided_q.size() > 1 && undecided_q[1].r3)))
+            @(posedge clk);
+          clear <= 1'b1;
+          @(posedge clk);
+          clear <= 1'b0;
+          clears_at_r3++;
+        end
         if (mode == "threshold") begin
           for (int t = 0; t <= 16; t += 4) begin
             threshold <= 5'(t);
@@ -1315,15 +1798,17 @@ module tb_derand #(
       read_and_wait("BUSY_EVENT_CNT", A_BUSY_CNT, 1, 16'(busy_model_count), 16'hFFFF, 0);
     end
     read_and_wait("STREAM_LOST_CNT", A_LOST_CNT, 1, 16'(lost_model), 16'hFFFF, 0);
-    read_and_wait("READOUT_STATUS idle", A_STATUS, 1, {13'h200, stream_lost_flag, 2'b00}, 16'h1F07,
-                  1);
-    if (stream_every != 0) begin
+    read_and_wait("R3_LOST_CNT", A_R3_LOST_CNT, 1, 16'(r3_lost_model), 16'hFFFF, 0);
+    read_and_wait("READOUT_STATUS idle", A_STATUS, 1,
+                  {12'h100, r3_lost_flag, stream_lost_flag, 2'b00}, 16'h1F0F, 1);
+    if (stream_every != 0 || n_r3 != 0) begin
       @(posedge clk);
       clear <= 1'b1;
       @(posedge clk);
       clear <= 1'b0;
       read_and_wait("STREAM_LOST_CNT cleared", A_LOST_CNT, 1, 16'h0, 16'hFFFF, 0);
-      read_and_wait("READOUT_STATUS cleared", A_STATUS, 1, 16'h1000, 16'h1F07, 1);
+      read_and_wait("R3_LOST_CNT cleared", A_R3_LOST_CNT, 1, 16'h0, 16'hFFFF, 0);
+      read_and_wait("READOUT_STATUS cleared", A_STATUS, 1, 16'h1000, 16'h1F0F, 1);
     end
 
     summary();
@@ -1417,6 +1902,39 @@ module tb_derand #(
       enough = 0;
       why = {why, " few slot reads"};
     end
+    if (n_r3 != 0 && (packets_sent < 50 || (check_priority && take_checks < 100))) begin
+      enough = 0;
+      why = {why, $sformatf(" %0d packets, %0d take checks", packets_sent, take_checks)};
+    end
+    if (check_priority && runs_in_take_check != 0) begin
+      enough = 0;
+      why = {why, " busy runs, outside the take model"};
+    end
+    if (mode == "r3_mixed" && (both_waiting_packet < 5 || both_waiting_event < 5)) begin
+      enough = 0;
+      why = {why, " few choices with both kinds waiting"};
+    end
+    if (mode == "r3_lost" && (r3_lost_by_buffers < 20 || packets_lost_flag < 5 ||
+                              packets_floss_flag < 5 || clears_at_r3 == 0)) begin
+      enough = 0;
+      why = {why, " few R3s lost or flagged"};
+    end
+    if (mode == "r3_buffers1" && (buffers_at_one < 100 || r3_lost_by_buffers == 0)) begin
+      enough = 0;
+      why = {why, " few decisions at one buffer"};
+    end
+    if (mode == "r3_buffers16" && buffers_at_sixteen < 100) begin
+      enough = 0;
+      why = {why, " few decisions at sixteen buffers"};
+    end
+    if (mode == "r3_change" && buffer_changes < 3) begin
+      enough = 0;
+      why = {why, " few R3_BUFFERS changes"};
+    end
+    if (mode == "r3_records" && (packets_nodata < 5 || packets_dbe < 5 || packets_trunc < 5)) begin
+      enough = 0;
+      why = {why, " record kinds missing from packets"};
+    end
     if ((mode == "reset" || mode == "stream_reset") && resets_done < resets_wanted) begin
       enough = 0;
       why = {why, " resets missing"};
@@ -1440,6 +1958,13 @@ module tb_derand #(
              frame_then_l1a, waiting_peak, due_checks, reads_checked);
     $display("tb_derand %s: frames decided with 111/112 requests waiting and a slot free: %0d/%0d",
              mode, limit_edge_taken, limit_edge_lost);
+    $display("tb_derand %s: r3=%0d packets=%0d lost=%0d flagged lost/floss=%0d/%0d", mode,
+             r3_released, packets_sent, r3_lost_by_buffers, packets_lost_flag, packets_floss_flag);
+    $display("tb_derand %s: packets nodata/dbe/trunc=%0d/%0d/%0d take_checks=%0d", mode,
+             packets_nodata, packets_dbe, packets_trunc, take_checks);
+    $display("tb_derand %s: both waiting, packet/event chosen=%0d/%0d, decisions at 1/16 buffers=%0d/%0d, changes=%0d",
+             mode, both_waiting_packet, both_waiting_event, buffers_at_one, buffers_at_sixteen,
+             buffer_changes);
     if (errors == 0 && enough) begin
       $display("TEST PASSED tb_derand %s", mode);
     end else begin
