@@ -1,5 +1,5 @@
 // =============================================================================
-// ctc_pack.v : readout event packer
+// ctc_pack.v : readout packer for events, frames and packets
 // =============================================================================
 `include "ctc_defs.vh"
 
@@ -79,6 +79,12 @@ module ctc_pack #(
   localparam GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
   localparam CHAN_W = 8;
   localparam WORDS_W = 16;
+  localparam MASK_W = `CTC_R3_MASK_W;
+  localparam PKF_W = `CTC_PKF_W;
+  localparam BUF_W = `CTC_R3_BUF_W;
+  localparam NIBBLES = N_CH / 4;
+  localparam SUM_W = 9;
+  localparam SUM_LEVELS = (N_BOARDS > 1) ? $clog2(N_BOARDS) : 1;
 
   // Record fields
   localparam R_SLOT_LSB = `CTC_REC_SLOT_LSB(N_CH);
@@ -99,11 +105,15 @@ module ctc_pack #(
   localparam [2:0] S_HIT = 3'd3;
   localparam [2:0] S_MAP = 3'd4;
   localparam [2:0] S_TRAILER = 3'd5;
+  localparam [2:0] S_PKT_HIT = 3'd6;
+  localparam [2:0] S_PKT_MAP = 3'd7;
 
-  // Output queue entry: header 0, free request, slot, last, word
-  localparam FIFO_W = 1 + 1 + SLOT_W + 1 + WORD_W;
+  // Output queue entry: header 0, slot free, buffer free, slot or buffer,
+  // last, word
+  localparam FIFO_W = 1 + 1 + 1 + SLOT_W + 1 + WORD_W;
   localparam Q_START = FIFO_W - 1;
   localparam Q_FREE = FIFO_W - 2;
+  localparam Q_PFREE = FIFO_W - 3;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -141,6 +151,13 @@ module ctc_pack #(
     end
   endfunction
 
+  function automatic [2:0] count4;
+    input [3:0] bits;
+    begin
+      count4 = {2'b00, bits[0]} + {2'b00, bits[1]} + {2'b00, bits[2]} + {2'b00, bits[3]};
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Record view
   // ---------------------------------------------------------------------------
@@ -171,6 +188,8 @@ module ctc_pack #(
   // ---------------------------------------------------------------------------
   reg  [        2:0] state_reg;
   reg                cont_reg;
+  reg                cont_waiting_reg;
+  reg                packet_reg;
   reg  [ L1ID_W-1:0] ev_l1id_reg;
   reg  [ BCID_W-1:0] ev_bcid_reg;
   reg  [  EVF_W-1:0] ev_flags_reg;
@@ -192,40 +211,76 @@ module ctc_pack #(
   reg  [GROUP_W-1:0] enc_group_reg;
   reg  [ GROUPS-1:0] enc_groups_reg;
 
+  // Packet fields, kept apart so that a packet inside a busy run leaves the
+  // run's next L1ID, flags and count in place
+  reg  [       11:0] pkt_num_reg;
+  reg  [ MASK_W-1:0] pkt_mask_reg;
+  reg  [ BCID_W-1:0] pkt_bcid_reg;
+  reg  [  PKF_W-1:0] pkt_flags_reg;
+  reg  [`CTC_COUNT_W-1:0] pkt_count_reg;
+  reg  [  BUF_W-1:0] pkt_buf_reg;
+
   reg  [        1:0] fifo_count_reg;
 
   wire               space;
+  wire               at_start;
+  wire               event_waiting;
+  wire               packet_first;
+  wire               take_packet;
+  wire               take_event;
+  wire               take_desc;
   wire               advance;
   wire               rec_here;
   wire               record_end;
   wire               read_next;
+  wire               read_any;
   wire [WIN_MAX-1:0] next_onehot;
   wire [        2:0] next_pos;
   wire [        2:0] after_record;
 
   assign space = fifo_count_reg != 2'd2;
+  assign at_start = rst_n & space & (state_reg == S_HDR0);
   assign rec_here = rec_here_reg | s_drd_valid;
+
+  // ---------------------------------------------------------------------------
+  // Unit choice
+  // ---------------------------------------------------------------------------
+  // A waiting packet goes first unless the unit before was a packet and an
+  // event or frame waits. The next event of a busy run waits from the cycle
+  // after the trailer of the run's previous event is first offered, which is
+  // the cycle after the first one spent in S_HDR0 with room.
+  assign event_waiting = cont_reg ? cont_waiting_reg : s_desc_valid;
+  assign packet_first  = s_pkt_valid & ~(packet_reg & event_waiting);
+  assign take_packet   = at_start & packet_first;
+  assign take_event    = at_start & event_waiting & ~packet_first;
+  assign take_desc     = take_event & ~cont_reg;
+
+  assign s_pkt_ready   = at_start & ~(packet_reg & event_waiting);
+  assign s_desc_ready  = at_start & ~cont_reg & ~packet_first;
+
   assign advance = rst_n & space & (
-      ((state_reg == S_HDR0) & (cont_reg | s_desc_valid)) |
+      ((state_reg == S_HDR0) & (take_packet | take_event)) |
       ((state_reg == S_XING) & rec_here) |
       (state_reg == S_HDR1) | (state_reg == S_HIT) | (state_reg == S_MAP) |
-      (state_reg == S_TRAILER));
-
-  assign s_desc_ready = rst_n & space & (state_reg == S_HDR0) & ~cont_reg;
+      (state_reg == S_TRAILER) | (state_reg == S_PKT_HIT) | (state_reg == S_PKT_MAP));
 
   // Last word of the current record
   assign record_end = ((state_reg == S_XING) & rec_xonly_reg) |
       ((state_reg == S_HIT) & (hit_index_reg == hit_last_reg) & ~rec_trunc_reg) |
       ((state_reg == S_MAP) & (map_index_reg == LAST_GROUP));
 
-  // Each kept record is read in the cycle of the word before its first one
+  // Each kept record of an event is read in the cycle of the word before its
+  // first one. A packet's record is read in its take cycle instead, which
+  // gives the region filter two cycles before the first hit word.
   assign next_onehot = ev_keep_reg & (~ev_keep_reg + {{(WIN_MAX - 1) {1'b0}}, 1'b1});
   assign next_pos = encode_pos(next_onehot);
-  assign read_next = advance & ((state_reg == S_HDR1) | record_end) & (|ev_keep_reg);
+  assign read_next = advance & ~packet_reg & ((state_reg == S_HDR1) | record_end) & (|ev_keep_reg);
+  assign read_any = read_next | take_packet;
   assign after_record = (|ev_keep_reg) ? S_XING : S_TRAILER;
 
-  assign m_drd_valid = read_next;
-  assign m_drd_slot = ev_slot_reg;
+  assign m_drd_valid = read_any;
+  assign m_drd_buf = state_reg == S_HDR0;
+  assign m_drd_slot = (state_reg == S_HDR0) ? s_pkt_buf : ev_slot_reg;
   assign m_drd_pos = next_pos;
 
   // ---------------------------------------------------------------------------
@@ -258,33 +313,189 @@ module ctc_pack #(
   endgenerate
 
   // ---------------------------------------------------------------------------
+  // Region filter, first stage
+  // ---------------------------------------------------------------------------
+  // Loaded from the packet's record in the cycle after its read: the map
+  // with the channels outside the region cleared, and the hit count of every
+  // 4-channel nibble. Nothing here sits on the record's path to the words.
+  reg  [       N_CH-1:0] region_map_reg;
+  reg  [  3*NIBBLES-1:0] nibble_count_reg;
+
+  wire [       N_CH-1:0] channel_in_region;
+  wire [  3*NIBBLES-1:0] nibble_count;
+  wire [   N_BOARDS-1:0] board_in_region;
+
+  generate
+    for (g = 0; g < N_BOARDS; g = g + 1) begin : g_board_region
+      assign channel_in_region[16*g+:16] = {16{pkt_mask_reg[g%4]}};
+      assign board_in_region[g]          = pkt_mask_reg[g%4];
+    end
+    for (g = 0; g < NIBBLES; g = g + 1) begin : g_nibble
+      assign nibble_count[3*g+:3] = count4(s_drd_rec[4*g+:4]);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (s_drd_valid && packet_reg) begin
+      region_map_reg   <= s_drd_rec[N_CH-1:0] & channel_in_region;
+      nibble_count_reg <= nibble_count;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Region filter, second stage
+  // ---------------------------------------------------------------------------
+  // Board hit counts are summed in a parallel prefix. Slot j lies on board b
+  // when the hits of the boards below b are at most j and those up to b
+  // exceed it, so the slots of the region follow without a walk.
+  wire [SUM_W*N_BOARDS-1:0] prefix_sum[0:SUM_LEVELS];
+  wire [SUM_W*N_BOARDS-1:0] board_end;
+  wire [    HITS*N_BOARDS-1:0] board_slots;
+  wire [             HITS-1:0] region_slots;
+
+  genvar level, slot;
+  generate
+    for (g = 0; g < N_BOARDS; g = g + 1) begin : g_board_count
+      assign prefix_sum[0][SUM_W*g+:SUM_W] = {{(SUM_W - 3) {1'b0}}, nibble_count_reg[12*g+:3]} +
+          {{(SUM_W - 3) {1'b0}}, nibble_count_reg[12*g+3+:3]} +
+          {{(SUM_W - 3) {1'b0}}, nibble_count_reg[12*g+6+:3]} +
+          {{(SUM_W - 3) {1'b0}}, nibble_count_reg[12*g+9+:3]};
+    end
+    for (level = 1; level <= SUM_LEVELS; level = level + 1) begin : g_prefix
+      for (g = 0; g < N_BOARDS; g = g + 1) begin : g_sum
+        if (g >= (1 << (level - 1))) begin : g_add
+          assign prefix_sum[level][SUM_W*g+:SUM_W] = prefix_sum[level-1][SUM_W*g+:SUM_W] +
+              prefix_sum[level-1][SUM_W*(g-(1<<(level-1)))+:SUM_W];
+        end else begin : g_keep
+          assign prefix_sum[level][SUM_W*g+:SUM_W] = prefix_sum[level-1][SUM_W*g+:SUM_W];
+        end
+      end
+    end
+    assign board_end = prefix_sum[SUM_LEVELS];
+    for (g = 0; g < N_BOARDS; g = g + 1) begin : g_board_slots
+      for (slot = 0; slot < HITS; slot = slot + 1) begin : g_slot_on_board
+        if (g == 0) begin : g_first
+          assign board_slots[HITS*g+slot] = board_end[SUM_W*g+:SUM_W] > slot;
+        end else begin : g_later
+          assign board_slots[HITS*g+slot] = (board_end[SUM_W*g+:SUM_W] > slot) &
+              ~(board_end[SUM_W*(g-1)+:SUM_W] > slot);
+        end
+      end
+    end
+  endgenerate
+
+  reg [HITS-1:0] region_slots_any;
+  integer board;
+  always @(*) begin
+    region_slots_any = {HITS{1'b0}};
+    for (board = 0; board < N_BOARDS; board = board + 1) begin
+      if (board_in_region[board]) region_slots_any = region_slots_any | board_slots[HITS*board+:HITS];
+    end
+  end
+  assign region_slots = region_slots_any;
+
+  // ---------------------------------------------------------------------------
+  // Packet hit walk
+  // ---------------------------------------------------------------------------
+  // The region's slots and the region's map bits are taken lowest first, in
+  // step, so the n-th slot of the region gets the n-th channel of the region.
+  reg  [           31:0] pkt_slots_reg;
+  reg  [           31:0] pkt_word_reg;
+  reg  [    GROUP_W-1:0] pkt_group_reg;
+  reg  [     GROUPS-1:0] pkt_groups_reg;
+
+  wire [           31:0] pkt_slot_lowest;
+  wire [           31:0] pkt_slots_rest;
+  wire [      HIT_W-1:0] pkt_slot_index;
+  wire [           31:0] pkt_lowest;
+  wire [           31:0] pkt_rest;
+  wire [     GROUPS-1:0] region_nonzero;
+  wire [     GROUPS-1:0] pkt_first_group;
+  wire [     GROUPS-1:0] pkt_next_group;
+  wire [    GROUP_W-1:0] pkt_first_index;
+  wire [    GROUP_W-1:0] pkt_next_index;
+  wire [     CHAN_W-1:0] pkt_channel;
+  wire [           31:0] region_word    [0:GROUPS-1];
+  wire                   pkt_xonly;
+  wire                   pkt_trunc;
+  wire [            2:0] pkt_after_hits;
+
+  generate
+    for (g = 0; g < GROUPS; g = g + 1) begin : g_region_group
+      assign region_word[g]    = region_map_reg[32*g+:32];
+      assign region_nonzero[g] = |region_map_reg[32*g+:32];
+    end
+  endgenerate
+
+  assign pkt_slot_lowest = pkt_slots_reg & (~pkt_slots_reg + 32'd1);
+  assign pkt_slots_rest = pkt_slots_reg & ~pkt_slot_lowest;
+  assign pkt_slot_index = encode32(pkt_slot_lowest);
+  assign pkt_lowest = pkt_word_reg & (~pkt_word_reg + 32'd1);
+  assign pkt_rest = pkt_word_reg & ~pkt_lowest;
+  assign pkt_first_group = region_nonzero & (~region_nonzero + {{(GROUPS - 1) {1'b0}}, 1'b1});
+  assign pkt_next_group = pkt_groups_reg & (~pkt_groups_reg + {{(GROUPS - 1) {1'b0}}, 1'b1});
+  assign pkt_first_index = encode_group(pkt_first_group);
+  assign pkt_next_index = encode_group(pkt_next_group);
+  generate
+    if (GROUP_W + HIT_W < CHAN_W) begin : g_pkt_channel_pad
+      assign pkt_channel = {
+        {(CHAN_W - GROUP_W - HIT_W) {1'b0}}, pkt_group_reg, encode32(pkt_lowest)
+      };
+    end else begin : g_pkt_channel_full
+      assign pkt_channel = {pkt_group_reg, encode32(pkt_lowest)};
+    end
+  endgenerate
+
+  // A no-data or double-error record is its crossing word alone
+  assign pkt_xonly = pkt_flags_reg[`CTC_PKF_NODATA] | pkt_flags_reg[`CTC_PKF_DBE];
+  assign pkt_trunc = pkt_flags_reg[`CTC_PKF_TRUNC];
+  assign pkt_after_hits = pkt_trunc ? S_PKT_MAP : S_TRAILER;
+
+  // ---------------------------------------------------------------------------
   // Words
   // ---------------------------------------------------------------------------
   reg [WORD_W-1:0] word;
   wire [`CTC_SLOT_W-1:0] slot_now;
+  wire [`CTC_SLOT_W-1:0] pkt_slot_now;
   wire [L1ID_W-1:0] hdr_l1id;
   wire hdr_frame;
+  wire [11:0] trailer_num;
 
-  assign slot_now  = hit_slot[hit_index_reg];
-  assign hdr_l1id  = cont_reg ? ev_l1id_reg : s_desc_l1id;
-  assign hdr_frame = ~cont_reg & s_desc_frame;
+  assign slot_now     = hit_slot[hit_index_reg];
+  assign pkt_slot_now = hit_slot[pkt_slot_index];
+  assign hdr_l1id     = cont_reg ? ev_l1id_reg : s_desc_l1id;
+  assign hdr_frame    = ~cont_reg & s_desc_frame;
+  assign trailer_num  = packet_reg ? pkt_num_reg : ev_l1id_reg[11:0];
 
   always @(*) begin
     word = {WORD_W{1'b0}};
     case (state_reg)
       S_HDR0: begin
-        word[31:28] = hdr_frame ? `CTC_WT_FRAME_HDR0 : `CTC_WT_HDR0;
-        word[23:0]  = hdr_l1id;
+        if (packet_first) begin
+          word[31:28] = `CTC_WT_PKT_HDR0;
+          word[27:24] = s_pkt_mask;
+          word[23:0]  = s_pkt_num;
+        end else begin
+          word[31:28] = hdr_frame ? `CTC_WT_FRAME_HDR0 : `CTC_WT_HDR0;
+          word[23:0]  = hdr_l1id;
+        end
       end
       S_HDR1: begin
         // A frame's flags carry LOST where an event's carry BUSY
-        word[31:28] = ev_frame_reg ? `CTC_WT_FRAME_HDR1 : `CTC_WT_HDR1;
-        word[27:21] = ev_flags_reg;
-        word[14:12] = ev_len_reg;
-        word[11:0]  = ev_bcid_reg;
+        if (packet_reg) begin
+          word[31:28] = `CTC_WT_PKT_HDR1;
+          word[27:21] = pkt_flags_reg;
+          word[11:0]  = pkt_bcid_reg;
+        end else begin
+          word[31:28] = ev_frame_reg ? `CTC_WT_FRAME_HDR1 : `CTC_WT_HDR1;
+          word[27:21] = ev_flags_reg;
+          word[14:12] = ev_len_reg;
+          word[11:0]  = ev_bcid_reg;
+        end
       end
       S_XING: begin
-        // A double-error record is reduced to its position and DBE
+        // A double-error record is reduced to its position and DBE. A
+        // packet's record is at position 0 and counts the region only.
         word[31:28] = `CTC_WT_XING;
         word[27:25] = rec_pos_reg;
         word[23]    = rec_dbe;
@@ -292,7 +503,7 @@ module ctc_pack #(
           word[24]    = rec_nodata;
           word[22]    = s_drd_rec[R_TRUNC];
           word[21]    = s_drd_rec[R_OVF];
-          word[20:12] = rec_count;
+          word[20:12] = packet_reg ? pkt_count_reg : rec_count;
           word[11:0]  = s_drd_rec[R_BCID_LSB+:BCID_W];
         end
       end
@@ -308,8 +519,18 @@ module ctc_pack #(
       end
       S_TRAILER: begin
         word[31:28] = `CTC_WT_TRAILER;
-        word[27:16] = ev_l1id_reg[11:0];
+        word[27:16] = trailer_num;
         word[15:0]  = ev_words_reg + 1'b1;
+      end
+      S_PKT_HIT: begin
+        word[31:28] = `CTC_WT_HIT;
+        word[24]    = pkt_slot_now[`CTC_SLOT_DOUBLE];
+        word[23:16] = pkt_channel;
+        word[13:8]  = pkt_slot_now[`CTC_SLOT_FINE_LSB+:`CTC_FINE_W];
+        word[5:0]   = pkt_slot_now[`CTC_SLOT_TOT_LSB+:`CTC_TOT_W];
+      end
+      S_PKT_MAP: begin
+        word = region_word[map_index_reg];
       end
       default: word = {WORD_W{1'b0}};
     endcase
@@ -319,26 +540,43 @@ module ctc_pack #(
   // Sequencer
   // ---------------------------------------------------------------------------
   wire [HIT_W-1:0] hit_last;
+  wire [      2:0] pkt_after_crossing;
 
   // Only the first 32 hits have slots
   assign hit_last = (rec_count >= HITS_KEPT) ? {HIT_W{1'b1}} : rec_count[HIT_W-1:0] - 1'b1;
 
+  assign pkt_after_crossing = pkt_xonly ? S_TRAILER :
+      ((|region_slots) ? S_PKT_HIT : pkt_after_hits);
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg    <= S_HDR0;
-      cont_reg     <= 1'b0;
-      rec_here_reg <= 1'b0;
+      state_reg        <= S_HDR0;
+      cont_reg         <= 1'b0;
+      cont_waiting_reg <= 1'b0;
+      packet_reg       <= 1'b0;
+      rec_here_reg     <= 1'b0;
     end else begin
-      if (read_next) begin
+      if (read_any) begin
         rec_here_reg <= 1'b0;
       end else if (s_drd_valid) begin
         rec_here_reg <= 1'b1;
       end
+      if (take_event) begin
+        cont_waiting_reg <= 1'b0;
+      end else if (at_start && cont_reg) begin
+        cont_waiting_reg <= 1'b1;
+      end
       if (advance) begin
         case (state_reg)
-          S_HDR0:  state_reg <= S_HDR1;
-          S_HDR1:  state_reg <= after_record;
-          S_XING:  state_reg <= rec_xonly_reg ? after_record : S_HIT;
+          S_HDR0: begin
+            state_reg  <= S_HDR1;
+            packet_reg <= take_packet;
+          end
+          S_HDR1:  state_reg <= packet_reg ? S_XING : after_record;
+          S_XING: begin
+            if (packet_reg) state_reg <= pkt_after_crossing;
+            else state_reg <= rec_xonly_reg ? after_record : S_HIT;
+          end
           S_HIT: begin
             if (hit_index_reg == hit_last_reg) state_reg <= rec_trunc_reg ? S_MAP : after_record;
           end
@@ -347,7 +585,13 @@ module ctc_pack #(
           end
           S_TRAILER: begin
             state_reg <= S_HDR0;
-            cont_reg  <= ev_left_reg > {{(COUNT_W - 1) {1'b0}}, 1'b1};
+            if (!packet_reg) cont_reg <= ev_left_reg > {{(COUNT_W - 1) {1'b0}}, 1'b1};
+          end
+          S_PKT_HIT: begin
+            if (pkt_slots_rest == 32'd0) state_reg <= pkt_after_hits;
+          end
+          S_PKT_MAP: begin
+            if (map_index_reg == LAST_GROUP) state_reg <= S_TRAILER;
           end
           default: state_reg <= S_HDR0;
         endcase
@@ -364,7 +608,7 @@ module ctc_pack #(
         ev_words_reg <= ev_words_reg + 1'b1;
       end
     end
-    if (advance && state_reg == S_HDR0 && !cont_reg) begin
+    if (take_desc) begin
       ev_l1id_reg  <= s_desc_l1id;
       ev_bcid_reg  <= s_desc_bcid;
       ev_flags_reg <= s_desc_flags;
@@ -374,7 +618,7 @@ module ctc_pack #(
       ev_left_reg  <= s_desc_count;
       ev_keep_reg  <= s_desc_keep;
       ev_xonly_reg <= s_desc_xing_only;
-    end else if (advance && state_reg == S_TRAILER) begin
+    end else if (advance && state_reg == S_TRAILER && !packet_reg) begin
       // Next event of a busy run
       ev_l1id_reg                    <= ev_l1id_reg + 1'b1;
       ev_bcid_reg                    <= {BCID_W{1'b0}};
@@ -385,9 +629,23 @@ module ctc_pack #(
     end
   end
 
+  // Packet fields
+  always @(posedge clk) begin
+    if (take_packet) begin
+      pkt_num_reg   <= s_pkt_num[11:0];
+      pkt_mask_reg  <= s_pkt_mask;
+      pkt_bcid_reg  <= s_pkt_bcid;
+      pkt_flags_reg <= s_pkt_flags;
+      pkt_count_reg <= s_pkt_count;
+      pkt_buf_reg   <= s_pkt_buf;
+    end
+  end
+
   // Record fields
   always @(posedge clk) begin
-    if (read_next) begin
+    if (take_packet) begin
+      rec_pos_reg <= 3'd0;
+    end else if (read_next) begin
       rec_pos_reg   <= next_pos;
       rec_xonly_reg <= |(ev_xonly_reg & next_onehot);
     end
@@ -408,8 +666,27 @@ module ctc_pack #(
       end else begin
         enc_word_reg <= enc_rest;
       end
-    end else if (advance && state_reg == S_MAP) begin
+    end else if (advance && (state_reg == S_MAP || state_reg == S_PKT_MAP)) begin
       map_index_reg <= map_index_reg + 1'b1;
+    end
+  end
+
+  // Packet walk
+  always @(posedge clk) begin
+    if (advance && state_reg == S_XING && packet_reg) begin
+      pkt_slots_reg  <= region_slots;
+      pkt_word_reg   <= region_word[pkt_first_index];
+      pkt_group_reg  <= pkt_first_index;
+      pkt_groups_reg <= region_nonzero & ~pkt_first_group;
+    end else if (advance && state_reg == S_PKT_HIT) begin
+      pkt_slots_reg <= pkt_slots_rest;
+      if (pkt_rest == 32'd0) begin
+        pkt_word_reg   <= region_word[pkt_next_index];
+        pkt_group_reg  <= pkt_next_index;
+        pkt_groups_reg <= pkt_groups_reg & ~pkt_next_group;
+      end else begin
+        pkt_word_reg <= pkt_rest;
+      end
     end
   end
 
@@ -422,6 +699,7 @@ module ctc_pack #(
   reg               fifo_wr_ptr_reg;
   reg               fifo_rd_ptr_reg;
   reg               free_valid_reg;
+  reg               pfree_valid_reg;
   reg  [SLOT_W-1:0] free_slot_reg;
   reg               start_valid_reg;
 
@@ -430,11 +708,23 @@ module ctc_pack #(
   wire [FIFO_W-1:0] fifo_in;
   wire [FIFO_W-1:0] fifo_head;
   wire              free_request;
+  wire              pfree_request;
+  wire [SLOT_W-1:0] release_slot;
 
   // Every frame holds a slot, whatever its bit 6 says
-  assign free_request = (state_reg == S_TRAILER) & (ev_frame_reg | ~ev_flags_reg[`CTC_EVF_BUSY]);
+  assign free_request = (state_reg == S_TRAILER) & ~packet_reg &
+      (ev_frame_reg | ~ev_flags_reg[`CTC_EVF_BUSY]);
+  assign pfree_request = (state_reg == S_TRAILER) & packet_reg;
+  assign release_slot = packet_reg ? pkt_buf_reg : ev_slot_reg;
   assign fifo_push = advance;
-  assign fifo_in = {state_reg == S_HDR0, free_request, ev_slot_reg, state_reg == S_TRAILER, word};
+  assign fifo_in = {
+    (state_reg == S_HDR0) & ~packet_first,
+    free_request,
+    pfree_request,
+    release_slot,
+    state_reg == S_TRAILER,
+    word
+  };
   assign fifo_head = fifo_mem[fifo_rd_ptr_reg];
   assign fifo_pop = m_data_valid & m_data_ready;
 
@@ -448,16 +738,19 @@ module ctc_pack #(
       fifo_rd_ptr_reg <= 1'b0;
       fifo_count_reg  <= 2'd0;
       free_valid_reg  <= 1'b0;
+      pfree_valid_reg <= 1'b0;
       start_valid_reg <= 1'b0;
     end else begin
       if (fifo_push) fifo_wr_ptr_reg <= ~fifo_wr_ptr_reg;
       if (fifo_pop) fifo_rd_ptr_reg <= ~fifo_rd_ptr_reg;
       fifo_count_reg  <= fifo_count_reg + {1'b0, fifo_push} - {1'b0, fifo_pop};
       free_valid_reg  <= fifo_pop & fifo_head[Q_FREE];
+      pfree_valid_reg <= fifo_pop & fifo_head[Q_PFREE];
       start_valid_reg <= fifo_pop & fifo_head[Q_START];
     end
   end
 
+  // Slots and buffers share the release number, since one trailer frees one
   always @(posedge clk) begin
     if (fifo_pop) free_slot_reg <= fifo_head[WORD_W+1+:SLOT_W];
   end
@@ -467,11 +760,8 @@ module ctc_pack #(
   assign m_data_valid  = (fifo_count_reg != 2'd0) & rst_n;
   assign m_free_valid  = free_valid_reg;
   assign m_free_slot   = free_slot_reg;
+  assign m_pfree_valid = pfree_valid_reg;
+  assign m_pfree_buf   = free_slot_reg;
   assign m_start_valid = start_valid_reg;
-
-  assign s_pkt_ready   = 1'b0;
-  assign m_drd_buf     = 1'b0;
-  assign m_pfree_valid = 1'b0;
-  assign m_pfree_buf   = {`CTC_R3_BUF_W{1'b0}};
 
 endmodule
