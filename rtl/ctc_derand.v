@@ -123,71 +123,191 @@ module ctc_derand #(
   localparam R_TRUNC = `CTC_REC_TRUNC(N_CH);
   localparam R_OVF = `CTC_REC_OVF(N_CH);
 
+  // Regional request buffers and packets
+  localparam BUFFERS = `CTC_R3_BUFFERS;
+  localparam BUF_W = `CTC_R3_BUF_W;
+  localparam BUF_COUNT_W = `CTC_R3_BUFFERS_W;
+  localparam NUM_W = `CTC_R3_NUM_W;
+  localparam MASK_W = `CTC_R3_MASK_W;
+  localparam BCID_W = `CTC_BCID_W;
+  localparam PKF_W = `CTC_PKF_W;
+  localparam COUNT_W = `CTC_COUNT_W;
+  localparam PKT_DEPTH = `CTC_R3_QUEUE_DEPTH;
+  localparam PKT_ADDR_W = 4;
+  localparam PKT_COUNT_W = PKT_ADDR_W + 1;
+
+  localparam [BUFFERS-1:0] ONE_BUFFER = {{(BUFFERS - 1) {1'b0}}, 1'b1};
+  localparam [BUF_COUNT_W-1:0] ALL_BUFFERS = BUFFERS;
+
+  // Region count tree
+  localparam BOARD_COUNT_W = 5;
+  localparam GROUPS = (N_BOARDS + 3) / 4;
+  localparam GROUP_COUNT_W = 7;
+
+  // Packet descriptor layout
+  localparam P_BUF_LSB = 0;
+  localparam P_NUM_LSB = P_BUF_LSB + BUF_W;
+  localparam P_MASK_LSB = P_NUM_LSB + NUM_W;
+  localparam P_BCID_LSB = P_MASK_LSB + MASK_W;
+  localparam P_FLAGS_LSB = P_BCID_LSB + BCID_W;
+  localparam PKT_FIELD_W = P_FLAGS_LSB + PKF_W;
+  localparam PKT_W = PKT_FIELD_W + COUNT_W;
+
   localparam [2:0] POS_LIMIT = WIN_MAX;
-  localparam [PEND_COUNT_W-1:0] ONE_PEND = {{PEND_ADDR_W{1'b0}}, 1'b1};
+  localparam [STORE_ADDR_W-1:0] BUFFER_BASE = SLOT_ROWS;
+
+  // The phase input describes the previous port cycle, as in the slot unit
+  localparam [`CTC_PHASE_W-1:0] L1A_PHASE = 4'd8;
 
   // Status register fields
   localparam S_RUN_LOST = 0;
   localparam S_BUSY = 1;
   localparam S_STREAM_LOST = 2;
+  localparam S_R3_LOST = 3;
   localparam S_FREE_LSB = 8;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic [BUF_W-1:0] encode_buffer;
+    input [BUFFERS-1:0] onehot;
+    integer i;
+    begin
+      encode_buffer = {BUF_W{1'b0}};
+      for (i = 0; i < BUFFERS; i = i + 1) begin
+        if (onehot[i]) encode_buffer = encode_buffer | i[BUF_W-1:0];
+      end
+    end
+  endfunction
+
+  function automatic [BOARD_COUNT_W-1:0] count_board;
+    input [15:0] bits;
+    integer i;
+    begin
+      count_board = {BOARD_COUNT_W{1'b0}};
+      for (i = 0; i < 16; i = i + 1) begin
+        count_board = count_board + {{(BOARD_COUNT_W - 1) {1'b0}}, bits[i]};
+      end
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Request queue
   // ---------------------------------------------------------------------------
   // Requests enter in release order and keep it. A request is decided at the
   // queue's decision pointer and its records are taken at the read pointer,
-  // so a decision that waits holds back every one behind it.
+  // so a decision that waits holds back every one behind it. A wrong-phase
+  // strobe can bring a stream request, an L1A and a regional request into one
+  // cycle, and they then enter in that order, as in the matcher's queue.
   reg  [      L1ID_W-1:0] pend_id_mem         [0:PEND_DEPTH-1];
+  reg  [      MASK_W-1:0] pend_mask_mem       [0:PEND_DEPTH-1];
+  reg  [      SLOT_W-1:0] pend_slot_mem       [0:PEND_DEPTH-1];
   reg  [  PEND_DEPTH-1:0] pend_frame_reg;
+  reg  [  PEND_DEPTH-1:0] pend_r3_reg;
+  reg  [  PEND_DEPTH-1:0] pend_pair_reg;
+  reg  [  PEND_DEPTH-1:0] pend_floss_reg;
   reg  [  PEND_DEPTH-1:0] pend_drop_reg;
   reg  [  PEND_DEPTH-1:0] pend_lost_reg;
-  reg  [      SLOT_W-1:0] pend_slot_mem       [0:PEND_DEPTH-1];
   reg  [ PEND_ADDR_W-1:0] pend_wr_ptr_reg;
   reg  [ PEND_ADDR_W-1:0] pend_dec_ptr_reg;
   reg  [ PEND_ADDR_W-1:0] pend_rd_ptr_reg;
   reg  [PEND_COUNT_W-1:0] pend_count_reg;
   reg  [PEND_COUNT_W-1:0] pend_wait_count_reg;
 
-  wire                    arrive;
-  wire                    arrive_frame;
-  wire [      L1ID_W-1:0] arrive_id;
+  wire                    str_arrive;
+  wire                    l1a_arrive;
+  wire                    r3_arrive;
+  wire [             1:0] arrive_count;
+  wire [ PEND_ADDR_W-1:0] l1a_wr_ptr;
+  wire [ PEND_ADDR_W-1:0] r3_wr_ptr;
   wire                    undecided;
   wire                    decide;
   wire                    take_slot;
   wire [      SLOT_W-1:0] alloc_slot;
   wire                    decide_busy;
   wire                    lost_flag;
+  wire                    next_frame;
+  wire                    next_r3;
+  wire                    next_pair;
+  wire                    r3_decide;
+  wire [ PEND_ADDR_W-1:0] r3_dec_ptr;
+  wire                    r3_take;
+  wire [      SLOT_W-1:0] r3_buf;
+  wire                    r3_lost_flag;
+  wire                    r3_floss_flag;
+  wire [             1:0] decide_count;
   wire                    pend_valid;
   wire                    head_frame;
+  wire                    head_r3;
   wire                    head_drop;
   wire                    head_lost;
+  wire                    head_floss;
   wire [      SLOT_W-1:0] head_slot;
+  wire [      MASK_W-1:0] head_mask;
   wire [      L1ID_W-1:0] head_id;
   wire                    rec_take;
   wire                    rec_done;
 
-  // A stream request arrives at (r,1) and an L1A at (r,3), never together
-  assign arrive       = rst_n & (s_l1a_valid | s_str_valid);
-  assign arrive_frame = s_str_valid;
-  assign arrive_id    = s_str_valid ? s_str_num : s_l1a_l1id;
+  assign str_arrive   = rst_n & s_str_valid;
+  assign l1a_arrive   = rst_n & s_l1a_valid;
+  assign r3_arrive    = rst_n & s_r3_valid;
+  assign arrive_count = {1'b0, str_arrive} + {1'b0, l1a_arrive} + {1'b0, r3_arrive};
+  assign l1a_wr_ptr   = pend_wr_ptr_reg + {{(PEND_ADDR_W - 1) {1'b0}}, str_arrive};
+  assign r3_wr_ptr    = l1a_wr_ptr + {{(PEND_ADDR_W - 1) {1'b0}}, l1a_arrive};
+
   assign undecided    = pend_wait_count_reg != {PEND_COUNT_W{1'b0}};
+  assign next_frame   = pend_frame_reg[pend_dec_ptr_reg];
+  assign next_r3      = pend_r3_reg[pend_dec_ptr_reg];
+  assign next_pair    = pend_pair_reg[pend_dec_ptr_reg];
+
   assign pend_valid   = pend_count_reg != pend_wait_count_reg;
   assign head_frame   = pend_frame_reg[pend_rd_ptr_reg];
+  assign head_r3      = pend_r3_reg[pend_rd_ptr_reg];
   assign head_drop    = pend_drop_reg[pend_rd_ptr_reg];
   assign head_lost    = pend_lost_reg[pend_rd_ptr_reg];
+  assign head_floss   = pend_floss_reg[pend_rd_ptr_reg];
   assign head_slot    = pend_slot_mem[pend_rd_ptr_reg];
+  assign head_mask    = pend_mask_mem[pend_rd_ptr_reg];
   assign head_id      = pend_id_mem[pend_rd_ptr_reg];
 
+  // A regional request is decided with the L1A of its crossing, right after
+  // it, or alone in the L1A decision cycle when its crossing has no L1A
+  assign r3_decide = (undecided & next_r3 & (i_phase == L1A_PHASE)) |
+      (decide & ~next_frame & next_pair);
+  assign r3_dec_ptr = pend_dec_ptr_reg + {{(PEND_ADDR_W - 1) {1'b0}}, ~next_r3};
+  assign decide_count = {1'b0, decide} + {1'b0, r3_decide};
+
   always @(posedge clk) begin
-    if (arrive) begin
-      pend_id_mem[pend_wr_ptr_reg]    <= arrive_id;
-      pend_frame_reg[pend_wr_ptr_reg] <= arrive_frame;
+    if (str_arrive) begin
+      pend_id_mem[pend_wr_ptr_reg]    <= s_str_num;
+      pend_frame_reg[pend_wr_ptr_reg] <= 1'b1;
+      pend_r3_reg[pend_wr_ptr_reg]    <= 1'b0;
+      pend_pair_reg[pend_wr_ptr_reg]  <= 1'b0;
+    end
+    if (l1a_arrive) begin
+      pend_id_mem[l1a_wr_ptr]    <= s_l1a_l1id;
+      pend_frame_reg[l1a_wr_ptr] <= 1'b0;
+      pend_r3_reg[l1a_wr_ptr]    <= 1'b0;
+      pend_pair_reg[l1a_wr_ptr]  <= r3_arrive;
+    end
+    if (r3_arrive) begin
+      pend_id_mem[r3_wr_ptr]    <= s_r3_num;
+      pend_mask_mem[r3_wr_ptr]  <= s_r3_mask;
+      pend_floss_reg[r3_wr_ptr] <= s_r3_floss;
+      pend_frame_reg[r3_wr_ptr] <= 1'b0;
+      pend_r3_reg[r3_wr_ptr]    <= 1'b1;
+      pend_pair_reg[r3_wr_ptr]  <= 1'b0;
     end
     if (decide) begin
       pend_drop_reg[pend_dec_ptr_reg] <= ~take_slot;
       pend_lost_reg[pend_dec_ptr_reg] <= lost_flag;
       pend_slot_mem[pend_dec_ptr_reg] <= alloc_slot;
+    end
+    if (r3_decide) begin
+      pend_drop_reg[r3_dec_ptr]  <= ~r3_take;
+      pend_lost_reg[r3_dec_ptr]  <= r3_lost_flag;
+      pend_floss_reg[r3_dec_ptr] <= r3_floss_flag;
+      pend_slot_mem[r3_dec_ptr]  <= r3_buf;
     end
   end
 
@@ -199,13 +319,13 @@ module ctc_derand #(
       pend_count_reg      <= {PEND_COUNT_W{1'b0}};
       pend_wait_count_reg <= {PEND_COUNT_W{1'b0}};
     end else begin
-      if (arrive) pend_wr_ptr_reg <= pend_wr_ptr_reg + 1'b1;
-      if (decide) pend_dec_ptr_reg <= pend_dec_ptr_reg + 1'b1;
+      pend_wr_ptr_reg <= pend_wr_ptr_reg + {{(PEND_ADDR_W - 2) {1'b0}}, arrive_count};
+      pend_dec_ptr_reg <= pend_dec_ptr_reg + {{(PEND_ADDR_W - 2) {1'b0}}, decide_count};
       if (rec_done) pend_rd_ptr_reg <= pend_rd_ptr_reg + 1'b1;
-      pend_count_reg <= pend_count_reg + (arrive ? ONE_PEND : {PEND_COUNT_W{1'b0}}) -
-          (rec_done ? ONE_PEND : {PEND_COUNT_W{1'b0}});
-      pend_wait_count_reg <= pend_wait_count_reg + (arrive ? ONE_PEND : {PEND_COUNT_W{1'b0}}) -
-          (decide ? ONE_PEND : {PEND_COUNT_W{1'b0}});
+      pend_count_reg <= pend_count_reg + {{(PEND_COUNT_W - 2) {1'b0}}, arrive_count} -
+          {{(PEND_COUNT_W - 1) {1'b0}}, rec_done};
+      pend_wait_count_reg <= pend_wait_count_reg + {{(PEND_COUNT_W - 2) {1'b0}}, arrive_count} -
+          {{(PEND_COUNT_W - 2) {1'b0}}, decide_count};
     end
   end
 
@@ -223,8 +343,8 @@ module ctc_derand #(
       .clk             (clk),
       .rst_n           (rst_n),
       .i_phase         (i_phase),
-      .s_req_valid     (undecided),
-      .s_req_frame     (pend_frame_reg[pend_dec_ptr_reg]),
+      .s_req_valid     (undecided & ~next_r3),
+      .s_req_frame     (next_frame),
       .o_decide        (decide),
       .o_take          (take_slot),
       .o_slot          (alloc_slot),
@@ -291,7 +411,8 @@ module ctc_derand #(
   assign rec_xonly = rec_empty | rec_dbe;
   assign rec_pos_onehot = (rec_pos_reg < POS_LIMIT) ?
       ({{(WIN_MAX - 1) {1'b0}}, 1'b1} << rec_pos_reg) : {WIN_MAX{1'b0}};
-  assign rec_write = rec_take & ~head_drop & rec_keep & (rec_pos_reg < POS_LIMIT);
+  assign rec_write = rec_take & ~head_drop &
+      (head_r3 | (rec_keep & (rec_pos_reg < POS_LIMIT)));
 
   // Header flags over the window; a double-error record adds DBE only
   assign fin_nodata = acc_nodata_reg | rec_nodata;
@@ -333,6 +454,8 @@ module ctc_derand #(
   reg                     drd_valid_reg;
 
   wire                    drd_read;
+  wire [STORE_ADDR_W-1:0] slot_write_addr;
+  wire [STORE_ADDR_W-1:0] slot_read_addr;
   wire [STORE_ADDR_W-1:0] write_addr;
   wire [STORE_ADDR_W-1:0] read_addr;
   wire [     STORE_W-1:0] store_rdata;
@@ -341,13 +464,19 @@ module ctc_derand #(
 
   generate
     if (STORE_ADDR_W > SLOT_ADDR_W) begin : g_addr_pad
-      assign write_addr = {{(STORE_ADDR_W - SLOT_ADDR_W) {1'b0}}, head_slot, rec_pos_reg};
-      assign read_addr  = {{(STORE_ADDR_W - SLOT_ADDR_W) {1'b0}}, s_drd_slot, s_drd_pos};
+      assign slot_write_addr = {{(STORE_ADDR_W - SLOT_ADDR_W) {1'b0}}, head_slot, rec_pos_reg};
+      assign slot_read_addr  = {{(STORE_ADDR_W - SLOT_ADDR_W) {1'b0}}, s_drd_slot, s_drd_pos};
     end else begin : g_addr_slots
-      assign write_addr = {head_slot, rec_pos_reg};
-      assign read_addr  = {s_drd_slot, s_drd_pos};
+      assign slot_write_addr = {head_slot, rec_pos_reg};
+      assign slot_read_addr  = {s_drd_slot, s_drd_pos};
     end
   endgenerate
+
+  // Buffer rows follow the slots
+  assign write_addr = head_r3 ?
+      BUFFER_BASE + {{(STORE_ADDR_W - SLOT_W) {1'b0}}, head_slot} : slot_write_addr;
+  assign read_addr = s_drd_buf ?
+      BUFFER_BASE + {{(STORE_ADDR_W - SLOT_W) {1'b0}}, s_drd_slot} : slot_read_addr;
 
   ctc_derand_store #(
       .WIDTH      (STORE_W),
@@ -383,7 +512,7 @@ module ctc_derand #(
   wire enq_valid;
   wire run_lost;
 
-  assign enq_valid = rec_done & ~(head_frame & head_drop);
+  assign enq_valid = rec_done & ~head_r3 & ~(head_frame & head_drop);
 
   ctc_derand_queue u_queue (
       .clk             (clk),
@@ -418,6 +547,224 @@ module ctc_derand #(
   );
 
   // ---------------------------------------------------------------------------
+  // Request buffers
+  // ---------------------------------------------------------------------------
+  // A buffer given back by the packer counts as free from the cycle after
+  // the return, as a slot does.
+  reg  [  BUFFERS-1:0] buf_held_mask_reg;
+  reg  [BUF_COUNT_W-1:0] buf_held_count_reg;
+  reg                  r3_lost_pending_reg;
+  reg                  r3_floss_pending_reg;
+
+  wire                 buf_room;
+  wire                 r3_lost_event;
+  wire [  BUFFERS-1:0] buf_alloc_onehot;
+  wire [  BUFFERS-1:0] buf_alloc;
+  wire [  BUFFERS-1:0] buf_release;
+
+  assign buf_room = (buf_held_count_reg < i_r3_buffers) & (buf_held_count_reg != ALL_BUFFERS);
+  assign r3_take = r3_decide & buf_room;
+  assign r3_lost_event = r3_decide & ~buf_room;
+  assign buf_alloc_onehot = ~buf_held_mask_reg & (buf_held_mask_reg + ONE_BUFFER);
+  assign buf_alloc = r3_take ? buf_alloc_onehot : {BUFFERS{1'b0}};
+  assign buf_release = s_pfree_valid ? (ONE_BUFFER << s_pfree_buf) : {BUFFERS{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      buf_held_mask_reg  <= {BUFFERS{1'b0}};
+      buf_held_count_reg <= {BUF_COUNT_W{1'b0}};
+    end else begin
+      buf_held_mask_reg <= (buf_held_mask_reg & ~buf_release) | buf_alloc;
+      buf_held_count_reg <= buf_held_count_reg + {{(BUF_COUNT_W - 1) {1'b0}}, r3_take} -
+          {{(BUF_COUNT_W - 1) {1'b0}}, s_pfree_valid};
+    end
+  end
+
+  assign r3_buf        = encode_buffer(buf_alloc_onehot);
+  assign r3_lost_flag  = r3_lost_pending_reg;
+  assign r3_floss_flag = r3_floss_pending_reg | pend_floss_reg[r3_dec_ptr];
+
+  // ---------------------------------------------------------------------------
+  // Lost regional requests
+  // ---------------------------------------------------------------------------
+  // A clear in the cycle of a lost request empties the count and then counts it
+  reg  [REG_DW-1:0] r3_lost_count_reg;
+  reg               r3_lost_reg;
+
+  wire [REG_DW-1:0] r3_lost_base;
+  wire [  REG_DW:0] r3_lost_sum;
+
+  assign r3_lost_base = i_clear ? {REG_DW{1'b0}} : r3_lost_count_reg;
+  assign r3_lost_sum  = {1'b0, r3_lost_base} + {{REG_DW{1'b0}}, r3_lost_event};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r3_lost_count_reg    <= {REG_DW{1'b0}};
+      r3_lost_reg          <= 1'b0;
+      r3_lost_pending_reg  <= 1'b0;
+      r3_floss_pending_reg <= 1'b0;
+    end else begin
+      r3_lost_count_reg <= r3_lost_sum[REG_DW] ? {REG_DW{1'b1}} : r3_lost_sum[REG_DW-1:0];
+      if (r3_lost_event) begin
+        r3_lost_reg <= 1'b1;
+      end else if (i_clear) begin
+        r3_lost_reg <= 1'b0;
+      end
+      if (r3_lost_event) begin
+        r3_lost_pending_reg  <= 1'b1;
+        r3_floss_pending_reg <= r3_floss_flag;
+      end else if (r3_take) begin
+        r3_lost_pending_reg  <= 1'b0;
+        r3_floss_pending_reg <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Region count
+  // ---------------------------------------------------------------------------
+  // Four stages from the record take to the enqueue cycle: region filter,
+  // board counts, sums over four boards and the total. A double-error record
+  // is delivered empty, so its count is 0 whatever its map holds.
+  reg  [                 3:0] pkt_stage_valid_reg;
+  reg  [   PKT_FIELD_W-1:0]   pkt_stage_field_reg [0:3];
+  reg  [          N_CH-1:0]   region_map_reg;
+  reg  [N_BOARDS*BOARD_COUNT_W-1:0] board_count_reg;
+  reg  [GROUPS*GROUP_COUNT_W-1:0]   group_count_reg;
+  reg  [       COUNT_W-1:0]   region_count_reg;
+
+  wire                        pkt_rec_valid;
+  wire [          N_CH-1:0]   region_bits;
+  wire [         PKF_W-1:0]   pkt_rec_flags;
+  wire [        BCID_W-1:0]   pkt_rec_bcid;
+  wire [   PKT_FIELD_W-1:0]   pkt_rec_field;
+  wire [N_BOARDS*BOARD_COUNT_W-1:0] board_count;
+  reg  [GROUPS*GROUP_COUNT_W-1:0]   group_count;
+  reg  [       COUNT_W-1:0]   region_count;
+
+  assign pkt_rec_valid = rec_done & head_r3 & ~head_drop;
+
+  genvar board;
+  generate
+    for (board = 0; board < N_BOARDS; board = board + 1) begin : g_region
+      assign region_bits[16*board+:16] = {16{head_mask[board%4] & ~rec_dbe}};
+      assign board_count[BOARD_COUNT_W*board+:BOARD_COUNT_W] =
+          count_board(region_map_reg[16*board+:16]);
+    end
+  endgenerate
+
+  integer group;
+  integer member;
+
+  always @(*) begin
+    group_count = {(GROUPS * GROUP_COUNT_W) {1'b0}};
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      for (member = 0; member < 4; member = member + 1) begin
+        if (4 * group + member < N_BOARDS) begin
+          group_count[GROUP_COUNT_W*group+:GROUP_COUNT_W] =
+              group_count[GROUP_COUNT_W*group+:GROUP_COUNT_W] +
+              {{(GROUP_COUNT_W - BOARD_COUNT_W) {1'b0}},
+               board_count_reg[BOARD_COUNT_W*(4*group+member)+:BOARD_COUNT_W]};
+        end
+      end
+    end
+  end
+
+  always @(*) begin
+    region_count = {COUNT_W{1'b0}};
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      region_count = region_count + {{(COUNT_W - GROUP_COUNT_W) {1'b0}},
+                                     group_count_reg[GROUP_COUNT_W*group+:GROUP_COUNT_W]};
+    end
+  end
+
+  // Packet flags of record T; TRUNC and OVERFLOW of an empty DBE record are 0
+  assign pkt_rec_flags = {
+    head_lost,
+    head_floss,
+    rec_nodata,
+    rec_dbe,
+    rec_sbe,
+    s_rec[R_TRUNC] & ~rec_dbe,
+    s_rec[R_OVF] & ~rec_dbe
+  };
+  assign pkt_rec_bcid = (rec_nodata | rec_dbe) ? {BCID_W{1'b0}} : s_rec_bcid;
+  assign pkt_rec_field = {pkt_rec_flags, pkt_rec_bcid, head_mask, head_id, head_slot};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pkt_stage_valid_reg <= 4'b0000;
+    end else begin
+      pkt_stage_valid_reg <= {pkt_stage_valid_reg[2:0], pkt_rec_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    pkt_stage_field_reg[0] <= pkt_rec_field;
+    pkt_stage_field_reg[1] <= pkt_stage_field_reg[0];
+    pkt_stage_field_reg[2] <= pkt_stage_field_reg[1];
+    pkt_stage_field_reg[3] <= pkt_stage_field_reg[2];
+    region_map_reg         <= s_rec[`CTC_REC_MAP_LSB+:N_CH] & region_bits;
+    board_count_reg        <= board_count;
+    group_count_reg        <= group_count;
+    region_count_reg       <= region_count;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Packet queue
+  // ---------------------------------------------------------------------------
+  // Every entry holds a buffer, so the queue and its output register never
+  // hold more than 16 descriptors between them. The output register loads
+  // in the cycle after the push, as in the descriptor queue, so a packet is
+  // offered two cycles after its enqueue cycle.
+  reg  [      PKT_W-1:0] pkt_mem              [0:PKT_DEPTH-1];
+  reg  [ PKT_ADDR_W-1:0] pkt_wr_ptr_reg;
+  reg  [ PKT_ADDR_W-1:0] pkt_rd_ptr_reg;
+  reg  [PKT_COUNT_W-1:0] pkt_count_reg;
+  reg                    pkt_out_valid_reg;
+  reg  [      PKT_W-1:0] pkt_out_reg;
+
+  wire                   pkt_push;
+  wire                   pkt_pop;
+  wire                   pkt_load;
+
+  assign pkt_push = pkt_stage_valid_reg[3];
+  assign pkt_pop  = pkt_out_valid_reg & m_pkt_ready;
+  assign pkt_load = (~pkt_out_valid_reg | pkt_pop) & (pkt_count_reg != {PKT_COUNT_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (pkt_push) pkt_mem[pkt_wr_ptr_reg] <= {region_count_reg, pkt_stage_field_reg[3]};
+    if (pkt_load) pkt_out_reg <= pkt_mem[pkt_rd_ptr_reg];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pkt_wr_ptr_reg    <= {PKT_ADDR_W{1'b0}};
+      pkt_rd_ptr_reg    <= {PKT_ADDR_W{1'b0}};
+      pkt_count_reg     <= {PKT_COUNT_W{1'b0}};
+      pkt_out_valid_reg <= 1'b0;
+    end else begin
+      if (pkt_push) pkt_wr_ptr_reg <= pkt_wr_ptr_reg + 1'b1;
+      if (pkt_load) pkt_rd_ptr_reg <= pkt_rd_ptr_reg + 1'b1;
+      pkt_count_reg <= pkt_count_reg + {{(PKT_COUNT_W - 1) {1'b0}}, pkt_push} -
+          {{(PKT_COUNT_W - 1) {1'b0}}, pkt_load};
+      if (pkt_load) begin
+        pkt_out_valid_reg <= 1'b1;
+      end else if (pkt_pop) begin
+        pkt_out_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign m_pkt_valid = pkt_out_valid_reg & rst_n;
+  assign m_pkt_buf   = pkt_out_reg[P_BUF_LSB+:BUF_W];
+  assign m_pkt_num   = pkt_out_reg[P_NUM_LSB+:NUM_W];
+  assign m_pkt_mask  = pkt_out_reg[P_MASK_LSB+:MASK_W];
+  assign m_pkt_bcid  = pkt_out_reg[P_BCID_LSB+:BCID_W];
+  assign m_pkt_flags = pkt_out_reg[P_FLAGS_LSB+:PKF_W];
+  assign m_pkt_count = pkt_out_reg[PKT_FIELD_W+:COUNT_W];
+
+  // ---------------------------------------------------------------------------
   // Busy event count
   // ---------------------------------------------------------------------------
   reg  [REG_DW-1:0] busy_events_reg;
@@ -446,17 +793,20 @@ module ctc_derand #(
   wire              read_status;
   wire              read_busy_events;
   wire              read_lost_frames;
+  wire              read_lost_r3;
   reg  [REG_DW-1:0] status_word;
 
   assign read_status = i_reg_rd & (i_reg_addr == `CTC_A_READOUT_STATUS);
   assign read_busy_events = i_reg_rd & (i_reg_addr == `CTC_A_BUSY_EVENT_CNT);
   assign read_lost_frames = i_reg_rd & (i_reg_addr == `CTC_A_STREAM_LOST_CNT);
+  assign read_lost_r3 = i_reg_rd & (i_reg_addr == `CTC_A_R3_LOST_CNT);
 
   always @(*) begin
     status_word                     = {REG_DW{1'b0}};
     status_word[S_RUN_LOST]         = run_lost;
     status_word[S_BUSY]             = busy;
     status_word[S_STREAM_LOST]      = stream_lost;
+    status_word[S_R3_LOST]          = r3_lost_reg;
     status_word[S_FREE_LSB+:FREE_W] = free_count;
   end
 
@@ -465,26 +815,20 @@ module ctc_derand #(
       reg_ack_reg   <= 1'b0;
       reg_rdata_reg <= {REG_DW{1'b0}};
     end else begin
-      reg_ack_reg <= read_status | read_busy_events | read_lost_frames;
+      reg_ack_reg <= read_status | read_busy_events | read_lost_frames | read_lost_r3;
       if (read_status) begin
         reg_rdata_reg <= status_word;
       end else if (read_busy_events) begin
         reg_rdata_reg <= busy_events_reg;
       end else if (read_lost_frames) begin
         reg_rdata_reg <= lost_count;
+      end else if (read_lost_r3) begin
+        reg_rdata_reg <= r3_lost_count_reg;
       end else begin
         reg_rdata_reg <= {REG_DW{1'b0}};
       end
     end
   end
-
-  assign m_pkt_valid = 1'b0;
-  assign m_pkt_num   = {`CTC_R3_NUM_W{1'b0}};
-  assign m_pkt_mask  = {`CTC_R3_MASK_W{1'b0}};
-  assign m_pkt_bcid  = {`CTC_BCID_W{1'b0}};
-  assign m_pkt_flags = {`CTC_PKF_W{1'b0}};
-  assign m_pkt_count = {`CTC_COUNT_W{1'b0}};
-  assign m_pkt_buf   = {`CTC_R3_BUF_W{1'b0}};
 
   assign o_reg_ack   = reg_ack_reg;
   assign o_reg_rdata = reg_rdata_reg;

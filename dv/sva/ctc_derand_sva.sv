@@ -11,7 +11,10 @@ module ctc_derand_sva #(
     input wire [       `CTC_PHASE_W-1:0] i_phase,
     input wire                           s_l1a_valid,
     input wire                           s_str_valid,
+    input wire                           s_r3_valid,
+    input wire [      `CTC_R3_NUM_W-1:0] s_r3_num,
     input wire [`CTC_STREAM_SLOTS_W-1:0] i_stream_slots,
+    input wire [  `CTC_R3_BUFFERS_W-1:0] i_r3_buffers,
     input wire                           s_rec_valid,
     input wire                           s_rec_ready,
     input wire                           s_rec_last,
@@ -32,6 +35,17 @@ module ctc_derand_sva #(
     input wire [     `CTC_SLOT_ID_W-1:0] s_drd_slot,
     input wire [                    2:0] s_drd_pos,
     input wire                           m_drd_valid,
+    input wire                           s_drd_buf,
+    input wire                           m_pkt_valid,
+    input wire                           m_pkt_ready,
+    input wire [      `CTC_R3_NUM_W-1:0] m_pkt_num,
+    input wire [     `CTC_R3_MASK_W-1:0] m_pkt_mask,
+    input wire [        `CTC_BCID_W-1:0] m_pkt_bcid,
+    input wire [         `CTC_PKF_W-1:0] m_pkt_flags,
+    input wire [       `CTC_COUNT_W-1:0] m_pkt_count,
+    input wire [      `CTC_R3_BUF_W-1:0] m_pkt_buf,
+    input wire                           s_pfree_valid,
+    input wire [      `CTC_R3_BUF_W-1:0] s_pfree_buf,
     input wire                           s_free_valid,
     input wire [     `CTC_SLOT_ID_W-1:0] s_free_slot,
     input wire                           s_start_valid,
@@ -40,7 +54,21 @@ module ctc_derand_sva #(
     input wire [        `CTC_REG_DW-1:0] o_reg_rdata,
     input wire [                    5:0] pend_count_reg,
     input wire [                    5:0] pend_wait_count_reg,
-    input wire                           arrive,
+    input wire [                    1:0] arrive_count,
+    input wire                           r3_decide,
+    input wire                           r3_take,
+    input wire [      `CTC_R3_BUF_W-1:0] r3_buf,
+    input wire                           r3_lost_event,
+    input wire [     `CTC_R3_BUFFERS-1:0] buf_held_mask_reg,
+    input wire [  `CTC_R3_BUFFERS_W-1:0] buf_held_count_reg,
+    input wire [        `CTC_REG_DW-1:0] r3_lost_count_reg,
+    input wire                           r3_lost_reg,
+    input wire                           head_r3,
+    input wire                           pkt_rec_valid,
+    input wire                           pkt_push,
+    input wire                           pkt_pop,
+    input wire [                    4:0] pkt_count_reg,
+    input wire                           pkt_out_valid_reg,
     input wire                           decide,
     input wire                           decide_frame,
     input wire                           take_slot,
@@ -60,6 +88,8 @@ module ctc_derand_sva #(
     input wire                           rec_write,
     input wire [     `CTC_SLOT_ID_W-1:0] head_slot,
     input wire [                    1:0] store_bank_read,
+    input wire [                    7:0] store_read_addr,
+    input wire [                    7:0] store_write_addr,
     input wire [                    1:0] store_bank_write,
     input wire                           enq_valid_reg,
     input wire                           enq_frame_reg,
@@ -99,12 +129,13 @@ module ctc_derand_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) s_str_valid |-> i_phase == STREAM_PHASE)
   else $error("ctc_derand: stream request outside phase (r,1)");
 
-  a_one_arrival :
-  assert property (@(posedge clk) disable iff (!rst_n) !(s_l1a_valid && s_str_valid))
-  else $error("ctc_derand: L1A and stream request in one cycle");
+  a_r3_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) s_r3_valid |-> i_phase == L1A_PHASE)
+  else $error("ctc_derand: regional request outside phase (r,3)");
 
   a_pend_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) arrive |-> pend_count_reg < 6'd32 || rec_done)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {4'd0, arrive_count} + pend_count_reg <= 6'd32 + {5'd0, rec_done})
   else $error("ctc_derand: request queue overflow");
 
   a_pend_order :
@@ -112,7 +143,8 @@ module ctc_derand_sva #(
   else $error("ctc_derand: more undecided requests than requests");
 
   a_decide_has_request :
-  assert property (@(posedge clk) disable iff (!rst_n) decide |-> pend_wait_count_reg != 6'd0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {5'd0, decide} + {5'd0, r3_decide} <= pend_wait_count_reg)
   else $error("ctc_derand: decision with no request");
 
   // ---------------------------------------------------------------------------
@@ -266,8 +298,8 @@ module ctc_derand_sva #(
 
   a_read_not_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_drd_valid && rec_write |-> {s_drd_slot, s_drd_pos} != {head_slot, rec_pos_reg})
-  else $error("ctc_derand: slot %0d read while written", s_drd_slot);
+      s_drd_valid && rec_write |-> store_read_addr != store_write_addr)
+  else $error("ctc_derand: store row %0d read while written", store_read_addr);
 
   // ---------------------------------------------------------------------------
   // Descriptor queue
@@ -388,6 +420,194 @@ module ctc_derand_sva #(
   else $error("ctc_derand: descriptor offer %0d two cycles after its enqueue", m_desc_valid);
 
   // ---------------------------------------------------------------------------
+  // Regional request buffers
+  // ---------------------------------------------------------------------------
+  // Decisions at (r,9), with the L1A of the crossing or alone
+  a_r3_decide_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) r3_decide |-> i_phase == 4'd8)
+  else $error("ctc_derand: regional request decided outside the L1A decision cycle");
+
+  a_r3_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r3_decide |-> r3_take != r3_lost_event)
+  else $error("ctc_derand: regional request both taken and lost, or neither");
+
+  a_r3_outcome_only_decided :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r3_take || r3_lost_event |-> r3_decide)
+  else $error("ctc_derand: buffer outcome without a decision");
+
+  a_buf_limit_at_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r3_decide |-> r3_take == ($countones(buf_held_mask_reg) < i_r3_buffers))
+  else $error("ctc_derand: buffer outcome %0d with %0d held against a limit of %0d", r3_take,
+               $countones(buf_held_mask_reg), i_r3_buffers);
+
+  a_buf_within_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r3_take |=> $countones(buf_held_mask_reg) <= $past(i_r3_buffers))
+  else $error("ctc_derand: more buffers held than R3_BUFFERS");
+
+  a_buf_not_given_twice :
+  assert property (@(posedge clk) disable iff (!rst_n) r3_take |-> !buf_held_mask_reg[r3_buf])
+  else $error("ctc_derand: buffer %0d given while held", r3_buf);
+
+  a_buf_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_pfree_valid |-> buf_held_mask_reg[s_pfree_buf])
+  else $error("ctc_derand: buffer %0d returned while not held", s_pfree_buf);
+
+  a_buf_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buf_held_count_reg == $countones(buf_held_mask_reg))
+  else $error("ctc_derand: %0d buffers counted, mask %b", buf_held_count_reg, buf_held_mask_reg);
+
+  a_r3_lost_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !$past(
+      i_clear
+  ) |-> r3_lost_count_reg == $past(
+      r3_lost_count_reg
+  ) + {15'd0, $past(
+      r3_lost_event
+  ) && $past(
+      r3_lost_count_reg
+  ) != 16'hFFFF})
+  else $error("ctc_derand: R3_LOST_CNT moved without a lost regional request");
+
+  a_r3_lost_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) r3_lost_event |=> r3_lost_reg)
+  else $error("ctc_derand: R3_LOST not set by a lost regional request");
+
+  a_r3_single_record :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_take && head_r3 |-> s_rec_last)
+  else $error("ctc_derand: regional request with more than one record");
+
+  // Every regional request is decided exactly once, into a buffer or lost,
+  // and every one that took a buffer yields one descriptor
+  longint r3_arrived = 0;
+  longint r3_decided = 0;
+  longint r3_taken = 0;
+  longint r3_lost_total = 0;
+  longint r3_records = 0;
+  longint r3_pushed = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r3_arrived    <= 0;
+      r3_decided    <= 0;
+      r3_taken      <= 0;
+      r3_lost_total <= 0;
+      r3_records    <= 0;
+      r3_pushed     <= 0;
+    end else begin
+      r3_arrived    <= r3_arrived + (s_r3_valid ? 1 : 0);
+      r3_decided    <= r3_decided + (r3_decide ? 1 : 0);
+      r3_taken      <= r3_taken + (r3_take ? 1 : 0);
+      r3_lost_total <= r3_lost_total + (r3_lost_event ? 1 : 0);
+      r3_records    <= r3_records + (pkt_rec_valid ? 1 : 0);
+      r3_pushed     <= r3_pushed + (pkt_push ? 1 : 0);
+    end
+  end
+
+  a_r3_decided_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r3_decided == r3_taken + r3_lost_total && r3_decided <= r3_arrived)
+  else $error("ctc_derand: %0d regional requests, %0d decided, %0d taken, %0d lost", r3_arrived,
+               r3_decided, r3_taken, r3_lost_total);
+
+  a_r3_record_per_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) r3_pushed <= r3_records && r3_records <= r3_taken)
+  else $error("ctc_derand: %0d buffers, %0d records and %0d descriptors", r3_taken, r3_records,
+               r3_pushed);
+
+  // ---------------------------------------------------------------------------
+  // Packet queue
+  // ---------------------------------------------------------------------------
+  a_pkt_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {1'b0, pkt_count_reg} + {5'd0, pkt_out_valid_reg} <= 6'd16)
+  else $error("ctc_derand: packet queue holds more than 16 descriptors");
+
+  a_pkt_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_pkt_valid && !m_pkt_ready |=> m_pkt_valid && $stable(
+      m_pkt_num
+  ) && $stable(
+      m_pkt_mask
+  ) && $stable(
+      m_pkt_bcid
+  ) && $stable(
+      m_pkt_flags
+  ) && $stable(
+      m_pkt_count
+  ) && $stable(
+      m_pkt_buf
+  ))
+  else $error("ctc_derand: packet descriptor changed while stalled");
+
+  a_pkt_buf_held :
+  assert property (@(posedge clk) disable iff (!rst_n) m_pkt_valid |-> buf_held_mask_reg[m_pkt_buf])
+  else $error("ctc_derand: packet descriptor names buffer %0d, which is not held", m_pkt_buf);
+
+  a_pkt_bcid_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_pkt_valid && (m_pkt_flags[`CTC_PKF_NODATA] || m_pkt_flags[`CTC_PKF_DBE]) |->
+      m_pkt_bcid == 12'd0)
+  else $error("ctc_derand: packet BCID %0d with NODATA or DBE", m_pkt_bcid);
+
+  a_pkt_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_pkt_valid |-> m_pkt_count <= 9'(16 * N_BOARDS))
+  else $error("ctc_derand: region count %0d", m_pkt_count);
+
+  // Packets leave in request order. The numbers of the arrivals are kept in
+  // order, each decision takes the oldest, and those given a buffer must be
+  // the numbers of the descriptors in the order the packer takes them.
+  localparam ORDER_DEPTH = 64;
+
+  logic [`CTC_R3_NUM_W-1:0] arrived_num[0:ORDER_DEPTH-1];
+  logic [`CTC_R3_NUM_W-1:0] buffered_num[0:ORDER_DEPTH-1];
+  longint arrived_in = 0;
+  longint arrived_out = 0;
+  longint buffered_in = 0;
+  longint buffered_out = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arrived_in   <= 0;
+      arrived_out  <= 0;
+      buffered_in  <= 0;
+      buffered_out <= 0;
+    end else begin
+      if (s_r3_valid) begin
+        arrived_num[arrived_in%ORDER_DEPTH] <= s_r3_num;
+        arrived_in <= arrived_in + 1;
+      end
+      if (r3_decide) begin
+        arrived_out <= arrived_out + 1;
+        if (r3_take) begin
+          buffered_num[buffered_in%ORDER_DEPTH] <= arrived_num[arrived_out%ORDER_DEPTH];
+          buffered_in <= buffered_in + 1;
+        end
+      end
+      if (m_pkt_valid && m_pkt_ready) buffered_out <= buffered_out + 1;
+    end
+  end
+
+  a_pkt_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_pkt_valid && m_pkt_ready |-> buffered_out < buffered_in &&
+      m_pkt_num == buffered_num[buffered_out%ORDER_DEPTH])
+  else $error("ctc_derand: packet %0d left out of request order", m_pkt_num);
+
+  a_pkt_one_per_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buffered_in == r3_taken && buffered_out <= r3_pushed)
+  else $error("ctc_derand: %0d buffers given, %0d descriptors taken", buffered_in, buffered_out);
+
+  // ---------------------------------------------------------------------------
   // Register bus
   // ---------------------------------------------------------------------------
   a_rdata_idle_zero :
@@ -404,7 +624,10 @@ bind ctc_derand ctc_derand_sva #(
     .i_phase            (i_phase),
     .s_l1a_valid        (s_l1a_valid),
     .s_str_valid        (s_str_valid),
+    .s_r3_valid         (s_r3_valid),
+    .s_r3_num           (s_r3_num),
     .i_stream_slots     (i_stream_slots),
+    .i_r3_buffers       (i_r3_buffers),
     .s_rec_valid        (s_rec_valid),
     .s_rec_ready        (s_rec_ready),
     .s_rec_last         (s_rec_last),
@@ -425,6 +648,17 @@ bind ctc_derand ctc_derand_sva #(
     .s_drd_slot         (s_drd_slot),
     .s_drd_pos          (s_drd_pos),
     .m_drd_valid        (m_drd_valid),
+    .s_drd_buf          (s_drd_buf),
+    .m_pkt_valid        (m_pkt_valid),
+    .m_pkt_ready        (m_pkt_ready),
+    .m_pkt_num          (m_pkt_num),
+    .m_pkt_mask         (m_pkt_mask),
+    .m_pkt_bcid         (m_pkt_bcid),
+    .m_pkt_flags        (m_pkt_flags),
+    .m_pkt_count        (m_pkt_count),
+    .m_pkt_buf          (m_pkt_buf),
+    .s_pfree_valid      (s_pfree_valid),
+    .s_pfree_buf        (s_pfree_buf),
     .s_free_valid       (s_free_valid),
     .s_free_slot        (s_free_slot),
     .s_start_valid      (s_start_valid),
@@ -433,7 +667,21 @@ bind ctc_derand ctc_derand_sva #(
     .o_reg_rdata        (o_reg_rdata),
     .pend_count_reg     (pend_count_reg),
     .pend_wait_count_reg(pend_wait_count_reg),
-    .arrive             (arrive),
+    .arrive_count       (arrive_count),
+    .r3_decide          (r3_decide),
+    .r3_take            (r3_take),
+    .r3_buf             (r3_buf),
+    .r3_lost_event      (r3_lost_event),
+    .buf_held_mask_reg  (buf_held_mask_reg),
+    .buf_held_count_reg (buf_held_count_reg),
+    .r3_lost_count_reg  (r3_lost_count_reg),
+    .r3_lost_reg        (r3_lost_reg),
+    .head_r3            (head_r3),
+    .pkt_rec_valid      (pkt_rec_valid),
+    .pkt_push           (pkt_push),
+    .pkt_pop            (pkt_pop),
+    .pkt_count_reg      (pkt_count_reg),
+    .pkt_out_valid_reg  (pkt_out_valid_reg),
     .decide             (decide),
     .decide_frame       (u_slots.decide_frame),
     .take_slot          (take_slot),
@@ -453,6 +701,8 @@ bind ctc_derand ctc_derand_sva #(
     .rec_write          (rec_write),
     .head_slot          (head_slot),
     .store_bank_read    (u_store.bank_read),
+    .store_read_addr    (read_addr),
+    .store_write_addr   (write_addr),
     .store_bank_write   (u_store.bank_write),
     .enq_valid_reg      (u_queue.enq_valid_reg),
     .enq_frame_reg      (u_queue.enq_frame_reg),
