@@ -230,18 +230,21 @@ module ctc_timing_sva #(
   localparam R3_PAYLOAD_W = `CTC_XING_W + 5;
   localparam [`CTC_R3_NUM_W-1:0] R3_NUM_ONE = 1;
 
-  reg [R3_PAYLOAD_W-1:0] r3_shadow_payload[0:DEPTH-1];
-  reg [`CTC_XING_W-1:0] r3_shadow_xing[0:DEPTH-1];
-  reg [3:0] r3_shadow_wr_reg;
-  reg [3:0] r3_shadow_rd_reg;
-  reg [COUNT_W-1:0] r3_shadow_count_reg;
-  reg r3_seen_reg;
-  reg [`CTC_R3_NUM_W-1:0] r3_num_expect_reg;
-  reg [R3_PAYLOAD_W-1:0] r3_out_expect_reg;
+  reg  [      R3_PAYLOAD_W-1:0] r3_shadow_payload  [0:DEPTH-1];
+  reg  [       `CTC_XING_W-1:0] r3_shadow_xing     [0:DEPTH-1];
+  reg  [                   3:0] r3_shadow_wr_reg;
+  reg  [                   3:0] r3_shadow_rd_reg;
+  reg  [           COUNT_W-1:0] r3_shadow_count_reg;
+  reg                           r3_seen_reg;
+  reg  [     `CTC_R3_NUM_W-1:0] r3_num_expect_reg;
+  reg  [      R3_PAYLOAD_W-1:0] r3_out_expect_reg;
 
-  wire r3_shadow_empty = (r3_shadow_count_reg == 0);
-  wire [R3_PAYLOAD_W-1:0] r3_head = r3_shadow_empty ? r3_payload : r3_shadow_payload[r3_shadow_rd_reg];
-  wire [`CTC_XING_W-1:0] r3_head_age = step_xing - r3_shadow_xing[r3_shadow_rd_reg];
+  wire                          r3_shadow_empty = (r3_shadow_count_reg == 0);
+  wire                          r3_shadow_push = r3_push && !(r3_release && r3_shadow_empty);
+  wire                          r3_shadow_pop = r3_release && !r3_shadow_empty;
+  wire [      R3_PAYLOAD_W-1:0] r3_head =
+      r3_shadow_empty ? r3_payload : r3_shadow_payload[r3_shadow_rd_reg];
+  wire [       `CTC_XING_W-1:0] r3_head_age = step_xing - r3_shadow_xing[r3_shadow_rd_reg];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -252,14 +255,14 @@ module ctc_timing_sva #(
       r3_num_expect_reg   <= {`CTC_R3_NUM_W{1'b0}};
       r3_out_expect_reg   <= {R3_PAYLOAD_W{1'b0}};
     end else begin
-      if (r3_push && !(r3_release && r3_shadow_empty)) begin
+      if (r3_shadow_push) begin
         r3_shadow_payload[r3_shadow_wr_reg] <= r3_payload;
         r3_shadow_xing[r3_shadow_wr_reg]    <= step_xing;
         r3_shadow_wr_reg                    <= r3_shadow_wr_reg + 1'b1;
       end
-      if (r3_release && !r3_shadow_empty) r3_shadow_rd_reg <= r3_shadow_rd_reg + 1'b1;
-      r3_shadow_count_reg <= r3_shadow_count_reg +
-          (r3_push && !(r3_release && r3_shadow_empty)) - (r3_release && !r3_shadow_empty);
+      if (r3_shadow_pop) r3_shadow_rd_reg <= r3_shadow_rd_reg + 1'b1;
+      if (r3_shadow_push && !r3_shadow_pop) r3_shadow_count_reg <= r3_shadow_count_reg + 1'b1;
+      else if (r3_shadow_pop && !r3_shadow_push) r3_shadow_count_reg <= r3_shadow_count_reg - 1'b1;
       if (r3_release) r3_out_expect_reg <= r3_head;
       if (m_r3_valid) begin
         r3_seen_reg       <= 1'b1;
@@ -304,10 +307,11 @@ module ctc_timing_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) m_r3_valid |-> m_r3_mask != 0)
   else $error("ctc_timing: R3 released with mask 0");
 
+  wire [`CTC_R3_NUM_W-1:0] r3_num_next = r3_seen_reg ? r3_num_expect_reg : {`CTC_R3_NUM_W{1'b0}};
+
   a_r3_num :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_r3_valid |-> m_r3_num == (r3_seen_reg ? r3_num_expect_reg : {`CTC_R3_NUM_W{1'b0}}))
-  else $error("ctc_timing: R3 number %0d where %0d follows", m_r3_num, r3_num_expect_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) m_r3_valid |-> m_r3_num == r3_num_next)
+  else $error("ctc_timing: R3 number %0d where %0d follows", m_r3_num, r3_num_next);
 
   // ---------------------------------------------------------------------------
   // Stream requests

@@ -2577,6 +2577,283 @@ module tb_timing;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Regional readout scenarios
+  // ---------------------------------------------------------------------------
+  // R3 frame: WR_FIRST without WR_VALID, the nibble as region mask
+  function automatic logic [10:0] r3_word(input logic [3:0] mask, input int cmd_percent = 0);
+    logic [10:0] data = random_cmds(cmd_percent);
+    data[`CTC_FC_WR_FIRST] = 1'b1;
+    data[`CTC_FC_WR_VALID] = 1'b0;
+    data[10:7] = mask;
+    return data;
+  endfunction
+
+  function automatic logic [3:0] random_mask();
+    return 4'($urandom_range(15, 1));
+  endfunction
+
+  task automatic read_r3_status();
+    read_queue.push_back(16'h020C);
+    read_queue.push_back(16'h020D);
+    read_queue.push_back(16'h020E);
+    read_queue.push_back(16'h0200);
+    read_queue.push_back(16'h0203);
+  endtask
+
+  // Eight write frames with R3 frames placed before the frames given by
+  // the bits of where; position 0 lies before WR_FIRST, outside the sequence
+  task automatic send_write_r3(input logic [15:0] addr, input logic [15:0] value,
+                               input logic [7:0] where, input logic [3:0] mask,
+                               input int cmd_percent = 0);
+    logic [31:0] word = {addr, value};
+    for (int n = 0; n < 8; n++) begin
+      logic [10:0] data = random_cmds(cmd_percent);
+      if (where[n]) send(r3_word(mask, cmd_percent));
+      data[`CTC_FC_WR_VALID] = 1'b1;
+      data[`CTC_FC_WR_FIRST] = (n == 0);
+      data[10:7] = word[31-4*n-:4];
+      send(data);
+    end
+  endtask
+
+  // R3s alone at every spacing, with L1As and other commands in the same
+  // frame, numbers read back and a clear that leaves the counter
+  task automatic test_r3_basic();
+    cfg_t value;
+    start_run();
+    idle(2);
+    read_r3_status();
+    for (int mask = 1; mask < 16; mask++) begin
+      send(r3_word(4'(mask)));
+      idle(mask % 3);
+    end
+    read_r3_status();
+    for (int i = 0; i < 200; i++) begin
+      if (i % 40 == 0) begin
+        value = CFG_RESET;
+        value.l1a_delay = 4'($urandom);
+        value.r3_latency = 9'($urandom_range(480, 16));
+        value.latency = 9'($urandom_range(480, 16));
+        set_cfg(value);
+      end
+      case (i % 4)
+        0: send(r3_word(random_mask()));
+        1: send(r3_word(random_mask()) | 11'h001);
+        2: send(r3_word(random_mask(), 60));
+        default: begin
+          send(11'h001);
+          send(r3_word(random_mask()));
+        end
+      endcase
+      if ($urandom_range(3) == 0) idle($urandom_range(3, 1));
+      if (i % 25 == 0) read_r3_status();
+    end
+    // A clear leaves the counter and the FRAME_LOSS condition alone. Only
+    // used frames surround it, so the next R3 sees the loss from before.
+    send(r3_word(4'h0));
+    read_r3_status();
+    drain_reads();
+    send(r3_word(random_mask()));
+    idle(1);
+    clear_request = 1'b1;
+    while (clear_request) send(11'h000);
+    send(11'h000);
+    send(r3_word(random_mask()));
+    read_r3_status();
+    drain_reads();
+    idle(1);
+    send(r3_word(random_mask()));
+    idle(20);
+    read_all_status();
+    drain_reads();
+  endtask
+
+  // R3s inside addressed writes at each frame position, alone and in runs,
+  // with mask 0 inside and outside a sequence
+  task automatic test_r3_writes();
+    logic [10:0] data;
+    start_run();
+    idle(2);
+    for (int rep = 0; rep < 3; rep++) begin
+      for (int n = 0; n < 8; n++) begin
+        send_write_r3(16'($urandom), 16'($urandom), 8'(1 << n), random_mask(), 30 * rep);
+        read_queue.push_back(16'h0203);
+      end
+      send_write_r3(16'($urandom), 16'($urandom), 8'hFE, random_mask(), 30);
+      send_write_r3(16'($urandom), 16'($urandom), 8'($urandom), random_mask(), 30);
+      read_r3_status();
+    end
+    // Several R3s in a row between two write frames
+    for (int n = 1; n < 8; n++) begin
+      logic [31:0] word = {16'($urandom), 16'($urandom)};
+      for (int k = 0; k < 8; k++) begin
+        if (k == n) repeat ($urandom_range(4, 2)) send(r3_word(random_mask(), 20));
+        data = 11'h0;
+        data[`CTC_FC_WR_VALID] = 1'b1;
+        data[`CTC_FC_WR_FIRST] = (k == 0);
+        data[10:7] = word[31-4*k-:4];
+        send(data);
+      end
+    end
+    read_r3_status();
+    drain_reads();
+    // Mask 0 breaks a sequence at every position and counts no write error
+    // outside one
+    for (int n = 0; n < 8; n++) begin
+      send_write_r3(16'($urandom), 16'($urandom), 8'(1 << n), 4'h0, 20);
+      read_r3_status();
+    end
+    for (int i = 0; i < 10; i++) begin
+      send(r3_word(4'h0, 40));
+      idle($urandom_range(2));
+    end
+    // Mask 0 after an accepted R3 inside one sequence
+    send_write_r3(16'($urandom), 16'($urandom), 8'h08, random_mask());
+    for (int k = 0; k < 3; k++) begin
+      data = 11'h0;
+      data[`CTC_FC_WR_VALID] = 1'b1;
+      data[`CTC_FC_WR_FIRST] = (k == 0);
+      send(data);
+      send(r3_word(k == 1 ? 4'h0 : random_mask()));
+    end
+    read_r3_status();
+    drain_reads();
+    clear_request = 1'b1;
+    idle(2);
+    read_all_status();
+    drain_reads();
+    idle(20);
+  endtask
+
+  // FRAME_LOSS from missing frames, double errors and dropped R3 frames,
+  // and none from corrected frames or frames of the standby
+  task automatic test_r3_floss();
+    start_run();
+    idle(1);
+    // Crossings without a frame before the first R3 count from the start
+    send(r3_word(random_mask()));
+    send(r3_word(random_mask()));
+    for (int i = 0; i < 120; i++) begin
+      case (i % 8)
+        0: idle(1);
+        1: send(11'($urandom), 16'(3 << $urandom_range(14)));
+        2: send(r3_word(random_mask()), 16'(3 << $urandom_range(14)));
+        3: send(r3_word(random_mask()), 16'(1 << $urandom_range(15)));
+        4: send(random_cmds(50));
+        5: send(r3_word(4'h0));
+        6: begin
+          idle($urandom_range(2));
+          send(random_cmds(30), 16'(1 << $urandom_range(15)));
+        end
+        default: ;
+      endcase
+      if ($urandom_range(1)) send(r3_word(random_mask(), 30));
+      if (i % 10 == 0) read_r3_status();
+      if (i % 50 == 49) clear_request = 1'b1;
+    end
+    // Input A silent with B carrying the frames: no crossing without a used
+    // frame once B is UP and trusted, then both silent
+    for (int i = 0; i < 40; i++) begin
+      logic [10:0] data = (i % 3 == 0) ? r3_word(random_mask()) : (11'h001 << (i % 5));
+      crossing2(i >= 20 ? 1'b0 : 1'b1, wire_code(data), 1'b1, wire_code(data));
+    end
+    for (int i = 0; i < 10; i++) crossing2(1'b0, 16'h0, 1'b0, 16'h0);
+    for (int i = 0; i < 20; i++) begin
+      logic [10:0] data = r3_word(random_mask());
+      crossing2(1'b1, wire_code(data), 1'b1, wire_code(data));
+    end
+    idle(20);
+    read_all_status();
+    drain_reads();
+  endtask
+
+  // L1A_DELAY commits with R3s waiting, and R3_LATENCY changes that move
+  // only the R3s decoded from the commit on
+  task automatic test_r3_delays();
+    int   levels[$] = '{0, 1, 2, 7, 8, 13, 14, 15};
+    cfg_t value;
+    start_run();
+    idle(2);
+    foreach (levels[i]) begin
+      foreach (levels[j]) begin
+        for (int spacing = 1; spacing <= 2; spacing++) begin
+          value = CFG_RESET;
+          value.l1a_delay = 4'(levels[i]);
+          value.latency = 9'($urandom_range(480, 16));
+          value.r3_latency = 9'($urandom_range(480, 16));
+          set_cfg(value);
+          for (int n = 0; n < 18; n++) begin
+            if (n % spacing == 0) send(r3_word(random_mask(), 40));
+            else idle(1);
+          end
+          value.l1a_delay = 4'(levels[j]);
+          value.r3_latency = 9'($urandom_range(1) ? 16 : $urandom_range(480, 16));
+          set_cfg(value);
+          for (int n = 0; n < 18; n++) begin
+            if (n % spacing == 0) send(r3_word(random_mask(), 40) | 11'h001);
+            else idle(1);
+          end
+        end
+      end
+    end
+    // R3_LATENCY alone under a steady R3 stream
+    for (int i = 0; i < 40; i++) begin
+      value = cfg;
+      value.r3_latency = (i % 2) ? 9'd480 : 9'($urandom_range(480, 16));
+      set_cfg(value);
+      repeat (3) send(r3_word(random_mask()));
+    end
+    idle(20);
+    read_all_status();
+    drain_reads();
+  endtask
+
+  // Mask errors held at their maximum, and R3 numbers past 2^16
+  task automatic test_r3_saturate();
+    start_run();
+    idle(2);
+    for (int n = 0; n < 66000; n++) begin
+      send(r3_word(4'h0, 20));
+      send(r3_word(random_mask(), 20));
+      if (n % 8000 == 0) read_r3_status();
+    end
+    read_r3_status();
+    drain_reads();
+    clear_request = 1'b1;
+    idle(2);
+    read_all_status();
+    drain_reads();
+  endtask
+
+  // R3s with everything else, resets and commits included
+  task automatic test_r3_random();
+    start_run();
+    for (int n = 0; n < 6000; n++) begin
+      int choice = $urandom_range(99);
+      if (n % 97 == 0) set_cfg(random_cfg(), $urandom_range(1));
+      if (n % 53 == 0) read_all_status();
+      if (n % 701 == 0) clear_request = 1'b1;
+      if (choice < 8)
+        send_write_r3(16'($urandom), 16'($urandom), 8'($urandom) & 8'($urandom),
+                      $urandom_range(5) == 0 ? 4'h0 : random_mask(), 30);
+      else if (choice < 16) idle($urandom_range(2, 1));
+      else if (choice < 22)
+        send(11'($urandom), 16'((1 << $urandom_range(15)) | (1 << $urandom_range(15))));
+      else if (choice < 50)
+        send(r3_word($urandom_range(7) == 0 ? 4'h0 : random_mask(), 35),
+             ($urandom_range(9) == 0) ? 16'(1 << $urandom_range(15)) : 16'h0);
+      else send(random_cmds(35), ($urandom_range(9) == 0) ? 16'(1 << $urandom_range(15)) : 16'h0);
+      if (n == 3000) begin
+        apply_reset(2);
+        while (reset_hold > 0) drive_cycle(1'b0, 1'b1, wire_code(r3_word(random_mask())));
+      end
+    end
+    idle(20);
+    read_all_status();
+    drain_reads();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -2614,6 +2891,12 @@ module tb_timing;
       "fo_saturate":   test_fo_saturate();
       "fo_reset":      test_fo_reset();
       "fo_random":     test_fo_random();
+      "r3_basic":      test_r3_basic();
+      "r3_writes":     test_r3_writes();
+      "r3_floss":      test_r3_floss();
+      "r3_delays":     test_r3_delays();
+      "r3_saturate":   test_r3_saturate();
+      "r3_random":     test_r3_random();
       default:         $fatal(1, "tb_timing: unknown test %s", test_name);
     endcase
 
@@ -2701,6 +2984,19 @@ module tb_timing;
       "fo_random":
       return n_switch >= 20 && n_subst >= 200 && n_mismatch >= 150 && n_writes >= 5 &&
           n_offset_set >= 2 && n_resets >= 2;
+      "r3_basic": return n_r3 >= 210 && n_r3_with_l1a >= 60 && n_r3_mask_err >= 1;
+      "r3_writes":
+      return n_writes >= 39 && n_r3_break >= 8 && n_r3_mask_err >= 18 &&
+          n_r3_pause_position[1] >= 3 && n_r3_pause_position[2] >= 3 &&
+          n_r3_pause_position[3] >= 3 && n_r3_pause_position[4] >= 3 &&
+          n_r3_pause_position[5] >= 3 && n_r3_pause_position[6] >= 3 &&
+          n_r3_pause_position[7] >= 3;
+      "r3_floss": return n_r3 >= 100 && n_r3_floss >= 30 && n_r3 - n_r3_floss >= 30;
+      "r3_delays": return n_r3 >= 1500 && n_r3_queue_max >= 15;
+      "r3_saturate": return n_r3 >= 65536 && n_r3_mask_err >= 65535;
+      "r3_random":
+      return n_r3 >= 1000 && n_r3_paused >= 50 && n_r3_break >= 10 && n_r3_floss >= 50 &&
+          n_resets >= 2 && n_writes >= 100;
       default: return n_releases[T_L1A] >= 1000 && n_writes >= 100 && n_resets >= 2;
     endcase
   endfunction
