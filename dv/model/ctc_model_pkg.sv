@@ -1674,6 +1674,7 @@ package ctc_model_pkg;
     bit     packet;
     bit     takes;
     bit     other_waiting;
+    bit     other_takes;
   } ctc_choice;
 
   // A window read waiting for the derandomizer to take its record
@@ -4216,6 +4217,7 @@ package ctc_model_pkg;
       c.cycle  = n;
       c.packet = pick_packet;
       c.other_waiting = pick_packet ? ev_wait : pk_wait;
+      c.other_takes   = pick_packet ? (ev_wait && ev.run_form != 1) : pk_wait;
       if (pick_packet) begin
         pk.chosen_cycle = n;
         c.takes = 1;
@@ -4226,6 +4228,59 @@ package ctc_model_pkg;
       end
       choices.push_back(c);
       arb_open = 0;
+    endfunction
+
+    // The oldest unit of the kind, chosen in cycle n because the block sent
+    // it, where the model's choice is not exact or was wrong
+    function void force_choice(longint n, bit packet);
+      ctc_choice c;
+      ctc_event  e;
+      e = null;
+      if (packet) begin
+        foreach (packet_queue[i]) if (packet_queue[i].chosen_cycle < 0) begin
+          e = packet_queue[i];
+          break;
+        end
+      end else begin
+        foreach (event_queue[i]) if (event_queue[i].chosen_cycle < 0) begin
+          e = event_queue[i];
+          break;
+        end
+      end
+      c.cycle  = n;
+      c.packet = packet;
+      c.takes  = 1;
+      c.other_waiting = 0;
+      c.other_takes   = 0;
+      if (e != null) begin
+        e.chosen_cycle = n;
+        if (!packet) begin
+          c.takes = (e.run_form != 1);
+          if (c.takes && e.ordinal >= 0) take_of[e.ordinal] = n;
+        end
+      end
+      choices.push_front(c);
+      arb_open = 0;
+    endfunction
+
+    // Undoes a choice of the wrong kind and puts the block's in its place
+    function void swap_choice(ctc_choice c, bit packet);
+      if (c.packet) begin
+        for (int i = packet_queue.size() - 1; i >= 0; i--)
+          if (packet_queue[i].chosen_cycle == c.cycle) begin
+            packet_queue[i].chosen_cycle = -1;
+            break;
+          end
+      end else begin
+        for (int i = event_queue.size() - 1; i >= 0; i--)
+          if (event_queue[i].chosen_cycle == c.cycle) begin
+            event_queue[i].chosen_cycle = -1;
+            if (take_of.exists(event_queue[i].ordinal)) take_of.delete(event_queue[i].ordinal);
+            break;
+          end
+      end
+      force_choice(c.cycle, packet);
+      void'(choices.pop_front());
     endfunction
 
     // The cycle in which the packer took an entry, -1 while not known. When

@@ -43,6 +43,29 @@ class ctc_env;
   int               dbe_injected;
 
   // -------------------------------------------------------------------------
+  // Regional readout requests: random ones, frames sent with a fault in a
+  // chosen crossing (1 double error, 2 missing), and an R3 placed inside a
+  // queued addressed write after its write frame r3_after
+  // -------------------------------------------------------------------------
+  bit               r3_enable;
+  int               r3_mean = 10;
+  bit [3:0]         r3_mask;
+  int               r3_mask0_ppm;
+  int               r3_dbe_ppm;
+  longint           fault_xing[$];
+  int               fault_kind[$];
+  int               write_r3_after[$];
+  bit [3:0]         write_r3_mask[$];
+  int               cur_r3_after = -1;
+  bit [3:0]         cur_r3_mask;
+  int               write_pauses;
+  bit               r3_after_write;
+  int               r3_frames_sent;
+  int               r3_mask0_sent;
+  int               r3_dbe_sent;
+  localparam int    WRITE_PAUSES = 3;
+
+  // -------------------------------------------------------------------------
   // Input B and the faults of each input (0 A, 1 B)
   // -------------------------------------------------------------------------
   bit               b_enable = 0;
@@ -152,6 +175,23 @@ class ctc_env;
   int               word_rate_drops;
   int               word_rate_cycles;
 
+  // Packets compared, their latency from the release crossing to the
+  // trailer transfer, and the packer's choices checked
+  int               packets_checked;
+  int               packets_since_reset;
+  int               r3_gaps_seen;
+  int               r3_lost_flags_seen;
+  int               r3_floss_flags_seen;
+  int               prev_packet_number = -1;
+  real              pkt_latency_max;
+  real              pkt_latency_sum;
+  real              pkt_latencies[$];
+  bit               unit_packet;
+  int               boundaries_checked;
+  int               packets_after_packet;
+  int               handshakes_checked;
+  bit               last_unit_packet;
+
   // Drift tracking reads compared
   int               drift_reads_checked;
 
@@ -245,6 +285,10 @@ class ctc_env;
       prev_event_busy = 0;
       trailer_open = 0;
       last_trailer_cycle = -1000;
+      unit_packet = 0;
+      last_unit_packet = 0;
+      packets_since_reset = 0;
+      prev_packet_number = -1;
       released_from_reset = 0;
       resets_done++;
     end
@@ -415,7 +459,11 @@ class ctc_env;
                            output bit [15:0] clean);
     bit [10:0] d;
     bit writing;
+    bit r3_random;
+    bit [3:0] r3_random_mask;
+    int fault;
     d = '0;
+    fault = 0;
     if (l1a_enable && g - last_l1a_g >= l1a_min_spacing &&
         $urandom_range(0, l1a_mean - l1a_min_spacing) == 0) begin
       d[FC_L1A] = 1;
@@ -441,30 +489,94 @@ class ctc_env;
     if (extra_bits[FC_L1A]) last_l1a_g = g;
     d |= extra_bits;
     extra_bits = '0;
+    if (model.running)
+      for (int i = 0; i < fault_xing.size(); i++) begin
+        if (fault_xing[i] == model.xing + 1 + ahead) fault = fault_kind[i];
+        if (fault_xing[i] <= model.xing + 1 + ahead) begin
+          if (fault_xing[i] < model.xing + 1 + ahead)
+            fail($sformatf("frame fault for crossing %0d scheduled too late", fault_xing[i]));
+          fault_xing.delete(i);
+          fault_kind.delete(i);
+          i--;
+        end
+      end
 
-    // Addressed writes, never completing near an orbit boundary
+    // Random R3s, never in a frame that carries a write nibble
+    r3_random = 0;
+    r3_random_mask = r3_mask;
+    if (r3_enable && model.running && !d[FC_WR_VALID] && !d[FC_WR_FIRST] &&
+        (r3_mean <= 1 || $urandom_range(0, r3_mean - 1) == 0)) begin
+      r3_random = 1;
+      if (r3_random_mask == 0) r3_random_mask = 4'($urandom_range(1, 15));
+      if (r3_mask0_ppm > 0 && $urandom_range(0, 999999) < r3_mask0_ppm) r3_random_mask = 0;
+      if (r3_dbe_ppm > 0 && fault == 0 && $urandom_range(0, 999999) < r3_dbe_ppm) fault = 1;
+    end
+
+    // Addressed writes, never completing near an orbit boundary. An R3
+    // frame pauses a write in progress; a mask-0 one would break it, so a
+    // random one waits for the write to end.
     writing = 0;
-    if (write_pos == 0 && write_address.size() > 0 && model.running) begin
+    if (write_pos == 0 && write_address.size() > 0 && model.running && !r3_after_write) begin
       int to_b;
       to_b = crossings_to_boundary() - ahead;
       if (to_b > 12 || to_b < 0) begin
         write_word = {write_address.pop_front(), write_data.pop_front()};
+        cur_r3_after = write_r3_after.pop_front();
+        cur_r3_mask  = write_r3_mask.pop_front();
+        write_pauses = 0;
         write_pos = 1;
       end
     end
     if (write_pos > 0) begin
       writing = 1;
-      d[FC_WR_VALID] = 1;
-      d[FC_WR_FIRST] = (write_pos == 1);
-      d[10:7] = write_word[31 - 4 * (write_pos - 1) -: 4];
-      write_pos = (write_pos == 8) ? 0 : write_pos + 1;
+      if (cur_r3_after == write_pos - 1) begin
+        d[FC_WR_FIRST] = 1;
+        d[10:7] = cur_r3_mask;
+        cur_r3_after = -1;
+      end else if (d[FC_WR_FIRST] && !d[FC_WR_VALID]) begin
+        write_pauses++;
+      end else if (r3_random && r3_random_mask != 0 && write_pauses < WRITE_PAUSES) begin
+        d[FC_WR_FIRST] = 1;
+        d[10:7] = r3_random_mask;
+        write_pauses++;
+      end else begin
+        if (fault == 1 && r3_random) fault = 0;
+        d[FC_WR_VALID] = 1;
+        d[FC_WR_FIRST] = (write_pos == 1);
+        d[10:7] = write_word[31 - 4 * (write_pos - 1) -: 4];
+        if (write_pos == 8 && cur_r3_after == 8) r3_after_write = 1;
+        write_pos = (write_pos == 8) ? 0 : write_pos + 1;
+      end
+    end else if (r3_after_write) begin
+      d[FC_WR_FIRST] = 1;
+      d[10:7] = cur_r3_mask;
+      cur_r3_after = -1;
+      r3_after_write = 0;
+    end else if (r3_random) begin
+      d[FC_WR_FIRST] = 1;
+      d[10:7] = r3_random_mask;
     end
     if (d[FC_L1A]) l1a_sent++;
+    if (d[FC_WR_FIRST] && !d[FC_WR_VALID]) begin
+      if (fault == 1) r3_dbe_sent++;
+      else if (fault == 2) ;
+      else if (d[10:7] == 0) r3_mask0_sent++;
+      else r3_frames_sent++;
+    end
 
     valid = (d != 0) || frame_every_crossing || ($urandom_range(0, 3) == 0);
     frame = ctc_frame_code::encode(d);
     clean = frame;
-    if (valid && $urandom_range(0, 999999) < sbe_ppm) begin
+    if (fault == 1) begin
+      int a, b;
+      valid = 1;
+      a = $urandom_range(0, 15);
+      b = (a + $urandom_range(1, 15)) % 16;
+      frame[a] ^= 1'b1;
+      frame[b] ^= 1'b1;
+    end else if (fault == 2) begin
+      valid = 0;
+    end else if (valid && $urandom_range(0, 999999) < sbe_ppm) begin
       frame[$urandom_range(0, 15)] ^= 1'b1;
       sbe_injected++;
     end else if (valid && !writing && $urandom_range(0, 999999) < dbe_ppm) begin
@@ -676,12 +788,15 @@ class ctc_env;
       decide_xing  = x;
       decide_phase = p;
 
-      // Trailer offers, then the reads, record takes and queue entries
+      // Trailer offers, the packer's choice, then the reads, record takes
+      // and queue entries
       if (vif.data_valid === 1'b1 && vif.data_last === 1'b1 && !trailer_open) begin
-        model.trailer_offered(n);
+        model.unit_trailer_offered(n, unit_packet);
         trailer_open = 1;
       end
       if (vif.data_valid === 1'b1 && vif.data_ready === 1'b1 && vif.data_last === 1'b1) trailer_open = 0;
+      model.arbitrate(n);
+      check_handshakes(n);
       model.intake_cycle(n, x, p);
     end else begin
       decide_phase = -1;
@@ -728,7 +843,11 @@ class ctc_env;
   endfunction
 
   function void take_word(longint n, bit [31:0] word, bit last);
-    if (words.size() == 0) model.header_transferred(n);
+    if (words.size() == 0) begin
+      unit_packet = (word[31:28] == WT_PKT0);
+      if (!unit_packet) model.header_transferred(n);
+      check_choice(n, unit_packet);
+    end
     words.push_back(word);
     words_checked++;
     if (!last) begin
@@ -738,9 +857,110 @@ class ctc_env;
       end
       return;
     end
-    check_event(n);
+    if (unit_packet) check_packet(n);
+    else check_event(n);
     words.delete();
     last_trailer_cycle = n;
+    last_unit_packet = unit_packet;
+  endfunction
+
+  // Whether the model's choices may trail the block's near a wrong-phase
+  // strobe, whose enqueue cycles the model knows only roughly
+  function bit choice_loose(longint n);
+    return n < model.loose_until || model.strobe_err_cnt > 0;
+  endfunction
+
+  // The unit whose header 0 transferred now must be the packer's oldest
+  // choice not yet seen, of the same kind. Near a wrong-phase strobe the
+  // model follows the block.
+  function void check_choice(longint n, bit packet);
+    ctc_choice c;
+    if (model.choices.size() == 0) begin
+      if (!choice_loose(n))
+        fail($sformatf("%s starts on m_data with no choice of the packer due (header %08h)",
+                       packet ? "packet" : "event or frame", vif.data));
+      model.force_choice(n - 1, packet);
+    end
+    c = model.choices.pop_front();
+    if (c.packet != packet) begin
+      if (!choice_loose(n))
+        fail($sformatf("priority: %s sent where the rule of the boundary gives %s (chosen in cycle %0d, the unit before a %s)",
+                       packet ? "packet" : "event or frame", c.packet ? "a packet" : "an event or frame", c.cycle,
+                       last_unit_packet ? "packet" : "event or frame"));
+      model.swap_choice(c, packet);
+      return;
+    end
+    if (n <= c.cycle) fail($sformatf("header 0 transferred in cycle %0d, not after the choice in %0d", n, c.cycle));
+    boundaries_checked++;
+    if (packet && last_unit_packet) packets_after_packet++;
+  endfunction
+
+  // Descriptor takes inside the top, in the cycle of each choice that
+  // takes a descriptor and in no other, with the other kind presented when
+  // the model holds it waiting
+  function void check_handshakes(longint n);
+    bit desc_take, pkt_take, want_desc, want_pkt, chose;
+    ctc_choice c;
+    if (vif.handshakes_wired !== 1'b1 || choice_loose(n)) return;
+    desc_take = (vif.desc_valid === 1'b1 && vif.desc_ready === 1'b1);
+    pkt_take  = (vif.pkt_valid === 1'b1 && vif.pkt_ready === 1'b1);
+    chose = model.choices.size() > 0 && model.choices[model.choices.size() - 1].cycle == n;
+    want_desc = 0;
+    want_pkt  = 0;
+    if (chose) begin
+      c = model.choices[model.choices.size() - 1];
+      want_pkt  = c.packet;
+      want_desc = !c.packet && c.takes;
+    end
+    if (desc_take !== want_desc)
+      fail($sformatf("descriptor of an event or frame %s in this cycle, model %s", desc_take ? "taken" : "not taken",
+                     want_desc ? "chooses one" : "chooses none"));
+    if (pkt_take !== want_pkt)
+      fail($sformatf("packet descriptor %s in this cycle, model %s", pkt_take ? "taken" : "not taken",
+                     want_pkt ? "chooses one" : "chooses none"));
+    if (chose && c.other_waiting) begin
+      if (!c.packet && vif.pkt_valid !== 1'b1)
+        fail("an event or frame is chosen while the model holds a packet waiting and m_pkt_valid is low");
+      if (c.packet && c.other_takes && vif.desc_valid !== 1'b1)
+        fail("a packet is chosen while the model holds an event or frame waiting and its descriptor is not valid");
+    end
+    if (want_desc || want_pkt) handshakes_checked++;
+  endfunction
+
+  // Packets in request order, word for word, with the latency from phase 0
+  // of the release crossing to the trailer transfer
+  function void check_packet(longint n);
+    ctc_event e;
+    bit ok;
+    real latency;
+    if (model.packet_queue.size() == 0) begin
+      fail($sformatf("packet with no expected packet: %0d words, first %08h", words.size(), words[0]));
+      return;
+    end
+    e = model.packet_queue.pop_front();
+    model.packet_trailer_transferred(n);
+    if (e.enqueue_cycle < 0 || n < e.enqueue_cycle + PACKER_TAKE + 1)
+      fail($sformatf("packet %06h ends in cycle %0d, before it can leave its queue (enqueue cycle %0d)", e.l1id,
+                     n, e.enqueue_cycle));
+    ok = (words.size() == e.words.size());
+    if (ok) foreach (words[i]) if (words[i] !== e.words[i]) ok = 0;
+    if (!ok) begin
+      string seen;
+      seen = "";
+      foreach (words[i]) if (i < 48) seen = {seen, $sformatf(" %08h", words[i])};
+      fail($sformatf("packet mismatch\n  expected %s\n  seen     %0d words:%s", e.sprint(), words.size(), seen));
+    end
+    if (prev_packet_number >= 0) r3_gaps_seen += (e.l1id - prev_packet_number - 1 + L1ID_MOD) % L1ID_MOD;
+    else r3_gaps_seen += e.l1id;
+    prev_packet_number = e.l1id;
+    if (e.lost_flag_r3) r3_lost_flags_seen++;
+    if (e.floss_flag) r3_floss_flags_seen++;
+    latency = real'(n - (model.cycle0 + PHASES * e.release_xing)) / PHASES;
+    pkt_latencies.push_back(latency);
+    pkt_latency_sum += latency;
+    if (latency > pkt_latency_max) pkt_latency_max = latency;
+    packets_checked++;
+    packets_since_reset++;
   endfunction
 
   // With m_data_ready high, m_data_valid must not drop while the oldest
@@ -1043,12 +1263,138 @@ class ctc_env;
   task automatic fc_write(bit [15:0] address, bit [15:0] data);
     write_address.push_back(address);
     write_data.push_back(data);
+    write_r3_after.push_back(-1);
+    write_r3_mask.push_back(4'h0);
   endtask
 
   task automatic fc_flush();
-    while (write_address.size() > 0 || write_pos != 0) @(posedge vif.clk);
+    while (write_address.size() > 0 || write_pos != 0 || r3_after_write) @(posedge vif.clk);
     wait_crossings(2);
   endtask
+
+  // -------------------------------------------------------------------------
+  // Regional readout requests
+  // -------------------------------------------------------------------------
+  // R3 frame decoded in crossing x, sharing the frame with the other bits
+  function void schedule_r3(longint x, bit [3:0] mask, bit [10:0] other = '0);
+    bit [10:0] d;
+    d = other;
+    d[FC_WR_VALID] = 1'b0;
+    d[FC_WR_FIRST] = 1'b1;
+    d[10:7] = mask;
+    scheduled_xing.push_back(x);
+    scheduled_bits.push_back(d);
+  endfunction
+
+  // R3 frame in crossing x sent with a double error
+  function void schedule_r3_dbe(longint x, bit [3:0] mask);
+    schedule_r3(x, mask);
+    fault_xing.push_back(x);
+    fault_kind.push_back(1);
+  endfunction
+
+  // No frame in crossing x
+  function void schedule_missing(longint x);
+    fault_xing.push_back(x);
+    fault_kind.push_back(2);
+  endfunction
+
+  // Addressed write with an R3 frame in crossing x after its write frame
+  // number after (0 to 8); the write frames take the crossings around it
+  function void schedule_write_r3(longint x, bit [15:0] address, bit [15:0] data, int after, bit [3:0] mask);
+    bit [31:0] word;
+    word = {address, data};
+    for (int i = 0; i < 8; i++) begin
+      bit [10:0] d;
+      d = '0;
+      d[FC_WR_VALID] = 1'b1;
+      d[FC_WR_FIRST] = (i == 0);
+      d[10:7] = word[31 - 4 * i -: 4];
+      scheduled_xing.push_back((i < after) ? x - after + i : x - after + i + 1);
+      scheduled_bits.push_back(d);
+    end
+    schedule_r3(x, mask);
+  endfunction
+
+  // The same through the queue of fc_write
+  task automatic fc_write_r3(bit [15:0] address, bit [15:0] data, int after, bit [3:0] mask);
+    write_address.push_back(address);
+    write_data.push_back(data);
+    write_r3_after.push_back(after);
+    write_r3_mask.push_back(mask);
+  endtask
+
+  task automatic r3_settings(int latency, int buffers);
+    fc_write(A_R3_LATENCY, 16'(latency));
+    fc_write(A_R3_BUFFERS, 16'(buffers));
+    fc_flush();
+  endtask
+
+  task automatic r3_commit(int latency, int buffers);
+    r3_settings(latency, buffers);
+    fc_commit_now();
+  endtask
+
+  // R3 registers read by I2C. The moving ones must show a value the model
+  // held while the read ran, allowing the block ten cycles to show it.
+  task automatic r3_check_regs();
+    bit [15:0] data[$];
+    longint lo, hi;
+    lo = clock.cycle;
+    i2c_read(A_R3_NUM_LO, 3, data);
+    hi = clock.cycle;
+    if (data.size() == 3) begin
+      bit found;
+      found = 0;
+      foreach (model.r3_num_history_value[i]) begin
+        int v;
+        v = model.r3_num_history_value[i];
+        if (model.held_between(model.r3_num_history_cycle, model.r3_num_history_value, v, lo - 10, hi) &&
+            v[15:0] == data[0] && v[23:16] == data[1][7:0])
+          found = 1;
+      end
+      if (!found || data[1][15:8] != 0)
+        fail($sformatf("R3_NUM read %02h%04h, not held in cycles %0d to %0d (now %06h)", data[1], data[0], lo,
+                       hi, model.r3_counter));
+      else reads_checked += 2;
+      if (!model.held_between(model.r3_mask_history_cycle, model.r3_mask_history_value, data[2], lo - 10, hi))
+        fail($sformatf("R3_MASK_ERR_CNT read %0d, not held in cycles %0d to %0d (now %0d)", data[2], lo, hi,
+                       model.r3_mask_err_cnt));
+      else reads_checked++;
+    end
+    lo = clock.cycle;
+    i2c_read(A_R3_LOST_CNT, 1, data);
+    hi = clock.cycle;
+    if (data.size() == 1) begin
+      if (!model.held_between(model.r3_lost_history_cycle, model.r3_lost_history_value, data[0], lo - 10, hi))
+        fail($sformatf("R3_LOST_CNT read %0d, not held in cycles %0d to %0d (now %0d)", data[0], lo, hi,
+                       model.r3_lost_cnt));
+      else reads_checked++;
+    end
+    i2c_read(A_TIMING_STATUS, 1, data);
+    if (data.size() == 1) begin
+      if (data[0][6] !== model.r3_mask_err)
+        fail($sformatf("TIMING_STATUS read %04h, R3_MASK_ERR expected %0d", data[0], model.r3_mask_err));
+      else reads_checked++;
+    end
+    i2c_read(A_READOUT_STATUS, 1, data);
+    if (data.size() == 1 && !model.r3_pending()) begin
+      if (data[0][3] !== model.r3_lost)
+        fail($sformatf("READOUT_STATUS read %04h, R3_LOST expected %0d", data[0], model.r3_lost));
+      else reads_checked++;
+    end
+  endtask
+
+  function real pkt_latency_mean();
+    return (pkt_latencies.size() > 0) ? pkt_latency_sum / pkt_latencies.size() : 0.0;
+  endfunction
+
+  function int pkt_latency_over(int limit);
+    int over;
+    over = 0;
+    foreach (pkt_latencies[i]) if (pkt_latencies[i] > limit) over++;
+    return over;
+  endfunction
 
   // Commit through a fast-command write, then a BCR to reach a boundary
   task automatic fc_commit_now();
@@ -1276,6 +1622,7 @@ class ctc_env;
   task automatic drain();
     longint start;
     l1a_enable = 0;
+    r3_enable = 0;
     hits.enable = 0;
     sbe_ppm = 0;
     dbe_ppm = 0;
@@ -1289,10 +1636,11 @@ class ctc_env;
     wait_crossings(520);
     start = clock.cycle;
     while (model.event_queue.size() > 0 || model.released.size() > 0 || model.cmd_queue[CMD_L1A].size() > 0 ||
-           model.stream_pending()) begin
+           model.stream_pending() || model.r3_pending() || model.packet_queue.size() > 0) begin
       @(posedge vif.clk);
       if (clock.cycle - start > 400_000) begin
-        fail($sformatf("drain watchdog: %0d events still expected", model.event_queue.size()));
+        fail($sformatf("drain watchdog: %0d events and %0d packets still expected", model.event_queue.size(),
+                       model.packet_queue.size()));
         break;
       end
     end
@@ -1312,6 +1660,7 @@ class ctc_env;
     i2c_check(A_HIST_LOST_CNT, 1);
     i2c_check(A_FRAME_NUM_LO, 2);
     i2c_check(A_STREAM_LOST_CNT, 1);
+    r3_check_regs();
     check_time_registers();
   endtask
 
@@ -1814,6 +2163,11 @@ class ctc_env;
       $display("SUMMARY %s noise intervals=%0d decisions=%0d quiet crossings=%0d floor pulses=%0d noisy pulses=%0d AUTO_MASK bits=%0d noise reads=%0d",
                test_name, model.noise.intervals.size(), model.noise.decisions.size(), model.noise.quiet_xings,
                hits.floor_pulses, hits.noisy_pulses, model.noise.mask_bits(n_ch), noise_reads_checked);
+    if (model.r3_accepted + r3_mask0_sent + r3_dbe_sent > 0)
+      $display("SUMMARY %s packets=%0d R3 frames=%0d mask0=%0d dbe=%0d accepted=%0d lost predicted=%0d gaps seen=%0d LOST flags=%0d FRAME_LOSS flags=%0d most buffers held=%0d latency max=%0.1f mean=%0.1f crossings boundaries=%0d packets after packets=%0d handshakes=%0d",
+               test_name, packets_checked, r3_frames_sent, r3_mask0_sent, r3_dbe_sent, model.r3_accepted,
+               model.r3_lost_total, r3_gaps_seen, r3_lost_flags_seen, r3_floss_flags_seen, model.r3_held_max,
+               pkt_latency_max, pkt_latency_mean(), boundaries_checked, packets_after_packet, handshakes_checked);
     if (word_rate_check)
       $display("SUMMARY %s word rate: %0d cycles with a word due, %0d drops", test_name, word_rate_cycles,
                word_rate_drops);
@@ -1825,6 +2179,14 @@ class ctc_env;
   function void finish();
     if (exp_prim.size() > 3) fail($sformatf("%0d primitives still expected", exp_prim.size()));
     if (model.event_queue.size() > 0) fail($sformatf("%0d events still expected", model.event_queue.size()));
+    if (model.packet_queue.size() > 0) fail($sformatf("%0d packets still expected", model.packet_queue.size()));
+    if (model.r3_pending())
+      fail($sformatf("%0d R3s still wait for their release and %0d for their decision", model.r3_queue.size(),
+                     model.r3_released.size()));
+    // Every R3 numbered since the last reset ends as one packet or one loss
+    if (model.r3_numbered != packets_since_reset + model.r3_lost_since_reset + model.packet_queue.size())
+      fail($sformatf("%0d R3s numbered since reset, %0d packets seen and %0d losses predicted", model.r3_numbered,
+                     packets_since_reset, model.r3_lost_since_reset));
     if (prims_checked == 0) fail("no primitive was checked");
     report();
     if (errors == 0) $display("TEST PASSED %s", test_name);

@@ -29,6 +29,14 @@ interface ctc_tb_if (
   logic          busy;
   logic [63:0]   tp_samples;
 
+  // Descriptor handshakes of the derandomizer and the packer inside the
+  // top, present only where the testbench top wires them
+  logic          handshakes_wired = 1'b0;
+  logic          desc_valid;
+  logic          desc_ready;
+  logic          pkt_valid;
+  logic          pkt_ready;
+
   // Bit flip in the level-1 storage, applied by the testbench top
   logic          flip_request;
   int            flip_slot;

@@ -152,4 +152,12 @@ module tb_ctc #(
       vif.am_flip_request = 1'b0;
     end
   end
+
+  // Descriptor handshakes between the derandomizer and the packer, last to
+  // keep the seeds of the processes above
+  initial vif.handshakes_wired = 1'b1;
+  assign vif.desc_valid = dut.desc_valid;
+  assign vif.desc_ready = dut.desc_ready;
+  assign vif.pkt_valid  = dut.pkt_valid;
+  assign vif.pkt_ready  = dut.pkt_ready;
 endmodule

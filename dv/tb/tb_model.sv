@@ -177,6 +177,83 @@ module tb_model;
     return nm.drift_read_ok(address, 16'(v), at, at, expected);
   endfunction
 
+  // -------------------------------------------------------------------------
+  // Regional readout helpers: a model of their own, with a used frame in
+  // every crossing unless told otherwise, and the decisions and record
+  // intake of every cycle
+  // -------------------------------------------------------------------------
+  ctc_model       rm;
+  bit [BINS-1:0]  rvec[];
+  longint         rcycle;
+
+  task automatic rstep_frame(bit valid, bit [15:0] f);
+    longint start;
+    start = rcycle;
+    rm.step_crossing(rvec, valid, f, rcycle);
+    rcycle += PHASES;
+    for (int p = 0; p < PHASES; p++) begin
+      if (p == 2) rm.decide_streams(rm.xing, start + 2);
+      if (p == 9) rm.decide_slots(rm.xing, start + 9);
+      rm.intake_cycle(start + p, rm.xing, p);
+    end
+  endtask
+
+  task automatic rstep(bit valid = 1, bit [10:0] d = '0);
+    rstep_frame(valid, ctc_frame_code::encode(d));
+  endtask
+
+  function automatic bit [10:0] r3_bits(bit [3:0] mask);
+    bit [10:0] d;
+    d = '0;
+    d[FC_WR_FIRST] = 1;
+    d[10:7] = mask;
+    return d;
+  endfunction
+
+  function automatic bit [10:0] write_bits(bit [31:0] word, int i);
+    bit [10:0] d;
+    d = '0;
+    d[FC_WR_VALID] = 1;
+    d[FC_WR_FIRST] = (i == 0);
+    d[10:7] = word[31 - 4 * i -: 4];
+    return d;
+  endfunction
+
+  // Record read by an R3 decoded in the next step, at R3_LATENCY 400
+  function automatic ctc_record r3_target(int bcid);
+    ctc_record r;
+    longint t;
+    t = rm.xing + 1 - 400;
+    r = new(t);
+    r.bcid = bcid;
+    rm.record[t] = r;
+    return r;
+  endfunction
+
+  function automatic void add_slot(ctc_record r, int c, int fine, int tot, bit double = 0);
+    if (r.count < REC_SLOTS) begin
+      r.slot_ch[r.count]     = c;
+      r.slot_fine[r.count]   = fine;
+      r.slot_tot[r.count]    = tot;
+      r.slot_double[r.count] = double;
+    end
+    r.map[c] = 1'b1;
+    r.count++;
+  endfunction
+
+  task automatic expect_packet(string what, bit [31:0] expected[$]);
+    ctc_event e;
+    if (rm.packet_queue.size() == 0) begin
+      errors++;
+      $error("%s: no packet", what);
+      return;
+    end
+    e = rm.packet_queue.pop_front();
+    check({what, ": words"}, e.words.size(), expected.size());
+    foreach (expected[i])
+      if (i < e.words.size()) check($sformatf("%s: word %0d", what, i), e.words[i], expected[i]);
+  endtask
+
   initial begin
     ctc_primitive p;
     ctc_record    r;
@@ -1341,6 +1418,181 @@ module tb_model;
     check("AUTO_MASK reset", nm.noise.auto_mask, 0);
     check("interval reset", nm.noise.interval, 0);
     check("bank reset", nm.noise.bank_valid, 0);
+
+    // -----------------------------------------------------------------------
+    // Regional readout requests, packet words worked by hand
+    // -----------------------------------------------------------------------
+    rm = new(N_BOARDS);
+    rvec = new[256];
+    rcycle = 100;
+    repeat (405) rstep();
+
+    // Regions 0 and 2 of four hits, no flag: channels 3 and 40 kept
+    r = r3_target(12'hABC);
+    add_slot(r, 3, 5, 7);
+    add_slot(r, 20, 1, 1);
+    add_slot(r, 40, 10, 20, 1);
+    add_slot(r, 60, 2, 2);
+    rstep(1, r3_bits(4'b0101));
+    expect_packet("regions 0 and 2", '{32'h65000000, 32'h70000ABC, 32'hC0002ABC, 32'h80030507, 32'h81280A14,
+                                       32'hE0000006});
+
+    // Corrected and overflowing record, every region
+    r = r3_target(12'h123);
+    add_slot(r, 33, 1, 2);
+    r.sbe_words = 1;
+    r.overflow  = 1;
+    rstep(1, r3_bits(4'hF));
+    expect_packet("SBE and OVERFLOW", '{32'h6F000001, 32'h70A00123, 32'hC0201123, 32'h80210102, 32'hE0010005});
+
+    // A missing frame, then a truncated record read for region 1
+    rstep(0);
+    r = r3_target(12'h010);
+    for (int c = 0; c < N_CH; c++) add_slot(r, c, 0, 1);
+    r.trunc = 1;
+    rstep(1, r3_bits(4'b0010));
+    begin
+      bit [31:0] w[$];
+      w = '{32'h62000002, 32'h74400010, 32'hC0410010};
+      for (int c = 16; c < 32; c++) w.push_back(32'h80000001 | (c << 16));
+      w.push_back(32'hFFFF0000);
+      w.push_back(32'h00000000);
+      w.push_back(32'hE0020016);
+      expect_packet("TRUNC with FRAME_LOSS, region 1", w);
+    end
+
+    // No-data and double-error records give the crossing word alone
+    r = r3_target(0);
+    r.nodata = 1;
+    rstep(1, r3_bits(4'b1000));
+    expect_packet("NODATA", '{32'h68000003, 32'h72000000, 32'hC1000000, 32'hE0030004});
+    number = rm.l1_dbe_cnt;
+    r = r3_target(12'h555);
+    add_slot(r, 7, 1, 1);
+    r.dbe = 1;
+    r.dbe_words = 1;
+    rstep(1, r3_bits(4'hF));
+    expect_packet("DBE", '{32'h6F000004, 32'h71000000, 32'hC0800000, 32'hE0040004});
+    check("L1_DBE_CNT counts the R3 read", rm.l1_dbe_cnt, number + 1);
+
+    // A double-error R3 frame takes no number and flags the next R3; an
+    // empty crossing still sends its block
+    rstep_frame(1, ctc_frame_code::encode(r3_bits(4'h3)) ^ 16'h0011);
+    check("dropped R3 frame queues nothing", rm.r3_queue.size(), 0);
+    void'(r3_target(12'h0F0));
+    rstep(1, r3_bits(4'b0001));
+    expect_packet("after a dropped R3 frame", '{32'h61000005, 32'h740000F0, 32'hC00000F0, 32'hE0050004});
+
+    // Mask 0 outside a write: counted, no request, no write error
+    number = rm.write_err_cnt;
+    rstep(1, r3_bits(4'h0));
+    repeat (2) rstep();
+    check("mask 0 counted", rm.r3_mask_err_cnt, 1);
+    check("mask 0 requests nothing", rm.r3_counter, 6);
+    check("mask 0 outside a write", rm.write_err_cnt, number);
+    void'(rm.read_register(A_TIMING_STATUS, value));
+    check("R3_MASK_ERR in TIMING_STATUS", value[6], 1);
+
+    // A nonzero R3 between write frames 4 and 5 pauses the write
+    for (int i = 0; i < 4; i++) rstep(1, write_bits({A_R3_BUFFERS, 16'd5}, i));
+    void'(r3_target(12'h001));
+    rstep(1, r3_bits(4'h9));
+    for (int i = 4; i < 8; i++) rstep(1, write_bits({A_R3_BUFFERS, 16'd5}, i));
+    check("paused write applied", rm.cfg.shadow.get(A_R3_BUFFERS), 5);
+    check("paused write not broken", rm.write_err_cnt, number);
+    expect_packet("R3 inside a write", '{32'h69000006, 32'h70000001, 32'hC0000001, 32'hE0060004});
+
+    // Mask 0 after write frame 3 breaks the write
+    for (int i = 0; i < 3; i++) rstep(1, write_bits({A_R3_LATENCY, 16'd100}, i));
+    rstep(1, r3_bits(4'h0));
+    rstep();
+    check("mask 0 breaks the write", rm.write_err_cnt, number + 1);
+    check("broken write not applied", rm.cfg.shadow.get(A_R3_LATENCY), 400);
+    check("second mask 0 counted", rm.r3_mask_err_cnt, 2);
+
+    // An R3 and an L1A in one frame are both served
+    number = rm.event_queue.size();
+    void'(r3_target(12'h002));
+    data = r3_bits(4'h4);
+    data[FC_L1A] = 1;
+    rstep(1, data);
+    check("L1A of the shared frame", rm.event_queue.size(), number + 1);
+    expect_packet("R3 sharing a frame with an L1A", '{32'h64000007, 32'h70000002, 32'hC0000002, 32'hE0070004});
+
+    // Eight buffers held with no trailer sent: the ninth R3 is lost, and a
+    // missing frame before it sets the pending FRAME_LOSS
+    rstep(0);
+    void'(r3_target(12'h003));
+    rstep(1, r3_bits(4'h1));
+    check("R3 lost with 8 buffers held", rm.r3_lost_cnt, 1);
+    check("lost R3 sends nothing", rm.packet_queue.size(), 0);
+    void'(rm.read_register(A_R3_LOST_CNT, value));
+    check("R3_LOST_CNT", value, 1);
+
+    // A trailer one cycle before the decision still holds its buffer, two
+    // cycles before frees it
+    rm.packet_trailer_transferred(rcycle + 8);
+    void'(r3_target(12'h003));
+    rstep(1, r3_bits(4'h1));
+    check("buffer freed one cycle before the decision still held", rm.r3_lost_cnt, 2);
+    rm.packet_trailer_transferred(rcycle + 7);
+    void'(r3_target(12'h00F));
+    rstep(1, r3_bits(4'b0100));
+    expect_packet("LOST and FRAME_LOSS delivered", '{32'h6400000A, 32'h7C00000F, 32'hC000000F, 32'hE00A0004});
+    void'(r3_target(12'h00F));
+    rstep(1, r3_bits(4'b0100));
+    expect_packet("flags cleared", '{32'h6400000B, 32'h7000000F, 32'hC000000F, 32'hE00B0004});
+
+    // A clear leaves the counter and a pending LOST flag
+    void'(r3_target(12'h00F));
+    rstep(1, r3_bits(4'b0100));
+    check("third lost R3", rm.r3_lost_cnt, 3);
+    rm.i2c_write(A_CMD, 16'h0008, rcycle, rcycle);
+    check("clear: R3_LOST_CNT", rm.r3_lost_cnt, 0);
+    check("clear: R3_MASK_ERR_CNT", rm.r3_mask_err_cnt, 0);
+    void'(rm.read_register(A_TIMING_STATUS, value));
+    check("clear: R3_MASK_ERR", value[6], 0);
+    check("clear keeps the R3 counter", rm.r3_counter, 13);
+    rm.packet_trailer_transferred(rcycle);
+    void'(r3_target(12'h00F));
+    rstep(1, r3_bits(4'b0100));
+    expect_packet("LOST kept across a clear", '{32'h6400000D, 32'h7800000F, 32'hC000000F, 32'hE00D0004});
+
+    // Ranges and reset
+    rm.i2c_write(A_R3_BUFFERS, 16'd0, rcycle, rcycle);
+    check("R3_BUFFERS 0 clamped", rm.cfg.shadow.get(A_R3_BUFFERS), 1);
+    rm.i2c_write(A_R3_BUFFERS, 16'd20, rcycle, rcycle);
+    check("R3_BUFFERS 20 clamped", rm.cfg.shadow.get(A_R3_BUFFERS), 16);
+    rm.i2c_write(A_R3_LATENCY, 16'd10, rcycle, rcycle);
+    check("R3_LATENCY 10 clamped", rm.cfg.shadow.get(A_R3_LATENCY), 16);
+    rm.i2c_write(A_R3_LATENCY, 16'd500, rcycle, rcycle);
+    check("R3_LATENCY 500 clamped", rm.cfg.shadow.get(A_R3_LATENCY), 480);
+    foreach (rm.warnings[i]) $error("R3 model warning: %s", rm.warnings[i]);
+    rm.reset();
+    check("reset: R3 counter", rm.r3_counter, 0);
+    check("reset: pending LOST", rm.r3_pending_lost, 0);
+    check("reset: R3_BUFFERS", rm.cfg.shadow.get(A_R3_BUFFERS), 8);
+    check("reset: R3_LATENCY", rm.cfg.shadow.get(A_R3_LATENCY), 400);
+    void'(rm.read_register(A_R3_NUM_LO, value));
+    check("reset: R3_NUM_LO", value, 0);
+    void'(rm.read_register(A_VERSION, value));
+    check("VERSION", value, 16'h0150);
+
+    // At 16 boards region q is boards q, q+4, q+8 and q+12
+    rm = new(16);
+    rcycle = 100;
+    repeat (405) rstep();
+    r = r3_target(12'h100);
+    add_slot(r, 82, 3, 9);
+    add_slot(r, 200, 4, 6);
+    rstep(1, r3_bits(4'b0010));
+    expect_packet("board 5 in region 1", '{32'h62000000, 32'h70000100, 32'hC0001100, 32'h80520309, 32'hE0000005});
+    r = r3_target(12'h101);
+    add_slot(r, 82, 3, 9);
+    add_slot(r, 200, 4, 6);
+    rstep(1, r3_bits(4'b0001));
+    expect_packet("board 12 in region 0", '{32'h61000001, 32'h70000101, 32'hC0001101, 32'h80C80406, 32'hE0010005});
+    foreach (rm.warnings[i]) $error("R3 model warning: %s", rm.warnings[i]);
 
     foreach (model.warnings[i]) $error("model warning: %s", model.warnings[i]);
     foreach (model.cfg.warnings[i]) $error("model warning: %s", model.cfg.warnings[i]);
