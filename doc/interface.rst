@@ -2023,7 +2023,9 @@ sets a pending lost flag, and its FRAME_LOSS bit is ORed into a pending
 FRAME_LOSS flag. The next R3 that takes a buffer carries both pending flags
 in its header, ORed with its own FRAME_LOSS bit, and they then clear.
 ``CMD.CLEAR`` clears ``R3_LOST_CNT`` and ``R3_LOST`` but leaves the pending
-flags and the R3 counter, which only reset clears. A lost R3's record is
+flags and the R3 counter, which only reset clears. A ``CMD.CLEAR`` in the
+cycle of a lost R3's decision clears the counter and the flag and then counts
+that R3. A lost R3's record is
 taken and dropped, and it sends no word.
 
 After a commit that lowers ``R3_BUFFERS``, packets already holding buffers
@@ -2075,7 +2077,8 @@ block is never suppressed. It is the crossing word, then one hit word for
 each kept slot whose channel is in the region, in slot order, then the 8 map
 words (N_CH/32) when TRUNC is set, with every bit outside the region
 cleared. The crossing word's COUNT is the region's count (18.4), and its
-other fields are those of an event's crossing word at position 0. A no-data
+other fields are those of an event's crossing word at position 0. TRUNC is
+the record's, whatever the region's count. A no-data
 or double-error record gives the crossing word alone with its flag, as in
 events (section 10.1).
 
