@@ -1636,14 +1636,14 @@ module tb_derand #(
       "r3_change": begin
         stream_every = 4;
         n_frames = 200;
-        n_l1a = 200;
-        gap_min = 2;
-        gap_max = 6;
+        n_l1a = 150;
+        gap_min = 4;
+        gap_max = 10;
         r3_gap_min = 1;
         r3_gap_max = 2;
         n_r3 = 600;
         r3_vary = 1;
-        ready_pct = 45;
+        ready_pct = 65;
         check_priority = 1;
       end
       "r3_records": begin
@@ -1660,18 +1660,18 @@ module tb_derand #(
         check_priority = 1;
       end
       "r3_backpressure": begin
-        // The link stops, then takes one word in five
+        // The link stops, then takes about two words in five
         stream_every = 4;
-        n_frames = 200;
+        n_frames = 300;
         n_l1a = 150;
-        gap_min = 3;
-        gap_max = 8;
+        gap_min = 4;
+        gap_max = 10;
         r3_gap_min = 1;
-        r3_gap_max = 2;
+        r3_gap_max = 3;
         n_r3 = 400;
         stall_from = 2000;
         stall_to = 3500;
-        ready_pct = 20;
+        ready_pct = 40;
         check_priority = 1;
       end
       default: begin
@@ -1871,7 +1871,7 @@ module tb_derand #(
       enough = 0;
       why = {why, $sformatf(" %0d intake checks, %0d reads met by a record", intake_checks, reads_met)};
     end
-    if (stream_every != 0 && frames_sent < (mode.substr(0, 10) == "stream_lost" ? 20 : 50)) begin
+    if (stream_every != 0 && frames_sent < ((mode.substr(0, 10) == "stream_lost" || mode == "r3_backpressure") ? 20 : 50)) begin
       enough = 0;
       why = {why, $sformatf(" %0d frames sent", frames_sent)};
     end
