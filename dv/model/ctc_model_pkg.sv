@@ -3085,7 +3085,8 @@ package ctc_model_pkg;
       r3_numbered++;
       r3_released.push_back(q);
       add_request(REQ_R3, xing, 0, 1, 0);
-      note_history(r3_num_history_cycle, r3_num_history_value, xing_cycle, r3_counter);
+      // An R3 in every crossing moves the number 1,000 times in a long read
+      note_history(r3_num_history_cycle, r3_num_history_value, xing_cycle, r3_counter, 8192);
     endfunction
 
     // Hits per board of records T-1, T and T+1; no-data and double-error
@@ -3993,7 +3994,7 @@ package ctc_model_pkg;
       r3_pending_floss |= q.floss;
       r3_lost_since_reset++;
       r3_lost_total++;
-      note_history(r3_lost_history_cycle, r3_lost_history_value, cycle, r3_lost_cnt);
+      note_history(r3_lost_history_cycle, r3_lost_history_value, cycle, r3_lost_cnt, 8192);
     endfunction
 
     // Trailer of a packet transferred in this cycle; its buffer counts as
@@ -4503,10 +4504,10 @@ package ctc_model_pkg;
     // Frames
     // -----------------------------------------------------------------------
     function void note_history(ref longint cycles[$], ref int values[$], input longint cycle,
-                               input int value);
+                               input int value, input int kept = 1024);
       cycles.push_back(cycle);
       values.push_back(value);
-      while (cycles.size() > 1024) begin
+      while (cycles.size() > kept) begin
         void'(cycles.pop_front());
         void'(values.pop_front());
       end
