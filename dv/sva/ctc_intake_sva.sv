@@ -10,6 +10,8 @@ module ctc_intake_sva (
     input wire                     s_str_valid,
     input wire                     decide,
     input wire                     decide_frame,
+    input wire                     s_r3_valid,
+    input wire                     r3_decide,
     input wire                     rec_done,
     input wire [              2:0] rec_pos_reg,
     input wire                     s_l1a_valid,
@@ -70,6 +72,11 @@ module ctc_intake_sva (
         decision_cycle.push_back(cycle_count);
         decision_checked.push_back(!decide_frame && since_stream >= STREAM_QUIET &&
                                    regular >= PHASE_QUIET);
+      end
+      // A regional request's one record follows the schedule check below only
+      if (r3_decide) begin
+        decision_cycle.push_back(cycle_count);
+        decision_checked.push_back(1'b0);
       end
     end
   end
@@ -173,21 +180,27 @@ module ctc_intake_sva (
         end
       end
 
-      // Arrivals and decisions
-      if (s_l1a_valid || s_str_valid) begin
-        head.arrive = cycle_count;
-        if (s_str_valid) begin
-          head.reads        = str_len;
-          head.window_first = 0;
-          head.window_last  = str_len - 1;
-        end else begin
-          head.reads        = l1a_extra_before + l1a_len + l1a_extra_after;
-          head.window_first = l1a_extra_before;
-          head.window_last  = l1a_extra_before + l1a_len - 1;
-        end
+      // Arrivals, in the queue order stream request, L1A, regional request
+      head.arrive = cycle_count;
+      if (s_str_valid) begin
+        head.reads        = str_len;
+        head.window_first = 0;
+        head.window_last  = str_len - 1;
         requests.push_back(head);
       end
-      if (decide) decided <= decided + 1;
+      if (s_l1a_valid) begin
+        head.reads        = l1a_extra_before + l1a_len + l1a_extra_after;
+        head.window_first = l1a_extra_before;
+        head.window_last  = l1a_extra_before + l1a_len - 1;
+        requests.push_back(head);
+      end
+      if (s_r3_valid) begin
+        head.reads        = 1;
+        head.window_first = 0;
+        head.window_last  = 0;
+        requests.push_back(head);
+      end
+      decided <= decided + (decide ? 1 : 0) + (r3_decide ? 1 : 0);
     end
   end
 
@@ -200,6 +213,8 @@ bind ctc_top ctc_intake_sva u_ctc_intake_sva (
     .s_str_valid (str_valid),
     .decide      (u_derand.decide),
     .decide_frame(u_derand.u_slots.decide_frame),
+    .s_r3_valid  (r3_valid),
+    .r3_decide   (u_derand.r3_decide),
     .rec_done    (u_derand.rec_done),
     .rec_pos_reg (u_derand.rec_pos_reg),
     .s_l1a_valid (l1a_valid),
