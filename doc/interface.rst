@@ -1323,7 +1323,7 @@ and W1C a write-one-to-clear request (17.5). Counters are 16-bit saturating
 and are cleared with every sticky flag by ``CMD.CLEAR``. The clear acts in
 the port cycle after its write completes, and an event in that cycle is
 still counted. The clear leaves the lock flags, the
-event counter, the frame counter, the R3 counter and the pending R3 flags
+event counter, the frame counter, the R3 counter, the FRAME_LOSS condition (18.1) and the pending R3 flags
 (18.4), BCID, XING, the histograms,
 ``DRIFT_NET``, the failover state of section 4.8, the noise bank, the
 interval numbers, ``AUTO_MASK`` and its waiting clears alone. Counters that can rise by more than one in a cycle add
