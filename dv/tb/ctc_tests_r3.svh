@@ -72,7 +72,7 @@
     if (h1[31:28] != WT_PKT1 || h1[20:12] != 0) r3_packet_fault("header 1");
     if ((p.nodata || p.dbe) && h1[11:0] != 0) r3_packet_fault("BCID of a no-data or double-error record");
     if (xw[31:28] != WT_XING || xw[27:25] != 0) r3_packet_fault("crossing word");
-    if (xw[24:21] != h1[25:22] || xw[11:0] != h1[11:0]) r3_packet_fault("crossing word flags or BCID against header 1");
+    if ({xw[24:22], xw[21]} != {h1[25:24], h1[22], h1[21]} || xw[11:0] != h1[11:0]) r3_packet_fault("crossing word flags or BCID against header 1");
 
     // Hit and map words
     i = 3;
