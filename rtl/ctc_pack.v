@@ -82,8 +82,9 @@ module ctc_pack #(
   localparam MASK_W = `CTC_R3_MASK_W;
   localparam PKF_W = `CTC_PKF_W;
   localparam BUF_W = `CTC_R3_BUF_W;
-  localparam NIBBLES = N_CH / 4;
-  localparam SUM_W = 9;
+  localparam BCOUNT_W = 5;
+  localparam BASE_W = 6;
+  localparam BOARD_W = GROUP_W + 1;
   localparam SUM_LEVELS = (N_BOARDS > 1) ? $clog2(N_BOARDS) : 1;
 
   // Record fields
@@ -151,10 +152,29 @@ module ctc_pack #(
     end
   endfunction
 
-  function automatic [2:0] count4;
-    input [3:0] bits;
+  // Hits of one board, as a tree of adders
+  function automatic [4:0] count16;
+    input [15:0] bits;
+    reg [1:0] pair [0:7];
+    reg [2:0] quad [0:3];
+    reg [3:0] oct  [0:1];
+    integer i;
     begin
-      count4 = {2'b00, bits[0]} + {2'b00, bits[1]} + {2'b00, bits[2]} + {2'b00, bits[3]};
+      for (i = 0; i < 8; i = i + 1) pair[i] = {1'b0, bits[2*i]} + {1'b0, bits[2*i+1]};
+      for (i = 0; i < 4; i = i + 1) quad[i] = {1'b0, pair[2*i]} + {1'b0, pair[2*i+1]};
+      for (i = 0; i < 2; i = i + 1) oct[i] = {1'b0, quad[2*i]} + {1'b0, quad[2*i+1]};
+      count16 = {1'b0, oct[0]} + {1'b0, oct[1]};
+    end
+  endfunction
+
+  // Sum that stops at 32
+  function automatic [5:0] add_capped;
+    input [5:0] a;
+    input [5:0] b;
+    reg [6:0] sum;
+    begin
+      sum = {1'b0, a} + {1'b0, b};
+      add_capped = (sum[6] | sum[5]) ? 6'd32 : sum[5:0];
     end
   endfunction
 
@@ -230,6 +250,7 @@ module ctc_pack #(
   wire               take_event;
   wire               take_desc;
   wire               advance;
+  wire               advance_body;
   wire               rec_here;
   wire               record_end;
   wire               read_next;
@@ -258,11 +279,13 @@ module ctc_pack #(
   assign s_pkt_ready   = at_start & ~(packet_reg & event_waiting);
   assign s_desc_ready  = at_start & ~cont_reg & ~packet_first;
 
-  assign advance = rst_n & space & (
-      ((state_reg == S_HDR0) & (take_packet | take_event)) |
+  // Word steps after header 0 need no take, which keeps the descriptor
+  // valids off the enables of the record and walk registers
+  assign advance_body = rst_n & space & (
       ((state_reg == S_XING) & rec_here) |
       (state_reg == S_HDR1) | (state_reg == S_HIT) | (state_reg == S_MAP) |
       (state_reg == S_TRAILER) | (state_reg == S_PKT_HIT) | (state_reg == S_PKT_MAP));
+  assign advance = advance_body | take_packet | take_event;
 
   // Last word of the current record
   assign record_end = ((state_reg == S_XING) & rec_xonly_reg) |
@@ -274,7 +297,7 @@ module ctc_pack #(
   // gives the region filter two cycles before the first hit word.
   assign next_onehot = ev_keep_reg & (~ev_keep_reg + {{(WIN_MAX - 1) {1'b0}}, 1'b1});
   assign next_pos = encode_pos(next_onehot);
-  assign read_next = advance & ~packet_reg & ((state_reg == S_HDR1) | record_end) & (|ev_keep_reg);
+  assign read_next = advance_body & ~packet_reg & ((state_reg == S_HDR1) | record_end) & (|ev_keep_reg);
   assign read_any = read_next | take_packet;
   assign after_record = (|ev_keep_reg) ? S_XING : S_TRAILER;
 
@@ -316,120 +339,116 @@ module ctc_pack #(
   // Region filter, first stage
   // ---------------------------------------------------------------------------
   // Loaded from the packet's record in the cycle after its read: the map
-  // with the channels outside the region cleared, and the hit count of every
-  // 4-channel nibble. Nothing here sits on the record's path to the words.
-  reg  [       N_CH-1:0] region_map_reg;
-  reg  [  3*NIBBLES-1:0] nibble_count_reg;
+  // with the channels outside the region cleared, and the hits of every
+  // board. Nothing here sits on the record's path to the words.
+  reg  [          N_CH-1:0] region_map_reg;
+  reg  [ BCOUNT_W*N_BOARDS-1:0] board_count_reg;
 
-  wire [       N_CH-1:0] channel_in_region;
-  wire [  3*NIBBLES-1:0] nibble_count;
-  wire [   N_BOARDS-1:0] board_in_region;
+  wire [          N_CH-1:0] channel_in_region;
+  wire [ BCOUNT_W*N_BOARDS-1:0] board_count;
 
   generate
     for (g = 0; g < N_BOARDS; g = g + 1) begin : g_board_region
-      assign channel_in_region[16*g+:16] = {16{pkt_mask_reg[g%4]}};
-      assign board_in_region[g]          = pkt_mask_reg[g%4];
-    end
-    for (g = 0; g < NIBBLES; g = g + 1) begin : g_nibble
-      assign nibble_count[3*g+:3] = count4(s_drd_rec[4*g+:4]);
+      assign channel_in_region[16*g+:16]      = {16{pkt_mask_reg[g%4]}};
+      assign board_count[BCOUNT_W*g+:BCOUNT_W] = count16(s_drd_rec[16*g+:16]);
     end
   endgenerate
 
   always @(posedge clk) begin
     if (s_drd_valid && packet_reg) begin
-      region_map_reg   <= s_drd_rec[N_CH-1:0] & channel_in_region;
-      nibble_count_reg <= nibble_count;
+      region_map_reg  <= s_drd_rec[N_CH-1:0] & channel_in_region;
+      board_count_reg <= board_count;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Region filter, second stage
   // ---------------------------------------------------------------------------
-  // Board hit counts are summed in a parallel prefix. Slot j lies on board b
-  // when the hits of the boards below b are at most j and those up to b
-  // exceed it, so the slots of the region follow without a walk.
-  wire [SUM_W*N_BOARDS-1:0] prefix_sum[0:SUM_LEVELS];
-  wire [SUM_W*N_BOARDS-1:0] board_end;
-  wire [    HITS*N_BOARDS-1:0] board_slots;
-  wire [             HITS-1:0] region_slots;
+  // The slot of a board's first hit is the number of hits on the boards
+  // below it. The sums are a parallel prefix that stops at 32, because no
+  // hit from slot 32 on has a slot, and they are loaded with the crossing
+  // word.
+  wire [BASE_W*N_BOARDS-1:0] prefix_sum [0:SUM_LEVELS];
+  wire [BASE_W*N_BOARDS-1:0] board_base;
 
-  genvar level, slot;
+  genvar level;
   generate
-    for (g = 0; g < N_BOARDS; g = g + 1) begin : g_board_count
-      assign prefix_sum[0][SUM_W*g+:SUM_W] = {{(SUM_W - 3) {1'b0}}, nibble_count_reg[12*g+:3]} +
-          {{(SUM_W - 3) {1'b0}}, nibble_count_reg[12*g+3+:3]} +
-          {{(SUM_W - 3) {1'b0}}, nibble_count_reg[12*g+6+:3]} +
-          {{(SUM_W - 3) {1'b0}}, nibble_count_reg[12*g+9+:3]};
+    for (g = 0; g < N_BOARDS; g = g + 1) begin : g_prefix_start
+      assign prefix_sum[0][BASE_W*g+:BASE_W] = {
+        {(BASE_W - BCOUNT_W) {1'b0}}, board_count_reg[BCOUNT_W*g+:BCOUNT_W]
+      };
     end
     for (level = 1; level <= SUM_LEVELS; level = level + 1) begin : g_prefix
       for (g = 0; g < N_BOARDS; g = g + 1) begin : g_sum
         if (g >= (1 << (level - 1))) begin : g_add
-          assign prefix_sum[level][SUM_W*g+:SUM_W] = prefix_sum[level-1][SUM_W*g+:SUM_W] +
-              prefix_sum[level-1][SUM_W*(g-(1<<(level-1)))+:SUM_W];
+          assign prefix_sum[level][BASE_W*g+:BASE_W] = add_capped(
+              prefix_sum[level-1][BASE_W*g+:BASE_W],
+              prefix_sum[level-1][BASE_W*(g-(1<<(level-1)))+:BASE_W]
+          );
         end else begin : g_keep
-          assign prefix_sum[level][SUM_W*g+:SUM_W] = prefix_sum[level-1][SUM_W*g+:SUM_W];
+          assign prefix_sum[level][BASE_W*g+:BASE_W] = prefix_sum[level-1][BASE_W*g+:BASE_W];
         end
       end
     end
-    assign board_end = prefix_sum[SUM_LEVELS];
-    for (g = 0; g < N_BOARDS; g = g + 1) begin : g_board_slots
-      for (slot = 0; slot < HITS; slot = slot + 1) begin : g_slot_on_board
-        if (g == 0) begin : g_first
-          assign board_slots[HITS*g+slot] = board_end[SUM_W*g+:SUM_W] > slot;
-        end else begin : g_later
-          assign board_slots[HITS*g+slot] = (board_end[SUM_W*g+:SUM_W] > slot) &
-              ~(board_end[SUM_W*(g-1)+:SUM_W] > slot);
-        end
+    for (g = 0; g < N_BOARDS; g = g + 1) begin : g_base
+      if (g == 0) begin : g_first
+        assign board_base[0+:BASE_W] = {BASE_W{1'b0}};
+      end else begin : g_later
+        assign board_base[BASE_W*g+:BASE_W] = prefix_sum[SUM_LEVELS][BASE_W*(g-1)+:BASE_W];
       end
     end
   endgenerate
 
-  reg [HITS-1:0] region_slots_any;
-  integer board;
-  always @(*) begin
-    region_slots_any = {HITS{1'b0}};
-    for (board = 0; board < N_BOARDS; board = board + 1) begin
-      if (board_in_region[board]) region_slots_any = region_slots_any | board_slots[HITS*board+:HITS];
-    end
-  end
-  assign region_slots = region_slots_any;
-
   // ---------------------------------------------------------------------------
   // Packet hit walk
   // ---------------------------------------------------------------------------
-  // The region's slots and the region's map bits are taken lowest first, in
-  // step, so the n-th slot of the region gets the n-th channel of the region.
-  reg  [           31:0] pkt_slots_reg;
-  reg  [           31:0] pkt_word_reg;
-  reg  [    GROUP_W-1:0] pkt_group_reg;
-  reg  [     GROUPS-1:0] pkt_groups_reg;
+  // The region's map is walked as an event's is. The first hit on a board
+  // takes the board's base as its slot and every later one the slot after,
+  // because a board is wholly in the region or out of it. The slot of the
+  // next hit is registered, so only a packet's first hit reads the bases in
+  // its own cycle. The first hit past slot 31 ends the hit words, and its
+  // cycle sends the first map word instead, since such a record is
+  // truncated.
+  reg  [  BASE_W*N_BOARDS-1:0] base_reg;
+  reg  [                 31:0] pkt_word_reg;
+  reg  [          GROUP_W-1:0] pkt_group_reg;
+  reg  [           GROUPS-1:0] pkt_groups_reg;
+  reg  [          BOARD_W-1:0] pkt_board_reg;
+  reg                          pkt_first_reg;
+  reg  [           BASE_W-1:0] pkt_slot_reg;
 
-  wire [           31:0] pkt_slot_lowest;
-  wire [           31:0] pkt_slots_rest;
-  wire [      HIT_W-1:0] pkt_slot_index;
-  wire [           31:0] pkt_lowest;
-  wire [           31:0] pkt_rest;
-  wire [     GROUPS-1:0] region_nonzero;
-  wire [     GROUPS-1:0] pkt_first_group;
-  wire [     GROUPS-1:0] pkt_next_group;
-  wire [    GROUP_W-1:0] pkt_first_index;
-  wire [    GROUP_W-1:0] pkt_next_index;
-  wire [     CHAN_W-1:0] pkt_channel;
-  wire [           31:0] region_word    [0:GROUPS-1];
-  wire                   pkt_xonly;
-  wire                   pkt_trunc;
-  wire [            2:0] pkt_after_hits;
+  wire [                 31:0] pkt_lowest;
+  wire [                 31:0] pkt_rest;
+  wire [           GROUPS-1:0] region_nonzero;
+  wire [           GROUPS-1:0] pkt_first_group;
+  wire [           GROUPS-1:0] pkt_next_group;
+  wire [          GROUP_W-1:0] pkt_first_index;
+  wire [          GROUP_W-1:0] pkt_next_index;
+  wire [           CHAN_W-1:0] pkt_channel;
+  wire [                 31:0] region_word      [0:GROUPS-1];
+  wire [           BASE_W-1:0] base_of          [0:N_BOARDS-1];
+  wire                         pkt_next_upper;
+  wire                         pkt_more;
+  wire                         pkt_same_board;
+  wire [          BOARD_W-1:0] pkt_first_board;
+  wire [          BOARD_W-1:0] pkt_next_board;
+  wire [           BASE_W-1:0] pkt_slot_full;
+  wire                         pkt_kept;
+  wire                         pkt_xonly;
+  wire                         pkt_trunc;
+  wire [                  2:0] pkt_after_hits;
+  wire [                  2:0] pkt_after_drop;
 
   generate
     for (g = 0; g < GROUPS; g = g + 1) begin : g_region_group
       assign region_word[g]    = region_map_reg[32*g+:32];
       assign region_nonzero[g] = |region_map_reg[32*g+:32];
     end
+    for (g = 0; g < N_BOARDS; g = g + 1) begin : g_base_of
+      assign base_of[g] = base_reg[BASE_W*g+:BASE_W];
+    end
   endgenerate
 
-  assign pkt_slot_lowest = pkt_slots_reg & (~pkt_slots_reg + 32'd1);
-  assign pkt_slots_rest = pkt_slots_reg & ~pkt_slot_lowest;
-  assign pkt_slot_index = encode32(pkt_slot_lowest);
   assign pkt_lowest = pkt_word_reg & (~pkt_word_reg + 32'd1);
   assign pkt_rest = pkt_word_reg & ~pkt_lowest;
   assign pkt_first_group = region_nonzero & (~region_nonzero + {{(GROUPS - 1) {1'b0}}, 1'b1});
@@ -446,10 +465,22 @@ module ctc_pack #(
     end
   endgenerate
 
+  // Board of the first and of the next hit
+  assign pkt_next_upper  = ~|pkt_rest[15:0];
+  assign pkt_more        = (pkt_rest != 32'd0) | (pkt_groups_reg != {GROUPS{1'b0}});
+  assign pkt_same_board  = (pkt_rest != 32'd0) & (pkt_next_upper == pkt_board_reg[0]);
+  assign pkt_first_board = {pkt_first_index, ~|region_word[pkt_first_index][15:0]};
+  assign pkt_next_board  = (pkt_rest != 32'd0) ? {pkt_group_reg, pkt_next_upper} :
+      {pkt_next_index, ~|region_word[pkt_next_index][15:0]};
+
+  assign pkt_slot_full = pkt_first_reg ? base_of[pkt_board_reg] : pkt_slot_reg;
+  assign pkt_kept = ~pkt_slot_full[BASE_W-1];
+
   // A no-data or double-error record is its crossing word alone
   assign pkt_xonly = pkt_flags_reg[`CTC_PKF_NODATA] | pkt_flags_reg[`CTC_PKF_DBE];
   assign pkt_trunc = pkt_flags_reg[`CTC_PKF_TRUNC];
   assign pkt_after_hits = pkt_trunc ? S_PKT_MAP : S_TRAILER;
+  assign pkt_after_drop = (GROUPS > 1) ? S_PKT_MAP : S_TRAILER;
 
   // ---------------------------------------------------------------------------
   // Words
@@ -462,7 +493,7 @@ module ctc_pack #(
   wire [11:0] trailer_num;
 
   assign slot_now     = hit_slot[hit_index_reg];
-  assign pkt_slot_now = hit_slot[pkt_slot_index];
+  assign pkt_slot_now = hit_slot[pkt_slot_full[HIT_W-1:0]];
   assign hdr_l1id     = cont_reg ? ev_l1id_reg : s_desc_l1id;
   assign hdr_frame    = ~cont_reg & s_desc_frame;
   assign trailer_num  = packet_reg ? pkt_num_reg : ev_l1id_reg[11:0];
@@ -523,11 +554,15 @@ module ctc_pack #(
         word[15:0]  = ev_words_reg + 1'b1;
       end
       S_PKT_HIT: begin
-        word[31:28] = `CTC_WT_HIT;
-        word[24]    = pkt_slot_now[`CTC_SLOT_DOUBLE];
-        word[23:16] = pkt_channel;
-        word[13:8]  = pkt_slot_now[`CTC_SLOT_FINE_LSB+:`CTC_FINE_W];
-        word[5:0]   = pkt_slot_now[`CTC_SLOT_TOT_LSB+:`CTC_TOT_W];
+        if (pkt_kept) begin
+          word[31:28] = `CTC_WT_HIT;
+          word[24]    = pkt_slot_now[`CTC_SLOT_DOUBLE];
+          word[23:16] = pkt_channel;
+          word[13:8]  = pkt_slot_now[`CTC_SLOT_FINE_LSB+:`CTC_FINE_W];
+          word[5:0]   = pkt_slot_now[`CTC_SLOT_TOT_LSB+:`CTC_TOT_W];
+        end else begin
+          word = region_word[0];
+        end
       end
       S_PKT_MAP: begin
         word = region_word[map_index_reg];
@@ -546,7 +581,7 @@ module ctc_pack #(
   assign hit_last = (rec_count >= HITS_KEPT) ? {HIT_W{1'b1}} : rec_count[HIT_W-1:0] - 1'b1;
 
   assign pkt_after_crossing = pkt_xonly ? S_TRAILER :
-      ((|region_slots) ? S_PKT_HIT : pkt_after_hits);
+      ((|region_nonzero) ? S_PKT_HIT : pkt_after_hits);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -588,7 +623,8 @@ module ctc_pack #(
             if (!packet_reg) cont_reg <= ev_left_reg > {{(COUNT_W - 1) {1'b0}}, 1'b1};
           end
           S_PKT_HIT: begin
-            if (pkt_slots_rest == 32'd0) state_reg <= pkt_after_hits;
+            if (!pkt_kept) state_reg <= pkt_after_drop;
+            else if (!pkt_more) state_reg <= pkt_after_hits;
           end
           S_PKT_MAP: begin
             if (map_index_reg == LAST_GROUP) state_reg <= S_TRAILER;
@@ -618,7 +654,7 @@ module ctc_pack #(
       ev_left_reg  <= s_desc_count;
       ev_keep_reg  <= s_desc_keep;
       ev_xonly_reg <= s_desc_xing_only;
-    end else if (advance && state_reg == S_TRAILER && !packet_reg) begin
+    end else if (advance_body && state_reg == S_TRAILER && !packet_reg) begin
       // Next event of a busy run
       ev_l1id_reg                    <= ev_l1id_reg + 1'b1;
       ev_bcid_reg                    <= {BCID_W{1'b0}};
@@ -649,7 +685,7 @@ module ctc_pack #(
       rec_pos_reg   <= next_pos;
       rec_xonly_reg <= |(ev_xonly_reg & next_onehot);
     end
-    if (advance && state_reg == S_XING) begin
+    if (advance_body && state_reg == S_XING) begin
       rec_trunc_reg  <= s_drd_rec[R_TRUNC] & ~rec_dbe;
       hit_last_reg   <= hit_last;
       hit_index_reg  <= {HIT_W{1'b0}};
@@ -657,7 +693,7 @@ module ctc_pack #(
       enc_word_reg   <= map_word[first_index];
       enc_group_reg  <= first_index;
       enc_groups_reg <= group_nonzero & ~first_group;
-    end else if (advance && state_reg == S_HIT) begin
+    end else if (advance_body && state_reg == S_HIT) begin
       hit_index_reg <= hit_index_reg + 1'b1;
       if (enc_rest == 32'd0) begin
         enc_word_reg   <= map_word[next_index];
@@ -666,20 +702,25 @@ module ctc_pack #(
       end else begin
         enc_word_reg <= enc_rest;
       end
-    end else if (advance && (state_reg == S_MAP || state_reg == S_PKT_MAP)) begin
+    end else if (advance_body && (state_reg == S_MAP || state_reg == S_PKT_MAP ||
+                             (state_reg == S_PKT_HIT && !pkt_kept))) begin
       map_index_reg <= map_index_reg + 1'b1;
     end
   end
 
   // Packet walk
   always @(posedge clk) begin
-    if (advance && state_reg == S_XING && packet_reg) begin
-      pkt_slots_reg  <= region_slots;
+    if (advance_body && state_reg == S_XING && packet_reg) begin
+      base_reg       <= board_base;
       pkt_word_reg   <= region_word[pkt_first_index];
       pkt_group_reg  <= pkt_first_index;
       pkt_groups_reg <= region_nonzero & ~pkt_first_group;
-    end else if (advance && state_reg == S_PKT_HIT) begin
-      pkt_slots_reg <= pkt_slots_rest;
+      pkt_board_reg  <= pkt_first_board;
+      pkt_first_reg  <= 1'b1;
+    end else if (advance_body && state_reg == S_PKT_HIT) begin
+      pkt_board_reg <= pkt_next_board;
+      pkt_first_reg <= 1'b0;
+      pkt_slot_reg  <= pkt_same_board ? pkt_slot_full + 1'b1 : base_of[pkt_next_board];
       if (pkt_rest == 32'd0) begin
         pkt_word_reg   <= region_word[pkt_next_index];
         pkt_group_reg  <= pkt_next_index;
