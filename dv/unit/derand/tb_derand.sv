@@ -1659,6 +1659,21 @@ module tb_derand #(
         ready_pct = 70;
         check_priority = 1;
       end
+      "r3_reset": begin
+        // Resets with packets in flight and R3s waiting for buffers
+        stream_every = 4;
+        n_frames = 400;
+        n_l1a = 400;
+        gap_min = 1;
+        gap_max = 5;
+        r3_gap_min = 1;
+        r3_gap_max = 2;
+        n_r3 = 600;
+        r3_buffers_set = 4;
+        ready_pct = 50;
+        resets_wanted = 3;
+        check_priority = 1;
+      end
       "r3_backpressure": begin
         // The link stops, then takes about two words in five
         stream_every = 4;
@@ -1935,7 +1950,8 @@ module tb_derand #(
       enough = 0;
       why = {why, " record kinds missing from packets"};
     end
-    if ((mode == "reset" || mode == "stream_reset") && resets_done < resets_wanted) begin
+    if ((mode == "reset" || mode == "stream_reset" || mode == "r3_reset") &&
+        resets_done < resets_wanted) begin
       enough = 0;
       why = {why, " resets missing"};
     end
