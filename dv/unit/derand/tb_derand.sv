@@ -334,6 +334,7 @@ module tb_derand #(
     logic        [ 6:0] pkt_flags;
     logic        [ 8:0] pkt_count;
     logic        [11:0] pkt_bcid;
+    logic        [ 3:0] pkt_buf;
     logic        [31:0] words     [$];
   endclass
 
@@ -578,6 +579,10 @@ module tb_derand #(
   int reads_in_write_run = 0;
 
   // Packets and buffers
+  bit bufs_in_flight[int];  // buffers of packets taken, not yet released
+  longint pfree_due_q[$];  // packet trailer transfers owed a release
+  logic [3:0] pfree_buf_q[$];
+  int pfree_checks = 0;
   l1a_item pkt_expect_q[$];  // R3s with a buffer, words not all seen
   longint pfree_q[$];  // trailer transfers of packets
   int buffers_held = 0;
@@ -652,6 +657,9 @@ module tb_derand #(
     for (int i = 0; i < 3; i++) free_hist[i] = SLOTS;
     pkt_expect_q.delete();
     pfree_q.delete();
+    bufs_in_flight.delete();
+    pfree_due_q.delete();
+    pfree_buf_q.delete();
     buffers_held = 0;
     r3_lost_pending = 0;
     r3_floss_pending = 0;
@@ -942,6 +950,8 @@ module tb_derand #(
     if (is_last && cur.r3) begin
       packets_sent++;
       pfree_q.push_back(cycle);
+      pfree_due_q.push_back(cycle);
+      pfree_buf_q.push_back(cur.pkt_buf);
       cur = null;
     end else if (is_last) begin
       if (cur.busy) events_busy++;
@@ -1062,7 +1072,11 @@ module tb_derand #(
     if (pk_taken && pkt_expect_q.size() > 0) begin
       l1a_item it;
       it = pkt_expect_q[0];
+      it.pkt_buf = pkt_buf;
       checks++;
+      if (bufs_in_flight.exists(pkt_buf))
+        fail($sformatf("R3 %0d given buffer %0d, still held by another packet", it.l1id, pkt_buf));
+      bufs_in_flight[pkt_buf] = 1;
       if (pkt_num !== it.l1id[23:0] || pkt_mask !== it.mask || pkt_bcid !== it.pkt_bcid ||
           pkt_flags !== it.pkt_flags || pkt_count !== it.pkt_count)
         fail($sformatf(
@@ -1082,6 +1096,31 @@ module tb_derand #(
       if (pk_taken && pk_wait_q.size() > 0) void'(pk_wait_q.pop_front());
     end
   endtask
+
+  // The packer returns each packet's buffer at its trailer transfer or in the
+  // cycle after it, so that the buffer counts again two cycles after it
+  always @(posedge clk) begin
+    if (rst_n && check_priority) begin
+      while (pfree_due_q.size() > 0 && pfree_due_q[0] < cycle - 1) begin
+        fail($sformatf("buffer %0d of the packet sent at %0d not returned", pfree_buf_q[0],
+                       pfree_due_q[0]));
+        void'(pfree_due_q.pop_front());
+        void'(pfree_buf_q.pop_front());
+      end
+      if (pfree_valid) begin
+        pfree_checks++;
+        if (pfree_due_q.size() == 0) begin
+          fail($sformatf("buffer %0d returned with no packet trailer", pfree_buf));
+        end else begin
+          if (pfree_buf !== pfree_buf_q[0])
+            fail($sformatf("buffer %0d returned, packet held %0d", pfree_buf, pfree_buf_q[0]));
+          void'(pfree_due_q.pop_front());
+          void'(pfree_buf_q.pop_front());
+        end
+        if (bufs_in_flight.exists(pfree_buf)) bufs_in_flight.delete(pfree_buf);
+      end
+    end
+  end
 
   // Coverage probes only, never an expected value
   always @(posedge clk) if (rst_n && u_derand.demote) demotions++;
@@ -1976,8 +2015,8 @@ module tb_derand #(
              mode, limit_edge_taken, limit_edge_lost);
     $display("tb_derand %s: r3=%0d packets=%0d lost=%0d flagged lost/floss=%0d/%0d", mode,
              r3_released, packets_sent, r3_lost_by_buffers, packets_lost_flag, packets_floss_flag);
-    $display("tb_derand %s: packets nodata/dbe/trunc=%0d/%0d/%0d take_checks=%0d", mode,
-             packets_nodata, packets_dbe, packets_trunc, take_checks);
+    $display("tb_derand %s: packets nodata/dbe/trunc=%0d/%0d/%0d take_checks=%0d returns=%0d",
+             mode, packets_nodata, packets_dbe, packets_trunc, take_checks, pfree_checks);
     $display("tb_derand %s: both waiting, packet/event chosen=%0d/%0d, decisions at 1/16 buffers=%0d/%0d, changes=%0d",
              mode, both_waiting_packet, both_waiting_event, buffers_at_one, buffers_at_sixteen,
              buffer_changes);
