@@ -1674,7 +1674,7 @@ module tb_derand #(
       end
       "r3_change": begin
         stream_every = 4;
-        n_frames = 200;
+        n_frames = 300;
         n_l1a = 150;
         gap_min = 4;
         gap_max = 10;
@@ -1682,7 +1682,7 @@ module tb_derand #(
         r3_gap_max = 2;
         n_r3 = 600;
         r3_vary = 1;
-        ready_pct = 65;
+        ready_pct = 75;
         check_priority = 1;
       end
       "r3_records": begin
