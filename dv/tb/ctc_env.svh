@@ -191,6 +191,8 @@ class ctc_env;
   int               packets_after_packet;
   int               handshakes_checked;
   bit               last_unit_packet;
+  longint           strobe_loose_until = -1;
+  localparam int    STROBE_LOOSE = 1000;
 
   // Drift tracking reads compared
   int               drift_reads_checked;
@@ -362,6 +364,7 @@ class ctc_env;
       stuck_between(0, n / 10);
       stuck_between(1, n / 10);
     end
+    if (n == strobe_drop_cycle || n == strobe_extra_cycle) strobe_loose_until = n + STROBE_LOOSE;
     if (n == strobe_drop_cycle) vif.bc_strobe = 1'b0;
     if (n == strobe_extra_cycle && ph != 0) begin
       vif.bc_strobe    = 1'b1;
@@ -864,10 +867,14 @@ class ctc_env;
     last_unit_packet = unit_packet;
   endfunction
 
-  // Whether the model's choices may trail the block's near a wrong-phase
-  // strobe, whose enqueue cycles the model knows only roughly
+  // Whether the model's choices may trail the block's near an irregular
+  // strobe, around which the model knows the decision and enqueue cycles
+  // only roughly
   function bit choice_loose(longint n);
-    return n < model.loose_until || model.strobe_err_cnt > 0;
+    bit near;
+    near = (strobe_extra_cycle >= n && strobe_extra_cycle < n + 50) ||
+           (strobe_drop_cycle >= n && strobe_drop_cycle < n + 50);
+    return near || n < strobe_loose_until || n < model.loose_until;
   endfunction
 
   // The unit whose header 0 transferred now must be the packer's oldest
