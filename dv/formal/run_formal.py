@@ -33,6 +33,9 @@ DEPTH = re.compile(r"^(?:(\w+):\s*)?depth\s+(\d+)")
 ENGINE = re.compile(r"^(?:(\w+):\s*)?(\S.*)$")
 KNOWN = re.compile(r"^#\s*known-issue\s+(\w+)\s+depth\s+(\d+):\s*(\S.*)$")
 KNOWN_ANY = re.compile(r"^#\s*known-issue\b")
+# Proof files run with every call that names another file of this folder,
+# whether or not the call lists them
+REGISTERED = ("r3.sby",)
 ENGINE_PASS = re.compile(r"summary: engine_\d+ \(([^)]*)\) returned pass(?: for (\w+))?", re.IGNORECASE)
 
 
@@ -205,6 +208,13 @@ def main():
     if shutil.which(args.sby) is None:
         print("FAIL  prover '%s' not found" % args.sby)
         return 1
+
+    folder = os.path.dirname(os.path.abspath(__file__))
+    named = {os.path.abspath(path) for path in args.files}
+    if any(os.path.dirname(path) == folder for path in named):
+        for name in REGISTERED:
+            if os.path.join(folder, name) not in named:
+                args.files.append(os.path.join(folder, name))
 
     os.makedirs(args.work, exist_ok=True)
     work = os.path.abspath(args.work)
