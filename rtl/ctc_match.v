@@ -49,14 +49,14 @@ module ctc_match #(
   localparam TB_BUNCHES = 3;
   localparam BOARD_CH = `CTC_CH_PER_BOARD;
 
-  // Request queue, L1As and stream requests in release order
+  // Request queue, every kind in release order
   localparam QUEUE_DEPTH = 16;
   localparam QUEUE_PTR_W = 4;
-  localparam QUEUE_W = XING_W + 4 * POS_W + 1 + BCID_W;
+  localparam QUEUE_W = XING_W + 4 * POS_W + 2 + BCID_W;
 
   // Read tags between request and response
   localparam READ_LATENCY = 3;
-  localparam TAG_W = XING_W + 2 + POS_W + 1 + BCID_W;
+  localparam TAG_W = XING_W + 2 + POS_W + 2 + BCID_W;
 
   // Window records waiting for the derandomizer
   localparam OUT_DEPTH = 4;
@@ -94,17 +94,33 @@ module ctc_match #(
   assign l1a_read_last    = l1a_win_last + {2'b00, l1a_extra_after};
 
   // ---------------------------------------------------------------------------
-  // Request entry
+  // Request entries
   // ---------------------------------------------------------------------------
   // A stream request reads its frame as one window, with no trigger position,
-  // and carries the BCID of its first crossing
+  // and carries the BCID of its first crossing. A regional request reads the
+  // single record T as a window and takes its BCID from that record.
   wire [  POS_W-1:0] str_last;
-  wire [QUEUE_W-1:0] request;
+  wire [QUEUE_W-1:0] str_request;
+  wire [QUEUE_W-1:0] l1a_request;
+  wire [QUEUE_W-1:0] r3_request;
 
   assign str_last = s_str_len - 3'd1;
-  assign request = s_str_valid ?
-      {s_str_first, {POS_W{1'b0}}, str_last, {POS_W{1'b0}}, str_last, 1'b1, s_str_bcid} :
-      {l1a_start, l1a_win_first, l1a_win_last, l1a_trig_pos, l1a_read_last, 1'b0, {BCID_W{1'b0}}};
+  assign str_request = {
+    s_str_first, {POS_W{1'b0}}, str_last, {POS_W{1'b0}}, str_last, 2'b10, s_str_bcid
+  };
+  assign l1a_request = {
+    l1a_start, l1a_win_first, l1a_win_last, l1a_trig_pos, l1a_read_last, 2'b00, {BCID_W{1'b0}}
+  };
+  assign r3_request = {s_r3_trig, {(4 * POS_W) {1'b0}}, 2'b01, {BCID_W{1'b0}}};
+
+  // Requests of one cycle packed in release order: stream, L1A, R3
+  wire [        1:0] push_count;
+  wire [QUEUE_W-1:0] push_entry       [0:2];
+
+  assign push_count    = {1'b0, s_str_valid} + {1'b0, s_l1a_valid} + {1'b0, s_r3_valid};
+  assign push_entry[0] = s_str_valid ? str_request : s_l1a_valid ? l1a_request : r3_request;
+  assign push_entry[1] = (s_str_valid & s_l1a_valid) ? l1a_request : r3_request;
+  assign push_entry[2] = r3_request;
 
   // ---------------------------------------------------------------------------
   // Request queue
@@ -113,23 +129,27 @@ module ctc_match #(
   reg  [QUEUE_PTR_W-1:0] queue_wr_ptr_reg;
   reg  [QUEUE_PTR_W-1:0] queue_rd_ptr_reg;
   reg  [  QUEUE_PTR_W:0] queue_count_reg;
-  wire                   queue_push;
+  wire [            1:0] queue_push;
   wire                   queue_pop;
   wire                   queue_empty;
-  wire                   queue_full;
+  wire [  QUEUE_PTR_W:0] queue_room;
   wire [    QUEUE_W-1:0] queue_head;
 
-  // The queue never holds more than three requests while the derandomizer
+  // The queue never holds more than four requests while the derandomizer
   // takes records after each slot decision, and the checker asserts that no
-  // request meets a full queue. The push is still gated so that a full queue
-  // could never overwrite its oldest entry.
+  // request meets a full queue. The push is still cut to the free entries so
+  // that a full queue could never overwrite its oldest entry.
   assign queue_empty = (queue_count_reg == {(QUEUE_PTR_W + 1) {1'b0}});
-  assign queue_full  = (queue_count_reg == QUEUE_DEPTH[QUEUE_PTR_W:0]);
-  assign queue_push  = (s_l1a_valid | s_str_valid) & ~queue_full;
+  assign queue_room  = QUEUE_DEPTH[QUEUE_PTR_W:0] - queue_count_reg;
+  assign queue_push  = ({3'b000, push_count} > queue_room) ? queue_room[1:0] : push_count;
   assign queue_head  = queue_mem[queue_rd_ptr_reg];
 
+  integer place;
   always @(posedge clk) begin
-    if (queue_push) queue_mem[queue_wr_ptr_reg] <= request;
+    for (place = 0; place < 3; place = place + 1) begin
+      if (place[1:0] < queue_push)
+        queue_mem[queue_wr_ptr_reg+place[QUEUE_PTR_W-1:0]] <= push_entry[place];
+    end
   end
 
   always @(posedge clk) begin
@@ -138,15 +158,9 @@ module ctc_match #(
       queue_rd_ptr_reg <= {QUEUE_PTR_W{1'b0}};
       queue_count_reg  <= {(QUEUE_PTR_W + 1) {1'b0}};
     end else begin
-      if (queue_push) queue_wr_ptr_reg <= queue_wr_ptr_reg + 1'b1;
+      queue_wr_ptr_reg <= queue_wr_ptr_reg + {2'b00, queue_push};
       if (queue_pop) queue_rd_ptr_reg <= queue_rd_ptr_reg + 1'b1;
-      case ({
-        queue_push, queue_pop
-      })
-        2'b10:   queue_count_reg <= queue_count_reg + 1'b1;
-        2'b01:   queue_count_reg <= queue_count_reg - 1'b1;
-        default: queue_count_reg <= queue_count_reg;
-      endcase
+      queue_count_reg <= queue_count_reg + {3'b000, queue_push} - {4'b0000, queue_pop};
     end
   end
 
@@ -159,10 +173,11 @@ module ctc_match #(
   wire [ POS_W-1:0] head_trig_pos;
   wire [ POS_W-1:0] head_read_last;
   wire              head_stream;
+  wire              head_r3;
   wire [BCID_W-1:0] head_bcid;
 
   assign {head_start, head_win_first, head_win_last, head_trig_pos, head_read_last, head_stream,
-          head_bcid} = queue_head;
+          head_r3, head_bcid} = queue_head;
 
   reg  [  POS_W-1:0] position_reg;
   reg                issue_valid_reg;
@@ -171,6 +186,7 @@ module ctc_match #(
   reg                issue_win_last_reg;
   reg  [  POS_W-1:0] issue_bunch_reg;
   reg                issue_stream_reg;
+  reg                issue_r3_reg;
   reg  [ BCID_W-1:0] issue_bcid_reg;
   reg  [OUT_PTR_W:0] reserved_reg;
   wire               issue_window;
@@ -184,7 +200,7 @@ module ctc_match #(
 
   assign issue_window       = (position_reg >= head_win_first) && (position_reg <= head_win_last);
   assign issue_win_last     = (position_reg == head_win_last);
-  assign issue_bunch        = head_stream ? TB_NONE : position_reg + 3'd1 - head_trig_pos;
+  assign issue_bunch        = (head_stream | head_r3) ? TB_NONE : position_reg + 3'd1 - head_trig_pos;
   assign issue_request_last = (position_reg == head_read_last);
 
   // A window read needs a free output entry reserved before it is issued
@@ -210,6 +226,7 @@ module ctc_match #(
       issue_win_last_reg <= issue_win_last;
       issue_bunch_reg    <= issue_bunch;
       issue_stream_reg   <= head_stream;
+      issue_r3_reg       <= head_r3;
       issue_bcid_reg     <= head_bcid;
     end
   end
@@ -242,6 +259,7 @@ module ctc_match #(
   wire                 resp_win_last;
   wire    [ POS_W-1:0] resp_bunch;
   wire                 resp_stream;
+  wire                 resp_r3;
   wire    [BCID_W-1:0] resp_str_bcid;
 
   integer              stage;
@@ -252,6 +270,7 @@ module ctc_match #(
       issue_win_last_reg,
       issue_bunch_reg,
       issue_stream_reg,
+      issue_r3_reg,
       issue_bcid_reg
     };
     for (stage = 1; stage < READ_LATENCY; stage = stage + 1) begin
@@ -259,14 +278,15 @@ module ctc_match #(
     end
   end
 
-  assign {resp_xing, resp_window, resp_win_last, resp_bunch, resp_stream, resp_str_bcid} =
+  assign {resp_xing, resp_window, resp_win_last, resp_bunch, resp_stream, resp_r3, resp_str_bcid} =
       tag_reg[READ_LATENCY-1];
 
   // ---------------------------------------------------------------------------
   // Event and frame BCID
   // ---------------------------------------------------------------------------
   // Record T comes back no later than the last window record of its L1A. A
-  // frame takes the BCID of its request and always has one.
+  // frame takes the BCID of its request and always has one. The one record
+  // of a regional request is its T.
   wire              resp_is_trig;
   wire [BCID_W-1:0] resp_bcid;
   reg  [BCID_W-1:0] trig_bcid_reg;
@@ -286,9 +306,10 @@ module ctc_match #(
     end
   end
 
-  assign last_bcid = resp_stream ? resp_str_bcid : resp_is_trig ? resp_bcid : trig_bcid_reg;
+  assign last_bcid = resp_stream ? resp_str_bcid :
+      (resp_is_trig | resp_r3) ? resp_bcid : trig_bcid_reg;
   assign last_bcid_na = resp_stream ? 1'b0 :
-      resp_is_trig ? (s_rd_flags[`CTC_REC_FLAG_NODATA] | s_rd_flags[`CTC_REC_FLAG_DBE]) :
+      (resp_is_trig | resp_r3) ? (s_rd_flags[`CTC_REC_FLAG_NODATA] | s_rd_flags[`CTC_REC_FLAG_DBE]) :
       trig_nodata_reg;
 
   // ---------------------------------------------------------------------------

@@ -2,16 +2,21 @@
 # =============================================================================
 # match_timing.py : reachable timing states of the matcher proof harness
 # =============================================================================
-"""Explore every timing state of the matcher and derandomizer harness.
+"""Explore every timing state of the matcher and its record consumer.
 
 The model keeps what decides when reads issue and records are taken: the
 phase, the refused phase, the crossings since the last stream request, the
 queued read plans, the read in issue, the answers on the way, the reserved
-and waiting output entries and the derandomizer's requests. Record contents,
-crossings and BCIDs are left out. Each held request also carries its age in
-crossings. The script prints the largest queue occupancy and record wait,
-and the limits that the proof harness states as invariants: maxima by phase,
-by phase and refused phase, and the deadlines of its best-case schedule.
+and waiting output entries and the requests not yet complete at the
+consumer, which takes records by the slot-decision rule. Record contents,
+crossings and BCIDs are left out. Phases are those of the proof harness, one
+behind the port phase: a stream request arrives in phase 0, an L1A and a
+regional request in phase 2.
+
+The script prints the largest queue occupancy and record wait over every
+reachable state, with their limits by phase. A state whose queue holds more
+than --cap requests is not explored further and the bounds are then reported
+as unbounded, because the read backlog can grow without end.
 """
 
 import argparse
@@ -26,11 +31,12 @@ FRAME_XINGS = 4
 OUT_DEPTH = 4
 WIN_MAX = 5
 IDLE = (False, False, False)
+R3_PLAN = (0, 0, 0, False)
 
 
-def l1a_plans():
+def l1a_plans(lengths):
     plans = set()
-    for length in range(1, WIN_MAX + 1):
+    for length in lengths:
         for pre in range(length):
             first = 1 if pre == 0 else 0
             last = first + length - 1
@@ -43,11 +49,11 @@ def stream_plan(length):
     return (0, length - 1, length - 1, True)
 
 
-def step(state, l1a, frame, ready):
+def step(state, frame, l1a, r3, ready):
     (phase, refused, gap, answers, issue, position, reserved, queue, out,
-     pending, waiting, rec_wait, l1a_now) = state
+     pending, waiting, rec_wait) = state
 
-    # Records to the derandomizer
+    # Records to the consumer
     response = answers[2]
     out_push = response[0] and response[1]
     rec_valid = len(out) > 0
@@ -67,12 +73,24 @@ def step(state, l1a, frame, ready):
     room = not window or reserved != OUT_DEPTH
     load = free and bool(queue) and room
 
-    # Slot decision of the waiting request
-    decide = False
+    # Slot decisions: the waiting requests all belong to one phase, a frame
+    # to phase 1, an L1A and the regional request behind it to phase 8
+    decided = 0
     if waiting:
-        decide = (phase == FRAME_DECIDE) if pending[-1] else (phase == L1A_DECIDE)
+        if pending[-1] and phase == FRAME_DECIDE:
+            decided = waiting
+        if not pending[-1] and phase == L1A_DECIDE:
+            decided = waiting
 
-    request = l1a if l1a is not None else (stream_plan(frame) if frame else None)
+    # Requests of the cycle in release order
+    requests = []
+    if frame:
+        requests.append(stream_plan(frame))
+    if l1a is not None:
+        requests.append(l1a)
+    if r3:
+        requests.append(R3_PLAN)
+
     next_answers = ((issue[0] and ready, issue[1], issue[2]), answers[0], answers[1])
     next_answers = tuple(a if a[0] else IDLE for a in next_answers)
     if load:
@@ -88,10 +106,9 @@ def step(state, l1a, frame, ready):
     if out_push:
         next_out = next_out + (response[2],)
     next_pending = pending[1:] if rec_done else pending
-    if request is not None:
-        next_queue = next_queue + (request,)
-        next_pending = next_pending + (frame is not None,)
-    next_waiting = waiting + (request is not None) - decide
+    next_queue = next_queue + tuple(requests)
+    next_pending = next_pending + tuple(plan[3] for plan in requests)
+    next_waiting = waiting + len(requests) - decided
     next_rec_wait = rec_wait + 1 if rec_valid and not rec_ready else 0
     if frame:
         next_gap = 0
@@ -99,168 +116,74 @@ def step(state, l1a, frame, ready):
         next_gap = gap + 1
     else:
         next_gap = gap
-    next_l1a_now = l1a is not None or (l1a_now and phase != LAST_PHASE)
     next_phase = 0 if phase == LAST_PHASE else phase + 1
     return (next_phase, refused, next_gap, next_answers, next_issue, next_position,
-            next_reserved, next_queue, next_out, next_pending, int(next_waiting),
-            next_rec_wait, next_l1a_now)
+            next_reserved, next_queue, next_out, next_pending, next_waiting, next_rec_wait)
 
 
-def accept(phase, refused, cycle):
-    """Cycle in which a read on the port in the given cycle is accepted."""
-    return cycle + 1 if (phase + cycle) % (LAST_PHASE + 1) == refused else cycle
-
-
-def schedule(state, extra=None):
-    """Best-case schedule of the harness: every read accepted but in the
-    refused phase, every record taken at once, and a window read loaded only
-    when the record four places ahead of it has left. Returns the completion
-    cycles of the requests whose last window read is on the way, oldest
-    first, and of the queued ones by queue place."""
-    (phase, refused, _, answers, issue, position, _, queue, out, _, _, _, _) = state
-    if extra:
-        queue = queue + (extra,)
-    items = [(place, last) for place, last in enumerate(out)]
-    for stage in (2, 1, 0):
-        if answers[stage][0] and answers[stage][1]:
-            items.append((3 - stage, answers[stage][2]))
-    load = 0
-    if issue[0]:
-        load = accept(phase, refused, 0)
-        if issue[1]:
-            items.append((load + 4, issue[2]))
-    pops = []
-    flying = []
-    for ready, last in items:
-        pops.append(max(pops[-1] + 1, ready) if pops else ready)
-        if last:
-            flying.append(pops[-1] + 1)
-    queued = []
-    for place, (first, last, read_last, _) in enumerate(queue):
-        for read in range(position if place == 0 else 0, read_last + 1):
-            window = first <= read <= last
-            cycle = load
-            if window and len(pops) >= OUT_DEPTH:
-                cycle = max(cycle, pops[len(pops) - OUT_DEPTH] + 1)
-            load = accept(phase, refused, cycle + 1)
-            if window:
-                pops.append(max(pops[-1] + 1, load + 4) if pops else load + 4)
-                if read == last:
-                    queued.append((place, pops[-1] + 1))
-    return flying, queued
-
-
-def next_frame(state):
-    """Longest frame of the next stream phase and the cycles until it."""
-    phase, gap = state[0], state[2]
-    length = min(gap + 1, FRAME_XINGS) if phase != STREAM_PHASE else gap
-    return length, (LAST_PHASE + 1 - phase) % (LAST_PHASE + 1)
-
-
-def aged(state, ages, l1a, frame, ready):
-    following = step(state, l1a, frame, ready)
-    ages = list(ages)
-    released = l1a is not None or bool(frame)
-    if len(following[9]) < len(state[9]) + released:
-        ages = ages[1:]
-    if released:
-        ages.append(0)
-    if state[0] == LAST_PHASE:
-        ages = [age + 1 for age in ages]
-    return following, tuple(ages)
-
-
-def explore():
-    plans = l1a_plans()
-    start = [((phase, refused, FRAME_XINGS, (IDLE,) * 3, IDLE, 0, 0, (), (), (), 0, 0, False), ())
+def explore(lengths, stream, r3, cap):
+    plans = l1a_plans(lengths)
+    start = [(phase, refused, FRAME_XINGS, (IDLE,) * 3, IDLE, 0, 0, (), (), (), 0, 0)
              for phase in range(LAST_PHASE + 1) for refused in range(LAST_PHASE + 1)]
     seen = set(start)
     frontier = list(start)
+    capped = False
     while frontier:
         following = []
-        for state, ages in frontier:
+        for state in frontier:
+            if len(state[7]) > cap:
+                capped = True
+                continue
             phase, refused, gap = state[0], state[1], state[2]
             l1as = [None] + (plans if phase == RELEASE_PHASE else [])
-            frames = list(range(1, gap + 1)) if phase == STREAM_PHASE else []
+            r3s = [False, True] if r3 and phase == RELEASE_PHASE else [False]
+            frames = [None]
+            if stream and phase == STREAM_PHASE:
+                frames += list(range(1, gap + 1))
             for ready in ([True, False] if phase == refused else [True]):
-                choices = [(l1a, None) for l1a in l1as] + [(None, frame) for frame in frames]
-                for l1a, frame in choices:
-                    successor = aged(state, ages, l1a, frame, ready)
-                    if successor not in seen:
-                        seen.add(successor)
-                        following.append(successor)
+                for frame in frames:
+                    for l1a in l1as:
+                        for with_r3 in r3s:
+                            successor = step(state, frame, l1a, with_r3, ready)
+                            if successor not in seen:
+                                seen.add(successor)
+                                following.append(successor)
         frontier = following
-    return seen
-
-
-def table(title, rows):
-    print(title)
-    for name, values in rows:
-        print("  %-18s" % name + " ".join("%3d" % value for value in values))
+    return seen, capped
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.parse_args()
-    seen = explore()
-    phases = range(LAST_PHASE + 1)
-    by_phase = {}
-    by_refused = {}
-    deadline = {}
+    parser = argparse.ArgumentParser(description=__doc__,
+                                     formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser.add_argument("--win-len", type=int, nargs="+", default=list(range(1, WIN_MAX + 1)),
+                        help="window lengths an L1A may have (default 1 to 5)")
+    parser.add_argument("--no-stream", action="store_true", help="no stream requests")
+    parser.add_argument("--r3", action="store_true", help="regional requests in any crossing")
+    parser.add_argument("--cap", type=int, default=12,
+                        help="queue occupancy beyond which the backlog counts as unbounded")
+    args = parser.parse_args()
 
-    def high(store, key, value):
-        store[key] = max(store.get(key, value), value)
-
-    for state, ages in seen:
-        (phase, refused, gap, answers, issue, position, _, queue, out, pending, _, _, _) = state
-        reads = [plan[2] + 1 for plan in queue]
-        unissued = sum(reads) - position + (1 if issue[0] else 0)
-        new = int(state[12]) + (1 if gap == 0 else 0)
-        older = max(len(queue) - new, 0)
-        older_reads = sum(reads[:older]) - (position if older else 0)
-        frames = sum(1 for plan in queue if plan[3])
-        held_frames = sum(1 for kind in pending if kind)
-        for name, value in (("backlog", unissued + gap), ("older reads", older_reads),
-                            ("queue", len(queue)), ("older requests", older),
-                            ("held", len(pending)), ("queued frames", frames),
-                            ("queued L1As", len(queue) - frames), ("held frames", held_frames),
-                            ("held L1As", len(pending) - held_frames),
-                            ("output entries", len(out)), ("oldest age", max(ages + (0,)))):
-            high(by_phase, (name, phase), value)
-        high(by_refused, ("older reads", phase, refused), older_reads)
-        high(by_refused, ("two crossings old", phase, refused), sum(1 for age in ages if age >= 2))
-
-        flying, queued = schedule(state)
-        for place, done in enumerate(flying):
-            high(deadline, (pending[place], refused), 10 * ages[place] + phase + done)
-        for place, done in queued:
-            back = len(queue) - 1 - place
-            age = ages[len(ages) - 1 - back]
-            high(deadline, (queue[place][3], refused), 10 * age + phase + done)
-        length, wait = next_frame(state)
-        if length:
-            _, queued = schedule(state, (0, length - 1, length - 1, True))
-            for place, done in queued:
-                if place == len(queue):
-                    high(deadline, ("next frame", refused), done - wait)
-
+    seen, capped = explore(args.win_len, not args.no_stream, args.r3, args.cap)
+    print("window lengths      %s" % " ".join(str(length) for length in args.win_len))
+    print("stream requests     %s" % ("no" if args.no_stream else "yes"))
+    print("regional requests   %s" % ("yes" if args.r3 else "no"))
     print("states              %d" % len(seen))
-    print("queue occupancy     %d" % max(len(state[7]) for state, _ in seen))
-    print("record wait         %d" % max(state[11] for state, _ in seen))
-    print("oldest held request %d crossings" % max(max(ages + (0,)) for _, ages in seen))
-    names = ["backlog", "older reads", "queue", "older requests", "held", "queued frames",
-             "queued L1As", "held frames", "held L1As", "output entries", "oldest age"]
-    table("By phase            " + " ".join("%3d" % phase for phase in phases),
-          [(name, [by_phase[(name, phase)] for phase in phases]) for name in names])
-    for name in ("older reads", "two crossings old"):
-        table("%s, by phase (rows) and refused phase %s" % (
-            name.capitalize(), " ".join("%d" % refused for refused in phases)),
-              [("phase %d" % phase, [by_refused[(name, phase, refused)] for refused in phases])
-               for phase in phases])
-    table("Deadline from the start of the crossing, by refused phase",
-          [("L1A", [deadline[(False, refused)] for refused in phases]),
-           ("frame", [deadline[(True, refused)] for refused in phases]),
-           ("next frame", [deadline[("next frame", refused)] for refused in phases])])
+    if capped:
+        print("queue occupancy     unbounded (more than %d)" % args.cap)
+        print("record wait         unbounded")
+        return 0
+    print("queue occupancy     %d" % max(len(state[7]) for state in seen))
+    print("record wait         %d" % max(state[11] for state in seen))
+    by_phase = {}
+    for state in seen:
+        phase = state[0]
+        for name, value in (("queue", len(state[7])), ("output entries", len(state[8])),
+                            ("held", len(state[9])), ("record wait", state[11])):
+            by_phase[(name, phase)] = max(by_phase.get((name, phase), 0), value)
+    print("By phase            " + " ".join("%3d" % phase for phase in range(LAST_PHASE + 1)))
+    for name in ("queue", "output entries", "held", "record wait"):
+        print("  %-18s" % name + " ".join("%3d" % by_phase[(name, phase)]
+                                           for phase in range(LAST_PHASE + 1)))
     return 0
 
 

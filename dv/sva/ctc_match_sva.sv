@@ -9,7 +9,7 @@ module ctc_match_sva #(
     parameter READ_LATENCY = 3,
     parameter OUT_DEPTH   = 4,
     parameter READ_BOUND  = 150,
-    parameter QUEUE_BOUND = 3,
+    parameter QUEUE_BOUND = 4,
     parameter REC_WAIT_BOUND = 1
 ) (
     input wire                                   clk,
@@ -22,6 +22,8 @@ module ctc_match_sva #(
     input wire [                `CTC_XING_W-1:0] s_str_first,
     input wire [           `CTC_FRAME_LEN_W-1:0] s_str_len,
     input wire [                `CTC_BCID_W-1:0] s_str_bcid,
+    input wire                                   s_r3_valid,
+    input wire [                `CTC_XING_W-1:0] s_r3_trig,
     input wire                                   m_rd_valid,
     input wire                                   m_rd_ready,
     input wire [                `CTC_XING_W-1:0] m_rd_xing,
@@ -46,7 +48,8 @@ module ctc_match_sva #(
 
   wire [XING_W-1:0] l1a_pre = s_l1a_trig - s_l1a_first;
   wire              out_push = s_rd_valid && resp_window;
-  wire              request = s_l1a_valid || s_str_valid;
+  wire              request = s_l1a_valid || s_str_valid || s_r3_valid;
+  wire [       1:0] requests = {1'b0, s_str_valid} + {1'b0, s_l1a_valid} + {1'b0, s_r3_valid};
 
   // ---------------------------------------------------------------------------
   // Requests in
@@ -62,12 +65,10 @@ module ctc_match_sva #(
       s_str_valid |-> s_str_len >= 3'd1 && s_str_len <= `CTC_FRAME_XINGS)
   else $error("ctc_match: stream request with frame length %0d", s_str_len);
 
-  a_requests_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(s_l1a_valid && s_str_valid))
-  else $error("ctc_match: L1A and stream request in one cycle");
-
+  // Requests of one cycle all enter the queue
   a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) request |-> queue_count_reg < QUEUE_DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request |-> queue_count_reg + requests <= QUEUE_DEPTH)
   else $error("ctc_match: request queue overflow");
 
   a_queue_bound :
@@ -157,6 +158,7 @@ module ctc_match_sva #(
   // ---------------------------------------------------------------------------
   reg [31:0] l1a_total_reg;
   reg [31:0] str_total_reg;
+  reg [31:0] r3_total_reg;
   reg [31:0] last_total_reg;
   reg [31:0] tb_total_reg;
 
@@ -164,11 +166,13 @@ module ctc_match_sva #(
     if (!rst_n) begin
       l1a_total_reg  <= 32'd0;
       str_total_reg  <= 32'd0;
+      r3_total_reg   <= 32'd0;
       last_total_reg <= 32'd0;
       tb_total_reg   <= 32'd0;
     end else begin
       l1a_total_reg  <= l1a_total_reg + {31'd0, s_l1a_valid};
       str_total_reg  <= str_total_reg + {31'd0, s_str_valid};
+      r3_total_reg   <= r3_total_reg + {31'd0, s_r3_valid};
       last_total_reg <= last_total_reg + {31'd0, m_rec_valid && m_rec_ready && m_rec_last};
       tb_total_reg   <= tb_total_reg + {31'd0, m_tb_valid};
     end
@@ -176,15 +180,18 @@ module ctc_match_sva #(
 
   a_events_follow_requests :
   assert property (@(posedge clk) disable iff (!rst_n)
-      last_total_reg <= l1a_total_reg + str_total_reg && tb_total_reg <= l1a_total_reg)
+      last_total_reg <= l1a_total_reg + str_total_reg + r3_total_reg &&
+      tb_total_reg <= l1a_total_reg)
   else $error("ctc_match: more events than requests");
 
-  // Requests in release order, until the last record of each has
-  // transferred. A frame has exactly its length in records and ends with
-  // the BCID of its request.
+  // Requests in release order (stream, L1A, regional within one cycle),
+  // until the last record of each has transferred. A frame has exactly its
+  // length in records and ends with the BCID of its request. A regional
+  // request has one record, which carries its own BCID.
   localparam ORDER_DEPTH = 32;
 
   reg         order_stream_mem [0:ORDER_DEPTH-1];
+  reg         order_r3_mem     [0:ORDER_DEPTH-1];
   reg  [ 2:0] order_len_mem    [0:ORDER_DEPTH-1];
   reg  [11:0] order_bcid_mem   [0:ORDER_DEPTH-1];
   reg  [ 4:0] order_wr_reg;
@@ -193,6 +200,9 @@ module ctc_match_sva #(
   reg  [ 2:0] order_seen_reg;
   wire        rec_take = m_rec_valid && m_rec_ready;
   wire        order_stream = order_stream_mem[order_rd_reg];
+  wire        order_r3 = order_r3_mem[order_rd_reg];
+  wire [ 4:0] l1a_place = order_wr_reg + {4'd0, s_str_valid};
+  wire [ 4:0] r3_place = l1a_place + {4'd0, s_l1a_valid};
   wire        order_known = order_count_reg != 6'd0;
 
   always @(posedge clk) begin
@@ -202,19 +212,32 @@ module ctc_match_sva #(
       order_count_reg <= 6'd0;
       order_seen_reg  <= 3'd0;
     end else begin
-      if (request) begin
-        order_stream_mem[order_wr_reg] <= s_str_valid;
-        order_len_mem[order_wr_reg]    <= s_str_valid ? s_str_len : s_l1a_len;
+      if (s_str_valid) begin
+        order_stream_mem[order_wr_reg] <= 1'b1;
+        order_r3_mem[order_wr_reg]     <= 1'b0;
+        order_len_mem[order_wr_reg]    <= s_str_len;
         order_bcid_mem[order_wr_reg]   <= s_str_bcid;
-        order_wr_reg                   <= order_wr_reg + 5'd1;
       end
+      if (s_l1a_valid) begin
+        order_stream_mem[l1a_place] <= 1'b0;
+        order_r3_mem[l1a_place]     <= 1'b0;
+        order_len_mem[l1a_place]    <= s_l1a_len;
+        order_bcid_mem[l1a_place]   <= 12'd0;
+      end
+      if (s_r3_valid) begin
+        order_stream_mem[r3_place] <= 1'b0;
+        order_r3_mem[r3_place]     <= 1'b1;
+        order_len_mem[r3_place]    <= 3'd1;
+        order_bcid_mem[r3_place]   <= 12'd0;
+      end
+      order_wr_reg <= order_wr_reg + {3'd0, requests};
       if (rec_take && m_rec_last) begin
         order_rd_reg   <= order_rd_reg + 5'd1;
         order_seen_reg <= 3'd0;
       end else if (rec_take) begin
         order_seen_reg <= order_seen_reg + 3'd1;
       end
-      order_count_reg <= order_count_reg + {5'd0, request} - {5'd0, rec_take && m_rec_last};
+      order_count_reg <= order_count_reg + {4'd0, requests} - {5'd0, rec_take && m_rec_last};
     end
   end
 
@@ -238,6 +261,14 @@ module ctc_match_sva #(
       m_rec_bcid == order_bcid_mem[order_rd_reg] && !m_rec_bcid_na)
   else $error("ctc_match: frame ends with BCID %h/%b", m_rec_bcid, m_rec_bcid_na);
 
+  a_r3_bcid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rec_valid && order_known && order_r3 |->
+      m_rec_last && m_rec_bcid == m_rec[`CTC_REC_BCID_LSB(16 * N_BOARDS)+:12] &&
+      m_rec_bcid_na == (m_rec_flags[`CTC_REC_FLAG_NODATA] || m_rec_flags[`CTC_REC_FLAG_DBE]))
+  else $error("ctc_match: regional record with last %b and BCID %h/%b", m_rec_last, m_rec_bcid,
+                m_rec_bcid_na);
+
   // ---------------------------------------------------------------------------
   // Read bound
   // ---------------------------------------------------------------------------
@@ -256,10 +287,10 @@ module ctc_match_sva #(
       arrival_rd_reg <= 4'd0;
     end else begin
       now_reg <= now_reg + 32'd1;
-      if (request) begin
-        arrival_mem[arrival_wr_reg] <= now_reg;
-        arrival_wr_reg              <= arrival_wr_reg + 4'd1;
-      end
+      if (requests > 2'd0) arrival_mem[arrival_wr_reg] <= now_reg;
+      if (requests > 2'd1) arrival_mem[arrival_wr_reg+4'd1] <= now_reg;
+      if (requests > 2'd2) arrival_mem[arrival_wr_reg+4'd2] <= now_reg;
+      arrival_wr_reg <= arrival_wr_reg + {2'd0, requests};
       if (queue_pop) arrival_rd_reg <= arrival_rd_reg + 4'd1;
     end
   end
@@ -284,6 +315,8 @@ bind ctc_match ctc_match_sva #(
     .s_str_first    (s_str_first),
     .s_str_len      (s_str_len),
     .s_str_bcid     (s_str_bcid),
+    .s_r3_valid     (s_r3_valid),
+    .s_r3_trig      (s_r3_trig),
     .m_rd_valid     (m_rd_valid),
     .m_rd_ready     (m_rd_ready),
     .m_rd_xing      (m_rd_xing),

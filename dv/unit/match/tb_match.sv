@@ -21,7 +21,11 @@ module tb_match #(
     parameter STREAM        = 0,
     parameter SHORT_PERCENT = 0,
     parameter FRAME_OFFSET  = 0,
-    parameter SHORT_RESETS  = 0
+    parameter SHORT_RESETS  = 0,
+    parameter R3_PERCENT    = 0,
+    parameter R3_LATENCY    = 0,
+    parameter TAKE          = 0,
+    parameter JOINT_PERCENT = 0
 );
 
   // ---------------------------------------------------------------------------
@@ -58,6 +62,8 @@ module tb_match #(
   logic [     XING_W-1:0] str_first;
   logic [            2:0] str_len;
   logic [`CTC_BCID_W-1:0] str_bcid;
+  logic                   r3_valid;
+  logic [     XING_W-1:0] r3_trig;
   logic                   rd_valid;
   logic                   rd_ready;
   logic [     XING_W-1:0] rd_xing;
@@ -67,6 +73,7 @@ module tb_match #(
   logic                   out_valid;
   wire                    out_ready;
   logic                   free_ready;
+  logic                   take_ready;
   wire                    derand_ready;
   logic [      REC_W-1:0] out_rec;
   logic [            2:0] out_flags;
@@ -115,6 +122,8 @@ module tb_match #(
       .s_str_first  (str_first),
       .s_str_len    (str_len),
       .s_str_bcid   (str_bcid),
+      .s_r3_valid   (r3_valid),
+      .s_r3_trig    (r3_trig),
       .m_rd_valid   (rd_valid),
       .m_rd_ready   (rd_ready),
       .m_rd_xing    (rd_xing),
@@ -160,6 +169,17 @@ module tb_match #(
   wire                      free_valid;
   wire [`CTC_SLOT_ID_W-1:0] free_slot;
   wire                      start_valid;
+  wire                      pkt_valid;
+  wire                      pkt_ready;
+  wire [ `CTC_R3_NUM_W-1:0] pkt_num;
+  wire [`CTC_R3_MASK_W-1:0] pkt_mask;
+  wire [   `CTC_BCID_W-1:0] pkt_bcid;
+  wire [    `CTC_PKF_W-1:0] pkt_flags;
+  wire [  `CTC_COUNT_W-1:0] pkt_count;
+  wire [ `CTC_R3_BUF_W-1:0] pkt_buf;
+  wire                      drd_buf;
+  wire                      pfree_valid;
+  wire [ `CTC_R3_BUF_W-1:0] pfree_buf;
   wire                      derand_busy;
   wire                      derand_ack;
   wire [   `CTC_REG_DW-1:0] derand_rdata;
@@ -170,7 +190,7 @@ module tb_match #(
   int                       n_words = 0;
   int                       n_trailers = 0;
 
-  assign out_ready = DERAND ? derand_ready : free_ready;
+  assign out_ready = DERAND ? derand_ready : TAKE ? take_ready : free_ready;
 
   always @(*) derand_phase = `CTC_PHASE_W'((phase + DERAND_PHASE_SHIFT) % PHASES);
 
@@ -186,6 +206,10 @@ module tb_match #(
           .s_l1a_l1id      (`CTC_L1ID_W'(n_l1a)),
           .s_str_valid     (str_valid),
           .s_str_num       (`CTC_FRAME_NUM_W'(n_str)),
+          .s_r3_valid      (r3_valid),
+          .s_r3_num        (`CTC_R3_NUM_W'(n_r3)),
+          .s_r3_mask       (`CTC_R3_MASK_W'(1)),
+          .s_r3_floss      (1'b0),
           .s_rec_valid     (out_valid),
           .s_rec_ready     (derand_ready),
           .s_rec           (out_rec),
@@ -195,6 +219,7 @@ module tb_match #(
           .s_rec_bcid_na   (out_bcid_na),
           .i_busy_threshold(`CTC_BUSY_THR_W'(2)),
           .i_stream_slots  (`CTC_STREAM_SLOTS_W'(8)),
+          .i_r3_buffers    (`CTC_R3_BUFFERS_W'(8)),
           .m_desc_valid    (desc_valid),
           .m_desc_ready    (desc_ready),
           .m_desc_l1id     (desc_l1id),
@@ -206,7 +231,16 @@ module tb_match #(
           .m_desc_xing_only(desc_xing_only),
           .m_desc_count    (desc_count),
           .m_desc_frame    (desc_frame),
+          .m_pkt_valid     (pkt_valid),
+          .m_pkt_ready     (pkt_ready),
+          .m_pkt_num       (pkt_num),
+          .m_pkt_mask      (pkt_mask),
+          .m_pkt_bcid      (pkt_bcid),
+          .m_pkt_flags     (pkt_flags),
+          .m_pkt_count     (pkt_count),
+          .m_pkt_buf       (pkt_buf),
           .s_drd_valid     (drd_valid),
+          .s_drd_buf       (drd_buf),
           .s_drd_slot      (drd_slot),
           .s_drd_pos       (drd_pos),
           .m_drd_valid     (drsp_valid),
@@ -215,6 +249,8 @@ module tb_match #(
           .s_free_valid    (free_valid),
           .s_free_slot     (free_slot),
           .s_start_valid   (start_valid),
+          .s_pfree_valid   (pfree_valid),
+          .s_pfree_buf     (pfree_buf),
           .o_busy          (derand_busy),
           .i_clear         (1'b0),
           .i_reg_rd        (1'b0),
@@ -239,7 +275,16 @@ module tb_match #(
           .s_desc_xing_only(desc_xing_only),
           .s_desc_count    (desc_count),
           .s_desc_frame    (desc_frame),
+          .s_pkt_valid     (pkt_valid),
+          .s_pkt_ready     (pkt_ready),
+          .s_pkt_num       (pkt_num),
+          .s_pkt_mask      (pkt_mask),
+          .s_pkt_bcid      (pkt_bcid),
+          .s_pkt_flags     (pkt_flags),
+          .s_pkt_count     (pkt_count),
+          .s_pkt_buf       (pkt_buf),
           .m_drd_valid     (drd_valid),
+          .m_drd_buf       (drd_buf),
           .m_drd_slot      (drd_slot),
           .m_drd_pos       (drd_pos),
           .s_drd_valid     (drsp_valid),
@@ -248,6 +293,8 @@ module tb_match #(
           .m_free_valid    (free_valid),
           .m_free_slot     (free_slot),
           .m_start_valid   (start_valid),
+          .m_pfree_valid   (pfree_valid),
+          .m_pfree_buf     (pfree_buf),
           .m_data          (data),
           .m_data_valid    (data_valid),
           .m_data_last     (data_last),
@@ -292,6 +339,12 @@ module tb_match #(
   int n_abandoned_frames = 0;
   int n_mixed_crossings = 0;
   int n_resets = 0;
+  int n_r3 = 0;
+  int n_r3_done = 0;
+  int n_r3_with_l1a = 0;
+  int n_r3_na = 0;
+  int n_abandoned_r3 = 0;
+  int n_joint = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -398,6 +451,7 @@ module tb_match #(
     logic [`CTC_BCID_W-1:0] bcid;
     bit                     bcid_na;
     bit                     frame;
+    bit                     r3;
     int                     l1a_cycle;
   } out_t;
 
@@ -439,6 +493,7 @@ module tb_match #(
       o.bcid      = o.last ? trig_rec[BCID_LSB+:`CTC_BCID_W] : '0;
       o.bcid_na   = o.last && (trig_flags[`CTC_REC_FLAG_NODATA] || trig_flags[`CTC_REC_FLAG_DBE]);
       o.frame     = 1'b0;
+      o.r3        = 1'b0;
       o.l1a_cycle = cycle;
       out_expected.push_back(o);
     end
@@ -467,16 +522,33 @@ module tb_match #(
       o.bcid      = o.last ? bcid : '0;
       o.bcid_na   = 1'b0;
       o.frame     = 1'b1;
+      o.r3        = 1'b0;
       o.l1a_cycle = cycle;
       out_expected.push_back(o);
     end
+  endfunction
+
+  // A regional request is the single record T, BCID as for an L1A's T
+  function automatic void model_r3(int trig);
+    out_t o;
+    model_record(trig, o.rec, o.flags);
+    o.last      = 1'b1;
+    o.bcid      = o.rec[BCID_LSB+:`CTC_BCID_W];
+    o.bcid_na   = o.flags[`CTC_REC_FLAG_NODATA] || o.flags[`CTC_REC_FLAG_DBE];
+    o.frame     = 1'b0;
+    o.r3        = 1'b1;
+    o.l1a_cycle = cycle;
+    out_expected.push_back(o);
   endfunction
 
   // ---------------------------------------------------------------------------
   // L1A source
   // ---------------------------------------------------------------------------
   int last_l1a_crossing = -1000;
+  int joint_crossing = -1;
   bit l1a_enable = 1'b0;
+  bit r3_enable = 1'b0;
+  bit l1a_valid_next = 1'b0;
   bit force_first = 1'b0;
   bit first_driven = 1'b0;
 
@@ -484,20 +556,51 @@ module tb_match #(
     return (WIN_LEN != 0) ? WIN_LEN : $urandom_range(1, `CTC_WIN_MAX);
   endfunction
 
+  // Stream requests, L1As and regional requests are drawn in one block, so
+  // that the model sees the requests of one cycle in release order
   always @(posedge clk) begin
     l1a_valid <= 1'b0;
+    str_valid <= 1'b0;
+    r3_valid  <= 1'b0;
+    l1a_valid_next = 1'b0;
     if (!rst_n) begin
       last_l1a_crossing <= -1000;
-    end else if (running && phase == L1A_PHASE && l1a_enable) begin
-      if ((force_first && crossing == 0 && !first_driven) ||
-          (crossing - last_l1a_crossing >= L1A_GAP && $urandom_range(
-              99
-          ) < L1A_PERCENT)) begin
-        send_l1a(crossing);
-        last_l1a_crossing <= crossing;
+      joint_crossing = -1;
+    end else if (running) begin
+      if (str_enable && crossing == frame_first + frame_len - 1 + STREAM_LAG) begin
+        if (phase == STR_PHASE && JOINT_PERCENT > 0 && $urandom_range(99) < JOINT_PERCENT)
+          joint_crossing = crossing;
+        if ((phase == STR_PHASE && joint_crossing != crossing) ||
+            (phase == L1A_PHASE && joint_crossing == crossing)) begin
+          send_stream();
+          last_str_crossing <= crossing;
+          if (joint_crossing == crossing) n_joint++;
+        end
       end
+      if (phase == L1A_PHASE && l1a_enable) begin
+        if ((force_first && crossing == 0 && !first_driven) ||
+            (crossing - last_l1a_crossing >= L1A_GAP && $urandom_range(
+                99
+            ) < L1A_PERCENT)) begin
+          send_l1a(crossing);
+          last_l1a_crossing <= crossing;
+        end
+      end
+      if (phase == L1A_PHASE && r3_enable && $urandom_range(99) < R3_PERCENT) send_r3(crossing);
     end
   end
+
+  task automatic send_r3(int at_crossing);
+    int latency;
+    int trig;
+    latency = (R3_LATENCY != 0) ? R3_LATENCY : $urandom_range(`CTC_LAT_MIN, `CTC_LAT_MAX);
+    trig = at_crossing - latency;
+    r3_valid <= 1'b1;
+    r3_trig  <= XING_W'(trig);
+    model_r3(trig);
+    n_r3++;
+    if (l1a_valid_next) n_r3_with_l1a++;
+  endtask
 
   // Values are driven with blocking assignments only from the reset task,
   // between clock edges
@@ -511,6 +614,7 @@ module tb_match #(
     latency = (LATENCY != 0) ? LATENCY : $urandom_range(`CTC_LAT_MIN, `CTC_LAT_MAX);
     trig = at_crossing - latency;
     l1a_valid <= 1'b1;
+    l1a_valid_next = 1'b1;
     l1a_trig  <= XING_W'(trig);
     l1a_first <= XING_W'(trig - pre);
     l1a_len   <= 3'(len);
@@ -533,15 +637,6 @@ module tb_match #(
   function automatic int pick_frame_len();
     return ($urandom_range(99) < SHORT_PERCENT) ? $urandom_range(1, FRAME_XINGS - 1) : FRAME_XINGS;
   endfunction
-
-  always @(posedge clk) begin
-    str_valid <= 1'b0;
-    if (rst_n && running && str_enable && phase == STR_PHASE &&
-        crossing == frame_first + frame_len - 1 + STREAM_LAG) begin
-      send_stream();
-      last_str_crossing <= crossing;
-    end
-  end
 
   task automatic send_stream();
     logic [`CTC_BCID_W-1:0] bcid;
@@ -580,13 +675,83 @@ module tb_match #(
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Derandomizer side: take rule
+  // ---------------------------------------------------------------------------
+  // With TAKE the records are taken as the derandomizer takes them: from the
+  // cycle after the slot decision of their request, in release order. A
+  // stream request is decided in the cycle after its arrival phase, an L1A
+  // and the regional request behind it seven cycles after theirs, each only
+  // once every request ahead of it is decided.
+  localparam STR_DECIDE_PHASE = STR_PHASE + 2;
+  localparam L1A_DECIDE_PHASE = (L1A_PHASE + 7) % PHASES;
+
+  typedef enum {
+    KIND_STREAM,
+    KIND_L1A,
+    KIND_R3
+  } kind_t;
+
+  kind_t undecided[$];
+  int    decided = 0;
+
+  assign take_ready = (decided > 0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      undecided.delete();
+      decided = 0;
+    end else begin
+      bit l1a_decided;
+      l1a_decided = 1'b0;
+      if (out_valid && out_ready && out_last) decided--;
+      while (undecided.size() != 0) begin
+        if (undecided[0] == KIND_STREAM && phase == STR_DECIDE_PHASE && !l1a_decided) begin
+          void'(undecided.pop_front());
+          decided++;
+          break;
+        end else if (undecided[0] == KIND_L1A && phase == L1A_DECIDE_PHASE && !l1a_decided) begin
+          void'(undecided.pop_front());
+          decided++;
+          l1a_decided = 1'b1;
+        end else if (undecided[0] == KIND_R3 && phase == L1A_DECIDE_PHASE) begin
+          void'(undecided.pop_front());
+          decided++;
+          break;
+        end else begin
+          break;
+        end
+      end
+      if (str_valid) undecided.push_back(KIND_STREAM);
+      if (l1a_valid) undecided.push_back(KIND_L1A);
+      if (r3_valid) undecided.push_back(KIND_R3);
+    end
+  end
+
+  // Largest queue occupancy and record wait seen
+  int worst_queue = 0;
+  int worst_wait = 0;
+  int wait_now = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || !(out_valid && !out_ready)) begin
+      wait_now = 0;
+    end else begin
+      wait_now++;
+      if (wait_now > worst_wait) worst_wait = wait_now;
+    end
+    if (rst_n && u_match.queue_count_reg > worst_queue) worst_queue = u_match.queue_count_reg;
+  end
+
   // The occupancy and wait bounds of the matcher hold with the derandomizer
-  // taking the records, or with a consumer that is always ready
+  // taking the records, with the take rule above, or with a consumer that is
+  // always ready. Requests of two crossings in one cycle move the decisions,
+  // so the bounds are not checked then.
   initial begin
     // The records here are random words whose counts do not match their
     // maps, so the packer's hit walk is not checked
     if (DERAND) $assertoff(0, tb_match.g_derand.u_pack.u_ctc_pack_sva.a_hit_has_channel);
-    if (!DERAND && (READY_PERCENT < 100 || STALL_PER_K > 0)) begin
+    if ((!DERAND && !TAKE && (READY_PERCENT < 100 || STALL_PER_K > 0)) || JOINT_PERCENT > 0) begin
       $assertoff(0, tb_match.u_match.u_ctc_match_sva.a_queue_occupancy);
       $assertoff(0, tb_match.u_match.u_ctc_match_sva.a_rec_wait);
     end
@@ -599,6 +764,7 @@ module tb_match #(
     if (!rst_n) begin
       foreach (out_expected[i]) begin
         if (out_expected[i].last && out_expected[i].frame) n_abandoned_frames++;
+        else if (out_expected[i].last && out_expected[i].r3) n_abandoned_r3++;
         else if (out_expected[i].last) n_abandoned_events++;
       end
       n_abandoned_tb += tb_expected.size();
@@ -616,14 +782,19 @@ module tb_match #(
           if (out_flags !== o.flags) fail($sformatf("flags %b expected %b", out_flags, o.flags));
           if (out_rec !== o.rec) fail("window record differs from the model");
           if (out_last !== o.last)
-            fail($sformatf("last %b expected %b (%s)", out_last, o.last, o.frame ? "frame" : "L1A"));
+            fail($sformatf("last %b expected %b (%s)", out_last, o.last,
+                           o.frame ? "frame" : o.r3 ? "R3" : "L1A"));
           if (out_bcid !== o.bcid || out_bcid_na !== o.bcid_na)
             fail($sformatf("BCID %h/%b expected %h/%b", out_bcid, out_bcid_na, o.bcid, o.bcid_na));
           if (o.flags[`CTC_REC_FLAG_NODATA]) n_nodata++;
           if (o.flags[`CTC_REC_FLAG_SBE]) n_sbe++;
           if (o.flags[`CTC_REC_FLAG_DBE]) n_dbe++;
           if (o.last && o.frame) n_frames++;
-          if (o.last && !o.frame) begin
+          if (o.r3) begin
+            n_r3_done++;
+            if (o.bcid_na) n_r3_na++;
+          end
+          if (o.last && !o.frame && !o.r3) begin
             n_events++;
             if (o.bcid_na) n_na++;
             if (cycle - o.l1a_cycle > worst_event_cycles) worst_event_cycles = cycle - o.l1a_cycle;
@@ -768,6 +939,7 @@ module tb_match #(
   task automatic drain();
     l1a_enable = 1'b0;
     str_enable = 1'b0;
+    r3_enable  = 1'b0;
     repeat (400) @(posedge clk);
     if (out_expected.size() != 0 || tb_expected.size() != 0)
       fail($sformatf(
@@ -782,10 +954,12 @@ module tb_match #(
 
   bit l1a_ok;
   bit stream_ok;
+  bit r3_ok;
 
   initial begin
-    $display("TEST STARTED tb_match gap=%0d len=%0d pre=%0d latency=%0d ready=%0d%% stream=%0d",
-             L1A_GAP, WIN_LEN, WIN_PRE, LATENCY, READY_PERCENT, STREAM);
+    $display("TEST STARTED tb_match gap=%0d len=%0d pre=%0d latency=%0d ready=%0d%% stream=%0d r3=%0d%% take=%0d joint=%0d%%",
+             L1A_GAP, WIN_LEN, WIN_PRE, LATENCY, READY_PERCENT, STREAM, R3_PERCENT, TAKE,
+             JOINT_PERCENT);
     rst_n = 1'b0;
     l1a_valid = 1'b0;
     rec_valid = 1'b0;
@@ -797,11 +971,14 @@ module tb_match #(
     str_first = '0;
     str_len = '0;
     str_bcid = '0;
+    r3_valid = 1'b0;
+    r3_trig = '0;
     rec_xing = '0;
     rec_data = '0;
     l1a_enable = (L1A_PERCENT > 0);
     force_first = (L1A_PERCENT > 0);
     str_enable = (STREAM != 0);
+    r3_enable = (R3_PERCENT > 0);
 
     // L1A in the first crossing after reset, stale ring contents behind it
     reset_for(4, 1'b0);
@@ -830,9 +1007,15 @@ module tb_match #(
     stream_ok = n_frames == n_str - n_abandoned_frames && n_frames > CROSSINGS / 3 &&
         (SHORT_PERCENT == 0 || n_short_frames > CROSSINGS / 100) &&
         (CROSSINGS <= (1 << XING_W) || n_frame_wrap >= 2) &&
-        (L1A_PERCENT < 100 || n_mixed_crossings > CROSSINGS / 3);
+        (L1A_PERCENT < 100 || n_mixed_crossings > CROSSINGS / 3) &&
+        (JOINT_PERCENT == 0 || n_joint > CROSSINGS / 100);
+    r3_ok = n_r3_done == n_r3 - n_abandoned_r3 && n_r3_done > CROSSINGS * R3_PERCENT / 200 &&
+        n_r3_na > 0 && (L1A_PERCENT == 0 || n_r3_with_l1a > CROSSINGS * R3_PERCENT / 400);
+    $display("tb_match: at most %0d requests queued, a record waiting at most %0d cycles",
+             worst_queue, worst_wait);
     if (errors == 0 && (L1A_PERCENT > 0 ? l1a_ok : n_l1a == 0 && n_tb == 0) &&
-        (STREAM ? stream_ok : n_str == 0) && n_sbe > 0 && n_dbe > 0 &&
+        (STREAM ? stream_ok : n_str == 0) && (R3_PERCENT > 0 ? r3_ok : n_r3 == 0) &&
+        n_sbe > 0 && n_dbe > 0 &&
         (!DERAND || n_trailers > CROSSINGS / 2) && u_read_cover.done() &&
         n_first_on_time >= n_short_resets) begin
       $display("TEST PASSED tb_match checks=%0d l1a=%0d events=%0d records=%0d worst=%0d cycles",
@@ -840,12 +1023,16 @@ module tb_match #(
       if (STREAM)
         $display("tb_match: %0d frames, %0d short, %0d across the index wrap, %0d crossings with both",
                  n_frames, n_short_frames, n_frame_wrap, n_mixed_crossings);
+      if (R3_PERCENT > 0)
+        $display("tb_match: %0d regional requests, %0d beside an L1A, %0d without BCID",
+                 n_r3_done, n_r3_with_l1a, n_r3_na);
       if (DERAND) $display("tb_match: %0d words and %0d trailers from the packer", n_words, n_trailers);
     end else begin
       $error(
-          "TEST FAILED tb_match errors=%0d checks=%0d l1a=%0d events=%0d tb=%0d na=%0d sbe=%0d dbe=%0d full=%0d str=%0d frames=%0d short=%0d wrap=%0d mixed=%0d resets=%0d/%0d",
+          "TEST FAILED tb_match errors=%0d checks=%0d l1a=%0d events=%0d tb=%0d na=%0d sbe=%0d dbe=%0d full=%0d str=%0d frames=%0d short=%0d wrap=%0d mixed=%0d joint=%0d resets=%0d/%0d r3=%0d/%0d/%0d/%0d",
           errors, checks, n_l1a, n_events, n_tb, n_na, n_sbe, n_dbe, n_full_count, n_str, n_frames,
-          n_short_frames, n_frame_wrap, n_mixed_crossings, n_first_on_time, n_short_resets);
+          n_short_frames, n_frame_wrap, n_mixed_crossings, n_joint, n_first_on_time,
+          n_short_resets, n_r3, n_r3_done, n_r3_with_l1a, n_r3_na);
     end
     $finish;
   end
