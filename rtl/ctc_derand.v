@@ -281,22 +281,16 @@ module ctc_derand #(
     if (str_arrive) begin
       pend_id_mem[pend_wr_ptr_reg]    <= s_str_num;
       pend_frame_reg[pend_wr_ptr_reg] <= 1'b1;
-      pend_r3_reg[pend_wr_ptr_reg]    <= 1'b0;
-      pend_pair_reg[pend_wr_ptr_reg]  <= 1'b0;
     end
     if (l1a_arrive) begin
       pend_id_mem[l1a_wr_ptr]    <= s_l1a_l1id;
       pend_frame_reg[l1a_wr_ptr] <= 1'b0;
-      pend_r3_reg[l1a_wr_ptr]    <= 1'b0;
-      pend_pair_reg[l1a_wr_ptr]  <= r3_arrive;
     end
     if (r3_arrive) begin
       pend_id_mem[r3_wr_ptr]    <= s_r3_num;
       pend_mask_mem[r3_wr_ptr]  <= s_r3_mask;
       pend_floss_reg[r3_wr_ptr] <= s_r3_floss;
       pend_frame_reg[r3_wr_ptr] <= 1'b0;
-      pend_r3_reg[r3_wr_ptr]    <= 1'b1;
-      pend_pair_reg[r3_wr_ptr]  <= 1'b0;
     end
     if (decide) begin
       pend_drop_reg[pend_dec_ptr_reg] <= ~take_slot;
@@ -308,6 +302,28 @@ module ctc_derand #(
       pend_lost_reg[r3_dec_ptr]  <= r3_lost_flag;
       pend_floss_reg[r3_dec_ptr] <= r3_floss_flag;
       pend_slot_mem[r3_dec_ptr]  <= r3_buf;
+    end
+  end
+
+  // The kind bits are reset, so a queue that never saw a regional request
+  // holds none in any entry
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pend_r3_reg   <= {PEND_DEPTH{1'b0}};
+      pend_pair_reg <= {PEND_DEPTH{1'b0}};
+    end else begin
+      if (str_arrive) begin
+        pend_r3_reg[pend_wr_ptr_reg]   <= 1'b0;
+        pend_pair_reg[pend_wr_ptr_reg] <= 1'b0;
+      end
+      if (l1a_arrive) begin
+        pend_r3_reg[l1a_wr_ptr]   <= 1'b0;
+        pend_pair_reg[l1a_wr_ptr] <= r3_arrive;
+      end
+      if (r3_arrive) begin
+        pend_r3_reg[r3_wr_ptr]   <= 1'b1;
+        pend_pair_reg[r3_wr_ptr] <= 1'b0;
+      end
     end
   end
 
