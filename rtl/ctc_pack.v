@@ -49,8 +49,8 @@ module ctc_pack #(
     output wire [`CTC_SLOT_ID_W-1:0] m_free_slot,
 
     // Buffer release
-    output wire                      m_pfree_valid,
-    output wire [ `CTC_R3_BUF_W-1:0] m_pfree_buf,
+    output wire                     m_pfree_valid,
+    output wire [`CTC_R3_BUF_W-1:0] m_pfree_buf,
 
     // Header-0 transfers
     output wire m_start_valid,
@@ -82,6 +82,7 @@ module ctc_pack #(
   localparam MASK_W = `CTC_R3_MASK_W;
   localparam PKF_W = `CTC_PKF_W;
   localparam BUF_W = `CTC_R3_BUF_W;
+  localparam NHIT_W = `CTC_COUNT_W;
   localparam BCOUNT_W = 5;
   localparam BASE_W = 6;
   localparam BOARD_W = GROUP_W + 1;
@@ -155,9 +156,9 @@ module ctc_pack #(
   // Hits of one board, as a tree of adders
   function automatic [4:0] count16;
     input [15:0] bits;
-    reg [1:0] pair [0:7];
-    reg [2:0] quad [0:3];
-    reg [3:0] oct  [0:1];
+    reg [1:0] pair[0:7];
+    reg [2:0] quad[0:3];
+    reg [3:0] oct[0:1];
     integer i;
     begin
       for (i = 0; i < 8; i = i + 1) pair[i] = {1'b0, bits[2*i]} + {1'b0, bits[2*i+1]};
@@ -237,7 +238,7 @@ module ctc_pack #(
   reg  [ MASK_W-1:0] pkt_mask_reg;
   reg  [ BCID_W-1:0] pkt_bcid_reg;
   reg  [  PKF_W-1:0] pkt_flags_reg;
-  reg  [`CTC_COUNT_W-1:0] pkt_count_reg;
+  reg  [ NHIT_W-1:0] pkt_count_reg;
   reg  [  BUF_W-1:0] pkt_buf_reg;
 
   reg  [        1:0] fifo_count_reg;
@@ -271,13 +272,13 @@ module ctc_pack #(
   // after the trailer of the run's previous event is first offered, which is
   // the cycle after the first one spent in S_HDR0 with room.
   assign event_waiting = cont_reg ? cont_waiting_reg : s_desc_valid;
-  assign packet_first  = s_pkt_valid & ~(packet_reg & event_waiting);
-  assign take_packet   = at_start & packet_first;
-  assign take_event    = at_start & event_waiting & ~packet_first;
-  assign take_desc     = take_event & ~cont_reg;
+  assign packet_first = s_pkt_valid & ~(packet_reg & event_waiting);
+  assign take_packet = at_start & packet_first;
+  assign take_event = at_start & event_waiting & ~packet_first;
+  assign take_desc = take_event & ~cont_reg;
 
-  assign s_pkt_ready   = at_start & ~(packet_reg & event_waiting);
-  assign s_desc_ready  = at_start & ~cont_reg & ~packet_first;
+  assign s_pkt_ready = at_start & ~(packet_reg & event_waiting);
+  assign s_desc_ready = at_start & ~cont_reg & ~packet_first;
 
   // Word steps after header 0 need no take, which keeps the descriptor
   // valids off the enables of the record and walk registers
@@ -341,15 +342,15 @@ module ctc_pack #(
   // Loaded from the packet's record in the cycle after its read: the map
   // with the channels outside the region cleared, and the hits of every
   // board. Nothing here sits on the record's path to the words.
-  reg  [          N_CH-1:0] region_map_reg;
-  reg  [ BCOUNT_W*N_BOARDS-1:0] board_count_reg;
+  reg  [             N_CH-1:0] region_map_reg;
+  reg  [BCOUNT_W*N_BOARDS-1:0] board_count_reg;
 
-  wire [          N_CH-1:0] channel_in_region;
-  wire [ BCOUNT_W*N_BOARDS-1:0] board_count;
+  wire [             N_CH-1:0] channel_in_region;
+  wire [BCOUNT_W*N_BOARDS-1:0] board_count;
 
   generate
     for (g = 0; g < N_BOARDS; g = g + 1) begin : g_board_region
-      assign channel_in_region[16*g+:16]      = {16{pkt_mask_reg[g%4]}};
+      assign channel_in_region[16*g+:16]       = {16{pkt_mask_reg[g%4]}};
       assign board_count[BCOUNT_W*g+:BCOUNT_W] = count16(s_drd_rec[16*g+:16]);
     end
   endgenerate
@@ -409,35 +410,35 @@ module ctc_pack #(
   // its own cycle. The first hit past slot 31 ends the hit words, and its
   // cycle sends the first map word instead, since such a record is
   // truncated.
-  reg  [  BASE_W*N_BOARDS-1:0] base_reg;
-  reg  [                 31:0] pkt_word_reg;
-  reg  [          GROUP_W-1:0] pkt_group_reg;
-  reg  [           GROUPS-1:0] pkt_groups_reg;
-  reg  [          BOARD_W-1:0] pkt_board_reg;
-  reg                          pkt_first_reg;
-  reg  [           BASE_W-1:0] pkt_slot_reg;
+  reg  [BASE_W*N_BOARDS-1:0] base_reg;
+  reg  [               31:0] pkt_word_reg;
+  reg  [        GROUP_W-1:0] pkt_group_reg;
+  reg  [         GROUPS-1:0] pkt_groups_reg;
+  reg  [        BOARD_W-1:0] pkt_board_reg;
+  reg                        pkt_first_reg;
+  reg  [         BASE_W-1:0] pkt_slot_reg;
 
-  wire [                 31:0] pkt_lowest;
-  wire [                 31:0] pkt_rest;
-  wire [           GROUPS-1:0] region_nonzero;
-  wire [           GROUPS-1:0] pkt_first_group;
-  wire [           GROUPS-1:0] pkt_next_group;
-  wire [          GROUP_W-1:0] pkt_first_index;
-  wire [          GROUP_W-1:0] pkt_next_index;
-  wire [           CHAN_W-1:0] pkt_channel;
-  wire [                 31:0] region_word      [0:GROUPS-1];
-  wire [           BASE_W-1:0] base_of          [0:N_BOARDS-1];
-  wire                         pkt_next_upper;
-  wire                         pkt_more;
-  wire                         pkt_same_board;
-  wire [          BOARD_W-1:0] pkt_first_board;
-  wire [          BOARD_W-1:0] pkt_next_board;
-  wire [           BASE_W-1:0] pkt_slot_full;
-  wire                         pkt_kept;
-  wire                         pkt_xonly;
-  wire                         pkt_trunc;
-  wire [                  2:0] pkt_after_hits;
-  wire [                  2:0] pkt_after_drop;
+  wire [               31:0] pkt_lowest;
+  wire [               31:0] pkt_rest;
+  wire [         GROUPS-1:0] region_nonzero;
+  wire [         GROUPS-1:0] pkt_first_group;
+  wire [         GROUPS-1:0] pkt_next_group;
+  wire [        GROUP_W-1:0] pkt_first_index;
+  wire [        GROUP_W-1:0] pkt_next_index;
+  wire [         CHAN_W-1:0] pkt_channel;
+  wire [               31:0] region_word     [  0:GROUPS-1];
+  wire [         BASE_W-1:0] base_of         [0:N_BOARDS-1];
+  wire                       pkt_next_upper;
+  wire                       pkt_more;
+  wire                       pkt_same_board;
+  wire [        BOARD_W-1:0] pkt_first_board;
+  wire [        BOARD_W-1:0] pkt_next_board;
+  wire [         BASE_W-1:0] pkt_slot_full;
+  wire                       pkt_kept;
+  wire                       pkt_xonly;
+  wire                       pkt_trunc;
+  wire [                2:0] pkt_after_hits;
+  wire [                2:0] pkt_after_drop;
 
   generate
     for (g = 0; g < GROUPS; g = g + 1) begin : g_region_group
@@ -466,9 +467,9 @@ module ctc_pack #(
   endgenerate
 
   // Board of the first and of the next hit
-  assign pkt_next_upper  = ~|pkt_rest[15:0];
-  assign pkt_more        = (pkt_rest != 32'd0) | (pkt_groups_reg != {GROUPS{1'b0}});
-  assign pkt_same_board  = (pkt_rest != 32'd0) & (pkt_next_upper == pkt_board_reg[0]);
+  assign pkt_next_upper = ~|pkt_rest[15:0];
+  assign pkt_more = (pkt_rest != 32'd0) | (pkt_groups_reg != {GROUPS{1'b0}});
+  assign pkt_same_board = (pkt_rest != 32'd0) & (pkt_next_upper == pkt_board_reg[0]);
   assign pkt_first_board = {pkt_first_index, ~|region_word[pkt_first_index][15:0]};
   assign pkt_next_board  = (pkt_rest != 32'd0) ? {pkt_group_reg, pkt_next_upper} :
       {pkt_next_index, ~|region_word[pkt_next_index][15:0]};
