@@ -12,6 +12,7 @@ dv/sva/ctc_l1buf_sva.sv
 dv/sva/ctc_match_sva.sv
 dv/sva/ctc_derand_sva.sv
 dv/sva/ctc_pack_sva.sv
+dv/sva/ctc_r3_sva.sv
 dv/sva/ctc_tpgen_sva.sv
 dv/sva/ctc_scanmon_sva.sv
 dv/sva/ctc_drift_sva.sv
