@@ -98,7 +98,7 @@ package ctc_gls_pkg;
       $display("RUN %0d copy flips requested", requested);
 
       // Voted value of every static register
-      i2c_check(A_ACTIVE | A_PHASE, A_FAILOVER_LIMIT - A_PHASE + 1);
+      i2c_check(A_ACTIVE | A_PHASE, A_R3_BUFFERS - A_PHASE + 1);
       i2c_check(A_ACTIVE | A_TP_DELAY, n_boards);
       i2c_check(A_ACTIVE | A_CH_CFG, 16 * n_boards);
       drain();
