@@ -215,12 +215,14 @@ module ctc_r3_sva (
   a_packet_choice :
   assert property (@(posedge clk) disable iff (!rst_n) pkt_take == choose_pkt)
   else $error("ctc_r3: packet take %0d, expected %0d (due %0d, packet just sent %0d, event waiting %0d)",
-              pkt_take, choose_pkt, choice_due, last_pkt, ev_wait);
+              $sampled(pkt_take), $sampled(choose_pkt), $sampled(choice_due), $sampled(last_pkt),
+              $sampled(ev_wait));
 
   a_event_choice :
   assert property (@(posedge clk) disable iff (!rst_n) desc_take == (choose_ev && !in_run))
-  else $error("ctc_r3: event take %0d, expected %0d (due %0d, packet waiting %0d)", desc_take,
-              choose_ev && !in_run, choice_due, pkt_valid);
+  else $error("ctc_r3: event take %0d, expected %0d (due %0d, packet waiting %0d)",
+              $sampled(desc_take), $sampled(choose_ev && !in_run), $sampled(choice_due),
+              $sampled(pkt_valid));
 
   a_event_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n) ev_passed <= 1)
