@@ -117,6 +117,7 @@ module ctc_derand #(
   localparam PEND_DEPTH = 32;
   localparam PEND_ADDR_W = 5;
   localparam PEND_COUNT_W = PEND_ADDR_W + 1;
+  localparam [PEND_DEPTH-1:0] ONE_PLACE = {{(PEND_DEPTH - 1) {1'b0}}, 1'b1};
 
   // Record fields
   localparam R_COUNT_LSB = `CTC_REC_COUNT_LSB(N_CH);
@@ -218,8 +219,16 @@ module ctc_derand #(
   wire                    l1a_arrive;
   wire                    r3_arrive;
   wire [             1:0] arrive_count;
-  wire [ PEND_ADDR_W-1:0] l1a_wr_ptr;
-  wire [ PEND_ADDR_W-1:0] r3_wr_ptr;
+  wire [  PEND_DEPTH-1:0] pend_wr_place;
+  wire [  PEND_DEPTH-1:0] pend_dec_place;
+  wire [  PEND_DEPTH-1:0] wr_place_1;
+  wire [  PEND_DEPTH-1:0] wr_place_2;
+  wire [  PEND_DEPTH-1:0] dec_place_1;
+  wire [  PEND_DEPTH-1:0] str_place;
+  wire [  PEND_DEPTH-1:0] l1a_place;
+  wire [  PEND_DEPTH-1:0] r3_place;
+  wire [  PEND_DEPTH-1:0] decide_place;
+  wire [  PEND_DEPTH-1:0] r3_decide_place;
   wire                    undecided;
   wire                    decide;
   wire                    take_slot;
@@ -230,7 +239,7 @@ module ctc_derand #(
   wire                    next_r3;
   wire                    next_pair;
   wire                    r3_decide;
-  wire [ PEND_ADDR_W-1:0] r3_dec_ptr;
+  wire [  PEND_DEPTH-1:0] r3_dec_place;
   wire                    r3_take;
   wire [      SLOT_W-1:0] r3_buf;
   wire                    r3_lost_flag;
@@ -252,8 +261,11 @@ module ctc_derand #(
   assign l1a_arrive   = rst_n & s_l1a_valid;
   assign r3_arrive    = rst_n & s_r3_valid;
   assign arrive_count = {1'b0, str_arrive} + {1'b0, l1a_arrive} + {1'b0, r3_arrive};
-  assign l1a_wr_ptr   = pend_wr_ptr_reg + {{(PEND_ADDR_W - 1) {1'b0}}, str_arrive};
-  assign r3_wr_ptr    = l1a_wr_ptr + {{(PEND_ADDR_W - 1) {1'b0}}, l1a_arrive};
+  assign pend_wr_place  = ONE_PLACE << pend_wr_ptr_reg;
+  assign pend_dec_place = ONE_PLACE << pend_dec_ptr_reg;
+  assign wr_place_1     = {pend_wr_place[PEND_DEPTH-2:0], pend_wr_place[PEND_DEPTH-1]};
+  assign wr_place_2     = {pend_wr_place[PEND_DEPTH-3:0], pend_wr_place[PEND_DEPTH-1:PEND_DEPTH-2]};
+  assign dec_place_1    = {pend_dec_place[PEND_DEPTH-2:0], pend_dec_place[PEND_DEPTH-1]};
 
   assign undecided    = pend_wait_count_reg != {PEND_COUNT_W{1'b0}};
   assign next_frame   = pend_frame_reg[pend_dec_ptr_reg];
@@ -274,34 +286,49 @@ module ctc_derand #(
   // it, or alone in the L1A decision cycle when its crossing has no L1A
   assign r3_decide = (undecided & next_r3 & (i_phase == L1A_PHASE)) |
       (decide & ~next_frame & next_pair);
-  assign r3_dec_ptr = pend_dec_ptr_reg + {{(PEND_ADDR_W - 1) {1'b0}}, ~next_r3};
+  assign r3_dec_place = next_r3 ? pend_dec_place : dec_place_1;
   assign decide_count = {1'b0, decide} + {1'b0, r3_decide};
 
+  // Entry writes go through one-hot places decoded from the pointers, so
+  // the second and third arrival of a cycle need no adder
+  assign str_place = str_arrive ? pend_wr_place : {PEND_DEPTH{1'b0}};
+  assign l1a_place = ~l1a_arrive ? {PEND_DEPTH{1'b0}} :
+      (str_arrive ? wr_place_1 : pend_wr_place);
+  assign r3_place = ~r3_arrive ? {PEND_DEPTH{1'b0}} :
+      ((str_arrive & l1a_arrive) ? wr_place_2 :
+      ((str_arrive | l1a_arrive) ? wr_place_1 : pend_wr_place));
+  assign decide_place = decide ? pend_dec_place : {PEND_DEPTH{1'b0}};
+  assign r3_decide_place = r3_decide ? r3_dec_place : {PEND_DEPTH{1'b0}};
+
+  integer entry;
+
   always @(posedge clk) begin
-    if (str_arrive) begin
-      pend_id_mem[pend_wr_ptr_reg]    <= s_str_num;
-      pend_frame_reg[pend_wr_ptr_reg] <= 1'b1;
-    end
-    if (l1a_arrive) begin
-      pend_id_mem[l1a_wr_ptr]    <= s_l1a_l1id;
-      pend_frame_reg[l1a_wr_ptr] <= 1'b0;
-    end
-    if (r3_arrive) begin
-      pend_id_mem[r3_wr_ptr]    <= s_r3_num;
-      pend_mask_mem[r3_wr_ptr]  <= s_r3_mask;
-      pend_floss_reg[r3_wr_ptr] <= s_r3_floss;
-      pend_frame_reg[r3_wr_ptr] <= 1'b0;
-    end
-    if (decide) begin
-      pend_drop_reg[pend_dec_ptr_reg] <= ~take_slot;
-      pend_lost_reg[pend_dec_ptr_reg] <= lost_flag;
-      pend_slot_mem[pend_dec_ptr_reg] <= alloc_slot;
-    end
-    if (r3_decide) begin
-      pend_drop_reg[r3_dec_ptr]  <= ~r3_take;
-      pend_lost_reg[r3_dec_ptr]  <= r3_lost_flag;
-      pend_floss_reg[r3_dec_ptr] <= r3_floss_flag;
-      pend_slot_mem[r3_dec_ptr]  <= r3_buf;
+    for (entry = 0; entry < PEND_DEPTH; entry = entry + 1) begin
+      if (str_place[entry]) begin
+        pend_id_mem[entry]    <= s_str_num;
+        pend_frame_reg[entry] <= 1'b1;
+      end
+      if (l1a_place[entry]) begin
+        pend_id_mem[entry]    <= s_l1a_l1id;
+        pend_frame_reg[entry] <= 1'b0;
+      end
+      if (r3_place[entry]) begin
+        pend_id_mem[entry]    <= s_r3_num;
+        pend_mask_mem[entry]  <= s_r3_mask;
+        pend_floss_reg[entry] <= s_r3_floss;
+        pend_frame_reg[entry] <= 1'b0;
+      end
+      if (decide_place[entry]) begin
+        pend_drop_reg[entry] <= ~take_slot;
+        pend_lost_reg[entry] <= lost_flag;
+        pend_slot_mem[entry] <= alloc_slot;
+      end
+      if (r3_decide_place[entry]) begin
+        pend_drop_reg[entry]  <= ~r3_take;
+        pend_lost_reg[entry]  <= r3_lost_flag;
+        pend_floss_reg[entry] <= r3_floss_flag;
+        pend_slot_mem[entry]  <= r3_buf;
+      end
     end
   end
 
@@ -312,18 +339,9 @@ module ctc_derand #(
       pend_r3_reg   <= {PEND_DEPTH{1'b0}};
       pend_pair_reg <= {PEND_DEPTH{1'b0}};
     end else begin
-      if (str_arrive) begin
-        pend_r3_reg[pend_wr_ptr_reg]   <= 1'b0;
-        pend_pair_reg[pend_wr_ptr_reg] <= 1'b0;
-      end
-      if (l1a_arrive) begin
-        pend_r3_reg[l1a_wr_ptr]   <= 1'b0;
-        pend_pair_reg[l1a_wr_ptr] <= r3_arrive;
-      end
-      if (r3_arrive) begin
-        pend_r3_reg[r3_wr_ptr]   <= 1'b1;
-        pend_pair_reg[r3_wr_ptr] <= 1'b0;
-      end
+      pend_r3_reg   <= (pend_r3_reg & ~(str_place | l1a_place)) | r3_place;
+      pend_pair_reg <= (pend_pair_reg & ~(str_place | l1a_place | r3_place)) |
+          (r3_arrive ? l1a_place : {PEND_DEPTH{1'b0}});
     end
   end
 
@@ -598,7 +616,7 @@ module ctc_derand #(
 
   assign r3_buf        = encode_buffer(buf_alloc_onehot);
   assign r3_lost_flag  = r3_lost_pending_reg;
-  assign r3_floss_flag = r3_floss_pending_reg | pend_floss_reg[r3_dec_ptr];
+  assign r3_floss_flag = r3_floss_pending_reg | (|(pend_floss_reg & r3_dec_place));
 
   // ---------------------------------------------------------------------------
   // Lost regional requests
