@@ -116,17 +116,18 @@ module ctc_r3_sva (
 
   a_descriptor_of_waiting_r3 :
   assert property (@(posedge clk) disable iff (!rst_n) pkt_take |-> found >= 0)
-  else $error("ctc_r3: descriptor of R3 %0h, which is not waiting or was passed over", pkt_num);
+  else $error("ctc_r3: descriptor of R3 %0h, which is not waiting or was passed over", $sampled(pkt_num));
 
   a_descriptor_mask :
   assert property (@(posedge clk) disable iff (!rst_n) pkt_take && found >= 0 |-> pkt_mask == waiting[found].mask)
-  else $error("ctc_r3: R3 %0h has mask %h, requested %h", pkt_num, pkt_mask, waiting[found].mask);
+  else $error("ctc_r3: R3 %0h has mask %h", $sampled(pkt_num), $sampled(pkt_mask));
 
   a_descriptor_flags :
   assert property (@(posedge clk) disable iff (!rst_n) pkt_take && found >= 0 |->
       pkt_flags[`CTC_PKF_LOST] == expect_lost && pkt_flags[`CTC_PKF_FLOSS] == expect_floss)
-  else $error("ctc_r3: R3 %0h has LOST %0d FRAME_LOSS %0d, expected %0d %0d", pkt_num,
-              pkt_flags[`CTC_PKF_LOST], pkt_flags[`CTC_PKF_FLOSS], expect_lost, expect_floss);
+  else $error("ctc_r3: R3 %0h has LOST %0d FRAME_LOSS %0d, expected %0d %0d", $sampled(pkt_num),
+              $sampled(pkt_flags[`CTC_PKF_LOST]), $sampled(pkt_flags[`CTC_PKF_FLOSS]), $sampled(expect_lost),
+              $sampled(expect_floss));
 
   a_descriptor_held :
   assert property (@(posedge clk) disable iff (!rst_n) pkt_valid && !pkt_ready |=>
@@ -159,7 +160,8 @@ module ctc_r3_sva (
   a_lost_count :
   assert property (@(posedge clk) disable iff (!rst_n) count_read && reg_rdata != 16'hFFFF |->
       reg_rdata >= lost_low && reg_rdata <= lost_high)
-  else $error("ctc_r3: R3_LOST_CNT reads %0d, expected %0d to %0d", reg_rdata, lost_low, lost_high);
+  else $error("ctc_r3: R3_LOST_CNT reads %0d, expected %0d to %0d", $sampled(reg_rdata), $sampled(lost_low),
+              $sampled(lost_high));
 
   // ---------------------------------------------------------------------------
   // Packer choice at each boundary
@@ -226,11 +228,11 @@ module ctc_r3_sva (
 
   a_event_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n) ev_passed <= 1)
-  else $error("ctc_r3: an event or frame waited for %0d packets", ev_passed);
+  else $error("ctc_r3: an event or frame waited for %0d packets", $sampled(ev_passed));
 
   a_packet_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n) pkt_passed <= 1)
-  else $error("ctc_r3: a packet waited for %0d events or frames", pkt_passed);
+  else $error("ctc_r3: a packet waited for %0d events or frames", $sampled(pkt_passed));
 
   // ---------------------------------------------------------------------------
   // Packets on the readout stream
@@ -284,30 +286,31 @@ module ctc_r3_sva (
   a_packet_header0 :
   assert property (@(posedge clk) disable iff (!rst_n) first_word && next_pkt |->
       taken.size() != 0 && m_data == {`CTC_WT_PKT_HDR0, taken[0].mask, taken[0].num})
-  else $error("ctc_r3: packet header 0 %h", m_data);
+  else $error("ctc_r3: packet header 0 %h", $sampled(m_data));
 
   a_unit_header0 :
   assert property (@(posedge clk) disable iff (!rst_n) first_word && !next_pkt |->
       m_data[31:28] == `CTC_WT_HDR0 || m_data[31:28] == `CTC_WT_FRAME_HDR0)
-  else $error("ctc_r3: header 0 %h where an event or frame was due", m_data);
+  else $error("ctc_r3: header 0 %h where an event or frame was due", $sampled(m_data));
 
   a_packet_header1 :
   assert property (@(posedge clk) disable iff (!rst_n) second_word && unit_pkt |->
       m_data == {`CTC_WT_PKT_HDR1, unit.flags, 9'd0, unit.bcid})
-  else $error("ctc_r3: packet header 1 %h for R3 %0h", m_data, unit.num);
+  else $error("ctc_r3: packet header 1 %h for R3 %0h", $sampled(m_data), $sampled(unit.num));
 
   a_packet_trailer :
   assert property (@(posedge clk) disable iff (!rst_n) unit_end && unit_pkt |->
       m_data == {`CTC_WT_TRAILER, unit.num[11:0], 16'(unit_words + 1)})
-  else $error("ctc_r3: packet trailer %h for R3 %0h after %0d words", m_data, unit.num, unit_words);
+  else $error("ctc_r3: packet trailer %h for R3 %0h after %0d words", $sampled(m_data), $sampled(unit.num),
+              $sampled(unit_words));
 
   a_buffer_release :
   assert property (@(posedge clk) disable iff (!rst_n) pfree_valid == pfree_due)
-  else $error("ctc_r3: buffer release %0d, expected %0d", pfree_valid, pfree_due);
+  else $error("ctc_r3: buffer release %0d, expected %0d", $sampled(pfree_valid), $sampled(pfree_due));
 
   a_buffer_released :
   assert property (@(posedge clk) disable iff (!rst_n) pfree_valid |-> pfree_buf == pfree_expect)
-  else $error("ctc_r3: buffer %0d released, expected %0d", pfree_buf, pfree_expect);
+  else $error("ctc_r3: buffer %0d released, expected %0d", $sampled(pfree_buf), $sampled(pfree_expect));
 
 endmodule
 
