@@ -1966,7 +1966,9 @@ without a used frame (section 4.8.3, a missing or dropped frame) came after
 the decode crossing of the previous accepted R3, or since the time base
 started after reset when there is none. The condition then starts afresh.
 An R3 frame that is itself dropped is therefore seen by the next accepted
-R3.
+R3. The flag is meaningful where the link sends a frame in every
+crossing, with idle frames where it has no command, because a crossing with
+valid low is a missing frame.
 
 The R3 counter is 0 after reset. It gives its value to every R3 at release
 and then increments modulo 2^24, so it counts accepted R3s only. ECRs, L1As
@@ -2146,8 +2148,9 @@ register reads its reset value until an access or an event changes it.
    R3 and stream request in one release crossing      Stream request first (4.7, 18.1)
    R3 in an addressed write                           The write pauses and completes with its
                                                       eighth WR_VALID frame (18.1)
-   R3 with mask 0 in an addressed write               Write broken and counted, R3 counted as a
-                                                      mask error (18.1)
+   R3 with mask 0 in an addressed write               Write broken and counted, its remaining
+                                                      WR_VALID frames counted as in 4.3, R3
+                                                      counted as a mask error (18.1)
    R3 frame with a double error                       Dropped, no number; FRAME_LOSS on the next
                                                       accepted R3 (18.1)
    R3 and commit of ``R3_LATENCY`` while R3s wait     Waiting R3s keep the T of their decode
