@@ -1328,6 +1328,9 @@ the following table.
           an input port by the clock tree's latency (Clarksdale-TTC Tools, section
           3). The units' cell counts therefore hold buffers that the same unit
           inside the top would not need.
+   KI-65  No gate-level run sends an R3. The gate-level smoke run and the reset
+          run use the release's RTL, and the upset run reads back
+          ``R3_LATENCY`` and ``R3_BUFFERS`` among the static registers.
    =====  =========================================================================
 
 8.2 Design
@@ -1490,6 +1493,11 @@ in the following table.
           15 to 21 more drops in the block), and noise_main pauses its noisy
           channels before each clear. Aimed AUTO_MASK clears at a boundary are
           driven and reported by noise_clear_meet itself.
+   KI-64  The packer's choice and the descriptor take cycles are not checked from
+          50 cycles before to 1,000 cycles after an irregular strobe, where the
+          model accepts the unit the block sends. The packet words and their
+          order are still checked there. The record intake checker times an
+          R3's record take only through the request order it shares with L1As.
    =====  =========================================================================
 
 8.4 Stimulus
@@ -2205,3 +2213,120 @@ tests reach each of them at 4 boards (noise_bcr, noise_reset,
 noise_mask_pulse and noise_clear_meet). noise_main makes no decision beyond the limit at either seed. The target runs
 one setting of the monitor with streaming off. Each test runs at one seed,
 noise_main at two.
+
+11 Regional Readout Requests
+============================
+
+11.1 Environment
+----------------
+
+The model follows section 18 of the specification. It decodes R3 frames in
+the used-frame stream, pauses an active write on a nonzero mask and counts a
+mask of 0, keeps the FRAME_LOSS condition from the crossings without a used
+frame, and stamps, queues, releases and numbers every R3 as the timing unit
+does. The R3 reads record T from the model's record stream through the same
+intake timing as a window record, and its buffer decision at (r, 9) counts
+the buffers whose packet trailers the monitor has seen less than two cycles
+before, so every lost R3 and every pending LOST and FRAME_LOSS flag is
+predicted. The model builds every packet word, with the region's hits, COUNT
+and masked map words, and predicts the packer's choice at every boundary, so
+the descriptor-in-use counts of section 9.2 follow it.
+
+The scoreboard splits ``m_data`` by header marker into events, frames and
+packets and checks every word of each against the model, packets in request
+order. At every new unit it checks the kind against the predicted choice, and
+in every cycle it checks the handshakes of both descriptor queues at the
+packer's ports against the predicted take cycles. For 50 cycles before and
+1,000 cycles after an irregular strobe the choice and the take cycles are
+not checked, while the packet words and their order still are (KI-64). At
+the end of a test every numbered R3 must have given exactly one packet or one
+predicted loss. The tests also check every packet without the model:
+markers, hits only inside the region and in slot order, map bits outside the
+region cleared and matching COUNT, the trailer, and request numbers that
+skip only where header 1 carries LOST.
+
+The command driver sends R3 frames alone or with other command bits, inside
+an addressed write at a chosen frame, with a double error or as a missing
+frame, and random R3s at a Poisson mean with random masks. With
+``frame_every_crossing`` set it sends an idle frame in every crossing without
+a command, which the FRAME_LOSS checks need (section 18.1).
+
+11.2 Tests
+----------
+
+The regional readout tests are given in the following table. Every test runs
+under the scoreboard at 4 boards and fails when the case it names is not
+reached.
+
+.. table:: Regional readout tests
+
+   ================  ============================================================
+   Test              Content
+   ================  ============================================================
+   r3_basic          R3s alone with random masks and ``R3_LATENCY``, two seeds
+   r3_l1a            R3s with L1As, in the same frames too
+   r3_stream         R3s with streaming and L1As
+   r3_backpressure   R3s, L1As and frames with the serializer held low at random
+   r3_reset          Reset under R3 traffic with packets in flight
+   r3_first_access   A read of every R3 register in the first cycle after reset
+                     ends
+   r3_write_pause    An R3 inside an addressed write at each of its eight frames
+                     (DR-20)
+   r3_dbe            A double-error R3 frame: no number taken, FRAME_LOSS on the
+                     next packet (DR-21)
+   r3_lost           Lost R3s at a full buffer pool, the LOST flag on the next R3
+                     that takes a buffer, ``R3_BUFFERS`` 1 and 16 (DR-18, DR-22)
+   r3_mask0          Mask 0 inside and outside a write
+   r3_records        R3s reading a no-data, a truncated and a double-error record
+   r3_latency_ends   ``R3_LATENCY`` 16 and 480
+   r3_commit         Commits of ``R3_LATENCY`` and ``R3_BUFFERS`` with R3s queued
+   r3_bcr_ecr        R3s in the crossing of a BCR and of an ECR
+   r3_strobe         Wrong-phase strobes with R3s in flight
+   ================  ============================================================
+
+The units have tests of their own. The timing unit tests (``timing_r3_*``)
+check decode, the write pause, FRAME_LOSS, stamps, release and numbering
+against the testbench's own model of section 18.1. The matcher tests
+(``match_r3_*``) check the R3's record and the queue and wait bounds with
+L1As, stream requests and R3s in every crossing. The derandomizer and packer
+tests (``derand_r3_*``) check every packet word, lost R3s and their flags,
+``CMD.CLEAR`` in the cycle of a lost R3, the choice at every boundary and the
+return of every buffer against the testbench's own model of sections 18.4 to
+18.6.
+
+11.3 Cover points
+-----------------
+
+The cover points of the regional readout are a packet with each header flag,
+a LOST flag delivered after a loss, a packet alternating with an event or a
+frame, an R3 and an L1A in one frame, and a write paused after each of frames
+1 to 7. ``make test`` hits every one of them.
+
+11.4 Targets
+------------
+
+The targets run 16 boards at 2% occupancy with 1 MHz Poisson L1As at
+2-crossing spacing and R3s at a Poisson mean of one per 10 crossings with
+random masks, and every event, frame and packet must match the model. Their
+results are given in the following table, each measured by ``make test
+T=<test>`` on the release's RTL.
+
+.. table:: Regional readout targets
+
+   ================  ==================================  ===============================================
+   Test              Target                              Result
+   ================  ==================================  ===============================================
+   r3_target_half    1 and 2: streaming off, one word    Met. 20,000 events, none lost or busy. 80,521
+                     every two cycles, 20,000 L1As,      packets, none lost. Trailer latency 17.3
+                     zero lost or busy events and zero   crossings at most, 3.30 on average, none over
+                     lost packets, every trailer within  64
+                     64 crossings of its release
+   r3_target_stream  3: streaming on, one word per       Met. 21,367 crossings, no lost frame, no lost
+                     cycle, 20,000 crossings or more,    packet, no busy event
+                     zero lost frames, lost packets and
+                     busy events
+   r3_target_every   4: an R3 in every crossing with     Met. No busy event. 11,528 packets lost, each
+                     mask 0xF, one word every two        as the model predicts
+                     cycles, zero busy events, packets
+                     lost only as the model predicts
+   ================  ==================================  ===============================================
