@@ -224,9 +224,18 @@ module ctc_derand #(
   wire [  PEND_DEPTH-1:0] wr_place_1;
   wire [  PEND_DEPTH-1:0] wr_place_2;
   wire [  PEND_DEPTH-1:0] dec_place_1;
-  wire [  PEND_DEPTH-1:0] str_place;
-  wire [  PEND_DEPTH-1:0] l1a_place;
+  wire [             2:0] lane_valid;
+  wire [      L1ID_W-1:0] lane0_id;
+  wire [      L1ID_W-1:0] lane1_id;
+  wire [             2:0] lane_frame;
+  wire [             2:0] lane_r3;
+  wire [             2:0] lane_pair;
+  wire [  PEND_DEPTH-1:0] lane0_place;
+  wire [  PEND_DEPTH-1:0] lane1_place;
+  wire [  PEND_DEPTH-1:0] lane2_place;
+  wire [  PEND_DEPTH-1:0] arrive_place;
   wire [  PEND_DEPTH-1:0] r3_place;
+  wire [  PEND_DEPTH-1:0] pair_place;
   wire [  PEND_DEPTH-1:0] decide_place;
   wire [  PEND_DEPTH-1:0] r3_decide_place;
   wire                    undecided;
@@ -289,14 +298,33 @@ module ctc_derand #(
   assign r3_dec_place = next_r3 ? pend_dec_place : dec_place_1;
   assign decide_count = {1'b0, decide} + {1'b0, r3_decide};
 
-  // Entry writes go through one-hot places decoded from the pointers, so
-  // the second and third arrival of a cycle need no adder
-  assign str_place = str_arrive ? pend_wr_place : {PEND_DEPTH{1'b0}};
-  assign l1a_place = ~l1a_arrive ? {PEND_DEPTH{1'b0}} :
-      (str_arrive ? wr_place_1 : pend_wr_place);
-  assign r3_place = ~r3_arrive ? {PEND_DEPTH{1'b0}} :
-      ((str_arrive & l1a_arrive) ? wr_place_2 :
-      ((str_arrive | l1a_arrive) ? wr_place_1 : pend_wr_place));
+  // Arrival lanes. Lane k carries the k-th request of the cycle and writes
+  // the entry k places after the write pointer, so each entry takes its
+  // arrival from one lane and no adder sits before the enables.
+  assign lane_valid[0] = str_arrive | l1a_arrive | r3_arrive;
+  assign lane_valid[1] = (str_arrive & l1a_arrive) | (str_arrive & r3_arrive) |
+      (l1a_arrive & r3_arrive);
+  assign lane_valid[2] = str_arrive & l1a_arrive & r3_arrive;
+
+  assign lane0_id = str_arrive ? s_str_num : (l1a_arrive ? s_l1a_l1id : s_r3_num);
+  assign lane1_id = (str_arrive & l1a_arrive) ? s_l1a_l1id : s_r3_num;
+
+  assign lane_frame = {2'b00, str_arrive};
+  assign lane_r3 = {1'b1, ~(str_arrive & l1a_arrive), ~str_arrive & ~l1a_arrive};
+  assign lane_pair = {1'b0, str_arrive & l1a_arrive & r3_arrive,
+                      ~str_arrive & l1a_arrive & r3_arrive};
+
+  assign lane0_place = lane_valid[0] ? pend_wr_place : {PEND_DEPTH{1'b0}};
+  assign lane1_place = lane_valid[1] ? wr_place_1 : {PEND_DEPTH{1'b0}};
+  assign lane2_place = lane_valid[2] ? wr_place_2 : {PEND_DEPTH{1'b0}};
+  assign arrive_place = lane0_place | lane1_place | lane2_place;
+  assign r3_place = (lane_r3[0] ? lane0_place : {PEND_DEPTH{1'b0}}) |
+      (lane_r3[1] ? lane1_place : {PEND_DEPTH{1'b0}}) |
+      (lane_r3[2] ? lane2_place : {PEND_DEPTH{1'b0}});
+  assign pair_place = (lane_pair[0] ? lane0_place : {PEND_DEPTH{1'b0}}) |
+      (lane_pair[1] ? lane1_place : {PEND_DEPTH{1'b0}}) |
+      (lane_pair[2] ? lane2_place : {PEND_DEPTH{1'b0}});
+
   assign decide_place = decide ? pend_dec_place : {PEND_DEPTH{1'b0}};
   assign r3_decide_place = r3_decide ? r3_dec_place : {PEND_DEPTH{1'b0}};
 
@@ -304,19 +332,21 @@ module ctc_derand #(
 
   always @(posedge clk) begin
     for (entry = 0; entry < PEND_DEPTH; entry = entry + 1) begin
-      if (str_place[entry]) begin
-        pend_id_mem[entry]    <= s_str_num;
-        pend_frame_reg[entry] <= 1'b1;
+      if (lane0_place[entry]) begin
+        pend_id_mem[entry]    <= lane0_id;
+        pend_frame_reg[entry] <= lane_frame[0];
       end
-      if (l1a_place[entry]) begin
-        pend_id_mem[entry]    <= s_l1a_l1id;
-        pend_frame_reg[entry] <= 1'b0;
+      if (lane1_place[entry]) begin
+        pend_id_mem[entry]    <= lane1_id;
+        pend_frame_reg[entry] <= lane_frame[1];
+      end
+      if (lane2_place[entry]) begin
+        pend_id_mem[entry]    <= s_r3_num;
+        pend_frame_reg[entry] <= lane_frame[2];
       end
       if (r3_place[entry]) begin
-        pend_id_mem[entry]    <= s_r3_num;
         pend_mask_mem[entry]  <= s_r3_mask;
         pend_floss_reg[entry] <= s_r3_floss;
-        pend_frame_reg[entry] <= 1'b0;
       end
       if (decide_place[entry]) begin
         pend_drop_reg[entry] <= ~take_slot;
@@ -339,9 +369,8 @@ module ctc_derand #(
       pend_r3_reg   <= {PEND_DEPTH{1'b0}};
       pend_pair_reg <= {PEND_DEPTH{1'b0}};
     end else begin
-      pend_r3_reg   <= (pend_r3_reg & ~(str_place | l1a_place)) | r3_place;
-      pend_pair_reg <= (pend_pair_reg & ~(str_place | l1a_place | r3_place)) |
-          (r3_arrive ? l1a_place : {PEND_DEPTH{1'b0}});
+      pend_r3_reg   <= (pend_r3_reg & ~arrive_place) | r3_place;
+      pend_pair_reg <= (pend_pair_reg & ~arrive_place) | pair_place;
     end
   end
 
