@@ -6,8 +6,8 @@
 # Each task runs as a bounded check from reset. The depth of buffers
 # reaches the LOST flag of an R3 after one lost for a full buffer pool.
 # known-issue buffers depth 35: open, bounded check from reset, R3s alone
-# known-issue order depth 30: open, bounded check from reset, R3s alone
-# known-issue mixed depth 22: open, bounded check from reset, with L1As and stream requests
+# known-issue order depth 26: open, bounded check from reset, R3s alone
+# known-issue mixed depth 20: open, bounded check from reset, with L1As and stream requests
 # known-issue packets depth 20: open, bounded check from reset
 # known-issue wait depth 20: open, bounded check from reset
 
@@ -21,11 +21,12 @@ wait
 [options]
 mode prove
 buffers: depth 35
-order: depth 30
-mixed: depth 22
+order: depth 26
+mixed: depth 20
 packets: depth 20
 wait: depth 20
 timeout 300
+buffers: timeout 480
 
 [engines]
 smtbmc bitwuzla

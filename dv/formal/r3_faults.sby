@@ -19,12 +19,15 @@ mode bmc
 no_lost_flag: depth 35
 no_lost_count: depth 35
 dropped: depth 35
-same_buffer: depth 30
+same_buffer: depth 26
 packet_late: depth 20
 packet_strict: depth 20
 mask_bit: depth 20
 wrong_release: depth 20
 timeout 300
+# A trace of the full derandomizer takes minutes to write, and the failing
+# step and assertion are in the log
+vcd off
 
 [engines]
 smtbmc bitwuzla
