@@ -119,6 +119,22 @@ module ctc_fv_derand #(
       .s_rec_bcid_na   (rec_bcid_na),
       .i_busy_threshold(busy_threshold),
       .i_stream_slots  (stream_slots),
+      .s_r3_valid      (1'b0),
+      .s_r3_num        (24'd0),
+      .s_r3_mask       (4'd0),
+      .s_r3_floss      (1'b0),
+      .i_r3_buffers    (5'd8),
+      .m_pkt_valid     (),
+      .m_pkt_ready     (1'b1),
+      .m_pkt_num       (),
+      .m_pkt_mask      (),
+      .m_pkt_bcid      (),
+      .m_pkt_flags     (),
+      .m_pkt_count     (),
+      .m_pkt_buf       (),
+      .s_drd_buf       (1'b0),
+      .s_pfree_valid   (1'b0),
+      .s_pfree_buf     (4'd0),
       .m_desc_valid    (desc_valid),
       .m_desc_ready    (desc_ready),
       .m_desc_l1id     (desc_l1id),
@@ -666,6 +682,9 @@ module ctc_fv_derand #(
       assert (ram_count <= 8'd128);
       assert (desc_wr == desc_rd + ram_count[DESC_ADDR_W-1:0]);
       assert (pend_wr == pend_rd + pend_count[PEND_ADDR_W-1:0]);
+      // No regional requests reach this harness
+      assert (u_derand.pend_r3_reg == {PEND_DEPTH{1'b0}});
+      assert (u_derand.pend_pair_reg == {PEND_DEPTH{1'b0}});
       assert (pend_dec == pend_rd + open_count[PEND_ADDR_W-1:0]);
       assert (wait_count <= pend_count);
       assert (wait_count <= 6'd1);

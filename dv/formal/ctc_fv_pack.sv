@@ -98,6 +98,7 @@ module ctc_fv_pack #(
   wire              desc_ready;
   wire              free_valid;
   wire [SLOT_W-1:0] free_slot;
+  wire              pfree_valid;
   wire [WORD_W-1:0] data;
   wire              start_valid;
   wire              data_valid;
@@ -119,6 +120,17 @@ module ctc_fv_pack #(
       .s_desc_xing_only(desc_xing_only),
       .s_desc_count    (desc_count),
       .s_desc_frame    (desc_frame),
+      .s_pkt_valid     (1'b0),
+      .s_pkt_ready     (),
+      .s_pkt_num       ({`CTC_R3_NUM_W{1'b0}}),
+      .s_pkt_mask      ({`CTC_R3_MASK_W{1'b0}}),
+      .s_pkt_bcid      ({`CTC_BCID_W{1'b0}}),
+      .s_pkt_flags     ({`CTC_PKF_W{1'b0}}),
+      .s_pkt_count     ({`CTC_COUNT_W{1'b0}}),
+      .s_pkt_buf       ({`CTC_R3_BUF_W{1'b0}}),
+      .m_drd_buf       (),
+      .m_pfree_valid   (pfree_valid),
+      .m_pfree_buf     (),
       .m_drd_valid     (drd_valid),
       .m_drd_slot      (drd_slot),
       .m_drd_pos       (drd_pos),
@@ -339,6 +351,8 @@ module ctc_fv_pack #(
     if (checking) begin
       assert (busy_event_reg == (state != S_HDR0));
       assert (state <= S_TRAILER);
+      assert (!u_pack.packet_reg);
+      if (u_pack.cont_waiting_reg) assert (state == S_HDR0 && cont);
       if (state == S_XING || state == S_HIT || state == S_MAP) assert (keep_left != 3'd5);
       if (state == S_HIT) assert (hit_index <= u_pack.hit_last_reg);
       case (state)
@@ -372,9 +386,10 @@ module ctc_fv_pack #(
   // ---------------------------------------------------------------------------
   // The observer state after the queued words have left must match the
   // sequencer, and each queued word must pass the port checks on its way out.
-  localparam FIFO_W = 1 + 1 + SLOT_W + 1 + WORD_W;
+  localparam FIFO_W = 1 + 1 + 1 + SLOT_W + 1 + WORD_W;
   localparam Q_START = FIFO_W - 1;
   localparam Q_FREE = FIFO_W - 2;
+  localparam Q_PFREE = FIFO_W - 3;
   localparam VIEW_W = 1 + L1ID_W + COUNT_W + 1 + SLOT_W + 1;
 
   function automatic [VIEW_W-1:0] after_word;
@@ -420,6 +435,9 @@ module ctc_fv_pack #(
     reg [        3:0] header_type;
     begin
       {in_event, l1id, left, busy, slot, next} = view;
+      if (entry[Q_PFREE]) begin
+        word_ok = 1'b0;
+      end else begin
       expected = (left == {COUNT_W{1'b0}}) ? next_l1id_reg : l1id;
       header_type = (left == {COUNT_W{1'b0}} && next_frame_reg) ? `CTC_WT_FRAME_HDR0 : `CTC_WT_HDR0;
       if (!in_event) begin
@@ -432,6 +450,7 @@ module ctc_fv_pack #(
             (busy || entry[WORD_W+1+:SLOT_W] == slot);
       end else begin
         word_ok = !entry[Q_FREE] && !entry[Q_START];
+      end
       end
     end
   endfunction
@@ -477,7 +496,7 @@ module ctc_fv_pack #(
         assert (view_left == {COUNT_W{1'b0}});
       end
       if (state == S_TRAILER && !in_event_reg && fifo_count != 2'd0) assert (!queue_head[WORD_W]);
-      assert (free_valid == free_due_reg);
+      assert (free_valid == free_due_reg && !pfree_valid);
       if (free_due_reg) assert (free_slot == out_slot_reg);
       if (next_reg) assert (!in_event_reg || fifo_count != 2'd0);
     end

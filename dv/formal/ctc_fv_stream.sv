@@ -163,6 +163,8 @@ module ctc_fv_stream #(
       .s_str_first  (str_first),
       .s_str_len    (str_len),
       .s_str_bcid   (str_bcid),
+      .s_r3_valid   (1'b0),
+      .s_r3_trig    ({XING_W{1'b0}}),
       .m_rd_valid   (rd_valid),
       .m_rd_ready   (rd_ready),
       .m_rd_xing    (rd_xing),
@@ -204,6 +206,17 @@ module ctc_fv_stream #(
   wire                    busy;
   wire                    reg_ack;
   wire [ `CTC_REG_DW-1:0] reg_rdata;
+  wire                    pkt_valid;
+  wire                    pkt_ready;
+  wire [`CTC_R3_NUM_W-1:0] pkt_num;
+  wire [`CTC_R3_MASK_W-1:0] pkt_mask;
+  wire [      BCID_W-1:0] pkt_bcid;
+  wire [  `CTC_PKF_W-1:0] pkt_flags;
+  wire [`CTC_COUNT_W-1:0] pkt_count;
+  wire [`CTC_R3_BUF_W-1:0] pkt_buf;
+  wire                    drd_buf;
+  wire                    pfree_valid;
+  wire [`CTC_R3_BUF_W-1:0] pfree_buf;
 
   // The lost-frame count is read in every cycle. CMD.CLEAR is never given,
   // because it would reset the count that the properties follow.
@@ -226,6 +239,22 @@ module ctc_fv_stream #(
       .s_rec_bcid_na   (rec_bcid_na),
       .i_busy_threshold(busy_threshold),
       .i_stream_slots  (stream_slots),
+      .s_r3_valid      (1'b0),
+      .s_r3_num        ({`CTC_R3_NUM_W{1'b0}}),
+      .s_r3_mask       ({`CTC_R3_MASK_W{1'b0}}),
+      .s_r3_floss      (1'b0),
+      .i_r3_buffers    (5'd8),
+      .m_pkt_valid     (pkt_valid),
+      .m_pkt_ready     (pkt_ready),
+      .m_pkt_num       (pkt_num),
+      .m_pkt_mask      (pkt_mask),
+      .m_pkt_bcid      (pkt_bcid),
+      .m_pkt_flags     (pkt_flags),
+      .m_pkt_count     (pkt_count),
+      .m_pkt_buf       (pkt_buf),
+      .s_drd_buf       (drd_buf),
+      .s_pfree_valid   (pfree_valid),
+      .s_pfree_buf     (pfree_buf),
       .m_desc_valid    (desc_valid),
       .m_desc_ready    (desc_ready),
       .m_desc_l1id     (desc_l1id),
@@ -274,6 +303,17 @@ module ctc_fv_stream #(
       .s_desc_xing_only(desc_xing_only),
       .s_desc_count    (desc_count),
       .s_desc_frame    (desc_frame),
+      .s_pkt_valid     (pkt_valid),
+      .s_pkt_ready     (pkt_ready),
+      .s_pkt_num       (pkt_num),
+      .s_pkt_mask      (pkt_mask),
+      .s_pkt_bcid      (pkt_bcid),
+      .s_pkt_flags     (pkt_flags),
+      .s_pkt_count     (pkt_count),
+      .s_pkt_buf       (pkt_buf),
+      .m_drd_buf       (drd_buf),
+      .m_pfree_valid   (pfree_valid),
+      .m_pfree_buf     (pfree_buf),
       .m_drd_valid     (drd_valid),
       .m_drd_slot      (drd_slot),
       .m_drd_pos       (drd_pos),
