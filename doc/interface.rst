@@ -694,7 +694,7 @@ overwritten, for L1As in every crossing.
 The matcher holds released L1As in a queue of 16 entries and issues at most
 one level-1 read per cycle. An L1A reads its window and, where they fall
 outside it, T-1 and T+1 (section 8.5), so it needs 1 to 6 reads. A window
-read is issued only when it reserves one of the 4 entries in which window
+read is issued only when it reserves one of the 6 entries in which window
 records wait for the derandomizer. An L1A leaves the queue when its last
 read is issued.
 
@@ -708,14 +708,11 @@ rests on the following rules:
 * The derandomizer takes a record in every cycle from (r+1, 0), the cycle
   after the slot decision of its L1A (section 9.3).
 
-The L1A of crossing r issues its first read at (r, 5). Up to 4 window reads
-are issued before any of its records can be taken, and they are all issued
-by (r, 9) even when the last record of the previous L1A still holds an
-entry until (r, 8) and the buffer refuses one read. The first record of the
-L1A is taken at (r+1, 0) or (r+1, 1), which frees an entry for the fifth
-window read one cycle later. The sixth read, T-1 or T+1, needs no entry.
-The last read is therefore issued by (r+1, 3), in the cycle in which the
-L1A of crossing r+1 arrives at the latest, so the queue never holds two.
+The L1A of crossing r issues its first read at (r, 5). Its 5 window reads
+at most find 5 free entries even when the last record of the previous L1A
+still holds one until (r, 8), so its up to 6 reads and one refused read are
+all issued by (r+1, 1), before the L1A of crossing r+1 arrives, and the
+queue never holds two.
 A window record reaches the derandomizer at (r, 9) at the earliest, so it
 waits at most B = 1 cycle to be taken. Both bounds are asserted by the
 matcher's bound checker.
@@ -905,7 +902,7 @@ timing given in the following table.
    Issue               One read per cycle, each after the one before is
                        accepted. A read in the buffer's write cycle (section
                        8.1) is refused and issued again in the next cycle.
-   Window read         Issued in cycle p only while fewer than 4 window records
+   Window read         Issued in cycle p only while fewer than 6 window records
                        are outstanding, counting the window reads issued before
                        p whose records were not taken before p-1
    Offer               4 cycles after the read is accepted
@@ -915,9 +912,8 @@ timing given in the following table.
 
 For L1As in crossings of full length, with no stream request released in
 crossings r-3 to r, the last record is taken WIN_LEN cycles after the slot
-decision (r, 9) when WIN_LEN is 1 to 4, and 7 cycles after it when
-WIN_LEN is 5, whatever ``WIN_PRE``. The enqueue cycle is then (r+1, WIN_LEN),
-or (r+1, 7) at WIN_LEN 5. At the default window it is (r+1, 3). While
+decision (r, 9), whatever ``WIN_PRE``. The enqueue cycle is then
+(r+1, WIN_LEN). At the default window it is (r+1, 3). While
 streaming runs, every 4 consecutive crossings release a stream request, so
 the table alone then gives the timing. The reads of a frame can delay the
 L1As of later crossings as well.
@@ -2003,10 +1999,14 @@ section 9.3.
 
 With L1As, stream requests and R3s released in every crossing, any 4
 consecutive crossings need at most 24 L1A reads, 7 stream reads and 4 R3
-reads, 35 of the 36 cycles in which the level-1 buffer accepts reads, so a
-backlog does not grow from one crossing to the next. The queue then holds
-at most N = 4 requests and a window record waits at most B = 1 cycle to be
-taken. Both bounds are asserted in every simulation by the matcher's bound
+reads, 35 of the 36 cycles in which the level-1 buffer accepts reads. Of
+these, up to 28 are window reads, and an output entry is free again 6 cycles
+after its read is issued, so the matcher keeps 6 entries for window records
+(section 8.3); with 4 the window reads of WIN_LEN 5 would not fit and the
+backlog would grow. A search of every timing state of the matcher and the
+record intake with requests of every kind in every crossing gives at most
+N = 4 requests in the queue and a wait of at most B = 1 cycle for a window
+record, at every window length. Both bounds are asserted in every simulation by the matcher's bound
 checker and proved at 4 boards (``make formal``).
 
 18.4 Buffers

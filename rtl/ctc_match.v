@@ -59,8 +59,8 @@ module ctc_match #(
   localparam TAG_W = XING_W + 2 + POS_W + 2 + BCID_W;
 
   // Window records waiting for the derandomizer
-  localparam OUT_DEPTH = 4;
-  localparam OUT_PTR_W = 2;
+  localparam OUT_DEPTH = 6;
+  localparam OUT_PTR_W = 3;
   localparam OUT_W = REC_W + FLAG_W + 1 + BCID_W + 1;
 
   // Three-bunch slot codes
@@ -322,6 +322,14 @@ module ctc_match #(
   wire                 out_push;
   wire [    OUT_W-1:0] out_entry;
 
+  // Six entries, so the pointers wrap by hand
+  function [OUT_PTR_W-1:0] out_ptr_next;
+    input [OUT_PTR_W-1:0] pointer;
+    begin
+      out_ptr_next = (pointer == OUT_DEPTH[OUT_PTR_W-1:0] - 1'b1) ? {OUT_PTR_W{1'b0}} : pointer + 1'b1;
+    end
+  endfunction
+
   assign out_push = s_rd_valid & resp_window;
   assign out_pop = m_rec_valid & m_rec_ready;
   assign out_entry = {
@@ -342,8 +350,8 @@ module ctc_match #(
       out_rd_ptr_reg <= {OUT_PTR_W{1'b0}};
       out_count_reg  <= {(OUT_PTR_W + 1) {1'b0}};
     end else begin
-      if (out_push) out_wr_ptr_reg <= out_wr_ptr_reg + 1'b1;
-      if (out_pop) out_rd_ptr_reg <= out_rd_ptr_reg + 1'b1;
+      if (out_push) out_wr_ptr_reg <= out_ptr_next(out_wr_ptr_reg);
+      if (out_pop) out_rd_ptr_reg <= out_ptr_next(out_rd_ptr_reg);
       case ({
         out_push, out_pop
       })

@@ -33,7 +33,7 @@ package ctc_model_pkg;
   localparam int WAIT_LIMIT   = 112;
   localparam int DESC_ENTRIES = 128;
   localparam int DESC_SINGLE  = 112;
-  localparam int WINDOW_WAIT  = 4;
+  localparam int WINDOW_WAIT  = 6;
   localparam int L1_WRITE_AT  = 23;
   localparam int OFFER_DELAY  = 4;
   localparam int L1A_ARRIVAL  = 3;

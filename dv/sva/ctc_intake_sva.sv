@@ -49,7 +49,7 @@ module ctc_intake_sva (
                     regular + 1 : 0;
   end
 
-  // Last record WIN_LEN cycles after the decision, or 7 at WIN_LEN 5
+  // Last record WIN_LEN cycles after the decision
   always @(posedge clk) begin
     if (!rst_n) begin
       decision_cycle.delete();
@@ -59,7 +59,7 @@ module ctc_intake_sva (
         longint offset;
         longint expected;
         offset   = cycle_count - decision_cycle[0];
-        expected = (rec_pos_reg == 3'd4) ? 7 : rec_pos_reg + 1;
+        expected = rec_pos_reg + 1;
         if (decision_checked[0] && regular >= offset + PHASE_QUIET)
           a_last_record_time :
           assert (offset == expected)
@@ -87,7 +87,7 @@ module ctc_intake_sva (
   // The reads of each request are issued, refused, reserved, offered and
   // taken by the rules of the record timing table, and the last record taken
   // must fall in the cycle of the block's own.
-  localparam int RESERVED = 4;
+  localparam int RESERVED = 6;
 
   typedef struct {
     longint arrive;

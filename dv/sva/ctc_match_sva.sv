@@ -7,7 +7,7 @@ module ctc_match_sva #(
     parameter N_BOARDS    = 16,
     parameter QUEUE_DEPTH = 16,
     parameter READ_LATENCY = 3,
-    parameter OUT_DEPTH   = 4,
+    parameter OUT_DEPTH   = 6,
     parameter READ_BOUND  = 150,
     parameter QUEUE_BOUND = 4,
     parameter REC_WAIT_BOUND = 1
