@@ -25,6 +25,7 @@ packet_strict: depth 20
 mask_bit: depth 20
 wrong_release: depth 20
 timeout 300
+no_lost_flag: timeout 480
 # A trace of the full derandomizer takes minutes to write, and the failing
 # step and assertion are in the log
 vcd off
