@@ -947,8 +947,9 @@ record written in every cycle. A row is never read and written in the same
 cycle, because a descriptor enters the queue only after the last record of
 its slot.
 
-The packer reads a record in the cycle of the word before the record's
-crossing word. Its shortest record is one word, so it needs at most one read
+The packer reads an event's or frame's record in the cycle of the word
+before the record's crossing word, and a packet's record in the cycle in
+which it takes the packet (section 18.5). Its shortest record is one word, so it needs at most one read
 per cycle, which the store always serves. The word rate of section 10.3
 therefore holds whatever the record intake does.
 
@@ -1067,7 +1068,9 @@ and on every event of a busy run but the first. ``m_data_last`` is high on the t
 
 The packer sends one word in every cycle in which ``m_data_ready`` is high
 and a word is queued, across records, events and frames, so ``m_data_valid``
-never drops while a descriptor waits. Streaming at 2% occupancy needs about
+never drops while a descriptor waits. Between two events of a busy run one
+cycle without a word can pass, because the next event waits only from the
+cycle after the trailer before it is first offered (section 18.5). Streaming at 2% occupancy needs about
 6.9 words per crossing, and L1A events at 1 MHz about 0.5 more, against 10
 cycles per crossing. A serializer taking one word every two cycles cannot
 keep up with the stream, and frames are then lost (section 9.4) while L1A
@@ -2037,7 +2040,8 @@ rule of section 9, and ``m_busy`` keeps its meaning.
 
 The R3's record is taken from the matcher by the rules of section 9.3 and
 written to its buffer. The region's COUNT, a population count of the
-record's MAP bits in the region, is formed by a pipeline as the record is
+record's MAP bits in the region (0 for a double-error record, whose TRUNC
+and OVERFLOW are also 0 as in an event), is formed by a pipeline as the record is
 taken. The packet's descriptor enters the packet queue of 16 entries in its
 enqueue cycle, ``CTC_R3_COUNT_LAG`` (4) cycles after its record is taken.
 The packet queue is never full, because at most 16 buffers are held.
