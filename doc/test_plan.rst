@@ -1401,6 +1401,11 @@ The limits of the block's own behaviour are listed in the following table.
           find the first end's bank copy still on its way, and the second is
           counted as skipped. The specification does not give this case and no
           test builds it.
+   KI-66  The packer leaves one cycle without a word between two events of a
+          busy run, where release 1.4 sent them back to back, because the next
+          event of a run waits only from the cycle after the trailer before it
+          (specification, section 18.5). A run of busy events therefore drains
+          at three words in four cycles.
    =====  =========================================================================
 
 8.3 Reference model and checks
