@@ -315,12 +315,16 @@ module ctc_match #(
   // ---------------------------------------------------------------------------
   // Output queue
   // ---------------------------------------------------------------------------
-  reg  [    OUT_W-1:0] out_mem        [0:OUT_DEPTH-1];
-  reg  [OUT_PTR_W-1:0] out_wr_ptr_reg;
-  reg  [OUT_PTR_W-1:0] out_rd_ptr_reg;
-  reg  [  OUT_PTR_W:0] out_count_reg;
-  wire                 out_push;
-  wire [    OUT_W-1:0] out_entry;
+  reg  [OUT_DEPTH*OUT_W-1:0] out_mem;
+  reg  [        OUT_W-1:0] out_head;
+  reg  [    OUT_PTR_W-1:0] out_wr_ptr_reg;
+  reg  [    OUT_PTR_W-1:0] out_rd_ptr_reg;
+  reg  [      OUT_PTR_W:0] out_count_reg;
+  wire [    OUT_DEPTH-1:0] out_wr_sel;
+  wire [    OUT_DEPTH-1:0] out_rd_sel;
+  wire                     out_push;
+  wire [        OUT_W-1:0] out_entry;
+  integer                  out_index;
 
   // Six entries, so the pointers wrap by hand
   function [OUT_PTR_W-1:0] out_ptr_next;
@@ -330,6 +334,9 @@ module ctc_match #(
     end
   endfunction
 
+  // Entries are flops, one-hot addressed
+  assign out_wr_sel = {{(OUT_DEPTH - 1) {1'b0}}, 1'b1} << out_wr_ptr_reg;
+  assign out_rd_sel = {{(OUT_DEPTH - 1) {1'b0}}, 1'b1} << out_rd_ptr_reg;
   assign out_push = s_rd_valid & resp_window;
   assign out_pop = m_rec_valid & m_rec_ready;
   assign out_entry = {
@@ -341,7 +348,9 @@ module ctc_match #(
   };
 
   always @(posedge clk) begin
-    if (out_push) out_mem[out_wr_ptr_reg] <= out_entry;
+    for (out_index = 0; out_index < OUT_DEPTH; out_index = out_index + 1) begin
+      if (out_push && out_wr_sel[out_index]) out_mem[out_index*OUT_W+:OUT_W] <= out_entry;
+    end
   end
 
   always @(posedge clk) begin
@@ -363,7 +372,14 @@ module ctc_match #(
   end
 
   assign m_rec_valid = (out_count_reg != {(OUT_PTR_W + 1) {1'b0}}) & rst_n;
-  assign {m_rec, m_rec_flags, m_rec_last, m_rec_bcid, m_rec_bcid_na} = out_mem[out_rd_ptr_reg];
+  always @(*) begin
+    out_head = out_mem[0+:OUT_W];
+    for (out_index = 1; out_index < OUT_DEPTH; out_index = out_index + 1) begin
+      if (out_rd_sel[out_index]) out_head = out_mem[out_index*OUT_W+:OUT_W];
+    end
+  end
+
+  assign {m_rec, m_rec_flags, m_rec_last, m_rec_bcid, m_rec_bcid_na} = out_head;
 
   // ---------------------------------------------------------------------------
   // Three-bunch counts
