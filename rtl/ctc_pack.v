@@ -252,6 +252,7 @@ module ctc_pack #(
   wire               take_desc;
   wire               advance;
   wire               advance_body;
+  wire               walk_body;
   wire               rec_here;
   wire               record_end;
   wire               read_next;
@@ -282,10 +283,11 @@ module ctc_pack #(
 
   // Word steps after header 0 need no take, which keeps the descriptor
   // valids off the enables of the record and walk registers
-  assign advance_body = rst_n & space & (
+  assign walk_body = space & (
       ((state_reg == S_XING) & rec_here) |
       (state_reg == S_HDR1) | (state_reg == S_HIT) | (state_reg == S_MAP) |
       (state_reg == S_TRAILER) | (state_reg == S_PKT_HIT) | (state_reg == S_PKT_MAP));
+  assign advance_body = rst_n & walk_body;
   assign advance = advance_body | take_packet | take_event;
 
   // Last word of the current record
@@ -710,15 +712,17 @@ module ctc_pack #(
   end
 
   // Packet walk
+  // Data registers only, loaded at the crossing word, so reset stays off
+  // their enables
   always @(posedge clk) begin
-    if (advance_body && state_reg == S_XING && packet_reg) begin
+    if (walk_body && state_reg == S_XING && packet_reg) begin
       base_reg       <= board_base;
       pkt_word_reg   <= region_word[pkt_first_index];
       pkt_group_reg  <= pkt_first_index;
       pkt_groups_reg <= region_nonzero & ~pkt_first_group;
       pkt_board_reg  <= pkt_first_board;
       pkt_first_reg  <= 1'b1;
-    end else if (advance_body && state_reg == S_PKT_HIT) begin
+    end else if (walk_body && state_reg == S_PKT_HIT) begin
       pkt_board_reg <= pkt_next_board;
       pkt_first_reg <= 1'b0;
       pkt_slot_reg  <= pkt_same_board ? pkt_slot_full + 1'b1 : base_of[pkt_next_board];
