@@ -225,8 +225,6 @@ module ctc_derand #(
   wire [  PEND_DEPTH-1:0] wr_place_2;
   wire [  PEND_DEPTH-1:0] dec_place_1;
   wire [             2:0] lane_valid;
-  wire [      L1ID_W-1:0] lane0_id;
-  wire [      L1ID_W-1:0] lane1_id;
   wire [             2:0] lane_frame;
   wire [             2:0] lane_r3;
   wire [             2:0] lane_pair;
@@ -306,8 +304,6 @@ module ctc_derand #(
       (l1a_arrive & r3_arrive);
   assign lane_valid[2] = str_arrive & l1a_arrive & r3_arrive;
 
-  assign lane0_id = str_arrive ? s_str_num : (l1a_arrive ? s_l1a_l1id : s_r3_num);
-  assign lane1_id = (str_arrive & l1a_arrive) ? s_l1a_l1id : s_r3_num;
 
   assign lane_frame = {2'b00, str_arrive};
   assign lane_r3 = {1'b1, ~(str_arrive & l1a_arrive), ~str_arrive & ~l1a_arrive};
@@ -328,22 +324,31 @@ module ctc_derand #(
   assign decide_place = decide ? pend_dec_place : {PEND_DEPTH{1'b0}};
   assign r3_decide_place = r3_decide ? r3_dec_place : {PEND_DEPTH{1'b0}};
 
+  // Numbers are data, written from the valids before reset gating, so the
+  // reset input stays off the enables of the number entries
+  wire [PEND_DEPTH-1:0] id0_place;
+  wire [PEND_DEPTH-1:0] id1_place;
+  wire [PEND_DEPTH-1:0] id2_place;
+  wire [    L1ID_W-1:0] id0;
+  wire [    L1ID_W-1:0] id1;
+
+  assign id0_place = (s_str_valid | s_l1a_valid | s_r3_valid) ? pend_wr_place : {PEND_DEPTH{1'b0}};
+  assign id1_place = ((s_str_valid & s_l1a_valid) | (s_str_valid & s_r3_valid) |
+                      (s_l1a_valid & s_r3_valid)) ? wr_place_1 : {PEND_DEPTH{1'b0}};
+  assign id2_place = (s_str_valid & s_l1a_valid & s_r3_valid) ? wr_place_2 : {PEND_DEPTH{1'b0}};
+  assign id0 = s_str_valid ? s_str_num : (s_l1a_valid ? s_l1a_l1id : s_r3_num);
+  assign id1 = (s_str_valid & s_l1a_valid) ? s_l1a_l1id : s_r3_num;
+
   integer entry;
 
   always @(posedge clk) begin
     for (entry = 0; entry < PEND_DEPTH; entry = entry + 1) begin
-      if (lane0_place[entry]) begin
-        pend_id_mem[entry]    <= lane0_id;
-        pend_frame_reg[entry] <= lane_frame[0];
-      end
-      if (lane1_place[entry]) begin
-        pend_id_mem[entry]    <= lane1_id;
-        pend_frame_reg[entry] <= lane_frame[1];
-      end
-      if (lane2_place[entry]) begin
-        pend_id_mem[entry]    <= s_r3_num;
-        pend_frame_reg[entry] <= lane_frame[2];
-      end
+      if (id0_place[entry]) pend_id_mem[entry] <= id0;
+      if (id1_place[entry]) pend_id_mem[entry] <= id1;
+      if (id2_place[entry]) pend_id_mem[entry] <= s_r3_num;
+      if (lane0_place[entry]) pend_frame_reg[entry] <= lane_frame[0];
+      if (lane1_place[entry]) pend_frame_reg[entry] <= lane_frame[1];
+      if (lane2_place[entry]) pend_frame_reg[entry] <= lane_frame[2];
       if (r3_place[entry]) begin
         pend_mask_mem[entry]  <= s_r3_mask;
         pend_floss_reg[entry] <= s_r3_floss;
