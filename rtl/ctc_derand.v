@@ -655,24 +655,30 @@ module ctc_derand #(
   // ---------------------------------------------------------------------------
   // Lost regional requests
   // ---------------------------------------------------------------------------
-  // A clear in the cycle of a lost request empties the count and then counts it
+  // A clear in the cycle of a lost request empties the count and then counts
+  // it. The loss is added one cycle late, off the decision's path, and the
+  // read adds a loss still on its way, so every read sees the count of the
+  // decision cycle.
   reg  [REG_DW-1:0] r3_lost_count_reg;
+  reg               r3_lost_event_reg;
   reg               r3_lost_reg;
 
-  wire [REG_DW-1:0] r3_lost_base;
   wire [  REG_DW:0] r3_lost_sum;
+  wire [REG_DW-1:0] r3_lost_count;
 
-  assign r3_lost_base = i_clear ? {REG_DW{1'b0}} : r3_lost_count_reg;
-  assign r3_lost_sum  = {1'b0, r3_lost_base} + {{REG_DW{1'b0}}, r3_lost_event};
+  assign r3_lost_sum   = {1'b0, r3_lost_count_reg} + {{REG_DW{1'b0}}, r3_lost_event_reg};
+  assign r3_lost_count = r3_lost_sum[REG_DW] ? {REG_DW{1'b1}} : r3_lost_sum[REG_DW-1:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       r3_lost_count_reg    <= {REG_DW{1'b0}};
+      r3_lost_event_reg    <= 1'b0;
       r3_lost_reg          <= 1'b0;
       r3_lost_pending_reg  <= 1'b0;
       r3_floss_pending_reg <= 1'b0;
     end else begin
-      r3_lost_count_reg <= r3_lost_sum[REG_DW] ? {REG_DW{1'b1}} : r3_lost_sum[REG_DW-1:0];
+      r3_lost_event_reg <= r3_lost_event;
+      r3_lost_count_reg <= i_clear ? {REG_DW{1'b0}} : r3_lost_count;
       if (r3_lost_event) begin
         r3_lost_reg <= 1'b1;
       end else if (i_clear) begin
@@ -891,7 +897,7 @@ module ctc_derand #(
       end else if (read_lost_frames) begin
         reg_rdata_reg <= lost_count;
       end else if (read_lost_r3) begin
-        reg_rdata_reg <= r3_lost_count_reg;
+        reg_rdata_reg <= r3_lost_count;
       end else begin
         reg_rdata_reg <= {REG_DW{1'b0}};
       end

@@ -674,7 +674,7 @@ bind ctc_derand ctc_derand_sva #(
     .r3_lost_event      (r3_lost_event),
     .buf_held_mask_reg  (buf_held_mask_reg),
     .buf_held_count_reg (buf_held_count_reg),
-    .r3_lost_count_reg  (r3_lost_count_reg),
+    .r3_lost_count_reg  (r3_lost_count),
     .r3_lost_reg        (r3_lost_reg),
     .head_r3            (head_r3),
     .pkt_rec_valid      (pkt_rec_valid),
