@@ -2,11 +2,11 @@
 
 Clarksdale-TTC is the digital core of a 256-channel front-end ASIC for a muon
 trigger chamber. It runs on one 400.8 MHz clock, ten core cycles per 24.95 ns
-bunch crossing, and is written in Verilog-2005 for ASAP7. Release 1.4 adds
-per-channel noise monitors with automatic masking to the command-input
-failover of release 1.3, the drift tracking of release 1.2 and the
-triggerless streaming readout of release 1.1, and its version register
-reads 0x0140.
+bunch crossing, and is written in Verilog-2005 for ASAP7. Release 1.5 adds
+regional readout requests from a second trigger level to the noise monitors
+of release 1.4, the command-input failover of release 1.3, the drift
+tracking of release 1.2 and the triggerless streaming readout of release
+1.1, and its version register reads 0x0150.
 
 The block is specified in the
 [Clarksdale-TTC Interface Specification](doc/interface.rst) and verified as
@@ -61,6 +61,21 @@ and software takes the register map from `sw/ctc_regs.h`.
   slots, so L1As keep the others, and a frame that finds no slot it may take
   is lost, counted in `STREAM_LOST_CNT` and flagged in the next frame. Frames
   carry their own header markers and a 24-bit frame number.
+- Regional readout requests (R3) from a second trigger level: a fast-command
+  frame with WR_FIRST and no WR_VALID asks for one crossing,
+  `R3_LATENCY` before its stamp, of the regions in its 4-bit mask (boards
+  q, q+4, q+8 and q+12 for bit q at 16 boards). An R3 pauses an addressed
+  write instead of breaking it, has its own release queue and 24-bit request
+  number, and reads its record through the matcher beside L1As and frames.
+  Packets have `R3_BUFFERS` single-record buffers of their own in the slot
+  store, so events and frames keep all 16 slots, and an R3 that finds none
+  is lost, counted in `R3_LOST_CNT` and flagged in the next packet with a
+  buffer, as is a fast-command frame dropped or missing before it. At every
+  unit boundary the packer sends a waiting packet first unless it has just
+  sent one and an event or frame waits, so the two kinds alternate. A packet
+  carries the region's hits, their count and the region's map words. The
+  matcher keeps 6 entries for window records, so requests of every kind in
+  every crossing fit at every window length.
 - Fast-command frames with an extended Hamming code sent XORed with a
   non-codeword pattern, so a stuck link checks as a double error, stamped
   in-order release queues for the L1A delay and two command skews, and
