@@ -323,7 +323,8 @@ coverage:
 FORMAL_DIR   = $(BUILD)/formal
 FORMAL_JOBS ?= 4
 FORMAL_FILES = dv/formal/derand.sby dv/formal/match.sby dv/formal/pack.sby dv/formal/relq.sby \
-               dv/formal/stream.sby dv/formal/cfg_move.sby dv/formal/fsel.sby dv/formal/noise.sby
+               dv/formal/stream.sby dv/formal/cfg_move.sby dv/formal/fsel.sby dv/formal/noise.sby \
+               dv/formal/m059.sby
 
 formal:
 	+$(call formal_run,$(FORMAL_DIR),$(FORMAL_FILES),$(FORMAL_JOBS))

@@ -63,8 +63,9 @@ Operator               Fault
 
 Every named test must first pass on the unchanged RTL, or no mutant is
 judged. The outcomes are listed in the following table. Only ``killed``
-passes, apart from at most two survivors whose status holds
-``waived:`` and a reason.
+passes, apart from survivors whose status holds ``equivalent:`` and the
+proof of ``make formal`` that shows them equivalent, and at most two
+survivors whose status holds ``waived:`` and a reason.
 
 =============  ======================================================
 Outcome        Meaning
@@ -81,3 +82,7 @@ Outcome        Meaning
 =============  ======================================================
 
 A survivor gets a new test, or a proof of equivalence before it is waived.
+M059 widens the zero extension of each term of the derandomizer's region
+count sum, which is truncated to its own width, so no bit changes. The tasks
+of ``dv/formal/m059.sby`` prove the two sums equal for every input at 4 and
+16 boards, and fail when the mutant's sum is changed by one.

@@ -181,7 +181,8 @@ HEADER = """\
 # them is ever part of the design. Rows are only appended by draws. A row
 # leaves the table only when its mutant does not build or its line is gone.
 # A new text of ";" removes the statement. Status is open until a run,
-# or "waived: reason" for at most two survivors.
+# "equivalent: proof" for a survivor proved equivalent by a proof of make
+# formal, or "waived: reason" for at most two survivors.
 """
 
 
@@ -401,13 +402,13 @@ def run(args):
         outcome, detail, _ = results[row["id"]]
         counts[outcome] = counts.get(outcome, 0) + 1
         note = ""
-        if outcome == "survived" and row["status"].startswith("waived:"):
+        if outcome == "survived" and row["status"].startswith(("waived:", "equivalent:")):
             note = f"  ({row['status']})"
         elif outcome != "killed":
             bad += 1
         print(f"{row['id']}  {outcome:9s} {row['file']}:{row['line']}  {row['test']}  "
               f"{detail}{note}")
-        if args.update and not row["status"].startswith("waived:"):
+        if args.update and not row["status"].startswith(("waived:", "equivalent:")):
             row["status"] = outcome
     if args.update:
         write_table(rows)
