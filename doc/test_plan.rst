@@ -1406,6 +1406,15 @@ The limits of the block's own behaviour are listed in the following table.
           event of a run waits only from the cycle after the trailer before it
           (specification, section 18.5). A run of busy events therefore drains
           at three words in four cycles.
+   KI-67  fv_stream_stall fails its own minimum of outcomes and is listed as a
+          known issue. The stream checker runs with no error, but the stall mode
+          sees only 4 frames reach a checked header against a minimum of 10,
+          with 73 lost frames and 59 events checked, where release 1.4 met it.
+          Frames are lost more often behind busy runs that drain more slowly
+          (KI-66), which is the likely cause and was not confirmed. A longer
+          run saturates the lost-frame count that the checker follows. The
+          busy mode of the same testbench now runs 1,200,000 cycles to reach
+          its minimum of 20 lost frames.
    =====  =========================================================================
 
 8.3 Reference model and checks

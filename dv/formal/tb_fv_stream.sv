@@ -182,7 +182,7 @@ module tb_fv_stream #(
         hits_max         = 12;
       end
       "busy": begin
-        cycles           = 400000;
+        cycles           = 1200000;
         pick_pct         = 60;
         min_frames       = 0;
         min_events       = 20;

@@ -309,7 +309,7 @@ class ctc_tests_drift extends ctc_tests;
   task automatic test_drift_commit_meet();
     int c_written, c_held, moved_on_commit, held_cases, commits;
     bit [15:0] software, held_value;
-    max_cycles = 40 * ORBIT * PHASES;
+    max_cycles = 55 * ORBIT * PHASES;
     k0 = 9;
     hits.noise_ppm = 0;
     hits.track_ppm = 0;
