@@ -184,41 +184,45 @@ with it. Each still meets its target.
 | Proofs of ordering, completeness, slot ownership, frame outcome, queue bounds, bounded progress, drift moves, the failover frame choice and the automatic mask | decided | 19 of 23 proved in 467 s, each task inside its time-out (longest `noise:limit_take`, 136 s): 17 by k-induction, among them `cfg_move:move`, the slot store's `derand:store`, the frame-choice invariants `fsel:used`, `fsel:progress` and `fsel:choice`, and the automatic mask's `noise:hold`, `noise:limit_take`, `noise:limit_load` and `noise:noisy` at 4 boards, and `fsel:active` and `fsel:model` by PDR; the matcher's two queue bounds and the two port-level stream proofs are open and run as bounded checks of 6 and 12 cycles, listed as known issues | `make formal` |
 | Mutants killed | 30 drawn, then the stream logic's, the drift tracker's, the frame choice's and the noise monitor's shares, at most 2 waived | 50 of 52 killed, 2 waived as equivalent (M042, M052), 153 s | `make mutants` |
 | Wall time of a clean `.ci/run` on 8 cores | about 30 minutes | 28.5 minutes (1,711 s): tests 879 s, coverage 1,712 s, lint 450 s, proofs 467 s, mutants 153 s, elaboration 13 s, side by side | `make ci` |
-| Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +154.3 ps | `make synth` |
-| Cells, flops and area of the full design | | 633,215 cells, 127,086 flops, 154,229 µm² | `make synth` |
-| Flops in each configuration copy | three equal copies | 3,189, 3,189, 3,189 | `make synth` |
+| Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +110.5 ps | `make synth` |
+| Cells, flops and area of the full design | | 655,092 cells, 131,509 flops, 157,037 µm² | `make synth` |
+| Flops in each configuration copy | three equal copies | 3,203, 3,203, 3,203 | `make synth` |
 
 The full design of `make synth` is broken down by unit in the following
-table. Slacks are in ps with ideal clocks, before any repair. The worst path
-starts at `rst_n`, whose fan-out the whole design shares, so the slacks of
-unchanged units move from run to run of the synthesis. The noise monitor
-adds 50,971 cells and 12,660 flops, about 4,100 of them its counters and
-4,100 its bank at 256 channels.
+table. Slacks are in ps with ideal clocks, before any repair. Many paths
+start at `rst_n`, whose fan-out the whole design shares, so the slacks of
+unchanged units move from run to run of the synthesis. The worst path runs
+from the derandomizer's request-queue pointer to its lost-frame counter.
+Regional readout adds about 21,900 cells, most of them in the packer's
+region filter and the matcher's two extra window-record entries.
 
 | Unit | Cells | Flops | Macros | Area µm² | Worst slack |
 |---|---|---|---|---|---|
-| u_timing | 9,965 | 2,294 | 0 | 1,378.2 | 428.1 |
-| u_cfg | 146,394 | 19,514 | 0 | 18,765.6 | 154.3 |
-| u_edge | 68,519 | 9,235 | 0 | 8,304.1 | 686.5 |
-| u_deskew | 179,710 | 42,671 | 0 | 26,707.6 | 511.2 |
-| u_coinc | 18,362 | 3,791 | 0 | 2,678.1 | 971.6 |
-| u_l1buf | 15,603 | 3,955 | 8 | 24,384.6 | 260.4 |
-| u_match | 14,039 | 3,905 | 0 | 2,081.1 | 600.5 |
-| u_derand | 11,392 | 2,934 | 8 | 18,677.6 | 299.6 |
-| u_pack | 1,943 | 262 | 0 | 253.1 | 458.6 |
-| u_tpgen | 6,093 | 980 | 0 | 783.1 | 776.4 |
-| u_scanmon | 63,519 | 11,280 | 10 | 35,662.5 | 259.2 |
-| u_drift | 46,647 | 13,605 | 0 | 7,272.9 | 475.1 |
-| u_noise | 50,971 | 12,660 | 0 | 7,270.7 | 712.9 |
+| u_timing | 12,063 | 2,800 | 0 | 1,667.7 | 319.6 |
+| u_cfg | 145,934 | 19,574 | 0 | 18,795.7 | 146.6 |
+| u_edge | 68,364 | 9,235 | 0 | 8,313.5 | 565.8 |
+| u_deskew | 182,970 | 42,671 | 0 | 26,785.9 | 434.8 |
+| u_coinc | 18,321 | 3,791 | 0 | 2,675.9 | 1013.2 |
+| u_l1buf | 15,713 | 3,955 | 8 | 24,396.9 | 526.9 |
+| u_match | 19,304 | 5,353 | 0 | 2,880.2 | 543.9 |
+| u_derand | 19,273 | 4,815 | 8 | 19,833.3 | 110.5 |
+| u_pack | 5,669 | 790 | 0 | 740.1 | 452.6 |
+| u_tpgen | 6,189 | 980 | 0 | 786.3 | 482.0 |
+| u_scanmon | 61,883 | 11,280 | 10 | 35,578.2 | 270.1 |
+| u_drift | 48,259 | 13,605 | 0 | 7,304.6 | 568.6 |
+| u_noise | 51,082 | 12,660 | 0 | 7,269.2 | 539.1 |
 
 The layout results of `make pnr` at the slow (WC) and fast (BC) corners are
-given in the following table. Slacks are in ps after routing. In release 1.4
-the four-board top, the noise monitor at 8 boards, the configuration unit
-and the test-pulse generator were laid out. The timing unit's row is that of
-release 1.3. The rows of the edge extractor, deskew unit, scan monitor and
-derandomizer are those of release 1.2, and before them the drift tracker.
-The rows of the coincidence unit and level-1 buffer are those of release
-1.0, and those of the matcher and packer of release 1.1. The top places its
+given in the following table. Slacks are in ps after routing. In release 1.5
+the units that regional readout changed were laid out: the timing unit,
+matcher, derandomizer and packer (`make pnr-ctc_timing`, `make
+pnr-ctc_match`, `make pnr-ctc_derand`, `make pnr-ctc_pack`, 2 cores each).
+The rows of the noise monitor at 8 boards, the configuration unit and the
+test-pulse generator are those of release 1.4. The rows of the edge
+extractor, deskew unit and scan monitor are those of release 1.2, and before
+them the drift tracker. The rows of the coincidence unit and level-1 buffer
+are those of release 1.0. The configuration unit gained the two regional readout
+settings and was not laid out again. The top places its
 two register files by the script `syn/pnr/macro_place.tcl` in a column at
 the core's right edge, stepped left until no M5 track crosses their pins,
 and took 7 minutes with 3 cores for the router (`make pnr-ctc_top`). Its
@@ -229,16 +233,16 @@ now repairs hold with a 20 ps margin and closes as given.
 | Block | Routed cells | DRC | WC setup | WC hold | BC setup | BC hold | Equivalence |
 |---|---|---|---|---|---|---|---|
 | ctc_top, 4 boards | 307,054 | 0 | 108.0 | 64.5 | 294.0 | 11.1 | proved |
-| ctc_timing | 11,639 | 0 | 892.3 | 60.5 | 1210.9 | 6.4 | proved |
+| ctc_timing | 14,180 | 0 | 907.9 | 59.8 | 1211.4 | 6.0 | proved |
 | ctc_cfg, 4 boards | 44,176 | 0 | 634.3 | 60.4 | 1265.6 | 6.5 | proved |
 | ctc_noise, 8 boards | 31,806 | 0 | 1063.3 | 54.3 | 1586.4 | 5.3 | proved |
 | ctc_edge, 128 channels | 34,154 | 0 | 970.6 | 55.3 | 1486.3 | 5.9 | proved |
 | ctc_deskew, 2 boards | 35,042 | 0 | 1126.9 | 53.9 | 1573.5 | 6.1 | proved |
 | ctc_coinc | 21,458 | 0 | 1637.7 | 59.5 | 1791.6 | 6.7 | proved |
 | ctc_l1buf | 23,193 | 0 | 872.5 | 31.6 | 1246.3 | 5.4 | proved |
-| ctc_match | 20,148 | 0 | 1238.5 | 59.6 | 1353.6 | 5.1 | proved |
-| ctc_derand | 18,220 | 0 | 802.5 | 55.0 | 1245.0 | 6.2 | proved |
-| ctc_pack | 3,015 | 0 | 1070.9 | 62.1 | 1268.2 | 7.3 | proved |
+| ctc_match | 27,455 | 0 | 1212.8 | 58.5 | 1372.4 | 5.3 | proved |
+| ctc_derand | 27,441 | 0 | 883.9 | 38.0 | 1267.0 | 6.0 | proved |
+| ctc_pack | 8,873 | 0 | 885.7 | 60.1 | 1274.5 | 7.1 | proved |
 | ctc_tpgen | 5,106 | 0 | 988.1 | 61.9 | 1274.0 | 7.4 | proved |
 | ctc_scanmon, 4 boards | 39,165 | 0 | 1032.4 | 34.6 | 1542.2 | 6.9 | proved |
 | ctc_drift | 65,656 | 0 | 1242.5 | 44.4 | 1630.2 | 5.8 | proved |
