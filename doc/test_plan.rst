@@ -1328,9 +1328,15 @@ the following table.
           an input port by the clock tree's latency (Clarksdale-TTC Tools, section
           3). The units' cell counts therefore hold buffers that the same unit
           inside the top would not need.
-   KI-65  No gate-level run sends an R3. The gate-level smoke run and the reset
-          run use the release's RTL, and the upset run reads back
+   KI-65  No gate-level run sends an R3, and the gate-level runs were not run
+          on the RTL of release 1.5. The upset run now reads back
           ``R3_LATENCY`` and ``R3_BUFFERS`` among the static registers.
+   KI-68  The four-board top's one layout of release 1.5 (``make pnr-ctc_top``,
+          3 cores) misses the fast-corner hold by 3.9 ps (total -6.7 ps), with
+          the WC setup at +85.2 ps, no DRC and every net routed. Its
+          equivalence check was stopped before it ended, and no second layout
+          was tried in the release's session. The units that regional readout
+          changed each close alone.
    =====  =========================================================================
 
 8.2 Design

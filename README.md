@@ -227,12 +227,16 @@ two register files by the script `syn/pnr/macro_place.tcl` in a column at
 the core's right edge, stepped left until no M5 track crosses their pins,
 and took 7 minutes with 3 cores for the router (`make pnr-ctc_top`). Its
 first layout in release 1.4, with the hold margin of the other blocks
-(5 ps), missed the fast-corner hold by 8.4 ps (WC setup +109.5 ps). The top
-now repairs hold with a 20 ps margin and closes as given.
+(5 ps), missed the fast-corner hold by 8.4 ps (WC setup +109.5 ps), and the
+top then repaired hold with a 20 ps margin and closed. Its one layout of
+release 1.5, with the same settings, misses the fast-corner hold by 3.9 ps
+(total -6.7 ps), and its equivalence check was stopped before it ended
+(KI-68). The row of release 1.4 is given under it.
 
 | Block | Routed cells | DRC | WC setup | WC hold | BC setup | BC hold | Equivalence |
 |---|---|---|---|---|---|---|---|
-| ctc_top, 4 boards | 307,054 | 0 | 108.0 | 64.5 | 294.0 | 11.1 | proved |
+| ctc_top, 4 boards, release 1.5 | 321,792 | 0 | 85.2 | 50.1 | 278.7 | -3.9 | not run |
+| ctc_top, 4 boards, release 1.4 | 307,054 | 0 | 108.0 | 64.5 | 294.0 | 11.1 | proved |
 | ctc_timing | 14,180 | 0 | 907.9 | 59.8 | 1211.4 | 6.0 | proved |
 | ctc_cfg, 4 boards | 44,176 | 0 | 634.3 | 60.4 | 1265.6 | 6.5 | proved |
 | ctc_noise, 8 boards | 31,806 | 0 | 1063.3 | 54.3 | 1586.4 | 5.3 | proved |
