@@ -1262,10 +1262,11 @@ the derandomizer and packer attached.
 8 Known Issues
 ==============
 
-The misses, limits and weaknesses known in release 1.4 are listed in this
+The misses, limits and weaknesses known in release 1.5 are listed in this
 section. Every test of the lists passes in ``make test`` except
 failover_both_triple, which is listed as a known issue in
-``dv/tb/tests.list`` for KI-55. failover_target_seed2 is listed for the
+``dv/tb/tests.list`` for KI-55, and fv_stream_stall, listed in
+``dv/formal/tests.list`` for KI-67. failover_target_seed2 is listed for the
 same issue and passes at present, as its crossing without a used frame
 carries no command. Each issue carries a label that later
 changes cite. A label stays with its issue when the issue changes and is not

@@ -177,6 +177,10 @@ with it. Each still meets its target.
 | The same with triple-error frames on both inputs | as above | 72 crossings without a used frame while the standby's frame was usable, one of them carrying a command, each after a triple-error mismatch (KI-55) | `make test T=failover_both_triple` |
 | Input B one crossing late, then early, with faults on A | no command repeated or dropped | 140 of 140 and 165 of 165 L1As usable on A acted once, B never used, `OFFSET` read back | `make test T=failover_b_late`, `make test T=failover_b_early` |
 | Noise monitor at 16 boards: 2% occupancy in colliding crossings, a noise floor on every channel, 10 channels turning noisy at random times at ten times the threshold rate, calibration bursts and gap pulses running | every noisy channel masked at the boundary of its first interval above the threshold as the model predicts, no quiet channel masked (early channels included), no test-pulse edge counted, the limit held, no hit of a masked channel after its mask, every count read back equal to the model | 10 of 10 noisy channels masked at the model's boundary, 4,116 to 9,790 crossings after their noise began; none of the 246 quiet channels masked or flagged, the 7 quiet early channels at `COARSE_OFF` 13 to 15 included; 19,296 test-pulse edges in busy windows and 6,048 in the 8 crossings after them, none counted; at most 10 `AUTO_MASK` bits against a limit of 16; 1,723 hits of noisy channels read out before their masks and none after; 3 banks read, one whole, and 474 noise register words equal to the model | `make test T=noise_target` |
+| Regional readout at 16 boards, 2% occupancy, 1 MHz Poisson L1As at 2-crossing spacing, R3s at a Poisson mean of one per 10 crossings with random masks, streaming off, serializer at one word per two cycles, 20,000 L1As, every event and packet matching the model | 0 lost or busy events, 0 lost packets | 20,000 events, 0 lost, 0 busy; 80,521 packets, 0 lost | `make test T=r3_target_half` |
+| Packet trailer after its R3's release, same run | within 64 crossings, maximum and mean printed | 17.3 crossings at most, 3.30 on average | `make test T=r3_target_half` |
+| Regional readout as above with streaming on, serializer at one word per cycle, at least 20,000 crossings | 0 lost frames, 0 lost packets, 0 busy events | 21,367 crossings, 0 lost frames, 0 lost packets, 0 busy events | `make test T=r3_target_stream` |
+| An R3 in every crossing with mask 0xF, serializer at one word per two cycles | 0 busy events, packets lost only as the model predicts | 0 busy events, 11,528 packets lost, each as the model predicts | `make test T=r3_target_every` |
 | Tests of the lists | | 272 of 273 pass; failover_both_triple fails and is listed as a known issue (KI-55), and failover_target_seed2, listed for the same issue, passes | `make test` |
 | Line coverage of the RTL by the coverage list | 90% | 96.1% (1,785 of 1,858 points), 145 runs | `make coverage` |
 | Branch coverage of the RTL by the coverage list | 90% | 93.4% (3,172 of 3,396 points) | `make coverage` |
