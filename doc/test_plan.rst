@@ -1259,6 +1259,51 @@ that drive ``m_rec_ready`` at random turn them off, and the cases
 ``match_every_w5_derand`` and ``match_every_w5_pre4_derand`` run them with
 the derandomizer and packer attached.
 
+The matcher proofs of release 1.5 (``match:queue``, ``match:wait``) run a
+smaller harness, the matcher alone with a consumer that takes records by the
+take rule of section 9.3 of the specification, with L1As, stream requests and
+R3s in every crossing. They are open and run as bounded checks from reset of
+30 and 24 cycles. With the matcher's 6 entries for window records,
+``match_timing.py --r3`` finds at most 4 queued requests and a record wait of
+at most 1 cycle at every window length (8,721 states at WIN_LEN 3, 19,668 at
+WIN_LEN 5). With 4 entries, the number of release 1.4, it found 5 requests
+at WIN_LEN 4 and an unbounded backlog at WIN_LEN 5, and the unit tests
+``match_r3_every_w5_pre0_min``, ``match_r3_every_w5_pre4_max`` and
+``match_r3_every_random`` overflowed the queue. A copy of the matcher with 3
+entries fails the queue check at step 14.
+
+The regional readout proofs of ``dv/formal/r3.sby`` see the derandomizer and
+the packer at their ports only. They are given in the following table. None
+closes by k-induction, because no invariant inside a unit is named, and PDR
+on the packer alone was stopped after about 400 seconds, so each runs as a
+bounded check from reset, with a regular phase, no ``CMD.CLEAR``, reset only
+at the start and at most 8 requests waiting for records. Each was seen to
+fail on the deliberate faults of ``dv/formal/r3_faults.sby``, which wrap
+unchanged copies of the units and are not part of ``make formal``. The same
+properties run as concurrent assertions (``dv/sva/ctc_r3_sva.sv``) in every
+top-level simulation and in the tests ``fv_r3_*``.
+
+.. table:: Regional readout proofs
+
+   ==========  ==========================================================  =====
+   Task        Property                                                    Depth
+   ==========  ==========================================================  =====
+   r3:buffers  Every accepted R3 gives one packet descriptor or one step   35
+               of ``R3_LOST_CNT``, never both, with the mask and the LOST
+               and FRAME_LOSS flags of the R3s lost before it (R3s alone)
+   r3:order    Descriptors in request order, each once, no buffer given    26
+               twice, an offered descriptor held (R3s alone)
+   r3:mixed    Both of the above with L1As and stream requests             20
+   r3:packets  Header 0, header 1 and trailer of every packet in order,    20
+               its buffer read and released
+   r3:wait     The choice of section 18.5 at every boundary, an event or   20
+               frame waiting for at most one packet and a packet for at
+               most one event or frame
+   ==========  ==========================================================  =====
+
+``dv/formal/m059.sby`` proves mutant M059 equivalent (Clarksdale-TTC Mutant
+Check, section 3).
+
 8 Known Issues
 ==============
 
