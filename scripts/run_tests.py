@@ -140,15 +140,16 @@ def run_test(test, build_dir, rtl_dir, timeout, cache=None):
 # The top-level testbench prints the bins of the test plan that it missed,
 # and the scan-monitor bins with their counts. A bin counts as hit when one
 # passing test hit it.
-BINS_MISSED = re.compile(r"^BINS (?:stream )?missed (\d+) of (\d+):(.*)$")
+BINS_MISSED = re.compile(r"^BINS (?:(?:stream|r3) )?missed (\d+) of (\d+):(.*)$")
 SCAN_LINE = re.compile(r"^COVERAGE scan=\S+((?: \w+=\d+)+)$")
 
 
 def cover_bins(logs):
-    missed = None
+    # A group's bin is missed when every log that printed the group missed it,
+    # so a group printed only by some tests is judged by those alone.
     total = {}
+    missed = {}
     for text in logs:
-        seen = set()
         groups = {}
         for line in text.splitlines():
             match = BINS_MISSED.match(line)
@@ -156,17 +157,17 @@ def cover_bins(logs):
                 names = set(match.group(3).split())
                 if len(names) != int(match.group(1)):
                     sys.exit(f"run_tests: unparsed bins line {line[:60]!r}")
-                groups[line.split(" missed")[0]] = int(match.group(2))
-                seen |= names
+                group = line.split(" missed")[0]
+                groups[group] = names
+                total[group] = int(match.group(2))
             match = SCAN_LINE.match(line)
             if match:
                 counts = dict(word.split("=") for word in match.group(1).split())
-                groups["scan"] = len(counts)
-                seen |= {name for name, count in counts.items() if count == "0"}
-        if groups:
-            total.update(groups)
-            missed = seen if missed is None else missed & seen
-    return sum(total.values()), sorted(missed or [])
+                groups["scan"] = {name for name, count in counts.items() if count == "0"}
+                total["scan"] = len(counts)
+        for group, names in groups.items():
+            missed[group] = names if group not in missed else missed[group] & names
+    return sum(total.values()), sorted(set().union(*missed.values()))
 
 
 def main():
