@@ -2366,7 +2366,8 @@ return of every buffer against the testbench's own model of sections 18.4 to
 The cover points of the regional readout are a packet with each header flag,
 a LOST flag delivered after a loss, a packet alternating with an event or a
 frame, an R3 and an L1A in one frame, and a write paused after each of frames
-1 to 7. ``make test`` hits every one of them.
+1 to 7, 17 bins in all. Only the regional readout tests print them, and
+a bin counts as hit when one passing test that prints it hit it.
 
 11.4 Targets
 ------------
