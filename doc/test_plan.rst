@@ -1381,7 +1381,7 @@ the following table.
           3 cores) misses the fast-corner hold by 3.9 ps (total -6.7 ps), with
           the WC setup at +85.2 ps, no DRC and every net routed. Its
           equivalence check was stopped before it ended, and no second layout
-          was tried in the release's session. The units that regional readout
+          was tried for the release. The units that regional readout
           changed each close alone.
    =====  =========================================================================
 
