@@ -1179,7 +1179,28 @@ module tb_cfg;
     glitches++;
   endtask
 
+  // One process clocks every bit of the master. The coverage build copies a
+  // task body into each of its calls, and the bit timing nested in the byte
+  // and transfer tasks grew that build to over a million lines.
+  bit   bit_drive;
+  bit   bit_sampled;
+  event bit_start;
+  event bit_end;
+
+  always begin
+    @(bit_start);
+    bit_cycle(bit_drive, bit_sampled);
+    ->bit_end;
+  end
+
   task automatic clock_bit(input bit drive, output bit sampled);
+    bit_drive = drive;
+    ->bit_start;
+    @(bit_end);
+    sampled = bit_sampled;
+  endtask
+
+  task automatic bit_cycle(input bit drive, output bit sampled);
     int low;
     int high;
     int hold;

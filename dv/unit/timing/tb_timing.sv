@@ -222,7 +222,16 @@ module tb_timing;
   byte frame_class[65536];
   shortint frame_data[65536];
 
+  logic [15:0] codeword[2048];
+
+  // A table lookup, because the simulator of the coverage build copies a
+  // function body into every call and the unrolled encoder made that build
+  // take half an hour
   function automatic logic [15:0] encode(input logic [10:0] data);
+    return codeword[data];
+  endfunction
+
+  function automatic logic [15:0] compute_code(input logic [10:0] data);
     logic [15:0] code = '0;
     for (int i = 0; i < 11; i++) code[data_position[i]] = data[i];
     for (int j = 0; j < 4; j++) begin
@@ -241,8 +250,9 @@ module tb_timing;
 
   function automatic void build_code_table();
     for (int w = 0; w < 65536; w++) frame_class[w] = CLASS_DBE;
+    for (int d = 0; d < 2048; d++) codeword[d] = compute_code(d[10:0]);
     for (int d = 0; d < 2048; d++) begin
-      logic [15:0] code = encode(d[10:0]);
+      logic [15:0] code = codeword[d];
       if (frame_class[code] != CLASS_DBE) $fatal(1, "code table: codeword collision");
       frame_class[code] = CLASS_CLEAN;
       frame_data[code]  = d;
