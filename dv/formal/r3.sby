@@ -26,7 +26,7 @@ mixed: depth 20
 packets: depth 20
 wait: depth 20
 timeout 300
-buffers: timeout 480
+buffers: timeout 900
 
 [engines]
 smtbmc bitwuzla

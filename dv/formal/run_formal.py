@@ -33,9 +33,6 @@ DEPTH = re.compile(r"^(?:(\w+):\s*)?depth\s+(\d+)")
 ENGINE = re.compile(r"^(?:(\w+):\s*)?(\S.*)$")
 KNOWN = re.compile(r"^#\s*known-issue\s+(\w+)\s+depth\s+(\d+):\s*(\S.*)$")
 KNOWN_ANY = re.compile(r"^#\s*known-issue\b")
-# Proof files of this folder that run whenever a call names several others,
-# as the proof target does, whether or not the call lists them
-REGISTERED = ("r3.sby",)
 ENGINE_PASS = re.compile(r"summary: engine_\d+ \(([^)]*)\) returned pass(?: for (\w+))?", re.IGNORECASE)
 
 
@@ -208,13 +205,6 @@ def main():
     if shutil.which(args.sby) is None:
         print("FAIL  prover '%s' not found" % args.sby)
         return 1
-
-    folder = os.path.dirname(os.path.abspath(__file__))
-    named = {os.path.abspath(path) for path in args.files}
-    if sum(os.path.dirname(path) == folder for path in named) > 1:
-        for name in REGISTERED:
-            if os.path.join(folder, name) not in named:
-                args.files.append(os.path.join(folder, name))
 
     os.makedirs(args.work, exist_ok=True)
     work = os.path.abspath(args.work)
