@@ -39,17 +39,17 @@ SLANG_WAIVERS     := dv/lint_waivers_slang.f
 # -----------------------------------------------------------------------------
 # The tests, coverage, proofs, mutants, lint and elaboration run side by
 # side, each on a fixed share of the machine's cores, the longest parts
-# first. Coverage, which ends last, may use every core, and the tests half of
-# them. A part that fails is recorded in $(CI_DIR) and the others still
-# run. Each part's output is printed whole when it ends, and ci fails when
+# first. Coverage may use every core, the tests three quarters of them and
+# the proofs two. A part that fails is recorded in $(CI_DIR) and the others
+# still run. Each part's output is printed whole when it ends, and ci fails when
 # any part failed. The parts take no slots from a shared job server, because
 # the coverage builds' make then wins nearly every slot from the runners.
 CI_CORES    ?= $(shell nproc)
 CI_DIR       = $(BUILD)/ci
 CI_PARTS    := test coverage formal mutants lint elab
-CI_ARGS_test     = TEST_JOBS=$(shell expr $(CI_CORES) \* 4 / 8)
+CI_ARGS_test     = TEST_JOBS=$(shell expr $(CI_CORES) \* 6 / 8)
 CI_ARGS_coverage = COV_JOBS=$(CI_CORES)
-CI_ARGS_formal   = FORMAL_JOBS=1
+CI_ARGS_formal   = FORMAL_JOBS=2
 CI_ARGS_mutants  = MUTANT_JOBS=2
 
 .PHONY: $(addprefix ci-,$(CI_PARTS))
@@ -297,7 +297,7 @@ COV_ONLY    ?=
 # optimization and half a minute without. The test-pulse runs take a second
 # or two either way, and its two builds compile in 780 processor seconds with
 # optimization and in 290 without.
-COV_QUICK   ?= tb_deskew tb_tpgen
+COV_QUICK   ?= tb_deskew tb_tpgen tb_timing
 # Under a parent make with a job server the builds and runs take its slots
 cov_jobs     = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(COV_JOBS))
 
@@ -324,7 +324,7 @@ FORMAL_DIR   = $(BUILD)/formal
 FORMAL_JOBS ?= 4
 FORMAL_FILES = dv/formal/derand.sby dv/formal/match.sby dv/formal/pack.sby dv/formal/relq.sby \
                dv/formal/stream.sby dv/formal/cfg_move.sby dv/formal/fsel.sby dv/formal/noise.sby \
-               dv/formal/m059.sby
+               dv/formal/m059.sby dv/formal/r3.sby
 
 formal:
 	+$(call formal_run,$(FORMAL_DIR),$(FORMAL_FILES),$(FORMAL_JOBS))
