@@ -12,7 +12,9 @@
 # Simulator
 # -----------------------------------------------------------------------------
 SIM           ?= poppy sim
-SIM_FLAGS     ?=
+# Each build compiles on one thread, because the test runner already runs
+# several tests at once
+SIM_FLAGS     ?= --build-threads 1
 # A build kept in SIM_CACHE is found again by the words of its command less
 # the seed and the plusargs, so the file list path must be the same for each
 # test of a configuration. The simulator checks the sources and rebuilds when
