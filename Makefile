@@ -51,6 +51,11 @@ CI_ARGS_test     = TEST_JOBS=$(shell expr $(CI_CORES) \* 6 / 8)
 CI_ARGS_coverage = COV_JOBS=$(CI_CORES)
 CI_ARGS_formal   = FORMAL_JOBS=2
 CI_ARGS_mutants  = MUTANT_JOBS=2
+# Coverage and the proofs run first on a busy machine, because their long
+# builds and tasks otherwise end last, alone on a few cores
+CI_NICE_test     = nice -n 5
+CI_NICE_mutants  = nice -n 5
+CI_NICE_lint     = nice -n 5
 
 .PHONY: $(addprefix ci-,$(CI_PARTS))
 
@@ -67,7 +72,7 @@ ci:
 
 $(addprefix ci-,$(CI_PARTS)): ci-%:
 	@start=$$(date +%s); \
-	{ MAKEFLAGS= $(MAKE) --no-print-directory $* $(CI_ARGS_$*); echo $$? > $(CI_DIR)/$*.rc; } 2>&1 | tee $(CI_DIR)/$*.log; \
+	{ MAKEFLAGS= $(CI_NICE_$*) $(MAKE) --no-print-directory $* $(CI_ARGS_$*); echo $$? > $(CI_DIR)/$*.rc; } 2>&1 | tee $(CI_DIR)/$*.log; \
 	echo $$(( $$(date +%s) - start )) > $(CI_DIR)/$*.seconds
 
 # -----------------------------------------------------------------------------

@@ -355,8 +355,10 @@ calls, so the timing testbench encodes frames by a table and the
 configuration testbench clocks the bits of its I2C master in one process,
 which keeps their builds to about a minute each.
 
-The list holds every unit, wrapper and proof-harness test but those named
-below, and the 4-board top-level tests derand_full, window_sweep,
+The list holds the unit, wrapper and proof-harness tests of every build
+that hits a line or branch point that no other build of the list hits, each
+build with all its tests but those named below, and the 4-board top-level
+tests derand_full, window_sweep,
 stream_lost_slots, failover_target, noise_smoke, noise_mask_pulse, r3_l1a,
 r3_lost and r3_records. The coverage build runs a top-level test about ten
 times as long as the simulator, so the top-level tests are chosen for the
@@ -385,6 +387,18 @@ with their reasons. Their points are not counted.
   bound the wall time of the coverage part.
 * match_r3_every_random and match_r3_joint fail in the coverage build
   (KI-69).
+* The builds of the following tests hit no line or branch point that the
+  listed builds miss, as measured by ``make coverage`` runs with and without
+  them, and each costs up to a minute of compilation: match_random,
+  match_window1, match_default_window, match_early_records, match_stalls,
+  match_two_apart_overlap, match_every_w5_pre0_min, match_every_w5_pre4_max,
+  match_every_w5_derand, match_every_w5_pre4_derand, match_stream_alone,
+  match_stream_short, match_stream_stalls, match_stream_short_derand,
+  match_stream_every_w5_pre0_min, match_stream_every_w5_pre4_max,
+  match_stream_every_w5_pre4_derand, match_r3_alone, l1buf_random_early,
+  scanmon_same_cycle, scanmon_rec_first, the 4-board noise unit tests
+  (noise_unit_*), fv_relq_random and fv_relq_delays, and the derandomizer's
+  proof-harness tests (fv_derand_* and fv_pack_ready).
 * timing_saturate, timing_fo_saturate and timing_stream_bcr (over a million
   cycles each, 3 to 14 minutes in the coverage build) and the top-level tests
   l1_upset, random_main, noise_bcr, noise_threshold_edge, r3_write_pause and
@@ -1642,11 +1656,13 @@ table.
    =====  =========================================================================
    Label  Issue
    =====  =========================================================================
-   KI-40  ``make coverage`` runs the tests of ``dv/coverage.list``, which are every
-          unit, wrapper and proof-harness test but the long, repeated and
-          build-bound ones, and nine 4-board top-level tests (section 3.1). The
-          other top-level tests are not run in the coverage build, so their points
-          are not counted. A point that only a left-out test reaches is a miss. The
+   KI-40  ``make coverage`` runs the tests of ``dv/coverage.list``, which are the
+          unit, wrapper and proof-harness tests of the builds that add points,
+          and nine 4-board top-level tests (section 3.1). The other tests are not
+          run in the coverage build, so their points are not counted. A point that
+          only a left-out test reaches is a miss, and the left-out builds were
+          judged on the RTL of release 1.5, so a later change can make one of
+          them add points again unseen. The
           coverage list alone hits part of the cover-point bins (``make
           coverage``). Every bin is judged over the whole test list by ``make
           test``.
