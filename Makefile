@@ -39,19 +39,18 @@ SLANG_WAIVERS     := dv/lint_waivers_slang.f
 # -----------------------------------------------------------------------------
 # The tests, coverage, proofs, mutants, lint and elaboration run side by
 # side, each on a fixed share of the machine's cores, the longest parts
-# first. Coverage may use every core, the tests three quarters of them and
-# the proofs two. A part that fails is recorded in $(CI_DIR) and the others
+# first. Coverage and the tests may each use every core, and the proofs two. A part that fails is recorded in $(CI_DIR) and the others
 # still run. Each part's output is printed whole when it ends, and ci fails when
 # any part failed. The parts take no slots from a shared job server, because
 # the coverage builds' make then wins nearly every slot from the runners.
 CI_CORES    ?= $(shell nproc)
 CI_DIR       = $(BUILD)/ci
 CI_PARTS    := test coverage formal mutants lint elab
-CI_ARGS_test     = TEST_JOBS=$(shell expr $(CI_CORES) \* 6 / 8)
+CI_ARGS_test     = TEST_JOBS=$(CI_CORES)
 CI_ARGS_coverage = COV_JOBS=$(CI_CORES)
 CI_ARGS_formal   = FORMAL_JOBS=2
 CI_ARGS_mutants  = MUTANT_JOBS=2
-# Coverage and the proofs run first on a busy machine, because their long
+# Coverage and the proofs go first on a busy machine, because their long
 # builds and tasks otherwise end last, alone on a few cores
 CI_NICE_test     = nice -n 5
 CI_NICE_mutants  = nice -n 5

@@ -104,12 +104,14 @@ def run_test(test, build_dir, rtl_dir, timeout, cache=None):
     with open(log_path, "w") as log:
         process = subprocess.Popen(
             test.command, shell=True, cwd=ROOT, env=env, stdout=log,
-            stderr=subprocess.STDOUT, start_new_session=True)
+            stderr=subprocess.STDOUT, process_group=0)
         try:
             code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
-            # The simulator runs below make and the shell, in the session of
-            # the test, so the whole session is stopped to free its slot
+            # The simulator runs below make and the shell, in the process
+            # group of the test, so the whole group is stopped to free its
+            # slot. A group, not a session, keeps the test in the scheduling
+            # group of CI, where it shares the cores with the other parts.
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             code = None

@@ -152,7 +152,7 @@ def run_task(sby, copy, work, label, task, timeout):
     try:
         process = subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE,
                                    stderr=subprocess.STDOUT, text=True,
-                                   start_new_session=True)
+                                   process_group=0)
     except OSError as error:
         return "ERROR", str(error), 0.0
     try:
