@@ -39,7 +39,7 @@ SLANG_WAIVERS     := dv/lint_waivers_slang.f
 # -----------------------------------------------------------------------------
 # The tests, coverage, proofs, mutants, lint and elaboration run side by
 # side, each on a fixed share of the machine's cores, the longest parts
-# first. Coverage and the tests may each use every core, and the proofs two. A part that fails is recorded in $(CI_DIR) and the others
+# first. Coverage and the tests may each use every core, and the proofs three. A part that fails is recorded in $(CI_DIR) and the others
 # still run. Each part's output is printed whole when it ends, and ci fails when
 # any part failed. The parts take no slots from a shared job server, because
 # the coverage builds' make then wins nearly every slot from the runners.
@@ -48,13 +48,8 @@ CI_DIR       = $(BUILD)/ci
 CI_PARTS    := test coverage formal mutants lint elab
 CI_ARGS_test     = TEST_JOBS=$(CI_CORES)
 CI_ARGS_coverage = COV_JOBS=$(CI_CORES)
-CI_ARGS_formal   = FORMAL_JOBS=2
+CI_ARGS_formal   = FORMAL_JOBS=3
 CI_ARGS_mutants  = MUTANT_JOBS=2
-# Coverage and the proofs go first on a busy machine, because their long
-# builds and tasks otherwise end last, alone on a few cores
-CI_NICE_test     = nice -n 5
-CI_NICE_mutants  = nice -n 5
-CI_NICE_lint     = nice -n 5
 
 .PHONY: $(addprefix ci-,$(CI_PARTS))
 
@@ -71,7 +66,7 @@ ci:
 
 $(addprefix ci-,$(CI_PARTS)): ci-%:
 	@start=$$(date +%s); \
-	{ MAKEFLAGS= $(CI_NICE_$*) $(MAKE) --no-print-directory $* $(CI_ARGS_$*); echo $$? > $(CI_DIR)/$*.rc; } 2>&1 | tee $(CI_DIR)/$*.log; \
+	{ MAKEFLAGS= $(MAKE) --no-print-directory $* $(CI_ARGS_$*); echo $$? > $(CI_DIR)/$*.rc; } 2>&1 | tee $(CI_DIR)/$*.log; \
 	echo $$(( $$(date +%s) - start )) > $(CI_DIR)/$*.seconds
 
 # -----------------------------------------------------------------------------
@@ -197,7 +192,7 @@ PNR_PARAMS_ctc_scanmon := N_BOARDS=4
 PNR_PARAMS_ctc_noise   := N_BOARDS=8
 PNR_KEEP_ctc_top   := $(TMR_MODULE)
 PNR_KEEP_ctc_cfg   := $(TMR_MODULE)
-PNR_FLOW_ctc_top   := CORE_UTILIZATION=40 MACRO_PLACEMENT_TCL=$(abspath syn/pnr/macro_place.tcl) HOLD_SLACK_MARGIN=20
+PNR_FLOW_ctc_top   := CORE_UTILIZATION=40 MACRO_PLACEMENT_TCL=$(abspath syn/pnr/macro_place.tcl) HOLD_SLACK_MARGIN=40
 PNR_FLOW_ctc_derand := 'MACRO_PLACE_HALO=5 5'
 
 pnr_unit_ports = $(if $(filter ctc_top,$(1)),,1)
@@ -320,15 +315,16 @@ coverage:
 # -----------------------------------------------------------------------------
 # Proofs
 # -----------------------------------------------------------------------------
-# The proofs of dv/formal run at four boards, FORMAL_JOBS tasks at once. Each
-# prints one line, and any failed, undecided or timed-out proof fails the
-# target. An open proof that its .sby file lists as a known issue runs only
-# as a bounded check of the depth given there and does not fail the target.
+# The proofs of dv/formal run at four boards, FORMAL_JOBS tasks at once, the
+# files of the longest tasks first. Each prints one line, and any failed,
+# undecided or timed-out proof fails the target. An open proof that its .sby
+# file lists as a known issue runs only as a bounded check of the depth given
+# there and does not fail the target.
 FORMAL_DIR   = $(BUILD)/formal
 FORMAL_JOBS ?= 4
-FORMAL_FILES = dv/formal/derand.sby dv/formal/match.sby dv/formal/pack.sby dv/formal/relq.sby \
-               dv/formal/stream.sby dv/formal/cfg_move.sby dv/formal/fsel.sby dv/formal/noise.sby \
-               dv/formal/m059.sby dv/formal/r3.sby
+FORMAL_FILES = dv/formal/r3.sby dv/formal/noise.sby dv/formal/match.sby dv/formal/derand.sby \
+               dv/formal/pack.sby dv/formal/relq.sby dv/formal/stream.sby dv/formal/cfg_move.sby \
+               dv/formal/fsel.sby dv/formal/m059.sby
 
 formal:
 	+$(call formal_run,$(FORMAL_DIR),$(FORMAL_FILES),$(FORMAL_JOBS))
