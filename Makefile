@@ -50,6 +50,9 @@ CI_ARGS_test     = TEST_JOBS=$(CI_CORES)
 CI_ARGS_coverage = COV_JOBS=$(CI_CORES)
 CI_ARGS_formal   = FORMAL_JOBS=3
 CI_ARGS_mutants  = MUTANT_JOBS=2
+# Coverage yields to the other parts, because the proofs' time-outs are
+# wall-clock limits and the tests hold the longest runs
+CI_NICE_coverage = nice -n 5
 
 .PHONY: $(addprefix ci-,$(CI_PARTS))
 
@@ -66,7 +69,7 @@ ci:
 
 $(addprefix ci-,$(CI_PARTS)): ci-%:
 	@start=$$(date +%s); \
-	{ MAKEFLAGS= $(MAKE) --no-print-directory $* $(CI_ARGS_$*); echo $$? > $(CI_DIR)/$*.rc; } 2>&1 | tee $(CI_DIR)/$*.log; \
+	{ MAKEFLAGS= $(CI_NICE_$*) $(MAKE) --no-print-directory $* $(CI_ARGS_$*); echo $$? > $(CI_DIR)/$*.rc; } 2>&1 | tee $(CI_DIR)/$*.log; \
 	echo $$(( $$(date +%s) - start )) > $(CI_DIR)/$*.seconds
 
 # -----------------------------------------------------------------------------

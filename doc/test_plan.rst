@@ -1718,11 +1718,15 @@ table.
           solver picks, with upsets excluded. It does not show that a move that
           is neither dropped nor refused is always applied, which the top-level
           tests check against the model.
-   KI-47  The slot proof ``derand:slots`` needs about 140 s of processor time in
-          ``make formal``, so its time-out was raised to 480 s. The bounded
-          check ``r3:buffers`` needs about 340 s on a quiet machine and passed
-          480 s on a loaded one, so its time-out is 900 s. The other proofs
-          finish inside 280 s. The release-queue proof runs one queue, the
+   KI-47  The time-outs of the proofs are wall-clock limits, and CI runs the
+          proofs beside the other parts. The slot proof ``derand:slots`` needs
+          about 140 s of processor time, so its time-out was raised to 480 s. The
+          regional readout checks (``r3:buffers`` about 340 s on a quiet
+          machine) timed out at 300 s to 900 s when CI ran every part with the
+          same priority, so coverage now yields to the others, and the limits
+          are 600 s, 1,200 s for ``r3:buffers`` and 900 s for the noise
+          monitor's proofs. A machine far slower than the 8-core one of the
+          README can still time one out, which fails the target. The release-queue proof runs one queue, the
           one with the payload, because the five queues are copies of one
           generate body (section 7).
    KI-48  Mutant M042 (the reset value of the tracker's per-pulse reject count)

@@ -25,8 +25,8 @@ order: depth 26
 mixed: depth 20
 packets: depth 20
 wait: depth 20
-timeout 300
-buffers: timeout 900
+timeout 600
+buffers: timeout 1200
 
 [engines]
 smtbmc bitwuzla

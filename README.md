@@ -127,11 +127,12 @@ and software takes the register map from `sw/ctc_regs.h`.
 ## Build and test
 
 CI runs `make ci`, which runs `make test`, `make coverage`, `make formal`,
-`make mutants`, `make lint` and `make elab` side by side, each on a fixed
-share of the machine's cores (three quarters for the tests, two for the
-proofs and every core for coverage). The test and mutant runners start the
-longest runs first, from the measured seconds in `dv/run_seconds.tsv`, and
-the tests of one simulator configuration share one build. One test runs with `make test T=name`.
+`make mutants`, `make lint` and `make elab` side by side, each with a job
+count of its own (every core for the tests and for coverage, three proof
+tasks and two mutants at once), and the parts share the cores by their
+process counts. The test and mutant runners start the longest runs first,
+from the measured seconds in `dv/run_seconds.tsv`, and the tests of one
+simulator configuration share one build. One test runs with `make test T=name`.
 
 `make synth` and `make pnr` run outside CI. `make synth` takes the full
 256-channel design through synthesis at the slow corner. `make pnr` lays out
