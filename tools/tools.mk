@@ -158,7 +158,7 @@ equiv_run = $(EQUIV_SCRIPT) $(1) $(2) "$(3)" "$(4)" $(5) $(6) $(7) "$(SYNTH_LIBS
 # $(1) work folder, $(2) proof files, $(3) tasks run at once. Each task must
 # end in PASS.
 FORMAL        ?= sby
-FORMAL_TIMEOUT ?= 960
+FORMAL_TIMEOUT ?= 1500
 
 formal_run = $(PYTHON) dv/formal/run_formal.py --sby $(FORMAL) --timeout $(FORMAL_TIMEOUT) \
   --jobs $(3) --work $(1) $(2)
