@@ -1726,9 +1726,9 @@ table.
           same priority, so coverage now yields to the others, and the limits
           are 600 s, 1,200 s for ``r3:buffers`` and 900 s for the noise
           monitor's proofs. A machine far slower than the 8-core one of the
-          README can still time one out, which fails the target. The release-queue proof runs one queue, the
-          one with the payload, because the five queues are copies of one
-          generate body (section 7).
+          README can still time one out, which fails the target. The
+          release-queue proof runs one queue, the one with the payload, because
+          the five queues are copies of one generate body (section 7).
    KI-48  Mutant M042 (the reset value of the tracker's per-pulse reject count)
           survives in ``make mutants`` and is waived as equivalent by reasoning,
           not by a proof, although section 3 of the Clarksdale-TTC Mutant Check

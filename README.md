@@ -179,12 +179,12 @@ The test figures of the lists, proofs and mutants are those of a clean `.ci/run`
 | Regional readout as above with streaming on, serializer at one word per cycle, at least 20,000 crossings | 0 lost frames, 0 lost packets, 0 busy events | 21,367 crossings, 0 lost frames, 0 lost packets, 0 busy events | `make test T=r3_target_stream` |
 | An R3 in every crossing with mask 0xF, serializer at one word per two cycles | 0 busy events, packets lost only as the model predicts | 0 busy events, 11,528 packets lost, each as the model predicts | `make test T=r3_target_every` |
 | Tests of the lists | | 325 pass; failover_both_triple (KI-55) and fv_stream_stall (KI-67) fail and are listed as known issues, and failover_target_seed2, listed for KI-55, passes | `make test` |
-| Line coverage of the RTL by the coverage list | 90% | not measured for release 1.5 when this was written, the coverage part of the CI run still running (release 1.4: 96.1%, 1,785 of 1,858 points, 145 runs) | `make coverage` |
-| Branch coverage of the RTL by the coverage list | 90% | not measured for release 1.5 when this was written (release 1.4: 93.4%, 3,172 of 3,396 points) | `make coverage` |
-| Cover-point bins of the test plan | the test plan's cover points | 125 of 125 in the CI run, each hit by a passing test of the whole list; the 17 regional readout bins, counted by the list's check since, were each hit in the regional readout tests' own runs | `make test` |
-| Proofs of ordering, completeness, slot ownership, frame outcome, queue bounds, bounded progress, drift moves, the failover frame choice, the automatic mask, regional readout outcomes, order and waits, and mutant M059's equivalence | decided | 21 of 30 proved in 1,411 s on one core, by k-induction or PDR as in release 1.4 plus `m059:boards4` and `m059:boards16`; 9 open and run as bounded checks from reset, listed as known issues: the matcher's `match:queue` (30 cycles) and `match:wait` (24), the stream proofs (12) and the five regional readout proofs `r3:buffers` (35), `r3:order` (26), `r3:mixed`, `r3:packets` and `r3:wait` (20) | `make formal` |
-| Mutants killed | 30 drawn, then the shares of each later feature, at most 2 waived | 57 rows (M017 and M036 left the table, their lines gone): 54 killed, M059 proved equivalent, 2 waived as equivalent (M042, M052), 196 s | `make mutants` |
-| Wall time of a clean `.ci/run` on 8 cores | about 30 minutes | release 1.5 not measured when this was written: tests 1,742 s, proofs 1,411 s, lint 554 s, mutants 196 s, elaboration 18 s, and coverage still running after 36 minutes (release 1.4: 28.5 minutes) | `make ci` |
+| Line coverage of the RTL by the coverage list | 90% | 95.5%, 2,098 of 2,197 points, 141 runs | `make coverage` |
+| Branch coverage of the RTL by the coverage list | 90% | 91.2%, 3,879 of 4,252 points | `make coverage` |
+| Cover-point bins of the test plan | the test plan's cover points | 142 of 142, each hit by a passing test of the whole list (the coverage list's own runs hit 88) | `make test` |
+| Proofs of ordering, completeness, slot ownership, frame outcome, queue bounds, bounded progress, drift moves, the failover frame choice, the automatic mask, regional readout outcomes, order and waits, and mutant M059's equivalence | decided | 21 of 30 proved in 1,230 s with three tasks at once, by k-induction or PDR as in release 1.4 plus `m059:boards4` and `m059:boards16`; 9 open and run as bounded checks from reset, listed as known issues: the matcher's `match:queue` (30 cycles) and `match:wait` (24), the stream proofs (12) and the five regional readout proofs `r3:buffers` (35), `r3:order` (26), `r3:mixed`, `r3:packets` and `r3:wait` (20) | `make formal` |
+| Mutants killed | 30 drawn, then the shares of each later feature, at most 2 waived | 57 rows (M017 and M036 left the table, their lines gone): 54 killed, M059 proved equivalent, 2 waived as equivalent (M042, M052), 328 s | `make mutants` |
+| Wall time of a clean `.ci/run` on 8 cores | about 30 minutes | 26.7 minutes: coverage 1,598 s, tests 1,287 s, proofs 1,230 s, mutants 328 s, lint 266 s, elaboration 8 s, side by side (a layout ran at the lowest priority on the same machine) | `make ci` |
 | Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +110.5 ps | `make synth` |
 | Cells, flops and area of the full design | | 655,092 cells, 131,509 flops, 157,037 µm² | `make synth` |
 | Flops in each configuration copy | three equal copies | 3,203, 3,203, 3,203 | `make synth` |
