@@ -195,7 +195,7 @@ PNR_PARAMS_ctc_scanmon := N_BOARDS=4
 PNR_PARAMS_ctc_noise   := N_BOARDS=8
 PNR_KEEP_ctc_top   := $(TMR_MODULE)
 PNR_KEEP_ctc_cfg   := $(TMR_MODULE)
-PNR_FLOW_ctc_top   := CORE_UTILIZATION=40 MACRO_PLACEMENT_TCL=$(abspath syn/pnr/macro_place.tcl) HOLD_SLACK_MARGIN=40
+PNR_FLOW_ctc_top   := CORE_UTILIZATION=40 MACRO_PLACEMENT_TCL=$(abspath syn/pnr/macro_place.tcl) HOLD_SLACK_MARGIN=20
 PNR_FLOW_ctc_derand := 'MACRO_PLACE_HALO=5 5'
 
 pnr_unit_ports = $(if $(filter ctc_top,$(1)),,1)

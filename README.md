@@ -229,14 +229,18 @@ the core's right edge, stepped left until no M5 track crosses their pins,
 and took 7 minutes with 3 cores for the router (`make pnr-ctc_top`). Its
 first layout in release 1.4, with the hold margin of the other blocks
 (5 ps), missed the fast-corner hold by 8.4 ps (WC setup +109.5 ps), and the
-top then repaired hold with a 20 ps margin and closed. Its one layout of
-release 1.5, with the same settings, misses the fast-corner hold by 3.9 ps
-(total -6.7 ps), and its equivalence check was stopped before it ended
-(KI-68). The row of release 1.4 is given under it.
+top then repaired hold with a 20 ps margin and closed. Release 1.5 was laid
+out twice. The first layout, with the same settings, misses the fast-corner
+hold by 3.9 ps (total -6.7 ps), and its equivalence check was stopped before
+it ended. The second, with a 40 ps hold margin, misses it by 6.1 ps (WC setup
++103.9 ps, 365,628 routed cells) and its routed netlist is proved equal to
+the RTL. The make target keeps the 20 ps margin of the better one (KI-68).
+The row of release 1.4 is given under it.
 
 | Block | Routed cells | DRC | WC setup | WC hold | BC setup | BC hold | Equivalence |
 |---|---|---|---|---|---|---|---|
 | ctc_top, 4 boards, release 1.5 | 321,792 | 0 | 85.2 | 50.1 | 278.7 | -3.9 | not run |
+| ctc_top, 4 boards, release 1.5, 40 ps hold margin | 365,628 | 0 | 103.9 | 43.9 | 274.3 | -6.1 | proved |
 | ctc_top, 4 boards, release 1.4 | 307,054 | 0 | 108.0 | 64.5 | 294.0 | 11.1 | proved |
 | ctc_timing | 14,180 | 0 | 907.9 | 59.8 | 1211.4 | 6.0 | proved |
 | ctc_cfg, 4 boards | 44,176 | 0 | 634.3 | 60.4 | 1265.6 | 6.5 | proved |
