@@ -38,11 +38,12 @@ SLANG_WAIVERS     := dv/lint_waivers_slang.f
 # Continuous integration
 # -----------------------------------------------------------------------------
 # The tests, coverage, proofs, mutants, lint and elaboration run side by
-# side, each on a fixed share of the machine's cores, the longest parts
-# first. Coverage and the tests may each use every core, and the proofs three. A part that fails is recorded in $(CI_DIR) and the others
-# still run. Each part's output is printed whole when it ends, and ci fails when
-# any part failed. The parts take no slots from a shared job server, because
-# the coverage builds' make then wins nearly every slot from the runners.
+# side, each with a job count of its own, the longest parts first. Coverage
+# and the tests may each use every core, and the proofs three. A part that
+# fails is recorded in $(CI_DIR) and the others still run. Each part's output
+# is printed whole when it ends, and ci fails when any part failed. The parts
+# take no slots from a shared job server, because the coverage builds' make
+# then wins nearly every slot from the runners.
 CI_CORES    ?= $(shell nproc)
 CI_DIR       = $(BUILD)/ci
 CI_PARTS    := test coverage formal mutants lint elab
