@@ -649,9 +649,10 @@ Up to 4 candidates leave per crossing, lowest strip first, and
 and every ``m_trig_*`` field is 0 while ``m_trig_valid`` is low.
 One primitive leaves for every crossing, also when empty, with
 ``m_trig_valid`` high for one cycle at ``(A, 0) + K``, where
-``K = 24`` cycles for every crossing A (``CTC_TRIG_LATENCY``). A hit on a
-channel at coarse offset 15 therefore leaves no more than 18 crossings after
-its raw crossing starts. ``ROAD_WIDTH`` in force is the one of crossing A.
+``K = 24`` cycles for every crossing A (``CTC_TRIG_LATENCY``). A hit of raw
+crossing R on a channel at coarse offset 15 therefore leaves no more than 194
+cycles (19.4 crossings) after (R, 0). ``ROAD_WIDTH`` in force is the one of
+crossing A.
 
 8 Level-1 Buffer and Matching
 =============================
@@ -1153,7 +1154,10 @@ A sweep writes one memory row per idle cycle of each engine, about 250
 cycles without traffic and longer under traffic.
 
 After reset both banks are swept. ``HIST_READY`` is set when the sweep ends.
-Records closed before that are not counted.
+Records closed before that are not counted. A swap requested before then
+waits as during the sweep of a frozen bank. Crossing 0 is the first candidate
+for S, so a swap requested before the first strobe after reset takes effect
+at crossing 0 when ``HIST_READY`` is set at least 16 cycles before (3, 0).
 
 12.3 Readout
 ------------
@@ -1235,7 +1239,8 @@ active value is always legal.
 next orbit boundary B whose phase-0 cycle (B, 0) is at or after the cycle in
 which the request completed. A fast-command write completes in phase 3 of the
 decode crossing X of its eighth frame, so a commit sent that way takes effect
-at the first boundary after X.
+at the first boundary after X. A commit requested before the first strobe
+after reset is armed, and crossing 0 is its boundary.
 
 The commit takes the shadow as it stands after every write completed at or
 before (B, 0). Its parity is checked in port cycle (B, 0) + 1 on every
@@ -1392,7 +1397,8 @@ the whole amount and stop at 0xFFFF.
                                                           [15] CH_MASK; refused when FINE_OFF > 39
    0x0200          TIMING_STATUS           R     0        [0] RUNNING, [1] BC_LOCKED, [2] STROBE_ERR,
                                                           [3] ORBIT_ERR, [4] FRAME_DBE, [5] WRITE_ERR,
-                                                          [6] R3_MASK_ERR (18.1)
+                                                          [6] R3_MASK_ERR (18.1); RUNNING: 1 from the
+                                                          cycle after the first strobe after reset
    0x0201          FRAME_SBE_CNT           R     0        Used frames that were corrected (4.8.3)
    0x0202          FRAME_DBE_CNT           R     0        Crossings without a used frame and with a
                                                           double error (4.8.3)
@@ -1473,8 +1479,9 @@ the whole amount and stop at 0xFFFF.
 Reset returns every register, configuration included, to its reset value,
 empties every queue and abandons events in flight. While ``rst_n`` is low no
 port accepts a transfer: samples and frames are ignored, I2C is not
-acknowledged, and from the first clock edge with ``rst_n`` low
-``m_data_valid``, ``m_trig_valid``, ``m_tp_samples`` and ``m_busy`` are 0.
+acknowledged. ``m_data_valid`` and ``m_busy`` are 0 in every cycle with
+``rst_n`` low, so no word transfers at the edge that samples it.
+``m_trig_valid`` and ``m_tp_samples`` are 0 from the cycle after that edge.
 After reset the block waits for the first strobe (section 2.1). The first
 event after reset starts with a fresh header, and its L1ID is 0 unless an
 ECR preceded it. Frames in flight are abandoned like events, streaming is
@@ -1705,7 +1712,8 @@ has been added.
 The moves of a pulse are applied at the first orbit boundary B whose cycle
 (B, 0) comes at least 40 cycles after (G+D+5, 0). Until then they are
 waiting. After a BCR at a wrong count that boundary can be an orbit later,
-and the gap pulse due in between is skipped (16.1). A move of +1 bin adds one to ``FINE_OFF``, and from 39 gives
+and the gap pulse due in between is skipped when the earlier pulse has
+moves waiting (16.1). A move of +1 bin adds one to ``FINE_OFF``, and from 39 gives
 ``FINE_OFF`` 0 with ``COARSE_OFF`` + 1. A move of -1 bin subtracts one, and
 from 0 gives 39 with ``COARSE_OFF`` - 1. Boundary B applies the waiting moves
 whether or not it takes a commit, channel by channel, in this order:
