@@ -284,7 +284,19 @@ A command decoded in crossing d is stamped with the target crossing
 in-order release queue of 16 entries. A command is released in crossing
 ``r = max(t, r_prev + 1)``, where ``r_prev`` is the release crossing of the
 previous command of the same type. No command is lost, repeated or
-reordered when a delay changes. Release happens before phase 5 of crossing r.
+reordered when a delay changes.
+
+The release step of crossing r falls two cycles after (r, 0), whatever the
+length of r. It is (r, 2) when r has three cycles or more. When a wrong-phase
+strobe cuts r to one or two cycles the step falls in crossing r+1, for
+example at (r+1, 1) when r has one cycle and r+1 more than one. An L1A or R3
+released in r reaches the matcher and the derandomizer in the cycle after
+the step, three cycles after (r, 0), and a stream request one cycle after
+(r, 0) (section 4.7). Requests enter both queues in the order in which they
+arrive, a stream request first within one cycle. After a crossing r of one
+or two cycles, a stream request of a later crossing therefore enters ahead
+of the L1A and R3 of r, and its frame leaves before their event and packet.
+The slot decision of every request is timed by section 9.1.
 
 Within one release crossing the commands act in this order: BCR, ECR, L1A,
 R3, TP, CAL. The regional readout request (R3) passes the L1A delay and has
@@ -343,11 +355,12 @@ the frames alone. ``FRAME_NUM_LO`` and ``FRAME_NUM_HI`` read the number of the
 next stream request.
 
 A stream request released in crossing r reaches the matcher at (r, 1), ahead
-of an L1A released in the same crossing. Events and frames leave in release
-order, so a frame released in r leaves before the event of an L1A released in
-r. A wrong-phase strobe changes neither the tiling nor the numbering, because
-crossing index and BCID still advance once per crossing. The records it voids
-(section 2.1) are read into frames as into events.
+of an L1A released in the same crossing. Events and frames leave in the order
+in which their requests reach the matcher (section 4.4), so a frame released
+in r leaves before the event of an L1A released in r. A wrong-phase strobe
+changes neither the tiling nor the numbering, because crossing index and
+BCID still advance once per crossing. The records it voids (section 2.1) are
+read into frames as into events.
 
 4.8 Redundant inputs and failover
 ---------------------------------
@@ -787,14 +800,22 @@ frame. An L1A released in crossing r takes a slot at (r, 9) if one is free.
 A slot is free again once the trailer of its event or frame has transferred,
 for decisions made two cycles or more after the transfer. An L1A that finds
 no free slot yields a busy event, which is header only. ``BUSY_EVENT_CNT``
-counts busy events. Decisions follow release order. An L1A is decided in the
-cycle after phase 8 of its release crossing and a stream request in the
-cycle after phase 1, which are (r, 9) and (r, 2) in a crossing of full
-length. When a wrong-phase strobe cuts crossing r right after that phase,
-the decision falls in (r+1, 0). When it cuts r before that phase, the
-decision is taken in the cycle after the same phase of the next crossing
-that reaches it, and every request behind it waits for its own phase after
-it.
+counts busy events.
+
+Requests are decided one per cycle in the order in which they reach the
+derandomizer (section 4.4). An R3 released with an L1A is decided in the
+cycle of that L1A (section 18.4). A request released in crossing r is due in
+the cycle after phase 8 of r for an L1A or R3, and in the cycle after phase 1
+of r for a stream request. These are (r, 9) and (r, 2) in a crossing of full
+length, and (r+1, 0) when a wrong-phase strobe cuts r right after that
+phase. When r ends before that phase, the request is overdue. It is then due
+from the cycle after (r+1, 0), or from the cycle after it reaches the
+derandomizer if that is later. A request is decided in the first cycle in
+which it is due and every request ahead of it is decided. In crossings of
+full length that follow crossings of full length, the decisions therefore
+fall at (r, 9) and (r, 2). After a cut, the overdue requests are decided in
+the cycles that follow their arrival, so the lag of a cut does not carry
+over to later crossings.
 
 The slot decision looks at the free slots only. The descriptor entries are
 judged later, when the request enters the descriptor queue (section 9.2), and
@@ -956,8 +977,9 @@ therefore holds whatever the record intake does.
 9.4 Frames and lost frames
 --------------------------
 
-A stream request released in crossing r is decided at (r, 2). It takes a
-slot only when all of the following hold, and is otherwise a lost frame.
+A stream request is decided at the time given in section 9.1, (r, 2) for a
+request released in a crossing r of full length. It takes a slot only when
+all of the following hold, and is otherwise a lost frame.
 
 .. table:: Slot conditions of a stream request
 
@@ -1974,8 +1996,9 @@ and then increments modulo 2^24, so it counts accepted R3s only. ECRs, L1As
 and frames leave it alone. ``R3_NUM_LO`` and ``R3_NUM_HI`` read the number
 of the next R3 to be released.
 
-An R3 released in crossing r reaches the matcher and the derandomizer at
-(r, 3), in the same cycle as an L1A released in r and behind it in order.
+An R3 released in crossing r reaches the matcher and the derandomizer in the
+same cycle as an L1A released in r, (r, 3) in a crossing of full length
+(section 4.4), and behind it in order.
 
 18.2 Region
 -----------
@@ -2017,8 +2040,9 @@ checker and proved at 4 boards (``make formal``).
 
 Packets never take one of the 16 event slots. The slot store's rows 128 to
 143 (section 9.3) are 16 single-record buffers, of which R3s may hold
-``R3_BUFFERS`` (1 to 16, default 8). An R3 released in crossing r is decided
-at (r, 9), in the cycle of an L1A decision of that crossing and after it.
+``R3_BUFFERS`` (1 to 16, default 8). An R3 is decided at the time of an L1A
+of its crossing (section 9.1), (r, 9) in a crossing r of full length. An R3
+released with an L1A is decided in the cycle of that L1A and after it.
 It takes a buffer when fewer than ``R3_BUFFERS`` buffers are held, counting
 every buffer taken by an earlier decision whose packet's trailer transferred
 less than two cycles before, or not at all. Otherwise the R3 is lost whole.
