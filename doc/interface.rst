@@ -804,13 +804,13 @@ counts busy events.
 
 Requests are decided one per cycle in the order in which they reach the
 derandomizer (section 4.4). An R3 released with an L1A is decided in the
-cycle of that L1A (section 18.4). A request released in crossing r is due in
-the cycle after phase 8 of r for an L1A or R3, and in the cycle after phase 1
-of r for a stream request. These are (r, 9) and (r, 2) in a crossing of full
-length, and (r+1, 0) when a wrong-phase strobe cuts r right after that
-phase. When r ends before that phase, the request is overdue. It is then due
-from the cycle after (r+1, 0), or from the cycle after it reaches the
-derandomizer if that is later. A request is decided in the first cycle in
+cycle of that L1A (section 18.4). A request released in crossing r is due
+from the cycle after phase 8 of r for an L1A or R3, and from the cycle after
+phase 1 of r for a stream request. These are (r, 9) and (r, 2) in a crossing
+of full length, and (r+1, 0) when a wrong-phase strobe cuts r right after
+that phase. When r ends before that phase, the request is overdue. It is
+then due from the cycle after (r+1, 0), or from the cycle after it reaches
+the derandomizer if that is later. A request is decided in the first cycle in
 which it is due and every request ahead of it is decided. In crossings of
 full length that follow crossings of full length, the decisions therefore
 fall at (r, 9) and (r, 2). After a cut, the overdue requests are decided in

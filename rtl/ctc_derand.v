@@ -159,6 +159,7 @@ module ctc_derand #(
 
   // The phase input describes the previous port cycle, as in the slot unit
   localparam [`CTC_PHASE_W-1:0] L1A_PHASE = 4'd8;
+  localparam [`CTC_PHASE_W-1:0] FRAME_PHASE = 4'd1;
 
   // Status register fields
   localparam S_RUN_LOST = 0;
@@ -200,6 +201,8 @@ module ctc_derand #(
   // so a decision that waits holds back every one behind it. A wrong-phase
   // strobe can bring a stream request, an L1A and a regional request into one
   // cycle, and they then enter in that order, as in the matcher's queue.
+  // An entry is marked due at its decision phase or once its release
+  // crossing has ended, whichever comes first, and keeps the mark.
   reg  [      L1ID_W-1:0] pend_id_mem         [0:PEND_DEPTH-1];
   reg  [      MASK_W-1:0] pend_mask_mem       [0:PEND_DEPTH-1];
   reg  [      SLOT_W-1:0] pend_slot_mem       [0:PEND_DEPTH-1];
@@ -209,6 +212,8 @@ module ctc_derand #(
   reg  [  PEND_DEPTH-1:0] pend_floss_reg;
   reg  [  PEND_DEPTH-1:0] pend_drop_reg;
   reg  [  PEND_DEPTH-1:0] pend_lost_reg;
+  reg  [  PEND_DEPTH-1:0] pend_due_reg;
+  reg                     crossing_start_reg;
   reg  [ PEND_ADDR_W-1:0] pend_wr_ptr_reg;
   reg  [ PEND_ADDR_W-1:0] pend_dec_ptr_reg;
   reg  [ PEND_ADDR_W-1:0] pend_rd_ptr_reg;
@@ -228,12 +233,18 @@ module ctc_derand #(
   wire [             2:0] lane_frame;
   wire [             2:0] lane_r3;
   wire [             2:0] lane_pair;
+  wire [             2:0] lane_overdue;
+  wire                    crossing_start;
+  wire                    l1a_phase;
+  wire                    frame_phase;
+  wire [  PEND_DEPTH-1:0] phase_due;
   wire [  PEND_DEPTH-1:0] lane0_place;
   wire [  PEND_DEPTH-1:0] lane1_place;
   wire [  PEND_DEPTH-1:0] lane2_place;
   wire [  PEND_DEPTH-1:0] arrive_place;
   wire [  PEND_DEPTH-1:0] r3_place;
   wire [  PEND_DEPTH-1:0] pair_place;
+  wire [  PEND_DEPTH-1:0] overdue_place;
   wire [  PEND_DEPTH-1:0] decide_place;
   wire [  PEND_DEPTH-1:0] r3_decide_place;
   wire                    undecided;
@@ -245,6 +256,7 @@ module ctc_derand #(
   wire                    next_frame;
   wire                    next_r3;
   wire                    next_pair;
+  wire                    next_due;
   wire                    r3_decide;
   wire [  PEND_DEPTH-1:0] r3_dec_place;
   wire                    r3_take;
@@ -278,6 +290,7 @@ module ctc_derand #(
   assign next_frame   = pend_frame_reg[pend_dec_ptr_reg];
   assign next_r3      = pend_r3_reg[pend_dec_ptr_reg];
   assign next_pair    = pend_pair_reg[pend_dec_ptr_reg];
+  assign next_due     = pend_due_reg[pend_dec_ptr_reg] | crossing_start;
 
   assign pend_valid   = pend_count_reg != pend_wait_count_reg;
   assign head_frame   = pend_frame_reg[pend_rd_ptr_reg];
@@ -291,7 +304,7 @@ module ctc_derand #(
 
   // A regional request is decided with the L1A of its crossing, right after
   // it, or alone in the L1A decision cycle when its crossing has no L1A
-  assign r3_decide = (undecided & next_r3 & (i_phase == L1A_PHASE)) |
+  assign r3_decide = (undecided & next_r3 & (next_due | l1a_phase)) |
       (decide & ~next_frame & next_pair);
   assign r3_dec_place = next_r3 ? pend_dec_place : dec_place_1;
   assign decide_count = {1'b0, decide} + {1'b0, r3_decide};
@@ -310,6 +323,21 @@ module ctc_derand #(
   assign lane_pair = {1'b0, str_arrive & l1a_arrive & r3_arrive,
                       ~str_arrive & l1a_arrive & r3_arrive};
 
+  // Crossing ends. The phase input lags a cycle, so a zero marks a crossing
+  // that started in the previous cycle. An L1A or regional request arrives
+  // three cycles after its crossing started, so it is overdue on arrival
+  // when either of the two cycles before showed a new crossing. A stream
+  // request arrives with its own crossing's start and is never overdue then.
+  assign crossing_start = (i_phase == {`CTC_PHASE_W{1'b0}});
+  assign lane_overdue = ~lane_frame & {3{crossing_start | crossing_start_reg}};
+
+  // Entries held at their phase stay due, so a request held back by older
+  // ones that went late is decided as soon as they are
+  assign l1a_phase = (i_phase == L1A_PHASE);
+  assign frame_phase = (i_phase == FRAME_PHASE);
+  assign phase_due = (pend_frame_reg & {PEND_DEPTH{frame_phase}}) |
+      (~pend_frame_reg & {PEND_DEPTH{l1a_phase}});
+
   assign lane0_place = lane_valid[0] ? pend_wr_place : {PEND_DEPTH{1'b0}};
   assign lane1_place = lane_valid[1] ? wr_place_1 : {PEND_DEPTH{1'b0}};
   assign lane2_place = lane_valid[2] ? wr_place_2 : {PEND_DEPTH{1'b0}};
@@ -320,6 +348,9 @@ module ctc_derand #(
   assign pair_place = (lane_pair[0] ? lane0_place : {PEND_DEPTH{1'b0}}) |
       (lane_pair[1] ? lane1_place : {PEND_DEPTH{1'b0}}) |
       (lane_pair[2] ? lane2_place : {PEND_DEPTH{1'b0}});
+  assign overdue_place = (lane_overdue[0] ? lane0_place : {PEND_DEPTH{1'b0}}) |
+      (lane_overdue[1] ? lane1_place : {PEND_DEPTH{1'b0}}) |
+      (lane_overdue[2] ? lane2_place : {PEND_DEPTH{1'b0}});
 
   assign decide_place = decide ? pend_dec_place : {PEND_DEPTH{1'b0}};
   assign r3_decide_place = r3_decide ? r3_dec_place : {PEND_DEPTH{1'b0}};
@@ -379,6 +410,18 @@ module ctc_derand #(
     end
   end
 
+  // Entries already held become due at every crossing start
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pend_due_reg       <= {PEND_DEPTH{1'b0}};
+      crossing_start_reg <= 1'b0;
+    end else begin
+      pend_due_reg <= ((pend_due_reg | {PEND_DEPTH{crossing_start}} | phase_due) & ~arrive_place) |
+          overdue_place;
+      crossing_start_reg <= crossing_start;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       pend_wr_ptr_reg     <= {PEND_ADDR_W{1'b0}};
@@ -413,6 +456,7 @@ module ctc_derand #(
       .i_phase         (i_phase),
       .s_req_valid     (undecided & ~next_r3),
       .s_req_frame     (next_frame),
+      .s_req_due       (next_due),
       .o_decide        (decide),
       .o_take          (take_slot),
       .o_slot          (alloc_slot),
