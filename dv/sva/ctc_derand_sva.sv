@@ -112,8 +112,9 @@ module ctc_derand_sva #(
     input wire                           run_lost
 );
 
-  localparam [`CTC_PHASE_W-1:0] L1A_PHASE = 4'd2;
-  localparam [`CTC_PHASE_W-1:0] STREAM_PHASE = 4'd0;
+  localparam [`CTC_PHASE_W-1:0] PHASE_ZERO = 4'd0;
+  localparam [`CTC_PHASE_W-1:0] L1A_DECIDE_PHASE = 4'd8;
+  localparam [`CTC_PHASE_W-1:0] FRAME_DECIDE_PHASE = 4'd1;
   localparam [7:0] FRAME_ENTRIES = `CTC_DESC_SINGLE;
   localparam [7:0] RUN_ENTRIES = `CTC_DESC_SINGLE;
   localparam [7:0] ALL_ENTRIES = `CTC_DESC_DEPTH;
@@ -121,17 +122,124 @@ module ctc_derand_sva #(
   // ---------------------------------------------------------------------------
   // Requests and decisions
   // ---------------------------------------------------------------------------
+  // The phase input shows the port cycle before, so an L1A or R3 that
+  // arrives three cycles after (r,0) sees phase 0 two cycles earlier, and a
+  // stream request one cycle after (r,0) sees it in its own cycle
+  a_l1a_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_l1a_valid |-> $past(i_phase, 2) == PHASE_ZERO)
+  else $error("ctc_derand: L1A not three cycles after the start of a crossing");
+
+  a_str_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n) s_str_valid |-> i_phase == PHASE_ZERO)
+  else $error("ctc_derand: stream request not one cycle after the start of a crossing");
+
+  a_r3_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_r3_valid |-> $past(i_phase, 2) == PHASE_ZERO)
+  else $error("ctc_derand: regional request not three cycles after the start of a crossing");
+
+  // Decision model. Each request is tagged with its release crossing, counted
+  // from the phase input, and with the cycle from which it is queued. It is
+  // due from the cycle after phase 8 (L1A, R3) or phase 1 (frame) of its
+  // crossing, or once a later crossing has started when its own ended before
+  // that phase. The oldest undecided request goes in the first cycle it is
+  // due, an R3 in the cycle of the L1A it arrived with.
+  localparam MODEL_DEPTH = 64;
+
+  longint model_cycle;
+  longint xing_count;
+  longint xing_past[0:1];
+  bit     model_frame [0:MODEL_DEPTH-1];
+  bit     model_r3    [0:MODEL_DEPTH-1];
+  bit     model_pair  [0:MODEL_DEPTH-1];
+  longint model_xing  [0:MODEL_DEPTH-1];
+  longint model_from  [0:MODEL_DEPTH-1];
+  int     model_in;
+  int     model_out;
+
+  wire    [1:0] decided_now = {1'b0, decide} + {1'b0, r3_decide};
+  wire    [3:0] head_phase = model_frame[model_out%MODEL_DEPTH] ? FRAME_DECIDE_PHASE : L1A_DECIDE_PHASE;
+  wire          xing_now_start = (i_phase == PHASE_ZERO);
+  longint       xing_prev_cycle;
+  bit           head_known;
+  bit           head_due;
+  bit           next_paired;
+
+  always_comb begin
+    xing_prev_cycle = xing_count + (xing_now_start ? 1 : 0);
+    head_known = model_out < model_in;
+    head_due = head_known && model_cycle >= model_from[model_out%MODEL_DEPTH] &&
+        (xing_prev_cycle > model_xing[model_out%MODEL_DEPTH] ||
+         (xing_prev_cycle == model_xing[model_out%MODEL_DEPTH] && i_phase >= head_phase));
+    next_paired = model_out + 1 < model_in && !model_frame[model_out%MODEL_DEPTH] &&
+        !model_r3[model_out%MODEL_DEPTH] && model_pair[(model_out+1)%MODEL_DEPTH];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_cycle  <= 0;
+      xing_count   <= 0;
+      xing_past[0] <= 0;
+      xing_past[1] <= 0;
+      model_in     <= 0;
+      model_out    <= 0;
+    end else begin
+      int place;
+      model_cycle  <= model_cycle + 1;
+      xing_count   <= xing_prev_cycle;
+      xing_past[0] <= xing_prev_cycle;
+      xing_past[1] <= xing_past[0];
+      place = model_in;
+      if (s_str_valid) begin
+        model_frame[place%MODEL_DEPTH] <= 1'b1;
+        model_r3[place%MODEL_DEPTH]    <= 1'b0;
+        model_pair[place%MODEL_DEPTH]  <= 1'b0;
+        model_xing[place%MODEL_DEPTH]  <= xing_prev_cycle;
+        model_from[place%MODEL_DEPTH]  <= model_cycle + 1;
+        place++;
+      end
+      if (s_l1a_valid) begin
+        model_frame[place%MODEL_DEPTH] <= 1'b0;
+        model_r3[place%MODEL_DEPTH]    <= 1'b0;
+        model_pair[place%MODEL_DEPTH]  <= 1'b0;
+        model_xing[place%MODEL_DEPTH]  <= xing_past[1];
+        model_from[place%MODEL_DEPTH]  <= model_cycle + 1;
+        place++;
+      end
+      if (s_r3_valid) begin
+        model_frame[place%MODEL_DEPTH] <= 1'b0;
+        model_r3[place%MODEL_DEPTH]    <= 1'b1;
+        model_pair[place%MODEL_DEPTH]  <= s_l1a_valid;
+        model_xing[place%MODEL_DEPTH]  <= xing_past[1];
+        model_from[place%MODEL_DEPTH]  <= model_cycle + 1;
+        place++;
+      end
+      model_in  <= place;
+      model_out <= model_out + int'(decided_now);
+    end
+  end
+
   a_l1a_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) s_l1a_valid |-> i_phase == L1A_PHASE)
-  else $error("ctc_derand: L1A outside phase (r,3)");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_known && !model_frame[model_out%MODEL_DEPTH] && !model_r3[model_out%MODEL_DEPTH] |->
+      decide == head_due && r3_decide == (head_due && next_paired))
+  else $error("ctc_derand: L1A decision %0d, due %0d, at phase %0d", decide, head_due, i_phase);
 
   a_str_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) s_str_valid |-> i_phase == STREAM_PHASE)
-  else $error("ctc_derand: stream request outside phase (r,1)");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_known && model_frame[model_out%MODEL_DEPTH] |-> decide == head_due && !r3_decide)
+  else $error("ctc_derand: frame decision %0d, due %0d, at phase %0d", decide, head_due, i_phase);
 
   a_r3_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) s_r3_valid |-> i_phase == L1A_PHASE)
-  else $error("ctc_derand: regional request outside phase (r,3)");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_known && model_r3[model_out%MODEL_DEPTH] |-> r3_decide == head_due && !decide)
+  else $error("ctc_derand: regional request decision %0d, due %0d, at phase %0d", r3_decide,
+              head_due, i_phase);
+
+  a_no_decision_unknown :
+  assert property (@(posedge clk) disable iff (!rst_n) !head_known |-> decided_now == 2'd0)
+  else $error("ctc_derand: decision with no request in the model");
 
   a_pend_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -422,11 +530,6 @@ module ctc_derand_sva #(
   // ---------------------------------------------------------------------------
   // Regional request buffers
   // ---------------------------------------------------------------------------
-  // Decisions at (r,9), with the L1A of the crossing or alone
-  a_r3_decide_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) r3_decide |-> i_phase == 4'd8)
-  else $error("ctc_derand: regional request decided outside the L1A decision cycle");
-
   a_r3_outcome :
   assert property (@(posedge clk) disable iff (!rst_n)
       r3_decide |-> r3_take != r3_lost_event)

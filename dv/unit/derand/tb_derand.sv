@@ -331,6 +331,9 @@ module tb_derand #(
     bit                 dropped;
     bit                 pkt_lost;
     bit                 pkt_floss;
+    longint             xing;
+    longint             queued;
+    bit                 pair;
     logic        [ 6:0] pkt_flags;
     logic        [ 8:0] pkt_count;
     logic        [11:0] pkt_bcid;
@@ -617,6 +620,20 @@ module tb_derand #(
   bit traffic_on = 0;
   bit force_l1a = 0;
 
+  // Port phases and crossings. The phase input shows the port phase of the
+  // cycle before, and a cut crossing ends early at a wrong-phase strobe.
+  int port_phase = 1;
+  bit [2:0] zero_hist = 3'b010;
+  longint xing_hist[3] = '{0, 0, 0};
+  int cut_every_min = 0;
+  int cut_every_max = 0;
+  int xings_to_cut = 0;
+  int cut_len = 0;
+  int cut_index = 0;
+  int cuts_by_len[10];
+  int overdue_decisions = 0;
+  bit l1a_pushed_now = 0;
+
   // Register reads
   bit reg_busy = 0;
   longint reg_started;
@@ -684,6 +701,11 @@ module tb_derand #(
     cycle <= cycle + 1;
     if (!rst_n) begin
       phase <= 4'd0;
+      port_phase = 1;
+      zero_hist = 3'b010;
+      xing_hist = '{0, 0, 0};
+      cut_len = 0;
+      xings_to_cut = 0;
       l1a_valid <= 1'b0;
       r3_valid <= 1'b0;
       rec_valid <= 1'b0;
@@ -714,6 +736,7 @@ module tb_derand #(
       buffers_held--;
     end
 
+    l1a_pushed_now = 0;
     check_busy();
     check_intake();
     decide();
@@ -727,8 +750,7 @@ module tb_derand #(
     drive_ready();
     drive_slots();
     watch_register();
-
-    phase <= (phase == 4'd9) ? 4'd0 : phase + 4'd1;
+    advance_phase();
 
     if (reset_request) begin
       reset_request = 0;
@@ -748,6 +770,33 @@ module tb_derand #(
       xing_to_next = 1;
       xing_to_frame = 1;
     end
+  endtask
+
+  // Next port cycle: phase 0 after phase 9, or after the last cycle of a
+  // crossing cut to cut_len cycles
+  task automatic advance_phase();
+    int next_phase;
+    phase <= 4'(port_phase);
+    next_phase = (port_phase == 9 || (cut_len != 0 && port_phase + 1 == cut_len)) ? 0 : port_phase + 1;
+    if (next_phase == 0 && cut_len != 0) begin
+      cuts_by_len[cut_len]++;
+      cut_len = 0;
+      xings_to_cut = $urandom_range(cut_every_min, cut_every_max);
+    end
+    if (next_phase == 0 && cut_every_min != 0 && traffic_on) begin
+      if (xings_to_cut <= 0) xings_to_cut = $urandom_range(cut_every_min, cut_every_max);
+      xings_to_cut--;
+      if (xings_to_cut == 0) begin
+        // Cuts at phases 1, 2 and 3 in turn, and at a later phase every fourth
+        cut_index++;
+        cut_len = (cut_index % 4 == 0) ? $urandom_range(4, 9) : cut_index % 4;
+      end
+    end
+    xing_hist[2] = xing_hist[1];
+    xing_hist[1] = xing_hist[0];
+    if (next_phase == 0) xing_hist[0]++;
+    zero_hist = {zero_hist[1:0], next_phase == 0};
+    port_phase = next_phase;
   endtask
 
   // m_busy must follow the free slot count within 2 cycles
@@ -785,7 +834,11 @@ module tb_derand #(
                      match_q[0].r3 ? "R3" : match_q[0].frame ? "frame" : "L1ID", match_q[0].l1id));
   endtask
 
-  // Slot decisions in release order, an L1A at (r,9) and a frame at (r,2)
+  // Slot decisions in arrival order, one per cycle with an R3 beside the L1A
+  // it arrived with. A request is due from the cycle after phase 8 (L1A, R3)
+  // or phase 1 (frame) of its crossing r, or from the cycle after (r+1,0)
+  // when r ended before that phase, and never before the cycle after it
+  // arrived.
   task automatic decide();
     bit done;
     // A clear empties the lost counts and flags, and a loss in its cycle counts
@@ -796,16 +849,23 @@ module tb_derand #(
       r3_lost_flag = 0;
     end
     // An R3 is decided in the cycle of the L1A of its crossing, after it
-    do decide_one(done); while (done);
+    decide_one(done, 0);
+    if (done && undecided_q.size() != 0 && undecided_q[0].pair) decide_one(done, 1);
   endtask
 
-  task automatic decide_one(output bit done);
+  task automatic decide_one(output bit done, input bit paired);
     l1a_item it;
     bit share_ok, free_ok, limit_ok;
+    bit overdue, at_phase;
     done = 0;
     if (undecided_q.size() == 0) return;
     it = undecided_q[0];
-    if (phase != (it.frame ? 4'd1 : 4'd8)) return;
+    if (cycle < it.queued) return;
+    // xing_hist[1] and the phase input describe the cycle before this one
+    overdue  = xing_hist[1] > it.xing;
+    at_phase = xing_hist[1] == it.xing && phase >= (it.frame ? 4'd1 : 4'd8);
+    if (!paired && !overdue && !at_phase) return;
+    if (overdue && !at_phase) overdue_decisions++;
     void'(undecided_q.pop_front());
     it.decided = 1;
     done = 1;
@@ -1178,7 +1238,7 @@ module tb_derand #(
     l1a_valid <= 1'b0;
     // The L1ID bus carries junk between releases
     l1a_l1id  <= 24'($urandom);
-    if (phase != 4'd1) return;
+    if (!zero_hist[2]) return;
     if (!traffic_on && !force_l1a) return;
     if (!l1a_on) return;
     if (!force_l1a) begin
@@ -1210,8 +1270,11 @@ module tb_derand #(
     it.bcid = it.rec[it.win_pre][R_BCID+:12];
     it.bcid_na = it.flags[it.win_pre][F_NODATA];
     it.start = cycle + $urandom_range(1, 24);
+    it.xing = xing_hist[2];
+    it.queued = cycle + 2;
     match_q.push_back(it);
     undecided_q.push_back(it);
+    l1a_pushed_now = 1;
     released++;
     if (cycle - last_frame_cycle == 2) frame_then_l1a++;
     l1a_valid <= 1'b1;
@@ -1232,7 +1295,7 @@ module tb_derand #(
     l1a_item it;
     str_valid <= 1'b0;
     str_num   <= 24'($urandom);
-    if (phase != 4'd9 || !traffic_on || stream_every == 0) return;
+    if (!zero_hist[0] || !traffic_on || stream_every == 0) return;
     xing_to_frame--;
     if (xing_to_frame > 0 || frames_released >= n_frames) return;
     it = new();
@@ -1249,6 +1312,8 @@ module tb_derand #(
     it.bcid = 12'($urandom_range(890) * 4);
     it.bcid_na = 0;
     it.start = cycle + $urandom_range(1, 24);
+    it.xing = xing_hist[0];
+    it.queued = cycle + 2;
     match_q.push_back(it);
     undecided_q.push_back(it);
     frames_released++;
@@ -1269,7 +1334,7 @@ module tb_derand #(
     r3_num   <= 24'($urandom);
     r3_mask  <= 4'($urandom);
     r3_floss <= 1'($urandom);
-    if (phase != 4'd1 || !traffic_on || r3_gap_max == 0) return;
+    if (!zero_hist[2] || !traffic_on || r3_gap_max == 0) return;
     xing_to_r3--;
     if (xing_to_r3 > 0 || r3_released >= n_r3) return;
     xing_to_r3 = $urandom_range(r3_gap_min, r3_gap_max);
@@ -1288,6 +1353,9 @@ module tb_derand #(
     it.bcid = it.rec[0][R_BCID+:12];
     it.bcid_na = it.flags[0][F_NODATA] || it.flags[0][F_DBE];
     it.start = cycle + $urandom_range(1, 24);
+    it.xing = xing_hist[2];
+    it.queued = cycle + 2;
+    it.pair = l1a_pushed_now;
     match_q.push_back(it);
     undecided_q.push_back(it);
     r3_released++;
@@ -1622,6 +1690,25 @@ module tb_derand #(
         ready_pct = 80;
         check_priority = 1;
       end
+      "cut": begin
+        // L1As in every crossing, frames and R3s beside them, and a crossing
+        // cut short every 5 to 12 crossings
+        stream_every = 4;
+        n_frames = 400;
+        n_l1a = 1500;
+        gap_min = 1;
+        gap_max = 1;
+        win_min = 1;
+        win_max = 1;
+        r3_gap_min = 2;
+        r3_gap_max = 5;
+        n_r3 = 400;
+        ready_pct = 100;
+        density = 2;
+        stream_slots_set = 16;
+        cut_every_min = 5;
+        cut_every_max = 12;
+      end
       "r3_ready_high": begin
         stream_every = 4;
         n_frames = 300;
@@ -1928,6 +2015,16 @@ module tb_derand #(
     if (stream_every != 0 && frames_sent < ((mode.substr(0, 10) == "stream_lost" || mode == "r3_backpressure") ? 20 : 50)) begin
       enough = 0;
       why = {why, $sformatf(" %0d frames sent", frames_sent)};
+    end
+    $display("tb_derand %s: cuts at phase 1/2/3/later=%0d/%0d/%0d/%0d overdue decisions=%0d", mode,
+             cuts_by_len[1], cuts_by_len[2], cuts_by_len[3],
+             cuts_by_len[4] + cuts_by_len[5] + cuts_by_len[6] + cuts_by_len[7] + cuts_by_len[8] +
+             cuts_by_len[9], overdue_decisions);
+    if (mode == "cut" && (cuts_by_len[1] < 20 || cuts_by_len[2] < 20 || cuts_by_len[3] < 20 ||
+                          overdue_decisions < 200)) begin
+      enough = 0;
+      why = {why, $sformatf(" few cuts (%0d %0d %0d) or overdue decisions (%0d)", cuts_by_len[1],
+                            cuts_by_len[2], cuts_by_len[3], overdue_decisions)};
     end
     if (mode == "stream_l1a" && frame_then_l1a < 20) begin
       enough = 0;
