@@ -739,9 +739,27 @@ therefore need at most 31 reads against the 36 cycles in which the buffer
 accepts reads, so a backlog does not grow from one request to the next. A stream request released in r takes its slot decision at
 (r, 2), before its first record can arrive, and delays the L1A of crossing r
 by its reads. The queue then holds at most N = 3 requests, and a window
-record still waits at most B = 1 cycle. Both bounds are asserted in every
-simulation by the matcher's bound checker, with L1As in every crossing and
-stream requests that tile the crossings.
+record still waits at most B = 1 cycle. Both bounds are asserted by the
+matcher's bound checker, with L1As in every crossing and stream requests
+that tile the crossings.
+
+The bounds on N hold while crossings have full length. A crossing cut to L
+cycles leaves 10-L fewer cycles for reads, while its requests still arrive
+(section 4.4), so the queue then holds more requests until the reads have
+caught up. Requests of every kind in every crossing leave a margin of one
+read in 4 crossings (section 18.3), so a cut can take many crossings to
+recover, and with wrong-phase
+strobes that take away more read cycles than the margin gives back, the
+queue fills. A request that then finds the 16 entries full is dropped and
+no flag records it, which breaks the pairing of requests and records from
+then on.
+
+The record wait B = 1 holds with wrong-phase strobes too. The first record
+of a request is offered no earlier than six cycles after the request
+arrives, and after the first record of the request before it. A request is
+due no later than that (section 9.1), and decisions keep pace with records
+because each request has at least one record, so no record waits for its
+decision more than one cycle.
 
 8.4 No-data records
 -------------------
@@ -2032,8 +2050,9 @@ after its read is issued, so the matcher keeps 6 entries for window records
 backlog would grow. A search of every timing state of the matcher and the
 record intake with requests of every kind in every crossing gives at most
 N = 4 requests in the queue and a wait of at most B = 1 cycle for a window
-record, at every window length. Both bounds are asserted in every simulation by the matcher's bound
-checker and proved at 4 boards (``make formal``).
+record, at every window length, in crossings of full length (section 8.3). Both bounds are
+asserted by the matcher's bound checker and checked at 4 boards for a
+bounded depth after reset (``make formal``).
 
 18.4 Buffers
 ------------

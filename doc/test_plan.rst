@@ -1500,6 +1500,12 @@ The limits of the block's own behaviour are listed in the following table.
           run saturates the lost-frame count that the checker follows. The
           busy mode of the same testbench now runs 1,200,000 cycles to reach
           its minimum of 20 lost frames.
+   KI-70  Wrong-phase strobes that take away more read cycles than the requests
+          leave free fill the matcher's request queue, for example requests of
+          every kind in every crossing at ``WIN_LEN`` 5 with a cut every dozen
+          crossings. A request that finds the queue full is dropped with no
+          flag, and the derandomizer then pairs later requests with the wrong
+          records (specification, section 8.3). No test covers this case.
    =====  =========================================================================
 
 8.3 Reference model and checks

@@ -113,6 +113,8 @@ module ctc_derand_sva #(
 );
 
   localparam [`CTC_PHASE_W-1:0] PHASE_ZERO = 4'd0;
+
+  longint model_cycle;
   localparam [`CTC_PHASE_W-1:0] L1A_DECIDE_PHASE = 4'd8;
   localparam [`CTC_PHASE_W-1:0] FRAME_DECIDE_PHASE = 4'd1;
   localparam [7:0] FRAME_ENTRIES = `CTC_DESC_SINGLE;
@@ -124,10 +126,11 @@ module ctc_derand_sva #(
   // ---------------------------------------------------------------------------
   // The phase input shows the port cycle before, so an L1A or R3 that
   // arrives three cycles after (r,0) sees phase 0 two cycles earlier, and a
-  // stream request one cycle after (r,0) sees it in its own cycle
+  // stream request one cycle after (r,0) sees it in its own cycle. The first
+  // two cycles after reset have no phase history.
   a_l1a_arrival :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_l1a_valid |-> $past(i_phase, 2) == PHASE_ZERO)
+      s_l1a_valid && model_cycle >= 2 |-> $past(i_phase, 2) == PHASE_ZERO)
   else $error("ctc_derand: L1A not three cycles after the start of a crossing");
 
   a_str_arrival :
@@ -136,7 +139,7 @@ module ctc_derand_sva #(
 
   a_r3_arrival :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_r3_valid |-> $past(i_phase, 2) == PHASE_ZERO)
+      s_r3_valid && model_cycle >= 2 |-> $past(i_phase, 2) == PHASE_ZERO)
   else $error("ctc_derand: regional request not three cycles after the start of a crossing");
 
   // Decision model. Each request is tagged with its release crossing, counted
@@ -147,7 +150,6 @@ module ctc_derand_sva #(
   // due, an R3 in the cycle of the L1A it arrived with.
   localparam MODEL_DEPTH = 64;
 
-  longint model_cycle;
   longint xing_count;
   longint xing_past[0:1];
   bit     model_frame [0:MODEL_DEPTH-1];
