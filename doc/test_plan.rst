@@ -1708,7 +1708,8 @@ table.
           section 7, at four boards, with record contents left free, and without
           ``RUN_LOST``.
    KI-44  The matcher's bounds with stream requests (three requests queued, one
-          cycle of record wait) are asserted in every simulation but not proved.
+          cycle of record wait) are asserted in the simulations that keep the
+          matcher's checker on, in crossings of full length, but not proved.
           k-induction of ``match:queue`` and ``match:wait`` fails at depths 4 and
           8 with reachability invariants from the timing model, so both tasks run
           in ``make formal`` as bounded checks of 6 cycles and are listed as known
