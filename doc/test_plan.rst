@@ -1500,6 +1500,12 @@ The limits of the block's own behaviour are listed in the following table.
           run saturates the lost-frame count that the checker follows. The
           busy mode of the same testbench now runs 1,200,000 cycles to reach
           its minimum of 20 lost frames.
+   KI-70  Wrong-phase strobes that take away more read cycles than the requests
+          leave free fill the matcher's request queue, for example requests of
+          every kind in every crossing at ``WIN_LEN`` 5 with a cut every dozen
+          crossings. A request that finds the queue full is dropped with no
+          flag, and the derandomizer then pairs later requests with the wrong
+          records (specification, section 8.3). No test covers this case.
    =====  =========================================================================
 
 8.3 Reference model and checks
@@ -1702,7 +1708,8 @@ table.
           section 7, at four boards, with record contents left free, and without
           ``RUN_LOST``.
    KI-44  The matcher's bounds with stream requests (three requests queued, one
-          cycle of record wait) are asserted in every simulation but not proved.
+          cycle of record wait) are asserted in the simulations that keep the
+          matcher's checker on, in crossings of full length, but not proved.
           k-induction of ``match:queue`` and ``match:wait`` fails at depths 4 and
           8 with reachability invariants from the timing model, so both tasks run
           in ``make formal`` as bounded checks of 6 cycles and are listed as known
