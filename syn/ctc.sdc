@@ -16,23 +16,32 @@ set data_inputs  [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 
 # A unit laid out alone (CTC_UNIT_PORTS in the environment) faces the
-# registers of its neighbours rather than the pads, so its ports take a fifth
-# of the period each way. The paths between units are timed whole in the
-# synthesis of the full design.
-# Those neighbours launch after their own clock-tree latency, about 200 ps in
-# these layouts, so the earliest arrival at a unit port is taken as 250 ps.
+# registers of its neighbours rather than the pads. Its ports are timed
+# against a virtual clock that carries the neighbours' clock-tree latency,
+# about 200 ps in these layouts, as source latency, so that the same latency
+# counts for setup and hold alike. Source latency is used because the
+# network latency of a virtual clock is dropped once the clocks propagate.
+# Outside the unit a path takes at most a fifth of the period and at least
+# 50 ps. The paths between units are timed whole in the synthesis of the full
+# design.
 if {[info exists ::env(CTC_UNIT_PORTS)] && $::env(CTC_UNIT_PORTS) ne ""} {
+  set neighbour_latency 200
+  create_clock -name clk_neighbour -period $clk_period
+  set_clock_latency -source $neighbour_latency [get_clocks clk_neighbour]
+  set_clock_uncertainty 40 [get_clocks clk_neighbour]
+  set port_clock clk_neighbour
   set port_max [expr {$clk_period / 5}]
-  set port_min 250
+  set port_min 50
 } else {
+  set port_clock clk
   set port_max 1000
   set port_min 100
 }
 
-set_input_delay  -clock clk -max $port_max $data_inputs
-set_input_delay  -clock clk -min $port_min $data_inputs
-set_output_delay -clock clk -max $port_max $data_outputs
-set_output_delay -clock clk -min $port_min $data_outputs
+set_input_delay  -clock $port_clock -max $port_max $data_inputs
+set_input_delay  -clock $port_clock -min $port_min $data_inputs
+set_output_delay -clock $port_clock -max $port_max $data_outputs
+set_output_delay -clock $port_clock -min $port_min $data_outputs
 
 set_load 4 $data_outputs
 
