@@ -150,6 +150,7 @@ SLOW_LIBS       = $(addprefix $(ASAP7_LIB_DIR)/, \
                     asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
                     asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
                     asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+FAST_LIBS       = $(subst _SS_,_FF_,$(SLOW_LIBS))
 MACRO_LIBS      = $(ASAP7_LIB_DIR)/fakeram7_256x256.lib $(ASAP7_LIB_DIR)/fakeregfile_128x64.lib
 SYNTH_LIBS      = $(SLOW_LIBS) $(MACRO_LIBS)
 SYNTH_DONT_USE  = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
@@ -180,8 +181,11 @@ synth: $(BUILD)/design.f
 # constraints. Units up to about 50,000 cells run whole at full size, and the
 # larger ones at the board count that brings them below 40,000 cells. The
 # edge unit counts channels, 16 a board. The top places its register files
-# before the other macros (syn/pnr/macro_place.tcl). Every step records its
-# outcome, and the summary decides.
+# before the other macros (syn/pnr/macro_place.tcl). The fast corner reads
+# its libraries from a copy in the block's folder, in which the timing groups
+# that the slow cells lack are folded into the others
+# (scripts/fold_fast_arcs.py). Every step records its outcome, and the
+# summary decides.
 PNR_BLOCKS ?= ctc_top ctc_timing ctc_coinc ctc_l1buf ctc_match ctc_derand ctc_pack ctc_tpgen \
               ctc_drift ctc_cfg ctc_edge ctc_deskew ctc_scanmon ctc_noise
 PNR_DIR     = $(BUILD)/pnr
@@ -200,7 +204,10 @@ PNR_FLOW_ctc_top   := CORE_UTILIZATION=40 MACRO_PLACEMENT_TCL=$(abspath syn/pnr/
 PNR_FLOW_ctc_derand := 'MACRO_PLACE_HALO=5 5'
 
 pnr_unit_ports = $(if $(filter ctc_top,$(1)),,1)
-pnr_env        = CTC_UNIT_PORTS=$(call pnr_unit_ports,$(1)) CTC_SIGNOFF_TSV=$(abspath $(PNR_DIR)/$(1)/signoff.tsv)
+pnr_fast_dir   = $(abspath $(PNR_DIR)/$(1)/fast_libs)
+pnr_env        = CTC_UNIT_PORTS=$(call pnr_unit_ports,$(1)) CTC_SIGNOFF_TSV=$(abspath $(PNR_DIR)/$(1)/signoff.tsv) \
+                 CTC_SIGNOFF_PATHS=$(abspath $(PNR_DIR)/$(1)/signoff_paths.tsv) \
+                 "CTC_FAST_LIBS=$(addprefix $(call pnr_fast_dir,$(1))/,$(notdir $(FAST_LIBS)))"
 pnr_netlist    = $(PNR_DIR)/$(1)/synth/netlist.v
 
 # One step of a block: $(1) block, $(2) step it needs, $(3) step, $(4) command.
@@ -219,6 +226,8 @@ pnr: $(addprefix pnr-,$(PNR_BLOCKS))
 pnr-%: $(BUILD)/design.f
 	@test -d "$(ASAP7_LIB_DIR)" || { echo "make pnr: no ASAP7 libraries in '$(ASAP7_LIB_DIR)'" >&2; exit 1; }
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
+	$(PYTHON) scripts/fold_fast_arcs.py --out $(call pnr_fast_dir,$*) \
+	  $(foreach f,$(FAST_LIBS),--pair $(f) $(subst _FF_,_SS_,$(f))) > $(PNR_DIR)/$*/fast_libs.log
 	$(call pnr_env,$*) $(call synth_run,$<,$*,$(DEFINES_macros),$(PNR_PARAMS_$*),$(PNR_DIR)/$*/synth,$(PNR_KEEP_$*),1) \
 	  > $(PNR_DIR)/$*/synth.log 2>&1; echo $$? > $(PNR_DIR)/$*/synth.rc
 	$(call pnr_step,$*,synth,flow,$(call pnr_env,$*) \

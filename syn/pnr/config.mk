@@ -17,10 +17,17 @@ export SDC_FILE         = $(CTC_SYN_DIR)/ctc.sdc
 # -----------------------------------------------------------------------------
 # Corners
 # -----------------------------------------------------------------------------
+# The caller gives the fast corner's cell libraries in CTC_FAST_LIBS, copies
+# in which every timing group that the slow cell lacks is folded into the
+# other groups of its pins, because the timer refuses such a group.
+ifeq ($(strip $(CTC_FAST_LIBS)),)
+$(error CTC_FAST_LIBS must name the fast corner's cell libraries)
+endif
+
 export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(CTC_FAST_LIBS) $(ADDITIONAL_LIBS)
 
 # -----------------------------------------------------------------------------
 # Memory macros
