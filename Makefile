@@ -207,7 +207,7 @@ pnr_unit_ports = $(if $(filter ctc_top,$(1)),,1)
 pnr_fast_dir   = $(abspath $(PNR_DIR)/$(1)/fast_libs)
 pnr_env        = CTC_UNIT_PORTS=$(call pnr_unit_ports,$(1)) CTC_SIGNOFF_TSV=$(abspath $(PNR_DIR)/$(1)/signoff.tsv) \
                  CTC_SIGNOFF_PATHS=$(abspath $(PNR_DIR)/$(1)/signoff_paths.tsv) \
-                 "CTC_FAST_LIBS=$(addprefix $(call pnr_fast_dir,$(1))/,$(notdir $(FAST_LIBS)))"
+                 CTC_FAST_LIBS="$(addprefix $(call pnr_fast_dir,$(1))/,$(notdir $(FAST_LIBS)))"
 pnr_netlist    = $(PNR_DIR)/$(1)/synth/netlist.v
 
 # One step of a block: $(1) block, $(2) step it needs, $(3) step, $(4) command.
