@@ -7,7 +7,8 @@
 A block passes only if synthesis, layout, the routed timing script and the
 equivalence check all ended with 0, every signal net is routed, the router
 left no DRC violation, and setup and hold slack are not negative at any
-corner. A missing or unreadable file fails the block.
+corner. The worst fast-corner hold paths through XOR2 and XNOR2 cells are
+listed as well. A missing or unreadable file fails the block.
 """
 
 import argparse
@@ -40,6 +41,14 @@ def read_pairs(path):
             return {row["name"]: row["value"] for row in csv.DictReader(handle, delimiter="\t")}
     except (OSError, KeyError):
         return {}
+
+
+def read_rows(path):
+    try:
+        with open(path, newline="") as handle:
+            return list(csv.DictReader(handle, delimiter="\t"))
+    except OSError:
+        return None
 
 
 def drc_count(block_dir, block):
@@ -111,6 +120,16 @@ def judge(block_dir, block):
                 problems.append(f"no {check} slack at {corner}")
             elif worst < 0:
                 problems.append(f"{check} slack {worst:.1f} ps at {corner}")
+
+    row["xor_cells"] = signoff.get("BC_hold_xor_cells")
+    row["xor_paths"] = read_rows(os.path.join(block_dir, "signoff_paths.tsv"))
+    if rcs["signoff"] == 0:
+        if row["xor_cells"] is None:
+            problems.append("no count of XOR2 and XNOR2 cells")
+        elif row["xor_paths"] is None:
+            problems.append("no list of hold paths through XOR2 and XNOR2 cells")
+        elif row["xor_cells"] != "0" and "BC_hold_xor_ws_ps" not in signoff:
+            problems.append("no worst hold slack through XOR2 and XNOR2 cells")
     return row, problems
 
 
@@ -129,8 +148,10 @@ def main():
               f"{'BC setup':>9} {'BC tns':>8} {'BC hold':>8}  equivalence")
     lines.append(header)
     failures = {}
+    rows = {}
     for block in args.blocks:
         row, problems = judge(os.path.join(args.dir, block), block)
+        rows[block] = row
         lines.append(
             f"  {block:<12} {text(row['synth_cells']):>8} {text(row['routed_cells']):>8} "
             f"{text(row['drc']):>5} {text(row['unrouted']):>8} "
@@ -140,6 +161,15 @@ def main():
             f"{text(row['BC_hold_ws_ps']):>8}  {row['equiv']}")
         if problems:
             failures[block] = problems
+
+    lines.append("")
+    lines.append("Worst fast-corner (BC) hold paths through XOR2 and XNOR2 cells, one per endpoint:")
+    lines.append("")
+    for block, row in rows.items():
+        paths = row["xor_paths"] or []
+        lines.append(f"  {block}: {text(row['xor_cells'])} cells, {len(paths)} paths listed")
+        for path in paths[:3]:
+            lines.append(f"    {path['slack_ps']:>8}  {path['cell']}  {path['startpoint']} -> {path['endpoint']}")
 
     lines.append("")
     if failures:
