@@ -16,32 +16,37 @@ set data_inputs  [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 
 # A unit laid out alone (CTC_UNIT_PORTS in the environment) faces the
-# registers of its neighbours rather than the pads. Its ports are timed
-# against a virtual clock that carries the neighbours' clock-tree latency,
-# about 200 ps in these layouts, as source latency, so that the same latency
-# counts for setup and hold alike. Source latency is used because the
-# network latency of a virtual clock is dropped once the clocks propagate.
-# Outside the unit a path takes at most a fifth of the period and at least
-# 50 ps. The paths between units are timed whole in the synthesis of the full
-# design.
+# registers of its neighbours rather than the pads. Those neighbours share the
+# chip's clock tree, so its ports are timed from the clock's arrival at one of
+# its own registers, at each corner, on the earliest and latest side alike.
+# A fixed latency would hold at one corner only, because the tree is about
+# half as slow at the fast corner. Outside the unit a path takes at most a
+# fifth of the period and at least 50 ps. The paths between units are timed
+# whole in the synthesis of the full design.
 if {[info exists ::env(CTC_UNIT_PORTS)] && $::env(CTC_UNIT_PORTS) ne ""} {
-  set neighbour_latency 200
-  create_clock -name clk_neighbour -period $clk_period
-  set_clock_latency -source $neighbour_latency [get_clocks clk_neighbour]
-  set_clock_uncertainty 40 [get_clocks clk_neighbour]
-  set port_clock clk_neighbour
+  set reference ""
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    if {![get_property [get_cells -of_objects $pin] is_memory]} {
+      set reference $pin
+      break
+    }
+  }
+  if {$reference eq ""} {
+    error "ctc.sdc: a unit with no register has no reference for its ports"
+  }
+  set port_clock [list -clock clk -reference_pin $reference]
   set port_max [expr {$clk_period / 5}]
   set port_min 50
 } else {
-  set port_clock clk
+  set port_clock [list -clock clk]
   set port_max 1000
   set port_min 100
 }
 
-set_input_delay  -clock $port_clock -max $port_max $data_inputs
-set_input_delay  -clock $port_clock -min $port_min $data_inputs
-set_output_delay -clock $port_clock -max $port_max $data_outputs
-set_output_delay -clock $port_clock -min $port_min $data_outputs
+set_input_delay  {*}$port_clock -max $port_max $data_inputs
+set_input_delay  {*}$port_clock -min $port_min $data_inputs
+set_output_delay {*}$port_clock -max $port_max $data_outputs
+set_output_delay {*}$port_clock -min $port_min $data_outputs
 
 set_load 4 $data_outputs
 
