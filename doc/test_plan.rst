@@ -1369,11 +1369,6 @@ the following table.
           by M3 tracks until no M5 track crosses the pin strip, because its
           place follows the die size, and with a track across the pins the
           release 1.3 top left 544 violations there.
-   KI-51  The four-board top's fast-corner hold slack of 1.8 ps (``make
-          pnr-ctc_top``) is the thinnest of the layout table, where the units
-          alone have 5.1 to 7.8 ps. It is not negative, but it moves with the
-          flow: the release 1.2 RTL, laid out again with the same scripts,
-          misses it by 8.1 ps.
    KI-2   ``make pnr`` runs the gate-level checks on the netlist of the layout's
           own synthesis, not on the routed netlist. The routed netlist passes the
           same runs with ``make gls GLS_NETLIST=`` its ``6_final.v``. The runs
@@ -1394,17 +1389,32 @@ the following table.
    KI-6   Equivalence is proved only for the routed blocks of ``make pnr``, not for
           the full-size netlist. The check takes an x in the RTL as any value and
           lets the RTL start in any state.
-   KI-7   The fast corner (BC) of ``make pnr`` ignores the extra XOR and XNOR
-          timing arcs of the fast library, which the timer warns of, so those arcs
-          are timed with the slow library's cell (Clarksdale-TTC Tools, section 3).
+   KI-7   The fast library gives XOR2 and XNOR2 an unconditional timing arc from
+          each input beside the two conditional arcs of the slow library, and
+          the timer refuses it (Clarksdale-TTC Tools, section 3). ``make pnr``
+          therefore reads a copy of the fast library in which each such arc is
+          folded into the conditional ones by the smaller value of every table
+          entry, so the fast-corner delays of those cells are no larger than the
+          fast library's inside its tables, and hold through them is repaired
+          and signed off at that corner. The worst fast-corner hold slack
+          through them is 6.0 ps in the drift tracker (``make pnr-ctc_drift``)
+          and 14.6 ps (``make pnr-ctc_tpgen``) to 42.4 ps (``make
+          pnr-ctc_edge``) in the other units, of which the coincidence unit
+          uses none. The fold also lowers the output slews, and a flop's hold
+          time depends on its data slew, so the slack itself is not bounded in
+          the same way. Outside the range of the tables the delays are
+          extrapolated, and the bound does not hold there. Fast-corner setup takes the same smaller delays, which can
+          be under half the library's larger arc, so it is not checked with the
+          library's own values there.
    KI-8   The single-port slot store holds every row in both of its banks, so the
           derandomizer's area grew from 4,727 to 18,678 µm² in ``make synth``,
           about 10% of the block.
-   KI-54  A unit laid out alone in ``make pnr`` has its ports timed against the
-          real clock with no insertion delay, so hold repair pads every path from
-          an input port by the clock tree's latency (Clarksdale-TTC Tools, section
-          3). The units' cell counts therefore hold buffers that the same unit
-          inside the top would not need.
+   KI-54  A unit laid out alone in ``make pnr`` has its ports timed from the
+          clock's arrival at one of its own registers, at each corner, as if
+          its neighbours' registers were clocked at the same time. The skew
+          between units inside the top is therefore not in the units' figures,
+          and the paths between units are timed whole only by ``make synth``,
+          with ideal clocks (KI-5).
    KI-65  No gate-level run sends an R3, and the gate-level runs were not run
           on the RTL of release 1.5. The upset run now reads back
           ``R3_LATENCY`` and ``R3_BUFFERS`` among the static registers.
