@@ -19,8 +19,8 @@ set data_outputs [all_outputs]
 # registers of its neighbours rather than the pads. Those neighbours share the
 # chip's clock tree, so its ports are timed from the clock's arrival at one of
 # its own registers, at each corner, on the earliest and latest side alike.
-# A fixed latency would hold at one corner only, because the tree is about
-# half as slow at the fast corner. Outside the unit a path takes at most a
+# A fixed latency would fit one corner only, because the tree's latency at
+# the fast corner is about half of that at the slow one. Outside the unit a path takes at most a
 # fifth of the period and at least 50 ps. The paths between units are timed
 # whole in the synthesis of the full design.
 if {[info exists ::env(CTC_UNIT_PORTS)] && $::env(CTC_UNIT_PORTS) ne ""} {
