@@ -843,11 +843,11 @@ earlier event and waits for k, which leaves at most one entry in use. The
 count n therefore follows from the enqueue cycles and the trailers seen on
 ``m_data``.
 
-A run holds the first L1ID, its BCID and a 32-bit count of up to 2^32 - 1
-L1As. A busy L1A can join the run at the queue's tail (the newest entry) when
-the tail is a run that is not full and the L1ID is the run's next one (first
-+ count, modulo 2^24). The outcome of a request at E is given in the
-following table.
+A run holds the first L1ID, its BCID, a 32-bit count of up to 2^32 - 1
+L1As and the L1ID_NA flag. A busy L1A can join the run at the queue's tail
+(the newest entry) when the tail is a run that is not full and has no
+L1ID_NA, and the L1ID is the run's next one (first + count, modulo 2^24).
+The outcome of a request at E is given in the following table.
 
 .. table:: Descriptor entries at the enqueue cycle
 
@@ -860,7 +860,8 @@ following table.
    Busy L1A       0 to 111               Single busy entry
    Busy L1A       112 to 127             Joins the tail run if it can, else opens a run
    Busy L1A       128                    Joins the tail run if it can, else joins it
-                                         anyway and sets ``RUN_LOST``
+                                         anyway, sets its L1ID_NA and sets
+                                         ``RUN_LOST``
    =============  =====================  ==============================================
 
 The busy event of a slotted L1A, a demotion, happens when the L1A would take
@@ -868,13 +869,18 @@ the last free entry or none is left. It gives its slot back in E and is
 counted in ``BUSY_EVENT_CNT`` in E. This keeps the tail a run whenever all
 128 entries are in use, so a busy L1A can always join it. A run opened at 112
 entries or more, for example after an ECR, takes one of the 16 entries above
-112, so ``RUN_LOST`` needs more than 15 ECRs within one stall. A frame always
+112, so L1ID_NA needs more than 15 ECRs within one stall. A frame always
 finds fewer than 112 entries in use, because at most 111 requests wait ahead
-of it (section 9.4). The packer expands a run into one busy event per L1ID,
-the BCID marked unavailable after the first.
+of it (section 9.4). The packer expands a run into one busy event per L1A,
+the BCID marked unavailable after the first. Every event of a run with
+L1ID_NA is sent with L1ID_NA and L1ID 0 (section 10.2), including the events
+that joined it before the flag was set. A full run takes no more L1As, so a
+busy L1A that meets a full tail run at 128 entries yields no event.
 
-Every L1ID appears exactly once and in order, except after ``RUN_LOST``. The
-derandomizer holds up to 32 requests whose records have not all arrived,
+Every L1A yields exactly one event, in order, except in that case, and no
+event carries an L1ID other than its own L1A's. Every L1ID appears exactly
+once and in order, except that the events of a run with L1ID_NA carry none.
+The derandomizer holds up to 32 requests whose records have not all arrived,
 which covers the matcher's queue of 16 and the requests it is reading.
 
 9.3 Record intake and slot store
@@ -1011,7 +1017,9 @@ busy event is the two header words and the trailer.
 A record with a double error is sent as its crossing word alone, with DBE
 set, its position, and every other field 0. A single error is corrected and
 sets the header's SBE flag. A busy event's header 1 carries BUSY, BCID_NA and
-the BCID only, with every other flag 0.
+the BCID only, with every other flag 0. An event of a busy run with L1ID_NA
+(section 9.2) carries L1ID_NA and L1ID 0 in header 0, and L1ID 0 in its
+trailer.
 
 A frame has the structure of an event, with its own header markers, the
 frame number in place of the L1ID and one block per crossing of the frame
@@ -1030,7 +1038,7 @@ The event words are given in the following table.
    ========  ==========================================================================
    Word      Bits
    ========  ==========================================================================
-   Header 0  [31:28] 0xA, [27:24] 0, [23:0] L1ID
+   Header 0  [31:28] 0xA, [27] L1ID_NA, [26:24] 0, [23:0] L1ID (0 when L1ID_NA)
    Header 1  [31:28] 0xB, [27] BUSY, [26] BCID_NA, [25] NODATA, [24] DBE, [23] SBE,
              [22] TRUNC, [21] OVERFLOW, [20:15] 0, [14:12] WIN_LEN (0 when busy),
              [11:0] BCID of T (0 when BCID_NA)
@@ -1039,8 +1047,8 @@ The event words are given in the following table.
    Hit       [31:28] 0x8, [27:25] 0, [24] DOUBLE, [23:16] channel, [15:14] 0,
              [13:8] fine time, [7:6] 0, [5:0] ToT
    Map       MAP[32j+31:32j], j = 0 to 7 (N_CH/32 words)
-   Trailer   [31:28] 0xE, [27:16] L1ID[11:0], [15:0] words in the event, trailer
-             included
+   Trailer   [31:28] 0xE, [27:16] L1ID[11:0] (0 when L1ID_NA), [15:0] words in the
+             event, trailer included
    ========  ==========================================================================
 
 The words of a frame that differ from an event's are given in the following
@@ -1061,7 +1069,9 @@ table.
 
 The header flags NODATA, DBE, TRUNC and OVERFLOW are the OR over the window's
 records. BCID_NA is set when record T is a no-data or double-error record,
-and on every event of a busy run but the first. ``m_data_last`` is high on the trailer only.
+and on every event of a busy run but the first. L1ID_NA is set on every event
+of a busy run with L1ID_NA and on no other event. ``m_data_last`` is high on
+the trailer only.
 
 10.3 Word rate
 --------------
