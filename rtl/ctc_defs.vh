@@ -107,7 +107,9 @@
 `define CTC_BUSY_THR_W        5
 `define CTC_REQ_LIMIT         112
 
-// Event flags, in header-1 order from bit 27 down
+// Event flags, in header-1 order from bit 27 down, then header 0 bit 27 on
+// top, which header 1 does not carry
+`define CTC_EVF_L1ID_NA       7
 `define CTC_EVF_BUSY          6
 `define CTC_EVF_LOST          6
 `define CTC_EVF_BCID_NA       5
@@ -116,7 +118,8 @@
 `define CTC_EVF_SBE           2
 `define CTC_EVF_TRUNC         1
 `define CTC_EVF_OVF           0
-`define CTC_EVF_W             7
+`define CTC_EVF_HDR1_W        7
+`define CTC_EVF_W             8
 
 // ---------------------------------------------------------------------------
 // Event words

@@ -81,6 +81,7 @@ module ctc_derand_queue (
   localparam [DESC_COUNT_W-1:0] DESC_LAST_FREE = DESC_DEPTH - 1;
   localparam [DESC_COUNT_W-1:0] DESC_RUNS_FROM = DESC_SINGLE;
   localparam [COUNT_W-1:0] ONE_EVENT = {{(COUNT_W - 1) {1'b0}}, 1'b1};
+  localparam [EVF_W-1:0] L1ID_NA_FLAG = {1'b1, {(EVF_W - 1) {1'b0}}};
 
   // ---------------------------------------------------------------------------
   // Enqueue stage
@@ -148,6 +149,7 @@ module ctc_derand_queue (
   wire                    desc_push;
   wire [       EVF_W-1:0] single_flags;
   wire [       EVF_W-1:0] busy_flags;
+  wire [       EVF_W-1:0] join_flags;
   wire [     COUNT_W-1:0] single_payload;
   wire [     COUNT_W-1:0] tail_count_inc;
   wire [      DESC_W-1:0] single_entry;
@@ -168,7 +170,8 @@ module ctc_derand_queue (
   assign event_busy = enq_busy_reg | demote;
   assign queue_high = desc_count_reg >= DESC_RUNS_FROM;
   assign queue_full = desc_count_reg == DESC_FULL;
-  assign tail_joinable = tail_run_reg & (enq_l1id_reg == tail_next_reg) & ~(&tail_count_reg);
+  assign tail_joinable = tail_run_reg & ~tail_flags_reg[`CTC_EVF_L1ID_NA] &
+      (enq_l1id_reg == tail_next_reg) & ~(&tail_count_reg);
 
   assign push_single = enq_valid_reg & (~event_busy | ~queue_high);
   assign join_run = enq_valid_reg & event_busy & queue_high & (tail_joinable | queue_full);
@@ -176,9 +179,9 @@ module ctc_derand_queue (
   assign desc_push = push_single | push_run;
 
   // Frame flags: LOST in place of BUSY, and BCID_NA always 0
-  assign busy_flags = {1'b1, enq_bcid_na_reg, 5'b00000};
-  assign single_flags = enq_frame_reg ? {enq_lost_reg, 1'b0, enq_flags_reg} :
-      (event_busy ? busy_flags : {1'b0, enq_bcid_na_reg, enq_flags_reg});
+  assign busy_flags = {2'b01, enq_bcid_na_reg, 5'b00000};
+  assign single_flags = enq_frame_reg ? {1'b0, enq_lost_reg, 1'b0, enq_flags_reg} :
+      (event_busy ? busy_flags : {2'b00, enq_bcid_na_reg, enq_flags_reg});
   assign single_payload = event_busy ? ONE_EVENT :
       {{(COUNT_W - P_USED) {1'b0}}, enq_slot_reg, enq_xonly_reg, enq_keep_reg, enq_len_reg};
   assign tail_count_inc = tail_count_reg + {{(COUNT_W - 1) {1'b0}}, ~(&tail_count_reg)};
@@ -187,7 +190,12 @@ module ctc_derand_queue (
     enq_frame_reg, single_payload, single_flags, enq_bcid_reg, enq_l1id_reg, 1'b0
   };
   assign run_entry = {1'b0, ONE_EVENT, busy_flags, enq_bcid_reg, enq_l1id_reg, 1'b1};
-  assign join_entry = {1'b0, tail_count_inc, tail_flags_reg, tail_bcid_reg, tail_l1id_reg, 1'b1};
+  assign join_entry = {1'b0, tail_count_inc, join_flags, tail_bcid_reg, tail_l1id_reg, 1'b1};
+
+  // A busy L1A that joins a full queue's tail run out of sequence takes the
+  // run's L1IDs away. The run is flagged instead, so the packer sends its
+  // events without an L1ID rather than with wrong ones.
+  assign join_flags = tail_flags_reg | (tail_joinable ? {EVF_W{1'b0}} : L1ID_NA_FLAG);
 
   // A join rewrites the tail entry in place
   assign desc_we = rst_n & (desc_push | join_run);
@@ -218,6 +226,7 @@ module ctc_derand_queue (
       tail_count_reg <= ONE_EVENT;
     end else if (join_run) begin
       tail_next_reg  <= tail_next_reg + 1'b1;
+      tail_flags_reg <= join_flags;
       tail_count_reg <= tail_count_inc;
     end
   end

@@ -71,6 +71,7 @@ module ctc_pack #(
   localparam L1ID_W = `CTC_L1ID_W;
   localparam BCID_W = `CTC_BCID_W;
   localparam EVF_W = `CTC_EVF_W;
+  localparam HDR1_FLAGS_W = `CTC_EVF_HDR1_W;
   localparam COUNT_W = `CTC_RUN_CNT_W;
   localparam WORD_W = `CTC_WORD_W;
   localparam HITS = `CTC_REC_SLOTS;
@@ -492,14 +493,17 @@ module ctc_pack #(
   wire [`CTC_SLOT_W-1:0] slot_now;
   wire [`CTC_SLOT_W-1:0] pkt_slot_now;
   wire [L1ID_W-1:0] hdr_l1id;
+  wire hdr_l1id_na;
   wire hdr_frame;
   wire [11:0] trailer_num;
 
   assign slot_now     = hit_slot[hit_index_reg];
   assign pkt_slot_now = hit_slot[pkt_slot_full[HIT_W-1:0]];
   assign hdr_l1id     = cont_reg ? ev_l1id_reg : s_desc_l1id;
+  assign hdr_l1id_na  = cont_reg ? ev_flags_reg[`CTC_EVF_L1ID_NA] : s_desc_flags[`CTC_EVF_L1ID_NA];
   assign hdr_frame    = ~cont_reg & s_desc_frame;
-  assign trailer_num  = packet_reg ? pkt_num_reg : ev_l1id_reg[11:0];
+  assign trailer_num  = packet_reg ? pkt_num_reg :
+      (ev_flags_reg[`CTC_EVF_L1ID_NA] ? 12'd0 : ev_l1id_reg[11:0]);
 
   always @(*) begin
     word = {WORD_W{1'b0}};
@@ -511,7 +515,8 @@ module ctc_pack #(
           word[23:0]  = s_pkt_num;
         end else begin
           word[31:28] = hdr_frame ? `CTC_WT_FRAME_HDR0 : `CTC_WT_HDR0;
-          word[23:0]  = hdr_l1id;
+          word[27]    = hdr_l1id_na;
+          word[23:0]  = hdr_l1id_na ? {L1ID_W{1'b0}} : hdr_l1id;
         end
       end
       S_HDR1: begin
@@ -522,7 +527,7 @@ module ctc_pack #(
           word[11:0]  = pkt_bcid_reg;
         end else begin
           word[31:28] = ev_frame_reg ? `CTC_WT_FRAME_HDR1 : `CTC_WT_HDR1;
-          word[27:21] = ev_flags_reg;
+          word[27:21] = ev_flags_reg[HDR1_FLAGS_W-1:0];
           word[14:12] = ev_len_reg;
           word[11:0]  = ev_bcid_reg;
         end

@@ -52,8 +52,8 @@ module ctc_fv_stream_sva #(
   wire                   lost = reg_ack && lost_step != {`CTC_REG_DW{1'b0}};
 
   wire [           3:0] header_type = data[31:28];
-  wire                  header_form = (header_type == `CTC_WT_HDR0 ||
-      header_type == `CTC_WT_FRAME_HDR0) && data[27:24] == 4'd0;
+  wire                  header_form = (header_type == `CTC_WT_HDR0 && data[26:24] == 3'd0) ||
+      (header_type == `CTC_WT_FRAME_HDR0 && data[27:24] == 4'd0);
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -387,6 +387,31 @@ module ctc_derand_sva #(
       enq_valid_reg && event_busy && desc_count_reg == ALL_ENTRIES && !tail_joinable |=> run_lost)
   else $error("ctc_derand: L1A joined a full queue's tail run without RUN_LOST");
 
+  // A run loses its L1IDs only to a join out of sequence at 128 entries
+  a_l1id_na_at_full_join :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enq_valid_reg && event_busy && queue_full && !tail_joinable |=>
+      tail_flags_reg[`CTC_EVF_L1ID_NA])
+  else $error("ctc_derand: run joined out of sequence without L1ID_NA");
+
+  a_l1id_na_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tail_run_reg && tail_flags_reg[`CTC_EVF_L1ID_NA] |->
+      $past(tail_run_reg && tail_flags_reg[`CTC_EVF_L1ID_NA]) ||
+      $past(enq_valid_reg && event_busy && queue_full && !tail_joinable))
+  else $error("ctc_derand: L1ID_NA set on a run below 128 entries");
+
+  a_l1id_na_not_joinable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tail_flags_reg[`CTC_EVF_L1ID_NA] |-> !tail_joinable)
+  else $error("ctc_derand: run without L1IDs joined in sequence");
+
+  a_l1id_na_desc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_desc_valid && m_desc_flags[`CTC_EVF_L1ID_NA] |-> m_desc_flags[`CTC_EVF_BUSY] &&
+      !m_desc_frame && m_desc_len == 3'd0)
+  else $error("ctc_derand: L1ID_NA on a descriptor that is not a busy run");
+
   // An entry reaches the packer two cycles after it enters the queue, or as
   // soon as the packer takes the one before it
   longint cycle_count;

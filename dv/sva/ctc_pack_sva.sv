@@ -283,6 +283,46 @@ module ctc_pack_sva #(
   else $error("ctc_pack: slot and buffer released by one trailer");
 
   // ---------------------------------------------------------------------------
+  // Runs without L1IDs
+  // ---------------------------------------------------------------------------
+  // The flag is taken with the run's descriptor and sent on each of its
+  // events. At most one header 0 waits in the output queue, because the next
+  // unit starts only after the trailer before it is pushed.
+  logic run_l1id_na;
+  logic header_l1id_na;
+  logic event_l1id_na;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_l1id_na    <= 1'b0;
+      header_l1id_na <= 1'b0;
+      event_l1id_na  <= 1'b0;
+    end else begin
+      if (desc_take) run_l1id_na <= s_desc_flags[`CTC_EVF_L1ID_NA];
+      if (unit_take && !pkt_take)
+        header_l1id_na <= desc_take ? s_desc_flags[`CTC_EVF_L1ID_NA] : run_l1id_na;
+      if (m_data_valid && m_data_ready && in_header_slot)
+        event_l1id_na <= m_data[31:28] == `CTC_WT_HDR0 && m_data[27];
+    end
+  end
+
+  a_l1id_na_busy_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_desc_valid && s_desc_flags[`CTC_EVF_L1ID_NA] |-> s_desc_flags[`CTC_EVF_BUSY] && !s_desc_frame)
+  else $error("ctc_pack: L1ID_NA on a descriptor that is not a busy run");
+
+  a_l1id_na_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_data_valid && in_header_slot && m_data[31:28] == `CTC_WT_HDR0 |->
+      m_data[27] == header_l1id_na && m_data[26:24] == 3'd0 && (!m_data[27] || m_data[23:0] == 24'd0))
+  else $error("ctc_pack: header 0 %h, run flag L1ID_NA %0d", m_data, header_l1id_na);
+
+  a_l1id_na_trailer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_data_valid && m_data_last && event_l1id_na |-> m_data[27:16] == 12'd0)
+  else $error("ctc_pack: trailer %h of an event without L1ID", m_data);
+
+  // ---------------------------------------------------------------------------
   // Word rate
   // ---------------------------------------------------------------------------
   // Inside a unit, and after a trailer whose next unit has started, a word

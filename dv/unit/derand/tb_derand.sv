@@ -95,7 +95,7 @@ module tb_derand #(
   wire              desc_ready;
   wire  [     23:0] desc_l1id;
   wire  [     11:0] desc_bcid;
-  wire  [      6:0] desc_flags;
+  wire  [`CTC_EVF_W-1:0] desc_flags;
   wire  [      2:0] desc_len;
   wire  [      3:0] desc_slot;
   wire  [      4:0] desc_keep;
