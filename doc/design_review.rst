@@ -89,10 +89,9 @@ plan.
 4 Release Read
 ==============
 
-A read of the RTL, the test lists and the coverage report before release
-1.0 found the cases in the following table. Each was fixed in the
-specification and the RTL, and the covering test failed on the design as it
-stood.
+A read of the RTL, the test lists and the coverage report found the cases
+in the following table. Each was fixed in the specification and the RTL, and
+the covering test failed on the design as it stood.
 
 .. table:: Release read
 
@@ -124,6 +123,10 @@ stood.
    RR-7  A register-array RAM of 40, 160 or 223 words     Low       Addresses at or above the depth read        ``wrap_ram_sp_odd_flops``,
          read past its end gives x in simulation and                zeros.                                      ``make elab``
          any value in the netlist.
+   RR-8  More than 15 ECRs within one readout stall. The  High      A busy L1A that joins a full queue's tail   ``derand_ecr_stall``,
+         16 run entries are used up, a busy L1A at 128              run out of sequence flags the run L1ID_NA.  ``derand_ecr_stall_macros``
+         entries joins the tail run anyway, and its                 Every event of the run carries L1ID_NA and
+         events carry other L1As' L1IDs.                            L1ID 0 in header 0 and in the trailer.
    ====  ===============================================  ========  ==========================================  ==============================
 
 5 Streaming Review

@@ -541,6 +541,8 @@ each of their features are given in the following table.
    ``L1_STALE_CNT``                               every test (final reads),
                                                   ready_held
    ``RUN_LOST`` and its clear                     run_lost
+   More than 15 ECRs in one stall, L1ID_NA        derand_ecr_stall,
+                                                  derand_ecr_stall_macros
    I2C and fast-command write on one address      write_race
    I2C START after reset in each bus state        i2c_reset_states
    ``READOUT_STATUS``, ``TP_STATUS``, ``BCID``,   every test (final reads)
@@ -1439,10 +1441,11 @@ The limits of the block's own behaviour are listed in the following table.
           taken whole. The group checked on the upset register keeps its old
           values while the others load, and ``LOAD_ERR`` and ``LOAD_ERR_CNT``
           report it.
-   KI-12  More than 15 ECRs within one readout stall set ``RUN_LOST``, and the
-          L1IDs of that stall's busy events are then wrong, because an L1A that
-          finds all 128 descriptor entries in use joins the tail run
-          (specification, section 9.2).
+   KI-12  A readout stall can hold only 16 busy runs, so with more than 15 ECRs
+          within one stall the events of the last run carry L1ID_NA and L1ID 0
+          instead of their L1IDs, including the events that joined it before
+          (specification, section 9.2). A busy L1A that meets a full tail run of
+          2^32 - 1 L1As at 128 entries yields no event.
    KI-13  Wrong-phase strobes closer than two full crossings in ten can let a
           window record be read before it is written (specification, section
           2.1). The record then reads as no data and is not counted in

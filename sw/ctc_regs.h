@@ -261,6 +261,9 @@
 #define CTC_WT_PKT_HDR0             0x6u
 #define CTC_WT_PKT_HDR1             0x7u
 
+#define CTC_HDR0_L1ID_NA            (1u << 27)
+#define CTC_HDR0_L1ID_MASK          0x00FFFFFFu
+
 #define CTC_HDR1_BUSY               (1u << 27)
 #define CTC_HDR1_BCID_NA            (1u << 26)
 #define CTC_HDR1_NODATA             (1u << 25)

@@ -158,6 +158,7 @@ module ctc_fv_pack #(
   wire [ SLOT_W-1:0] ev_slot = u_pack.ev_slot_reg;
   wire               ev_frame = u_pack.ev_frame_reg;
   wire               ev_busy = u_pack.ev_flags_reg[`CTC_EVF_BUSY] && !ev_frame;
+  wire               ev_l1id_na = u_pack.ev_flags_reg[`CTC_EVF_L1ID_NA];
   wire [WORDS_W-1:0] ev_words = u_pack.ev_words_reg;
   wire [        4:0] ev_keep = u_pack.ev_keep_reg;
   wire [        4:0] hit_index = u_pack.hit_index_reg;
@@ -172,12 +173,14 @@ module ctc_fv_pack #(
   // flags is LOST, never BUSY.
   wire               desc_take = desc_valid && desc_ready;
   wire               desc_busy = desc_flags[`CTC_EVF_BUSY] && !desc_frame;
+  wire               desc_l1id_na = desc_flags[`CTC_EVF_L1ID_NA];
   reg                hold_reg;
   reg  [ L1ID_W-1:0] hold_l1id_reg;
   reg  [COUNT_W-1:0] hold_count_reg;
   reg                hold_busy_reg;
   reg  [ SLOT_W-1:0] hold_slot_reg;
   reg                hold_frame_reg;
+  reg                hold_l1id_na_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -190,6 +193,7 @@ module ctc_fv_pack #(
     hold_busy_reg  <= desc_busy;
     hold_slot_reg  <= desc_slot;
     hold_frame_reg <= desc_frame;
+    hold_l1id_na_reg <= desc_l1id_na;
   end
 
   always @(*) begin
@@ -197,11 +201,13 @@ module ctc_fv_pack #(
     if (desc_valid) begin
       assume (desc_count != {COUNT_W{1'b0}});
       if (!desc_busy) assume (desc_count == {{(COUNT_W - 1) {1'b0}}, 1'b1});
+      if (!desc_busy) assume (!desc_l1id_na);
     end
     if (rst_n && hold_reg) begin
       assume (desc_valid && desc_l1id == hold_l1id_reg && desc_count == hold_count_reg);
       assume (desc_busy == hold_busy_reg && desc_slot == hold_slot_reg);
       assume (desc_frame == hold_frame_reg);
+      assume (desc_l1id_na == hold_l1id_na_reg);
     end
 `ifdef FV_PROGRESS
     if (rst_n) assume (data_ready);
@@ -218,12 +224,14 @@ module ctc_fv_pack #(
   reg                next_busy_reg;
   reg  [ SLOT_W-1:0] next_slot_reg;
   reg                next_frame_reg;
+  reg                next_l1id_na_reg;
 
   // The descriptor whose events are leaving
   reg                in_event_reg;
   reg  [ L1ID_W-1:0] out_l1id_reg;
   reg  [COUNT_W-1:0] out_left_reg;
   reg                out_busy_reg;
+  reg                out_l1id_na_reg;
   reg  [ SLOT_W-1:0] out_slot_reg;
   reg                free_due_reg;
   reg                start_due_reg;
@@ -234,6 +242,7 @@ module ctc_fv_pack #(
   wire               new_desc = first_word && out_left_reg == {COUNT_W{1'b0}};
   wire [ L1ID_W-1:0] expect_l1id = new_desc ? next_l1id_reg : out_l1id_reg;
   wire [ L1ID_W-1:0] event_l1id = out_l1id_reg - 1'b1;
+  wire               expect_l1id_na = new_desc ? next_l1id_na_reg : out_l1id_na_reg;
   wire [        3:0] expect_type = (new_desc && next_frame_reg) ? `CTC_WT_FRAME_HDR0 : `CTC_WT_HDR0;
 
   always @(posedge clk) begin
@@ -251,6 +260,7 @@ module ctc_fv_pack #(
         next_busy_reg  <= desc_busy;
         next_slot_reg  <= desc_slot;
         next_frame_reg <= desc_frame;
+        next_l1id_na_reg <= desc_l1id_na;
       end else if (new_desc) begin
         next_reg <= 1'b0;
       end
@@ -261,6 +271,7 @@ module ctc_fv_pack #(
         if (new_desc) begin
           out_left_reg <= next_count_reg - 1'b1;
           out_busy_reg <= next_busy_reg;
+          out_l1id_na_reg <= next_l1id_na_reg;
           out_slot_reg <= next_slot_reg;
         end else begin
           out_left_reg <= out_left_reg - 1'b1;
@@ -314,11 +325,14 @@ module ctc_fv_pack #(
       // Run expansion, in order, one trailer per event
       if (desc_take) assert (!next_reg);
       if (first_word) begin
-        assert (word_type == expect_type && data[23:0] == expect_l1id && !data_last);
+        assert (word_type == expect_type && !data_last);
+        assert (data[27] == expect_l1id_na && data[26:24] == 3'd0);
+        assert (data[23:0] == (expect_l1id_na ? {L1ID_W{1'b0}} : expect_l1id));
         if (new_desc) assert (next_reg);
       end
       if (pop && in_event_reg && data_last)
-        assert (word_type == `CTC_WT_TRAILER && data[27:16] == event_l1id[11:0]);
+        assert (word_type == `CTC_WT_TRAILER &&
+                data[27:16] == (out_l1id_na_reg ? 12'd0 : event_l1id[11:0]));
 
       // Slots freed once, after the trailer of their event
       if (free_valid) assert (free_due_reg && free_slot == out_slot_reg);
@@ -390,7 +404,7 @@ module ctc_fv_pack #(
   localparam Q_START = FIFO_W - 1;
   localparam Q_FREE = FIFO_W - 2;
   localparam Q_PFREE = FIFO_W - 3;
-  localparam VIEW_W = 1 + L1ID_W + COUNT_W + 1 + SLOT_W + 1;
+  localparam VIEW_W = 1 + L1ID_W + COUNT_W + 1 + 1 + SLOT_W + 1;
 
   function automatic [VIEW_W-1:0] after_word;
     input [VIEW_W-1:0] view;
@@ -399,16 +413,18 @@ module ctc_fv_pack #(
     reg [ L1ID_W-1:0] l1id;
     reg [COUNT_W-1:0] left;
     reg               busy;
+    reg               l1id_na;
     reg [ SLOT_W-1:0] slot;
     reg               next;
     begin
-      {in_event, l1id, left, busy, slot, next} = view;
+      {in_event, l1id, left, busy, l1id_na, slot, next} = view;
       if (!in_event) begin
         in_event = 1'b1;
         if (left == {COUNT_W{1'b0}}) begin
           l1id = next_l1id_reg + 1'b1;
           left = next_count_reg - 1'b1;
           busy = next_busy_reg;
+          l1id_na = next_l1id_na_reg;
           slot = next_slot_reg;
           next = 1'b0;
         end else begin
@@ -418,7 +434,7 @@ module ctc_fv_pack #(
       end else if (entry[WORD_W]) begin
         in_event = 1'b0;
       end
-      after_word = {in_event, l1id, left, busy, slot, next};
+      after_word = {in_event, l1id, left, busy, l1id_na, slot, next};
     end
   endfunction
 
@@ -429,23 +445,29 @@ module ctc_fv_pack #(
     reg [ L1ID_W-1:0] l1id;
     reg [COUNT_W-1:0] left;
     reg               busy;
+    reg               l1id_na;
     reg [ SLOT_W-1:0] slot;
     reg               next;
     reg [ L1ID_W-1:0] expected;
+    reg               expected_na;
     reg [        3:0] header_type;
     begin
-      {in_event, l1id, left, busy, slot, next} = view;
+      {in_event, l1id, left, busy, l1id_na, slot, next} = view;
       if (entry[Q_PFREE]) begin
         word_ok = 1'b0;
       end else begin
       expected = (left == {COUNT_W{1'b0}}) ? next_l1id_reg : l1id;
+      expected_na = (left == {COUNT_W{1'b0}}) ? next_l1id_na_reg : l1id_na;
       header_type = (left == {COUNT_W{1'b0}} && next_frame_reg) ? `CTC_WT_FRAME_HDR0 : `CTC_WT_HDR0;
       if (!in_event) begin
-        word_ok = entry[31:28] == header_type && entry[23:0] == expected && !entry[WORD_W] &&
+        word_ok = entry[31:28] == header_type && entry[27] == expected_na &&
+            entry[26:24] == 3'd0 && entry[23:0] == (expected_na ? {L1ID_W{1'b0}} : expected) &&
+            !entry[WORD_W] &&
             !entry[Q_FREE] && entry[Q_START] && (left != {COUNT_W{1'b0}} || next);
       end else if (entry[WORD_W]) begin
         l1id = l1id - 1'b1;
-        word_ok = entry[31:28] == `CTC_WT_TRAILER && entry[27:16] == l1id[11:0] &&
+        word_ok = entry[31:28] == `CTC_WT_TRAILER &&
+            entry[27:16] == (l1id_na ? 12'd0 : l1id[11:0]) &&
             entry[Q_FREE] == !busy && !entry[Q_START] &&
             (busy || entry[WORD_W+1+:SLOT_W] == slot);
       end else begin
@@ -458,7 +480,7 @@ module ctc_fv_pack #(
   wire [FIFO_W-1:0] queue_head = u_pack.fifo_mem[u_pack.fifo_rd_ptr_reg];
   wire [FIFO_W-1:0] queue_second = u_pack.fifo_mem[!u_pack.fifo_rd_ptr_reg];
   wire [VIEW_W-1:0] view0 = {
-    in_event_reg, out_l1id_reg, out_left_reg, out_busy_reg, out_slot_reg, next_reg
+    in_event_reg, out_l1id_reg, out_left_reg, out_busy_reg, out_l1id_na_reg, out_slot_reg, next_reg
   };
   wire [VIEW_W-1:0] view1 = (fifo_count != 2'd0) ? after_word(view0, queue_head) : view0;
   wire [VIEW_W-1:0] view2 = (fifo_count == 2'd2) ? after_word(view1, queue_second) : view1;
@@ -466,7 +488,8 @@ module ctc_fv_pack #(
   wire view_in_event = view2[VIEW_W-1];
   wire [L1ID_W-1:0] view_l1id = view2[VIEW_W-2-:L1ID_W];
   wire [COUNT_W-1:0] view_left = view2[VIEW_W-2-L1ID_W-:COUNT_W];
-  wire view_busy = view2[1+SLOT_W];
+  wire view_busy = view2[2+SLOT_W];
+  wire view_l1id_na = view2[1+SLOT_W];
   wire [SLOT_W-1:0] view_slot = view2[1+:SLOT_W];
   wire view_next = view2[0];
 
@@ -487,10 +510,12 @@ module ctc_fv_pack #(
       assert (view_in_event == (state != S_HDR0));
       if (state != S_HDR0) begin
         assert (view_l1id == ev_l1id + 1'b1 && view_left == ev_left - 1'b1 && view_busy == ev_busy);
+        assert (view_l1id_na == ev_l1id_na);
         assert (ev_left != {COUNT_W{1'b0}});
         if (!ev_busy) assert (view_slot == ev_slot && ev_left == {{(COUNT_W - 1) {1'b0}}, 1'b1});
       end else if (cont) begin
         assert (view_l1id == ev_l1id && view_left == ev_left && view_busy == ev_busy);
+        assert (view_l1id_na == ev_l1id_na);
         assert (ev_left != {COUNT_W{1'b0}} && ev_busy);
       end else begin
         assert (view_left == {COUNT_W{1'b0}});

@@ -36,6 +36,7 @@ module ctc_fv_pack_sva (
     logic                      busy;
     logic [`CTC_SLOT_ID_W-1:0] slot;
     logic                      frame;
+    logic                      l1id_na;
   } desc_t;
 
   // ---------------------------------------------------------------------------
@@ -57,13 +58,17 @@ module ctc_fv_pack_sva (
   always @(*) begin
     header_ok = 1'b0;
     if (new_desc) begin
-      header_ok = taken.size() != 0 && m_data[23:0] == taken[0].l1id &&
+      header_ok = taken.size() != 0 && m_data[27] == taken[0].l1id_na &&
+          m_data[23:0] == (taken[0].l1id_na ? '0 : taken[0].l1id) &&
           m_data[31:28] == (taken[0].frame ? `CTC_WT_FRAME_HDR0 : `CTC_WT_HDR0);
     end else begin
-      header_ok = m_data[23:0] == event_l1id + 1'b1 && m_data[31:28] == `CTC_WT_HDR0;
+      header_ok = m_data[27] == out_desc.l1id_na &&
+          m_data[23:0] == (out_desc.l1id_na ? '0 : event_l1id + 1'b1) &&
+          m_data[31:28] == `CTC_WT_HDR0;
     end
-    header_ok  = header_ok && !m_data_last;
-    trailer_ok = m_data[31:28] == `CTC_WT_TRAILER && m_data[27:16] == event_l1id[11:0];
+    header_ok  = header_ok && m_data[26:24] == 3'd0 && !m_data_last;
+    trailer_ok = m_data[31:28] == `CTC_WT_TRAILER &&
+        m_data[27:16] == (out_desc.l1id_na ? 12'd0 : event_l1id[11:0]);
   end
 
   always @(posedge clk) begin
@@ -91,7 +96,7 @@ module ctc_fv_pack_sva (
       // Bit 6 of a frame's flags is LOST, never BUSY
       if (s_desc_valid && s_desc_ready)
         taken.push_back('{s_desc_l1id, s_desc_count, s_desc_flags[`CTC_EVF_BUSY] && !s_desc_frame,
-                        s_desc_slot, s_desc_frame});
+                        s_desc_slot, s_desc_frame, s_desc_flags[`CTC_EVF_L1ID_NA]});
     end
   end
 
