@@ -755,6 +755,7 @@ package ctc_model_pkg;
     longint first;
     int     win_len;
     int     l1id;
+    longint arrival;
   endclass
 
   // Stream request of one frame, crossings first to first+length-1
@@ -764,6 +765,7 @@ package ctc_model_pkg;
     int     bcid;
     int     number;
     longint release_xing;
+    longint arrival;
   endclass
 
   // Regional readout request: decode, target and read crossing T, fixed at
@@ -776,6 +778,7 @@ package ctc_model_pkg;
     bit       floss;
     longint   release_xing;
     int       number;
+    longint   arrival;
   endclass
 
   class ctc_event;
@@ -1653,6 +1656,7 @@ package ctc_model_pkg;
     longint   key;
     int       kind;
     longint   release_xing;
+    longint   arrival;
     longint   arrive;
     bit       late;
     int       reads_before;
@@ -1860,6 +1864,8 @@ package ctc_model_pkg;
     longint       open_bin_lo[$];
     longint       open_bin_hi[$];
     longint       open_gap[$];
+    int           open_gap_len[$];
+    int           cut_from[longint];
     longint       open_chain[];
 
     // Time base errors and the scan monitor
@@ -1905,6 +1911,12 @@ package ctc_model_pkg;
     bit           refused_window;
     longint       loose_until;
     longint       last_enqueue;
+
+    // Start, phase 1 and phase 8 cycles of recent crossings for the slot
+    // decisions
+    longint       due_start[longint];
+    longint       due_phase1[longint];
+    longint       due_phase8[longint];
 
     // Descriptor entries in use or not yet known to be taken, the first
     // trailer offer of every event since reset, and L1As demoted at the
@@ -2064,6 +2076,8 @@ package ctc_model_pkg;
       open_bin_lo.delete();
       open_bin_hi.delete();
       open_gap.delete();
+      open_gap_len.delete();
+      cut_from.delete();
       open_chain = new[n_ch];
       foreach (open_chain[c]) open_chain[c] = -1;
       run_lost       = 0;
@@ -2086,6 +2100,9 @@ package ctc_model_pkg;
       read_refused     = 0;
       refused_window   = 0;
       loose_until      = -1;
+      due_start.delete();
+      due_phase1.delete();
+      due_phase8.delete();
       last_enqueue     = -1;
       entries.delete();
       events_entered   = 0;
@@ -2205,7 +2222,8 @@ package ctc_model_pkg;
 
       // Record close of crossing xing-3, then the words of this crossing
       close_record(xing - CLOSE_XINGS);
-      for (int c = 0; c < n_ch; c++) process_channel(c, vec[c], s);
+      for (int c = 0; c < n_ch; c++)
+        process_channel(c, cut_from.exists(xing) ? vec[c] & ((40'd1 << cut_from[xing]) - 1) : vec[c], s);
       make_primitive(xing, s);
 
       // Frame decode, the gap pulse decided in phase 1, then releases
@@ -3057,6 +3075,7 @@ package ctc_model_pkg;
           CMD_TP, CMD_CAL: fire_pulses(k == CMD_CAL, s);
           CMD_L1A: begin
             cmd.l1id = evcnt;
+            cmd.arrival = xing_cycle + L1A_ARRIVAL;
             evcnt = (evcnt + 1) % L1ID_MOD;
             released.push_back(cmd);
             add_request(REQ_L1A, xing, (cmd.first == cmd.trig), cmd.win_len,
@@ -3080,6 +3099,7 @@ package ctc_model_pkg;
       void'(r3_queue.pop_front());
       r3_last_release = xing;
       q.release_xing  = xing;
+      q.arrival       = xing_cycle + L1A_ARRIVAL;
       q.number        = r3_counter;
       r3_counter      = (r3_counter + 1) % L1ID_MOD;
       r3_numbered++;
@@ -3965,6 +3985,67 @@ package ctc_model_pkg;
       end
     endfunction
 
+    // Cycle n of the block, in phase p of crossing x: the slot decisions.
+    // Requests are decided one per cycle in arrival order, each in the first
+    // cycle in which it is due, and an R3 in the cycle of the L1A of its own
+    // crossing.
+    function void decide_due(longint n, longint x, int p);
+      bit l1a_of;
+      longint l1a_xing;
+      count_transfers(n);
+      if (p == 0) due_start[x] = n;
+      if (p == 1) due_phase1[x] = n;
+      if (p == 8) due_phase8[x] = n;
+      if (p == 0 && due_start.exists(x - 64)) begin
+        due_start.delete(x - 64);
+        due_phase1.delete(x - 64);
+        due_phase8.delete(x - 64);
+      end
+      l1a_of = 0;
+      forever begin
+        longint key[3];
+        int     next;
+        key[REQ_STREAM] = (stream_released.size() > 0) ? 4 * stream_released[0].arrival + REQ_STREAM : -1;
+        key[REQ_L1A]    = (released.size() > 0) ? 4 * released[0].arrival + REQ_L1A : -1;
+        key[REQ_R3]     = (r3_released.size() > 0) ? 4 * r3_released[0].arrival + REQ_R3 : -1;
+        next = -1;
+        foreach (key[k]) if (key[k] >= 0 && (next < 0 || key[k] < key[next])) next = k;
+        if (next < 0) break;
+        if (l1a_of) begin
+          if (next == REQ_R3 && r3_released[0].release_xing == l1a_xing)
+            decide_r3(r3_released.pop_front(), x, n);
+          break;
+        end
+        case (next)
+          REQ_STREAM: begin
+            if (!due(stream_released[0].release_xing, stream_released[0].arrival, due_phase1, n)) break;
+            decide_stream(stream_released.pop_front(), x, n);
+            break;
+          end
+          REQ_L1A: begin
+            if (!due(released[0].release_xing, released[0].arrival, due_phase8, n)) break;
+            l1a_xing = released[0].release_xing;
+            decide_l1a(released.pop_front(), n);
+            l1a_of = 1;
+          end
+          default: begin
+            if (!due(r3_released[0].release_xing, r3_released[0].arrival, due_phase8, n)) break;
+            decide_r3(r3_released.pop_front(), x, n);
+            break;
+          end
+        endcase
+      end
+    endfunction
+
+    // A request of crossing r is due from the cycle after its decision
+    // phase of r, or, when r ended before that phase, from the cycle after
+    // (r+1, 0) and after its arrival
+    function bit due(longint r, longint arrival, const ref longint phase_cycle[longint], input longint n);
+      if (phase_cycle.exists(r)) return n > phase_cycle[r];
+      if (due_start.exists(r + 1)) return n > due_start[r + 1] && n > arrival;
+      return 0;
+    endfunction
+
     // Buffer rule of an R3 at its decision, with the R3_BUFFERS in force
     function void decide_r3(ctc_r3 q, longint r, longint cycle);
       ctc_event e;
@@ -4125,12 +4206,15 @@ package ctc_model_pkg;
     // -----------------------------------------------------------------------
     // Record intake and descriptor entries
     // -----------------------------------------------------------------------
-    // Requests in release order, a stream request ahead of the L1A of its
-    // own crossing
+    // Requests in the order in which they reach the matcher, a stream
+    // request first within one cycle and an R3 behind the L1A of its own
+    // crossing. A request arrives a fixed time after the start of its
+    // release crossing, whatever the length of that crossing.
     function void add_request(int kind, longint r, int lead, int window, int trail);
       ctc_request q;
       int at;
-      q.key          = 4 * r + kind;
+      q.arrival      = xing_cycle + ((kind == REQ_STREAM) ? FRAME_ARRIVAL : L1A_ARRIVAL);
+      q.key          = 4 * q.arrival + kind;
       q.kind         = kind;
       q.release_xing = r;
       q.arrive       = -1;
@@ -4152,7 +4236,7 @@ package ctc_model_pkg;
 
     function void request_decided(int kind, longint r, longint cycle, bit lost, ctc_event e);
       foreach (intake[i]) begin
-        if (intake[i].key != 4 * r + kind) continue;
+        if (intake[i].kind != kind || intake[i].release_xing != r) continue;
         intake[i].decided = cycle;
         intake[i].lost    = lost;
         intake[i].ev      = e;
@@ -4316,14 +4400,9 @@ package ctc_model_pkg;
       // after its arrival, in a crossing that a wrong-phase strobe inserted,
       // is read late, and its enqueue cycle is not exact.
       foreach (intake[i]) begin
-        int phase;
-        longint r;
-        if (intake[i].arrive >= 0) continue;
-        r = intake[i].release_xing;
-        phase = (intake[i].kind != REQ_STREAM) ? L1A_ARRIVAL : FRAME_ARRIVAL;
-        if (x < r || (x == r && p < phase)) continue;
+        if (intake[i].arrive >= 0 || n < intake[i].arrival) continue;
         intake[i].arrive = n;
-        if (xing_start.exists(r) && xing_start[r] + phase < n) begin
+        if (intake[i].arrival < n) begin
           intake[i].late = 1;
           loose_until = n + 1000;
         end
@@ -4544,6 +4623,7 @@ package ctc_model_pkg;
         ctc_stream_req q;
         q = stream_closed.pop_front();
         q.number = frame_counter;
+        q.arrival = xing_cycle + FRAME_ARRIVAL;
         frame_counter = (frame_counter + 1) % L1ID_MOD;
         stream_released.push_back(q);
         add_request(REQ_STREAM, q.release_xing, 0, q.length, 0);
@@ -4604,17 +4684,34 @@ package ctc_model_pkg;
       open_bin_lo.push_back(BINS * (x - 1) + 4 * (cut - CUT_CYCLES));
       open_bin_hi.push_back(BINS * (x + 1) + 4 * CUT_CYCLES);
       open_gap.push_back(BINS * x);
+      open_gap_len.push_back(BINS);
+    endfunction
+
+    // A strobe at a wrong phase that starts crossing x, with regular strobes
+    // from it. Crossing x-1 is cut short to cut cycles and its bins from
+    // 4*cut on never arrive. Called before the model steps x-2.
+    function void strobe_cut(longint x, int cut);
+      cut_len[x - 1]  = cut;
+      cut_from[x - 1] = 4 * cut;
+      wrong_phase_at[x] = 1;
+      if (x >= tp_busy_from && x <= tp_busy_until) open_tp(x);
+      void_xing[x - 3] = 1;
+      for (longint p = x - 2; p <= x - 1; p++) open_prim[p] = 1;
+      open_bin_lo.push_back(BINS * (x - 1) + 4 * (cut - CUT_CYCLES));
+      open_bin_hi.push_back(BINS * x + 4 * CUT_CYCLES);
+      open_gap.push_back(BINS * (x - 1) + 4 * cut);
+      open_gap_len.push_back(BINS - 4 * cut);
     endfunction
 
     // A leading edge at absolute bin t that the cut leaves open. The chain
-    // of dead times is counted in samples, so it spans the gap's 40 bins
-    // when it starts before the gap.
+    // of dead times is counted in samples, so it spans the gap's bins when
+    // it starts before the gap.
     function bit edge_open(int c, longint t, int dead);
       bit open;
       open = (t <= open_chain[c]);
       foreach (open_bin_lo[i]) begin
         if (t >= open_bin_lo[i] && t < open_bin_hi[i]) open = 1;
-        if (open && t < open_gap[i] && t + dead + BINS >= open_gap[i]) dead += BINS;
+        if (open && t < open_gap[i] && t + dead + open_gap_len[i] >= open_gap[i]) dead += open_gap_len[i];
       end
       if (open && t + dead > open_chain[c]) open_chain[c] = t + dead;
       return open;

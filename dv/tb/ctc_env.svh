@@ -22,8 +22,6 @@ class ctc_env;
   // Fast-command knobs
   // -------------------------------------------------------------------------
   bit               l1a_enable;
-  longint           decide_xing;
-  int               decide_phase = -1;
   int               l1a_mean;
   int               l1a_min_spacing;
   longint           last_l1a_g;
@@ -151,6 +149,16 @@ class ctc_env;
   longint           extra_strobe_seen;
   longint           strobe_noted;
   bit               irregular_xing[longint];
+
+  // Wrong-phase strobes with regular strobes from each, at least 30 cycles
+  // apart, and the cycle that is phase 0 of generator crossing 0
+  longint           strobe_cuts[$];
+  longint           cut_noted = -1;
+  longint           grid_base;
+  int               cuts_done;
+
+  // A pulse at bin 20, 2 bins wide, in every crossing A on channel A mod N_CH
+  bit               pulse_every_crossing;
   bit [BINS-1:0]    zero_vec[];
   bit               keep_events;
   word_list_t       seen_events[$];
@@ -295,15 +303,25 @@ class ctc_env;
       resets_done++;
     end
     vif.rst_n = rst_n;
-    ph = int'(n % 10);
+    ph = int'((n - grid_base) % 10);
+    if (strobe_cuts.size() > 0 && strobe_cuts[0] <= n) begin
+      longint c;
+      c = strobe_cuts.pop_front();
+      if (c == n && ph != 0) begin
+        take_cut(n, rst_n, ph);
+        ph = 0;
+      end
+    end
     vif.bc_strobe = (ph == 0);
     if (ph == 0) begin
       longint g;
       bit fv, bv;
       bit [15:0] fr, bf;
-      g = n / 10;
+      g = (n - grid_base) / 10;
       foreach (hits.active_ch[i]) vif.samples[4 * hits.active_ch[i] +: 4] = 4'h0;
       hits.generate_for(g);
+      if (pulse_every_crossing && rst_n && model.running)
+        hits.add_pulse(int'((model.xing + 1) % n_ch), 40 * g + 20, 2);
       if (rst_n && !released_from_reset && directed_after_reset) begin
         // A hit and an L1A in the first crossing after reset
         hits.add_pulse($urandom_range(0, n_ch - 1), 40 * g + $urandom_range(0, 39), 4);
@@ -323,6 +341,7 @@ class ctc_env;
         model.strobe_between(model.xing + 2 + (strobe_extra_cycle - n) / 10, int'(strobe_extra_cycle % 10));
         strobe_noted = strobe_extra_cycle;
       end
+      if (rst_n && model.running) note_cut(n);
       // The extra strobe is two at a wrong phase, in the inserted crossing
       // and the one after it
       if (rst_n && extra_strobe_seen >= 0) begin
@@ -361,8 +380,8 @@ class ctc_env;
         vif.fcmd_b_valid = 1'($urandom_range(0, 1));
         vif.fcmd_b_frame = 16'($urandom);
       end
-      stuck_between(0, n / 10);
-      stuck_between(1, n / 10);
+      stuck_between(0, (n - grid_base) / 10);
+      stuck_between(1, (n - grid_base) / 10);
     end
     if (n == strobe_drop_cycle || n == strobe_extra_cycle) strobe_loose_until = n + STROBE_LOOSE;
     if (n == strobe_drop_cycle) vif.bc_strobe = 1'b0;
@@ -386,6 +405,35 @@ class ctc_env;
       READY_EVENTS:    vif.data_ready = (events_checked < ready_events);
       default:         vif.data_ready = 1'b0;
     endcase
+  endfunction
+
+  // The model learns of a cut two crossings ahead, because edges up to 16
+  // cycles before the strobe are open. In cycle n, phase 0 of the crossing
+  // about to be stepped, a cut at cycle c lies in crossing
+  // model.xing + 1 + (c - n) / 10.
+  function void note_cut(longint n);
+    longint c, x;
+    if (strobe_cuts.size() == 0) return;
+    c = strobe_cuts[0];
+    if (c < n + 10 || c >= n + 30 || c == cut_noted || (c - grid_base) % 10 == 0) return;
+    x = model.xing + 2 + (c - n) / 10;
+    model.strobe_cut(x, int'((c - n) % 10));
+    irregular_xing[x - 2] = 1;
+    irregular_xing[x - 1] = 1;
+    cut_noted = c;
+  endfunction
+
+  // A strobe in phase cut of the crossing in progress starts the next
+  // crossing in cycle n, and the crossings after it start 10 - cut cycles
+  // earlier than they would have
+  function void take_cut(longint n, bit rst_n, int cut);
+    grid_base += cut - 10;
+    if (!rst_n || !model.running) return;
+    if (cut_noted != n) fail($sformatf("cut in cycle %0d not known to the model in time", n));
+    model.note_strobe_error(model.xing + 1);
+    model.cycle0 -= 10 - cut;
+    strobe_loose_until = n + STROBE_LOOSE;
+    cuts_done++;
   endfunction
 
   // Primitives of the crossings the model has just stepped, whose phase 0
@@ -708,15 +756,15 @@ class ctc_env;
   endfunction
 
   function longint g_now();
-    return clock.cycle / 10;
+    return (clock.cycle - grid_base) / 10;
   endfunction
 
   function longint g_to_xing(longint g);
-    return (10 * g - model.cycle0) / 10;
+    return (10 * g + grid_base - model.cycle0) / 10;
   endfunction
 
   function longint xing_to_g(longint x);
-    return (model.cycle0 + 10 * x) / 10;
+    return (model.cycle0 - grid_base + 10 * x) / 10;
   endfunction
 
   // The model's step of the crossing just stepped
@@ -779,17 +827,12 @@ class ctc_env;
     check_tp(n);
     if (tp_feedback) feed_back_tp(n);
 
-    // Stream decisions in the cycle after phase 1, L1A decisions in the
-    // cycle after phase 8, then the busy output. After a crossing cut right
-    // after that phase, the decision falls in phase 0 of the next crossing.
+    // Slot decisions of the requests due, then the busy output
     if (model.running) begin
       longint x;
       int     p;
       block_phase(n, x, p);
-      if (decide_phase == 1) model.decide_streams(decide_xing, n);
-      if (decide_phase == 8) model.decide_slots(decide_xing, n);
-      decide_xing  = x;
-      decide_phase = p;
+      model.decide_due(n, x, p);
 
       // Trailer offers, the packer's choice, then the reads, record takes
       // and queue entries
@@ -801,8 +844,6 @@ class ctc_env;
       model.arbitrate(n);
       check_handshakes(n);
       model.intake_cycle(n, x, p);
-    end else begin
-      decide_phase = -1;
     end
     while (model.stream_cover.size() > 0) stream_cov.sample_decision(model.stream_cover.pop_front());
     check_busy(n);

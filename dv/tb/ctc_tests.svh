@@ -105,6 +105,9 @@ class ctc_tests extends ctc_env;
       "r3_target_half":  test_r3_target_half();
       "r3_target_stream": test_r3_target_stream();
       "r3_target_every": test_r3_target_every();
+      "strobe_cut_repeat": test_strobe_cut_repeat();
+      "strobe_cut_single": test_strobe_cut_single();
+      "strobe_phases":   test_strobe_phases();
       default: begin
         bit found;
         run_more(test_name, found);
@@ -3405,4 +3408,5 @@ class ctc_tests extends ctc_env;
   endtask
 
   `include "ctc_tests_r3.svh"
+  `include "ctc_tests_strobe.svh"
 endclass

@@ -1,0 +1,127 @@
+// ===========================================================================
+// ctc_tests_strobe.svh : crossings cut short by wrong-phase strobes
+// ===========================================================================
+
+  // =========================================================================
+  // Set-up shared by the cut tests
+  // =========================================================================
+  bit r3_source_on;
+
+  // L1_LATENCY 30, window of one crossing, DEAD_TIME 1 and streaming, with
+  // the BCR of the commit; then an L1A in every crossing and one pulse in
+  // every crossing on its own channel, so every record differs
+  task automatic cut_dense_setup();
+    ready_mode = READY_ALWAYS;
+    hits.enable = 0;
+    fc_write(A_L1_LATENCY, 16'd30);
+    fc_write(A_WINDOW, 16'h0001);
+    fc_write(A_DEAD_TIME, 16'd1);
+    stream_start(8);
+    pulse_every_crossing = 1;
+    l1a_min_spacing = 1;
+    l1a_mean = 1;
+    l1a_enable = 1;
+    wait_crossings(40);
+  endtask
+
+  // Cycle of phase p in the crossing count crossings after the current one
+  function longint cut_cycle(int ahead, int p);
+    return cycle_of(model.xing + ahead, p);
+  endfunction
+
+  // Every L1A sent yields exactly one event, every cut was taken and counted
+  function void cut_checks(int cuts);
+    $display("CUTS %0d taken, %0d strobe errors, %0d L1As sent, %0d events, %0d frames, %0d open events, %0d void records",
+             cuts_done, model.strobe_err_cnt, l1a_sent, events_checked, frames_checked, open_events_checked,
+             model.void_xing.size());
+    if (cuts_done != cuts) fail($sformatf("%0d cuts taken, %0d planned", cuts_done, cuts));
+    if (model.strobe_err_cnt != cuts) fail($sformatf("model counts %0d strobe errors for %0d cuts",
+                                                     model.strobe_err_cnt, cuts));
+    if (events_checked != l1a_sent) fail($sformatf("%0d events for %0d L1As", events_checked, l1a_sent));
+    if (busy_events_seen != 0) fail($sformatf("%0d busy events with the serializer always ready", busy_events_seen));
+  endfunction
+
+  // =========================================================================
+  // Repeated cuts: every 121 cycles a strobe in phase 1, so the crossing in
+  // progress has one cycle, with regular strobes from it
+  // =========================================================================
+  task automatic test_strobe_cut_repeat();
+    int cuts = 24;
+    longint first;
+    max_cycles = 200_000;
+    cut_dense_setup();
+    first = cut_cycle(4, 1);
+    for (int k = 0; k < cuts; k++) strobe_cuts.push_back(first + 121 * k);
+    wait_cycle(first + 121 * cuts + 400);
+    drain();
+    final_reads();
+    cut_checks(cuts);
+  endtask
+
+  // =========================================================================
+  // One cut at phase 1, 2 and 3, far apart
+  // =========================================================================
+  task automatic test_strobe_cut_single();
+    max_cycles = 200_000;
+    cut_dense_setup();
+    for (int p = 1; p <= 3; p++) begin
+      longint at;
+      at = cut_cycle(4, p);
+      strobe_cuts.push_back(at);
+      wait_cycle(at + 1000);
+    end
+    drain();
+    final_reads();
+    cut_checks(3);
+  endtask
+
+  // =========================================================================
+  // One wrong-phase strobe at each phase 1 to 9 under L1As, frames, R3s
+  // and random hits, 200 crossings apart
+  // =========================================================================
+  // An R3 scheduled three crossings ahead, reading a record that holds no
+  // hit a cut leaves open, because packets are compared word for word
+  task automatic cut_r3_source(int mean);
+    longint last;
+    last = -1;
+    forever begin
+      longint d, t;
+      @(posedge vif.clk);
+      if (!r3_source_on || !model.running || model.xing == last) continue;
+      last = model.xing;
+      if ($urandom_range(0, mean - 1) != 0) continue;
+      d = model.xing + 3;
+      t = d - model.cfg.at(model.xing).r3_latency() + model.cfg.at(model.xing).l1a_delay();
+      if (model.open_ch.exists(t) || model.open_ch.exists(t - 1)) continue;
+      schedule_r3(d, any_region_mask());
+    end
+  endtask
+
+  task automatic test_strobe_phases();
+    r3_begin(400_000);
+    ready_mode = READY_ALWAYS;
+    hits.noise_ppm = 20000;
+    hits.track_ppm = 30000;
+    fc_write(A_L1_LATENCY, 16'd40);
+    fc_write(A_DEAD_TIME, 16'd1);
+    r3_settings(40, 16);
+    stream_start(8);
+    l1a_min_spacing = 1;
+    l1a_mean = 4;
+    l1a_enable = 1;
+    r3_source_on = 1;
+    fork
+      cut_r3_source(6);
+    join_none
+    wait_crossings(60);
+    for (int p = 1; p <= 9; p++) begin
+      longint at;
+      at = cut_cycle(4, p);
+      strobe_cuts.push_back(at);
+      wait_cycle(at + 2000);
+    end
+    r3_source_on = 0;
+    r3_end(100);
+    cut_checks(9);
+    require(open_events_checked > 0, "an event with hits left open by a cut");
+  endtask
