@@ -32,8 +32,10 @@ computes the following:
   the record close at (A+3, 0) and the trigger map;
 * road finding and the primitive of every crossing;
 * the window of every L1A, the no-data records, zero suppression and every
-  event word, with the slot decision at (r, 9) made from the trailer
-  transfers that the monitor has seen;
+  event word, with the slot decisions of the specification's due rule
+  (section 9.1) made from the trailer transfers that the monitor has seen;
+* the arrival of every request a fixed number of cycles after the start of
+  its release crossing, and so the order of the requests;
 * the matcher's level-1 reads of every request in every cycle, refused in
   the buffer's write cycles, the window records taken by the derandomizer,
   and so the enqueue cycle of every request;
@@ -43,7 +45,7 @@ computes the following:
   single event, busy run and its members, and ``RUN_LOST`` with the L1ID
   that an L1A joining the run anyway takes from it;
 * the frames of the streaming readout, their stream requests and numbers,
-  the stream decisions at (r, 2), lost frames and every frame word
+  the stream decisions, lost frames and every frame word
   (section 5);
 * the pulses of every TP and CAL, the generator's busy window and ignored
   commands, and so every ``m_tp_samples`` word;
@@ -55,9 +57,13 @@ computes the following:
   histograms, the swap crossing S, the frozen point after S+512, release,
   sweep and the waiting swap;
 * level-1 words corrected or flagged after a bit flip, window records read
-  after their overwrite and counted in ``L1_STALE_CNT``, strobe errors, and
-  the crossing that a strobe at a wrong phase inserts, with the two records
+  after their overwrite and counted in ``L1_STALE_CNT``, strobe errors, the
+  crossing that a strobe at a wrong phase inserts or cuts short, the records
   it voids and the hits it leaves open.
+
+A crossing cut short by a wrong-phase strobe is stepped without its bins
+from the strobe on, which never reach the block, and the testbench tells the
+model of the cut two crossings ahead.
 
 Around a strobe at a wrong phase the model marks every leading edge that
 falls in the 16 cycles either side of each cut, or in the dead time of such
@@ -120,7 +126,8 @@ The drivers and monitors are listed in the following table.
    Fault injector      Bit flips in the level-1 storage and in the shadow or
                        one active copy of the configuration, by one-time
                        assignment
-   Strobe driver       Missing strobes and strobes at a wrong phase
+   Strobe driver       Missing strobes, extra strobes, and strobes at a wrong
+                       phase with regular strobes from them
    Serializer sink     Ready every other cycle, random, always, or held low
    Reset driver        Initial reset and resets in mid-traffic at any phase
    Readout monitor     Valid/ready rules, event assembly, trailer times for the
@@ -236,6 +243,19 @@ fixed seed of the following table.
                                        under traffic, with L1As released next to each strobe
                                        and windows over every crossing from 12 before to 24
                                        after it, three window settings
+   strobe_cut_repeat           4       L1_LATENCY 30, windows of one crossing, DEAD_TIME 1,
+                                       streaming, an L1A in every crossing and one pulse in
+                                       every crossing A on channel A mod N_CH, ready always
+                                       high, and from then on a strobe in phase 1 every 121
+                                       cycles, each cutting a crossing to one cycle, 24 times
+   strobe_cut_repeat_16        16      The same with 20 cuts and only the status registers
+                                       read at the end
+   strobe_cut_single           4       The same traffic with one cut each at phase 1, 2 and 3,
+                                       1,000 cycles apart
+   strobe_phases               4       One wrong-phase strobe at each phase 1 to 9, 2,000
+                                       cycles apart, under random L1As, frames, R3s, noise and
+                                       tracks, with no R3 reading a record that holds an open
+                                       hit
    l1a_dense                   4       L1As in every crossing and every second crossing, window
                                        length 5 with WIN_PRE 0, 2 and 4, no-data windows from
                                        the first crossing after reset, records at 5% and 40%
@@ -535,6 +555,9 @@ each of their features are given in the following table.
    Scrub of an active copy, refused commit        cfg_upset
    Missing and early strobes                      strobe_error, strobe_l1a
    Windows over a strobe at a wrong phase         strobe_l1a
+   Crossings cut short, decisions of cut          strobe_cut_repeat,
+   crossings, requests in arrival order           strobe_cut_single,
+                                                  strobe_phases
    L1As in every crossing, matcher queue          l1a_dense
    Demotion at 127 or 128 entries, busy runs      derand_last_two,
                                                   stream_lost_limit
@@ -647,12 +670,13 @@ following table.
 The model tiles the crossings it steps into frames by the BCID of each
 crossing and the ``STREAM_EN`` in force in it, so a BCR at a wrong count or
 a commit ends a frame where the block must. A frame closed at crossing L is
-released in L+13 with the next frame number. The testbench calls the stream
-decisions at (r, 2) and the L1A decisions at (r, 9), in release order, so a
-stream request goes ahead of the L1A of its crossing. After a strobe at a
-wrong phase it follows the block's phase counter, so a decision that a cut
-crossing held back is taken at its own phase of the next crossing that
-reaches it.
+released in L+13 with the next frame number. The model takes one slot
+decision per cycle in arrival order, each request once it is due, which is
+(r, 2) for a stream request and (r, 9) for an L1A in crossings of full
+length, so a stream request goes ahead of the L1A of its crossing. After a
+strobe at a wrong phase it follows the block's phase counter, so a request
+whose crossing ended before its decision phase is decided once the next
+crossing has started and the request has arrived.
 
 A stream decision applies the three slot conditions with counts taken from
 the readout monitor. A slot, and a frame's hold on one, is released for

@@ -45,16 +45,20 @@
   // Repeated cuts: every 121 cycles a strobe in phase 1, so the crossing in
   // progress has one cycle, with regular strobes from it
   // =========================================================================
+  // At 16 boards only the strobe counter is read, because every I2C read
+  // there costs more simulator time than the cuts themselves.
   task automatic test_strobe_cut_repeat();
-    int cuts = 24;
+    int cuts;
     longint first;
+    cuts = (n_boards > 4) ? 20 : 24;
     max_cycles = 200_000;
     cut_dense_setup();
     first = cut_cycle(4, 1);
     for (int k = 0; k < cuts; k++) strobe_cuts.push_back(first + 121 * k);
     wait_cycle(first + 121 * cuts + 400);
     drain();
-    final_reads();
+    if (n_boards > 4) i2c_check(A_TIMING_STATUS, 6);
+    else final_reads();
     cut_checks(cuts);
   endtask
 
