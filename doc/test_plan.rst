@@ -1366,8 +1366,10 @@ The misses, limits and weaknesses known in release 1.5 are listed in this
 section. Every test of the lists passes in ``make test`` except
 failover_both_triple, which is listed as a known issue in
 ``dv/tb/tests.list`` for KI-55, and fv_stream_stall, listed in
-``dv/formal/tests.list`` for KI-67. failover_target_seed2 is listed for the
-same issue and passes at present, as its crossing without a used frame
+``dv/formal/tests.list`` for KI-67, and strobe_cut_repeat,
+strobe_cut_repeat_16, strobe_cut_single and strobe_phases, listed in
+``dv/tb/tests.list`` for KI-71. failover_target_seed2 is listed for KI-55
+and passes at present, as its crossing without a used frame
 carries no command. Each issue carries a label that later
 changes cite. A label stays with its issue when the issue changes and is not
 reused once the issue is closed.
@@ -1524,6 +1526,19 @@ The limits of the block's own behaviour are listed in the following table.
           run saturates the lost-frame count that the checker follows. The
           busy mode of the same testbench now runs 1,200,000 cycles to reach
           its minimum of 20 lost frames.
+   KI-71  A wrong-phase strobe that cuts a crossing before the slot decision
+          phase of its requests moves their decisions to that phase of the next
+          crossing, and every later request waits for its own phase behind
+          them, so each such cut puts the decisions one crossing further
+          behind for good while every crossing releases a request. The record
+          wait bound B = 1 of the matcher then breaks after a single cut, the
+          queue bound after a few, and after 16 cuts a request is dropped and
+          the events and frames after it carry the windows of other requests
+          (specification, sections 8.3 and 9.1). strobe_cut_repeat and
+          strobe_cut_repeat_16 fail on the contents, strobe_cut_single on the
+          packer's take cycles, and all four cut tests on the matcher's bound
+          checker and on the deskew and scan-monitor checkers, which fire at
+          every wrong-phase strobe although the outputs are right.
    =====  =========================================================================
 
 8.3 Reference model and checks
