@@ -39,6 +39,8 @@ package ctc_model_pkg;
   localparam int L1A_ARRIVAL  = 3;
   localparam int FRAME_ARRIVAL = 1;
   localparam int FIRST_READ   = 2;
+  localparam int ADMIT_LIMIT  = 16;
+  localparam int REQUEST_QUEUE = 32;
   localparam int PACKER_TAKE  = 2;
   localparam int R3_QUEUE     = 16;
   localparam int R3_BUFFERS   = 16;
@@ -1042,6 +1044,20 @@ package ctc_model_pkg;
       l1a_total++;
     endfunction
 
+    // A refused L1A takes back the update made at its release. A count
+    // that saturated in between is left as it is.
+    function void uncount_l1a(longint t, int hits[16][3]);
+      int b;
+      if (!ready) return;
+      b = (swapped && t < swap_xing) ? 1 - active : active;
+      for (int g = 0; g < n_boards; g++) begin
+        for (int k = 0; k < 3; k++)
+          if (triple[b][g][k] < TRIPLE_MAX) triple[b][g][k] -= hits[g][k];
+        if (triple[b][g][3] < TRIPLE_MAX) triple[b][g][3]--;
+      end
+      l1a_total--;
+    endfunction
+
     function void clear_counters();
       lost_cnt = 0;
       lost     = 0;
@@ -1668,6 +1684,8 @@ package ctc_model_pkg;
     longint   enqueue;
     longint   last_take;
     bit       lost;
+    bit       refused;
+    longint   trig;
     ctc_event ev;
   } ctc_request;
 
@@ -1912,6 +1930,12 @@ package ctc_model_pkg;
     longint       loose_until;
     longint       last_enqueue;
 
+    // Admission: the sticky REFUSED flag and the refusals by kind since reset
+    bit           admit_refused;
+    longint       refusals[3];
+    longint       last_refusal;
+    int           request_queue_most;
+
     // Start, phase 1 and phase 8 cycles of recent crossings for the slot
     // decisions
     longint       due_start[longint];
@@ -1944,6 +1968,7 @@ package ctc_model_pkg;
     int            lost_at_cap;
     int            lost_at_full;
     int            lost_at_limit;
+    int            lost_refused;
     int            max_frames_held;
     int            stream_cover[$];
     longint        frames_closed;
@@ -2100,6 +2125,10 @@ package ctc_model_pkg;
       read_refused     = 0;
       refused_window   = 0;
       loose_until      = -1;
+      admit_refused    = 0;
+      foreach (refusals[k]) refusals[k] = 0;
+      last_refusal     = -1;
+      request_queue_most = 0;
       due_start.delete();
       due_phase1.delete();
       due_phase8.delete();
@@ -3029,6 +3058,7 @@ package ctc_model_pkg;
       r3_mask_err       = 0;
       r3_lost_cnt       = 0;
       r3_lost           = 0;
+      admit_refused     = 0;
       r3_change_cycle   = xing_cycle;
       note_history(r3_lost_history_cycle, r3_lost_history_value, xing_cycle, 0);
       note_history(r3_mask_history_cycle, r3_mask_history_value, xing_cycle, 0);
@@ -3079,7 +3109,7 @@ package ctc_model_pkg;
             evcnt = (evcnt + 1) % L1ID_MOD;
             released.push_back(cmd);
             add_request(REQ_L1A, xing, (cmd.first == cmd.trig), cmd.win_len,
-                        (cmd.first + cmd.win_len - 1 == cmd.trig));
+                        (cmd.first + cmd.win_len - 1 == cmd.trig), cmd.trig);
             three_bunch(cmd.trig);
           end
           default: ;
@@ -3111,7 +3141,7 @@ package ctc_model_pkg;
 
     // Hits per board of records T-1, T and T+1; no-data and double-error
     // records count 0
-    function void three_bunch(longint t);
+    function void three_bunch(longint t, bit undo = 0);
       int counts[16][3];
       for (int g = 0; g < 16; g++) for (int k = 0; k < 3; k++) counts[g][k] = 0;
       for (int k = 0; k < 3; k++) begin
@@ -3120,7 +3150,8 @@ package ctc_model_pkg;
         if (x < 0 || !record.exists(x) || record[x].dbe) continue;
         for (int g = 0; g < n_boards; g++) counts[g][k] = $countones(record[x].map[16 * g +: 16]);
       end
-      scan.count_l1a(t, counts);
+      if (undo) scan.uncount_l1a(t, counts);
+      else scan.count_l1a(t, counts);
     endfunction
 
     // -----------------------------------------------------------------------
@@ -4050,12 +4081,14 @@ package ctc_model_pkg;
     function void decide_r3(ctc_r3 q, longint r, longint cycle);
       ctc_event e;
       int limit;
+      bit refused;
       while (r3_free_cycle.size() > 0 && r3_free_cycle[0] <= cycle) begin
         void'(r3_free_cycle.pop_front());
         r3_held--;
       end
       limit = cfg.at(r).r3_buffers();
-      if (r3_held < limit) begin
+      refused = request_refused(REQ_R3, q.release_xing);
+      if (r3_held < limit && !refused) begin
         r3_held++;
         if (r3_held > r3_held_max) r3_held_max = r3_held;
         e = build_packet(q, r3_pending_lost, r3_pending_floss | q.floss, 1);
@@ -4067,7 +4100,7 @@ package ctc_model_pkg;
         r3_packets_total++;
         return;
       end
-      void'(build_packet(q, 0, 0, 1));
+      if (!refused) void'(build_packet(q, 0, 0, 1));
       request_decided(REQ_R3, q.release_xing, cycle, 1, null);
       r3_lost_cnt      = sat16(r3_lost_cnt + 1);
       r3_lost          = 1;
@@ -4146,8 +4179,9 @@ package ctc_model_pkg;
     // are judged at the enqueue cycle.
     function void decide_l1a(ctc_l1a cmd, longint cycle);
       ctc_event e;
-      bit busy;
-      busy = (slots_used >= EVENT_SLOTS);
+      bit busy, refused;
+      refused = request_refused(REQ_L1A, cmd.release_xing);
+      busy = refused || (slots_used >= EVENT_SLOTS);
       if (!busy) begin
         slots_used++;
         slot_change_cycle = cycle;
@@ -4156,6 +4190,10 @@ package ctc_model_pkg;
       requests_decided++;
       if (cmd.release_xing == last_stream_xing) stream_cover.push_back(STREAM_SAME_XING);
       e = build_event(cmd, busy);
+      if (refused) begin
+        e.busy_header1 = e.run_header1;
+        e.words[1]     = e.run_header1;
+      end
       request_decided(REQ_L1A, cmd.release_xing, cycle, 0, e);
       event_queue.push_back(e);
       events_total++;
@@ -4164,14 +4202,15 @@ package ctc_model_pkg;
     // Slot rule of a stream request; a lost frame's records are still read
     function void decide_stream(ctc_stream_req q, longint r, longint cycle);
       int limit;
-      bit cap, free, room;
+      bit cap, free, room, refused;
       limit = cfg.at(r).stream_slots();
       if (limit == 0) stream_cover.push_back(STREAM_SLOTS_NONE);
       if (limit == EVENT_SLOTS) stream_cover.push_back(STREAM_SLOTS_ALL);
       cap  = frames_held < limit;
       free = slots_used < EVENT_SLOTS;
       room = requests_waiting() < WAIT_LIMIT;
-      if (cap && free && room) begin
+      refused = request_refused(REQ_STREAM, q.release_xing);
+      if (cap && free && room && !refused) begin
         slots_used++;
         slot_change_cycle = cycle;
         frames_held++;
@@ -4184,13 +4223,15 @@ package ctc_model_pkg;
         frames_total++;
         return;
       end
-      void'(build_frame(q, 1'b0));
+      if (!refused) void'(build_frame(q, 1'b0));
       request_decided(REQ_STREAM, q.release_xing, cycle, 1, null);
       stream_lost_cnt = sat16(stream_lost_cnt + 1);
       stream_lost     = 1;
       lost_pending    = 1;
       frames_lost++;
-      if (!cap) begin
+      if (refused) begin
+        lost_refused++;
+      end else if (!cap) begin
         lost_at_cap++;
         stream_cover.push_back(STREAM_LOST_CAP);
       end else if (!free) begin
@@ -4210,7 +4251,7 @@ package ctc_model_pkg;
     // request first within one cycle and an R3 behind the L1A of its own
     // crossing. A request arrives a fixed time after the start of its
     // release crossing, whatever the length of that crossing.
-    function void add_request(int kind, longint r, int lead, int window, int trail);
+    function void add_request(int kind, longint r, int lead, int window, int trail, longint trig = -1);
       ctc_request q;
       int at;
       q.arrival      = xing_cycle + ((kind == REQ_STREAM) ? FRAME_ARRIVAL : L1A_ARRIVAL);
@@ -4228,6 +4269,8 @@ package ctc_model_pkg;
       q.enqueue      = -1;
       q.last_take    = -1;
       q.lost         = 0;
+      q.refused      = 0;
+      q.trig         = trig;
       q.ev           = null;
       at = intake.size();
       while (at > 0 && intake[at - 1].key > q.key) at--;
@@ -4386,6 +4429,9 @@ package ctc_model_pkg;
     function void intake_cycle(longint n, longint x, int p);
       bit write_now;
       int outstanding;
+      int waiting;
+      int held;
+      bit retiring;
 
       // Buffer writes, 23 cycles after the start of every crossing from 2
       if (p == 0) begin
@@ -4399,13 +4445,31 @@ package ctc_model_pkg;
       // Requests reaching the matcher. One that the model released only
       // after its arrival, in a crossing that a wrong-phase strobe inserted,
       // is read late, and its enqueue cycle is not exact.
+      // A request is admitted while fewer than ADMIT_LIMIT admitted ones,
+      // those ahead of it in this cycle included, wait for records. The
+      // derandomizer's request queue holds REQUEST_QUEUE of either kind.
+      waiting = 0;
+      held    = 0;
       foreach (intake[i]) begin
+        if (intake[i].arrive >= 0 && !intake[i].refused && intake[i].taken < intake[i].reads_window) waiting++;
+        if (intake[i].arrive >= 0 && (intake[i].refused ? intake[i].enqueue < 0 :
+                                      intake[i].taken < intake[i].reads_window)) held++;
         if (intake[i].arrive >= 0 || n < intake[i].arrival) continue;
         intake[i].arrive = n;
         if (intake[i].arrival < n) begin
           intake[i].late = 1;
           loose_until = n + 1000;
         end
+        held++;
+        if (held > request_queue_most) request_queue_most = held;
+        if (held == REQUEST_QUEUE + 1)
+          warnings.push_back($sformatf("request released in %0d finds the derandomizer's request queue of %0d full in cycle %0d",
+                                       intake[i].release_xing, REQUEST_QUEUE, n));
+        if (waiting < ADMIT_LIMIT) begin
+          waiting++;
+          continue;
+        end
+        refuse(i, n);
       end
 
       // Requests whose last window record was taken in the cycle before
@@ -4451,9 +4515,26 @@ package ctc_model_pkg;
         end
       end
 
+      // A refused request at the head of those still taking records is
+      // retired in a cycle of its own, after its slot decision, and enters
+      // the descriptor queue in that cycle
+      retiring = 0;
+      foreach (intake[j]) begin
+        if (!intake[j].refused && intake[j].taken >= intake[j].reads_window) continue;
+        if (intake[j].refused && intake[j].enqueue >= 0) continue;
+        if (intake[j].refused) begin
+          retiring = 1;
+          if (intake[j].decided >= 0 && intake[j].decided < n) begin
+            intake[j].last_take = n;
+            intake[j].enqueue   = n;
+          end
+        end
+        break;
+      end
+
       // The oldest waiting record is taken once offered, after the slot
       // decision of its request
-      foreach (window_reads[i]) begin
+      if (!retiring) foreach (window_reads[i]) begin
         if (window_reads[i].take >= 0) continue;
         if (window_reads[i].offer < 0 || window_reads[i].offer > n) break;
         foreach (intake[j]) begin
@@ -4469,6 +4550,32 @@ package ctc_model_pkg;
       end
       while (window_reads.size() > 0 && window_reads[0].take >= 0 && window_reads[0].take < n - 1)
         void'(window_reads.pop_front());
+    endfunction
+
+    // A refused request issues no read, and a refused L1A takes back its
+    // three-bunch update
+    function void refuse(int i, longint n);
+      intake[i].refused      = 1;
+      intake[i].reads_before = 0;
+      intake[i].reads_window = 0;
+      intake[i].reads_after  = 0;
+      if (intake[i].kind == REQ_L1A) three_bunch(intake[i].trig, 1);
+      admit_refused = 1;
+      refusals[intake[i].kind]++;
+      last_refusal = n;
+    endfunction
+
+    // Admitted requests that have arrived and still wait for records
+    function int admitted_waiting();
+      int count;
+      count = 0;
+      foreach (intake[i]) if (intake[i].arrive >= 0 && !intake[i].refused && intake[i].taken < intake[i].reads_window) count++;
+      return count;
+    endfunction
+
+    function bit request_refused(int kind, longint r);
+      foreach (intake[i]) if (intake[i].kind == kind && intake[i].release_xing == r) return intake[i].refused;
+      return 0;
     endfunction
 
     // The outcome of a request at its enqueue cycle E, against the entries
@@ -4870,7 +4977,8 @@ package ctc_model_pkg;
         A_READOUT_STATUS: begin
           if (event_queue.size() > 0 || released.size() > 0 || stream_pending() || r3_pending()) return 0;
           if (xing_cycle - slot_change_cycle < SLOT_QUIET) return 0;
-          value = {3'd0, 5'(free_slots(xing_cycle)), 4'd0, r3_lost, stream_lost, busy_at(xing_cycle), run_lost};
+          value = {3'd0, 5'(free_slots(xing_cycle)), 3'd0, admit_refused, r3_lost, stream_lost, busy_at(xing_cycle),
+                   run_lost};
         end
         // Quiet state: no R3 waiting for its release or its decision
         A_R3_NUM_LO: begin

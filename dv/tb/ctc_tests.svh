@@ -108,6 +108,7 @@ class ctc_tests extends ctc_env;
       "strobe_cut_repeat": test_strobe_cut_repeat();
       "strobe_cut_single": test_strobe_cut_single();
       "strobe_phases":   test_strobe_phases();
+      "strobe_cut_refuse": test_strobe_cut_refuse();
       default: begin
         bit found;
         run_more(test_name, found);
@@ -3409,4 +3410,5 @@ class ctc_tests extends ctc_env;
 
   `include "ctc_tests_r3.svh"
   `include "ctc_tests_strobe.svh"
+  `include "ctc_tests_refuse.svh"
 endclass
