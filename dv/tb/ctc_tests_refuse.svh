@@ -4,8 +4,9 @@
 
   // =========================================================================
   // Dense cuts: an L1A, an R3 and the stream requests in every crossing at
-  // WIN_LEN 5, a cut every 4 to 12 crossings until every kind of request
-  // has been refused, then regular strobes under the same load
+  // WIN_LEN 5 and WIN_PRE 0, a cut at phase 1 to 5 every 3 to 6 crossings
+  // until every kind of request has been refused, then regular strobes
+  // under the same load
   // =========================================================================
   bit     refuse_cuts_on;
   int     refuse_cuts_planned;
@@ -20,11 +21,36 @@
       @(posedge vif.clk);
       if (!refuse_cuts_on) break;
       if (strobe_cuts.size() > 0 || cuts_done != refuse_cuts_planned) continue;
-      at = cut_cycle($urandom_range(4, 12), $urandom_range(1, 9));
+      at = cut_cycle($urandom_range(3, 6), $urandom_range(1, 5));
       if (last >= 0 && (refuse_cut_gap_min < 0 || at - last < refuse_cut_gap_min)) refuse_cut_gap_min = at - last;
       last = at;
       strobe_cuts.push_back(at);
       refuse_cuts_planned++;
+    end
+  endtask
+
+  // An R3 in every crossing, three crossings ahead, whose regions leave out
+  // every channel with a hit that a cut leaves open in record T, because
+  // packets are compared word for word
+  task automatic refuse_r3_source();
+    longint last;
+    last = -1;
+    forever begin
+      longint d, t;
+      bit [MAX_CH-1:0] open;
+      bit [3:0] regions;
+      @(posedge vif.clk);
+      if (!r3_source_on || !model.running || model.xing == last) continue;
+      last = model.xing;
+      d = model.xing + 3;
+      t = d - model.cfg.at(model.xing).r3_latency() + model.cfg.at(model.xing).l1a_delay();
+      open = '0;
+      if (model.open_ch.exists(t)) open |= model.open_ch[t];
+      if (model.open_ch.exists(t - 1)) open |= model.open_ch[t - 1];
+      regions = '0;
+      for (int c = 0; c < n_ch; c++) if (open[c]) regions[(c / 16) % 4] = 1'b1;
+      if (regions == 4'hF) continue;
+      schedule_r3(d, ~regions);
     end
   endtask
 
@@ -62,7 +88,7 @@
     ready_mode = READY_ALWAYS;
     hits.enable = 0;
     fc_write(A_L1_LATENCY, 16'd30);
-    fc_write(A_WINDOW, 16'h0025);
+    fc_write(A_WINDOW, 16'h0005);
     fc_write(A_DEAD_TIME, 16'd1);
     r3_settings(40, 16);
     stream_start(8);
@@ -72,7 +98,7 @@
     l1a_enable = 1;
     r3_source_on = 1;
     fork
-      cut_r3_source(1);
+      refuse_r3_source();
     join_none
     wait_crossings(100);
     if (refusals_total() != 0) fail($sformatf("%0d requests refused before the first cut", refusals_total()));
@@ -111,12 +137,30 @@
     refused_at_regular = refusals_total();
     $display("REFUSE backlog down to %0d after %0d crossings of full length, %0d refused in them, the last in cycle %0d",
              model.admitted_waiting(), waited, refused_at_regular - refused_at_cuts, model.last_refusal);
+
+    // CMD.CLEAR while no counter moves, because the model hears of the
+    // write only after its acknowledge
+    l1a_enable = 0;
+    r3_source_on = 0;
+    waited = 0;
+    while ((model.event_queue.size() > 0 || model.packet_queue.size() > 0 || model.released.size() > 0 ||
+            model.r3_pending()) && waited < 2000) begin
+      wait_crossings(1);
+      waited++;
+    end
+    wait_crossings(20);
     i2c_command(16'd1 << CMD_BIT_CLEAR);
+    wait_crossings(20);
+    refused_check(0, "after CMD.CLEAR");
+
+    // The same load again, in crossings of full length only
+    l1a_enable = 1;
+    r3_source_on = 1;
     wait_crossings(600);
     if (refusals_total() != refused_at_regular)
       fail($sformatf("%0d requests refused in crossings of full length after the backlog drained, the last in cycle %0d",
                      refusals_total() - refused_at_regular, model.last_refusal));
-    refused_check(0, "crossings of full length after CMD.CLEAR");
+    refused_check(0, "600 crossings of full length under the same load");
 
     // Drain, then every register against the model
     r3_source_on = 0;
