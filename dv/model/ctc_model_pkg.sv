@@ -1933,6 +1933,7 @@ package ctc_model_pkg;
     // Admission: the sticky REFUSED flag and the refusals by kind since reset
     bit           admit_refused;
     longint       refusals[3];
+    longint       first_refusal;
     longint       last_refusal;
     int           request_queue_most;
 
@@ -2127,6 +2128,7 @@ package ctc_model_pkg;
       loose_until      = -1;
       admit_refused    = 0;
       foreach (refusals[k]) refusals[k] = 0;
+      first_refusal    = -1;
       last_refusal     = -1;
       request_queue_most = 0;
       due_start.delete();
@@ -4562,6 +4564,7 @@ package ctc_model_pkg;
       if (intake[i].kind == REQ_L1A) three_bunch(intake[i].trig, 1);
       admit_refused = 1;
       refusals[intake[i].kind]++;
+      if (first_refusal < 0) first_refusal = n;
       last_refusal = n;
     endfunction
 

@@ -115,8 +115,8 @@
     while (cuts_done != refuse_cuts_planned) wait_crossings(1);
     cuts = cuts_done;
     wait_crossings(2);
-    $display("REFUSE after %0d cuts: %0d L1As, %0d stream requests and %0d R3s refused, %0d admitted waiting",
-             cuts, model.refusals[REQ_L1A], model.refusals[REQ_STREAM], model.refusals[REQ_R3],
+    $display("REFUSE after %0d cuts: %0d L1As, %0d stream requests and %0d R3s refused from cycle %0d, %0d admitted waiting",
+             cuts, model.refusals[REQ_L1A], model.refusals[REQ_STREAM], model.refusals[REQ_R3], model.first_refusal,
              model.admitted_waiting());
     refused_check(1, "after the cuts");
     i2c_check(A_STROBE_ERR_CNT, 1);
