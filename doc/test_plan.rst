@@ -256,6 +256,15 @@ fixed seed of the following table.
                                        cycles apart, under random L1As, frames, R3s, noise and
                                        tracks, with no R3 reading a record that holds an open
                                        hit
+   strobe_cut_refuse           4       L1_LATENCY 30, WIN_LEN 5 with WIN_PRE 0, DEAD_TIME 1,
+                                       streaming, an L1A and an R3 in every crossing and one
+                                       pulse in every crossing, ready always high, and a cut at
+                                       phase 1 to 5 every 3 to 6 crossings until every kind of
+                                       request is refused three times or 400 cuts are taken.
+                                       Then regular strobes until the backlog drains,
+                                       ``CMD.CLEAR``, and 600 crossings of the same load with no
+                                       refusal. ``REFUSED`` is read after the cuts and after the
+                                       clear
    l1a_dense                   4       L1As in every crossing and every second crossing, window
                                        length 5 with WIN_PRE 0, 2 and 4, no-data windows from
                                        the first crossing after reset, records at 5% and 40%
@@ -558,6 +567,8 @@ each of their features are given in the following table.
    Crossings cut short, decisions of cut          strobe_cut_repeat,
    crossings, requests in arrival order           strobe_cut_single,
                                                   strobe_phases
+   Requests refused under dense cuts, their       strobe_cut_refuse
+   outcomes, ``REFUSED`` and its clear
    L1As in every crossing, matcher queue          l1a_dense
    Demotion at 127 or 128 entries, busy runs      derand_last_two,
                                                   stream_lost_limit
@@ -1370,7 +1381,8 @@ failover_both_triple, which is listed as a known issue in
 ``dv/tb/tests.list`` for KI-55, and fv_stream_stall, listed in
 ``dv/formal/tests.list`` for KI-67, and strobe_cut_repeat,
 strobe_cut_repeat_16, strobe_cut_single and strobe_phases, listed in
-``dv/tb/tests.list`` for KI-71. failover_target_seed2 is listed for KI-55
+``dv/tb/tests.list`` for KI-71, and strobe_cut_refuse, listed for KI-71 and
+KI-72. failover_target_seed2 is listed for KI-55
 and passes at present, as its crossing without a used frame
 carries no command. Each issue carries a label that later
 changes cite. A label stays with its issue when the issue changes and is not
@@ -1655,6 +1667,14 @@ in the following table.
           model accepts the unit the block sends. The packet words and their
           order are still checked there. The record intake checker times an
           R3's record take only through the request order it shares with L1As.
+   KI-72  Under cuts dense enough that requests are refused, the record
+          intake's schedule checker (``a_last_record_schedule``) and the
+          matcher's queue bound checker (``a_queue_occupancy``, up to 16
+          requests against the bound of 4 that section 8.3 of the specification
+          gives for crossings of full length) fire, although every event,
+          frame and packet of strobe_cut_refuse (seed 235) matches the model.
+          The schedule checker first fires in cycle 3,207, 63 cycles after
+          the first refusal, and the cause was not traced.
    =====  =========================================================================
 
 8.4 Stimulus
