@@ -5,8 +5,8 @@
   // =========================================================================
   // Dense cuts: an L1A, an R3 and the stream requests in every crossing at
   // WIN_LEN 5 and WIN_PRE 0, a cut at phase 1 to 5 every 3 to 6 crossings
-  // until every kind of request has been refused, then regular strobes
-  // under the same load
+  // until every kind of request has been refused twice, then regular
+  // strobes under the same load
   // =========================================================================
   bit     refuse_cuts_on;
   int     refuse_cuts_planned;
@@ -84,7 +84,7 @@
   task automatic test_strobe_cut_refuse();
     longint regular_from, refused_at_cuts, refused_at_regular, waited;
     int cuts, queue_most;
-    r3_begin(400_000);
+    r3_begin(600_000);
     ready_mode = READY_ALWAYS;
     hits.enable = 0;
     fc_write(A_L1_LATENCY, 16'd30);
@@ -103,18 +103,28 @@
     wait_crossings(100);
     if (refusals_total() != 0) fail($sformatf("%0d requests refused before the first cut", refusals_total()));
 
-    // Dense cuts until every kind was refused at least three times
+    // Dense cuts until every kind was refused at least twice. A stream
+    // request arrives two cycles ahead of the L1A and R3 of its crossing,
+    // after a request has usually taken its last record, so its refusals
+    // are rare.
     refuse_cuts_on = 1;
     fork
       refuse_cut_source();
     join_none
-    while (refuse_cuts_planned < 400 &&
-           (model.refusals[REQ_L1A] < 3 || model.refusals[REQ_STREAM] < 3 || model.refusals[REQ_R3] < 3))
+    while (refuse_cuts_planned < 2000 &&
+           (model.refusals[REQ_L1A] < 2 || model.refusals[REQ_STREAM] < 2 || model.refusals[REQ_R3] < 2))
       wait_crossings(1);
     refuse_cuts_on = 0;
     while (cuts_done != refuse_cuts_planned) wait_crossings(1);
     cuts = cuts_done;
+    regular_from = clock.cycle;
+    refused_at_cuts = refusals_total();
     wait_crossings(2);
+    waited = 0;
+    while (clock.cycle - model.last_refusal < 200 && waited < 2000) begin
+      wait_crossings(1);
+      waited++;
+    end
     $display("REFUSE after %0d cuts: %0d L1As, %0d stream requests and %0d R3s refused from cycle %0d, %0d admitted waiting",
              cuts, model.refusals[REQ_L1A], model.refusals[REQ_STREAM], model.refusals[REQ_R3], model.first_refusal,
              model.admitted_waiting());
@@ -124,8 +134,6 @@
       fail($sformatf("model counts %0d strobe errors for %0d cuts", model.strobe_err_cnt, cuts));
 
     // Regular strobes under the same load: the backlog drains, then CMD.CLEAR
-    regular_from = clock.cycle;
-    refused_at_cuts = refusals_total();
     waited = 0;
     while (model.admitted_waiting() > 4 && waited < 2000) begin
       wait_crossings(1);
@@ -135,8 +143,9 @@
       fail($sformatf("%0d admitted requests still wait for records 2000 crossings after the last cut",
                      model.admitted_waiting()));
     refused_at_regular = refusals_total();
-    $display("REFUSE backlog down to %0d after %0d crossings of full length, %0d refused in them, the last in cycle %0d",
-             model.admitted_waiting(), waited, refused_at_regular - refused_at_cuts, model.last_refusal);
+    $display("REFUSE backlog down to %0d in cycle %0d, %0d refused after the last cut in cycle %0d, the last in cycle %0d",
+             model.admitted_waiting(), clock.cycle, refused_at_regular - refused_at_cuts, regular_from,
+             model.last_refusal);
 
     // CMD.CLEAR while no counter moves, because the model hears of the
     // write only after its acknowledge
