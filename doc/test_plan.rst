@@ -260,11 +260,11 @@ fixed seed of the following table.
                                        streaming, an L1A and an R3 in every crossing and one
                                        pulse in every crossing, ready always high, and a cut at
                                        phase 1 to 5 every 3 to 6 crossings until every kind of
-                                       request is refused three times or 400 cuts are taken.
-                                       Then regular strobes until the backlog drains,
-                                       ``CMD.CLEAR``, and 600 crossings of the same load with no
-                                       refusal. ``REFUSED`` is read after the cuts and after the
-                                       clear
+                                       request is refused twice or 2,000 cuts are taken (1,520
+                                       at seed 235). Then regular strobes until the backlog
+                                       drains, ``CMD.CLEAR``, and 600 crossings of the same
+                                       load with no refusal. ``REFUSED`` is read after the cuts
+                                       and after the clear
    l1a_dense                   4       L1As in every crossing and every second crossing, window
                                        length 5 with WIN_PRE 0, 2 and 4, no-data windows from
                                        the first crossing after reset, records at 5% and 40%
