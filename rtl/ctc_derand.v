@@ -27,6 +27,9 @@ module ctc_derand #(
     input wire [`CTC_R3_MASK_W-1:0]    s_r3_mask,
     input wire                         s_r3_floss,
 
+    // Admission to the matcher, one bit per request kind
+    output wire [2:0] o_admit,
+
     // Window records from the matcher
     input  wire                               s_rec_valid,
     output wire                               s_rec_ready,
@@ -119,6 +122,14 @@ module ctc_derand #(
   localparam PEND_COUNT_W = PEND_ADDR_W + 1;
   localparam [PEND_DEPTH-1:0] ONE_PLACE = {{(PEND_DEPTH - 1) {1'b0}}, 1'b1};
 
+  // Admitted requests with records still to come, which covers every entry
+  // of the matcher's request queue
+  localparam ADMIT_COUNT_W = 5;
+  localparam [ADMIT_COUNT_W-1:0] ADMIT_LIMIT = 16;
+  localparam ADMIT_STR = 0;
+  localparam ADMIT_L1A = 1;
+  localparam ADMIT_R3 = 2;
+
   // Record fields
   localparam R_COUNT_LSB = `CTC_REC_COUNT_LSB(N_CH);
   localparam R_TRUNC = `CTC_REC_TRUNC(N_CH);
@@ -166,6 +177,7 @@ module ctc_derand #(
   localparam S_BUSY = 1;
   localparam S_STREAM_LOST = 2;
   localparam S_R3_LOST = 3;
+  localparam S_REFUSED = 4;
   localparam S_FREE_LSB = 8;
 
   // ---------------------------------------------------------------------------
@@ -213,6 +225,7 @@ module ctc_derand #(
   reg  [  PEND_DEPTH-1:0] pend_drop_reg;
   reg  [  PEND_DEPTH-1:0] pend_lost_reg;
   reg  [  PEND_DEPTH-1:0] pend_due_reg;
+  reg  [  PEND_DEPTH-1:0] pend_refused_reg;
   reg                     crossing_start_reg;
   reg  [ PEND_ADDR_W-1:0] pend_wr_ptr_reg;
   reg  [ PEND_ADDR_W-1:0] pend_dec_ptr_reg;
@@ -270,6 +283,10 @@ module ctc_derand #(
   wire                    head_drop;
   wire                    head_lost;
   wire                    head_floss;
+  wire                    head_refused;
+  wire                    next_refused;
+  wire                    r3_refused;
+  wire                    refused_done;
   wire [      SLOT_W-1:0] head_slot;
   wire [      MASK_W-1:0] head_mask;
   wire [      L1ID_W-1:0] head_id;
@@ -291,6 +308,7 @@ module ctc_derand #(
   assign next_r3      = pend_r3_reg[pend_dec_ptr_reg];
   assign next_pair    = pend_pair_reg[pend_dec_ptr_reg];
   assign next_due     = pend_due_reg[pend_dec_ptr_reg] | crossing_start;
+  assign next_refused = pend_refused_reg[pend_dec_ptr_reg];
 
   assign pend_valid   = pend_count_reg != pend_wait_count_reg;
   assign head_frame   = pend_frame_reg[pend_rd_ptr_reg];
@@ -298,6 +316,7 @@ module ctc_derand #(
   assign head_drop    = pend_drop_reg[pend_rd_ptr_reg];
   assign head_lost    = pend_lost_reg[pend_rd_ptr_reg];
   assign head_floss   = pend_floss_reg[pend_rd_ptr_reg];
+  assign head_refused = pend_refused_reg[pend_rd_ptr_reg];
   assign head_slot    = pend_slot_mem[pend_rd_ptr_reg];
   assign head_mask    = pend_mask_mem[pend_rd_ptr_reg];
   assign head_id      = pend_id_mem[pend_rd_ptr_reg];
@@ -307,6 +326,7 @@ module ctc_derand #(
   assign r3_decide = (undecided & next_r3 & (next_due | l1a_phase)) |
       (decide & ~next_frame & next_pair);
   assign r3_dec_place = next_r3 ? pend_dec_place : dec_place_1;
+  assign r3_refused = |(pend_refused_reg & r3_dec_place);
   assign decide_count = {1'b0, decide} + {1'b0, r3_decide};
 
   // Arrival lanes. Lane k carries the k-th request of the cycle and writes
@@ -317,6 +337,50 @@ module ctc_derand #(
       (l1a_arrive & r3_arrive);
   assign lane_valid[2] = str_arrive & l1a_arrive & r3_arrive;
 
+
+  // Admission. Lane k is admitted while fewer than 16 - k admitted requests
+  // still wait for records, so the requests ahead of it in the cycle count.
+  // Refused lanes are always the last of the cycle. A refused request enters
+  // this queue for its outcome but gets no reads from the matcher.
+  reg  [ADMIT_COUNT_W-1:0] admit_count_reg;
+  reg                      refused_reg;
+
+  wire [              2:0] lane_admit;
+  wire [              2:0] lane_refused;
+  wire [              1:0] admit_arrive_count;
+  wire                     admit_done;
+  wire                     refuse_event;
+  wire [   PEND_DEPTH-1:0] refused_place;
+
+  assign lane_admit[0] = admit_count_reg < ADMIT_LIMIT;
+  assign lane_admit[1] = admit_count_reg < ADMIT_LIMIT - 5'd1;
+  assign lane_admit[2] = admit_count_reg < ADMIT_LIMIT - 5'd2;
+  assign lane_refused = lane_valid & ~lane_admit;
+
+  assign o_admit[ADMIT_STR] = lane_admit[0];
+  assign o_admit[ADMIT_L1A] = s_str_valid ? lane_admit[1] : lane_admit[0];
+  assign o_admit[ADMIT_R3] = (s_str_valid & s_l1a_valid) ? lane_admit[2] :
+      (s_str_valid | s_l1a_valid) ? lane_admit[1] : lane_admit[0];
+
+  assign admit_arrive_count = {1'b0, lane_valid[0] & lane_admit[0]} +
+      {1'b0, lane_valid[1] & lane_admit[1]} + {1'b0, lane_valid[2] & lane_admit[2]};
+  assign admit_done = rec_take & s_rec_last;
+  assign refuse_event = |lane_refused;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      admit_count_reg <= {ADMIT_COUNT_W{1'b0}};
+      refused_reg     <= 1'b0;
+    end else begin
+      admit_count_reg <= admit_count_reg + {{(ADMIT_COUNT_W - 2) {1'b0}}, admit_arrive_count} -
+          {{(ADMIT_COUNT_W - 1) {1'b0}}, admit_done};
+      if (refuse_event) begin
+        refused_reg <= 1'b1;
+      end else if (i_clear) begin
+        refused_reg <= 1'b0;
+      end
+    end
+  end
 
   assign lane_frame = {2'b00, str_arrive};
   assign lane_r3 = {1'b1, ~(str_arrive & l1a_arrive), ~str_arrive & ~l1a_arrive};
@@ -351,6 +415,9 @@ module ctc_derand #(
   assign overdue_place = (lane_overdue[0] ? lane0_place : {PEND_DEPTH{1'b0}}) |
       (lane_overdue[1] ? lane1_place : {PEND_DEPTH{1'b0}}) |
       (lane_overdue[2] ? lane2_place : {PEND_DEPTH{1'b0}});
+  assign refused_place = (lane_refused[0] ? lane0_place : {PEND_DEPTH{1'b0}}) |
+      (lane_refused[1] ? lane1_place : {PEND_DEPTH{1'b0}}) |
+      (lane_refused[2] ? lane2_place : {PEND_DEPTH{1'b0}});
 
   assign decide_place = decide ? pend_dec_place : {PEND_DEPTH{1'b0}};
   assign r3_decide_place = r3_decide ? r3_dec_place : {PEND_DEPTH{1'b0}};
@@ -402,11 +469,13 @@ module ctc_derand #(
   // holds none in any entry
   always @(posedge clk) begin
     if (!rst_n) begin
-      pend_r3_reg   <= {PEND_DEPTH{1'b0}};
-      pend_pair_reg <= {PEND_DEPTH{1'b0}};
+      pend_r3_reg      <= {PEND_DEPTH{1'b0}};
+      pend_pair_reg    <= {PEND_DEPTH{1'b0}};
+      pend_refused_reg <= {PEND_DEPTH{1'b0}};
     end else begin
-      pend_r3_reg   <= (pend_r3_reg & ~arrive_place) | r3_place;
-      pend_pair_reg <= (pend_pair_reg & ~arrive_place) | pair_place;
+      pend_r3_reg      <= (pend_r3_reg & ~arrive_place) | r3_place;
+      pend_pair_reg    <= (pend_pair_reg & ~arrive_place) | pair_place;
+      pend_refused_reg <= (pend_refused_reg & ~arrive_place) | refused_place;
     end
   end
 
@@ -457,6 +526,7 @@ module ctc_derand #(
       .s_req_valid     (undecided & ~next_r3),
       .s_req_frame     (next_frame),
       .s_req_due       (next_due),
+      .s_req_refused   (next_refused),
       .o_decide        (decide),
       .o_take          (take_slot),
       .o_slot          (alloc_slot),
@@ -482,7 +552,9 @@ module ctc_derand #(
   // Record intake
   // ---------------------------------------------------------------------------
   // A record is taken in every cycle after its request's slot decision.
-  // Records of a busy L1A or a lost frame are dropped.
+  // Records of a busy L1A or a lost frame are dropped. A refused request has
+  // no records and leaves the queue in the cycle after its decision at the
+  // earliest, as a busy event, a lost frame or a lost packet.
   reg  [        2:0] rec_pos_reg;
   reg                acc_nodata_reg;
   reg                acc_dbe_reg;
@@ -509,9 +581,10 @@ module ctc_derand #(
   wire [WIN_MAX-1:0] fin_xonly;
   wire [        2:0] fin_len;
 
-  assign s_rec_ready = rst_n & pend_valid;
+  assign s_rec_ready = rst_n & pend_valid & ~head_refused;
   assign rec_take = s_rec_valid & s_rec_ready;
-  assign rec_done = rec_take & s_rec_last;
+  assign refused_done = rst_n & pend_valid & head_refused;
+  assign rec_done = (rec_take & s_rec_last) | refused_done;
 
   assign rec_nodata = s_rec_flags[`CTC_REC_FLAG_NODATA];
   assign rec_dbe = s_rec_flags[`CTC_REC_FLAG_DBE];
@@ -636,8 +709,8 @@ module ctc_derand #(
       .s_enq_slot      (head_slot),
       .s_enq_l1id      (head_id),
       .s_enq_bcid      (s_rec_bcid),
-      .s_enq_bcid_na   (s_rec_bcid_na & ~head_frame),
-      .s_enq_flags     ({fin_nodata, fin_dbe, fin_sbe, fin_trunc, fin_ovf}),
+      .s_enq_bcid_na   ((s_rec_bcid_na | head_refused) & ~head_frame),
+      .s_enq_flags     ({fin_nodata, fin_dbe, fin_sbe, fin_trunc, fin_ovf} & {5{~head_refused}}),
       .s_enq_keep      (fin_keep),
       .s_enq_xing_only (fin_xonly),
       .s_enq_len       (fin_len),
@@ -675,8 +748,8 @@ module ctc_derand #(
   wire [  BUFFERS-1:0] buf_release;
 
   assign buf_room = (buf_held_count_reg < i_r3_buffers) & (buf_held_count_reg != ALL_BUFFERS);
-  assign r3_take = r3_decide & buf_room;
-  assign r3_lost_event = r3_decide & ~buf_room;
+  assign r3_take = r3_decide & buf_room & ~r3_refused;
+  assign r3_lost_event = r3_decide & ~r3_take;
   assign buf_alloc_onehot = ~buf_held_mask_reg & (buf_held_mask_reg + ONE_BUFFER);
   assign buf_alloc = r3_take ? buf_alloc_onehot : {BUFFERS{1'b0}};
   assign buf_release = s_pfree_valid ? (ONE_BUFFER << s_pfree_buf) : {BUFFERS{1'b0}};
@@ -925,6 +998,7 @@ module ctc_derand #(
     status_word[S_BUSY]             = busy;
     status_word[S_STREAM_LOST]      = stream_lost;
     status_word[S_R3_LOST]          = r3_lost_reg;
+    status_word[S_REFUSED]          = refused_reg;
     status_word[S_FREE_LSB+:FREE_W] = free_count;
   end
 

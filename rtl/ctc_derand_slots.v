@@ -14,6 +14,7 @@ module ctc_derand_slots (
     input wire s_req_valid,
     input wire s_req_frame,
     input wire s_req_due,
+    input wire s_req_refused,
 
     // Decision
     output wire                      o_decide,
@@ -110,10 +111,11 @@ module ctc_derand_slots (
   assign slot_available = |free_mask_reg;
   assign frame_room = frames_held_reg < i_stream_slots;
   assign request_room   = waiting_up_reg ? (waiting_reg < REQ_LIMIT - 1'b1) : (waiting_reg < REQ_LIMIT);
-  assign take_frame = decide_frame & slot_available & frame_room & request_room;
+  // A request refused at arrival has no records, so it never takes a slot
+  assign take_frame = decide_frame & ~s_req_refused & slot_available & frame_room & request_room;
   assign frame_lost = decide_frame & ~take_frame;
-  assign take_slot = (decide_l1a & slot_available) | take_frame;
-  assign decide_busy = decide_l1a & ~slot_available;
+  assign take_slot = (decide_l1a & ~s_req_refused & slot_available) | take_frame;
+  assign decide_busy = decide_l1a & ~take_slot;
   assign alloc_onehot = free_mask_reg & (~free_mask_reg + ONE_SLOT);
   assign alloc_slot = encode_slot(alloc_onehot);
 

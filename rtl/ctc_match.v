@@ -18,6 +18,7 @@ module ctc_match #(
     input  wire [                `CTC_BCID_W-1:0] s_str_bcid,
     input  wire                                   s_r3_valid,
     input  wire [                `CTC_XING_W-1:0] s_r3_trig,
+    input  wire [                              2:0] i_admit,
     output wire                                   m_rd_valid,
     input  wire                                   m_rd_ready,
     output wire [                `CTC_XING_W-1:0] m_rd_xing,
@@ -68,6 +69,11 @@ module ctc_match #(
   localparam [POS_W-1:0] TB_AFTER = 3'd2;
   localparam [POS_W-1:0] TB_NONE = 3'd7;
 
+  // Admission bits from the derandomizer
+  localparam ADMIT_STR = 0;
+  localparam ADMIT_L1A = 1;
+  localparam ADMIT_R3 = 2;
+
   // ---------------------------------------------------------------------------
   // L1A geometry
   // ---------------------------------------------------------------------------
@@ -113,13 +119,20 @@ module ctc_match #(
   };
   assign r3_request = {s_r3_trig, {(4 * POS_W) {1'b0}}, 2'b01, {BCID_W{1'b0}}};
 
-  // Requests of one cycle packed in release order: stream, L1A, R3
+  // Admitted requests of one cycle packed in release order: stream, L1A, R3.
+  // A refused request gets no reads and so no three-bunch update.
+  wire               str_push;
+  wire               l1a_push;
+  wire               r3_push;
   wire [        1:0] push_count;
   wire [QUEUE_W-1:0] push_entry       [0:2];
 
-  assign push_count    = {1'b0, s_str_valid} + {1'b0, s_l1a_valid} + {1'b0, s_r3_valid};
-  assign push_entry[0] = s_str_valid ? str_request : s_l1a_valid ? l1a_request : r3_request;
-  assign push_entry[1] = (s_str_valid & s_l1a_valid) ? l1a_request : r3_request;
+  assign str_push      = s_str_valid & i_admit[ADMIT_STR];
+  assign l1a_push      = s_l1a_valid & i_admit[ADMIT_L1A];
+  assign r3_push       = s_r3_valid & i_admit[ADMIT_R3];
+  assign push_count    = {1'b0, str_push} + {1'b0, l1a_push} + {1'b0, r3_push};
+  assign push_entry[0] = str_push ? str_request : l1a_push ? l1a_request : r3_request;
+  assign push_entry[1] = (str_push & l1a_push) ? l1a_request : r3_request;
   assign push_entry[2] = r3_request;
 
   // ---------------------------------------------------------------------------
@@ -132,16 +145,13 @@ module ctc_match #(
   wire [            1:0] queue_push;
   wire                   queue_pop;
   wire                   queue_empty;
-  wire [  QUEUE_PTR_W:0] queue_room;
   wire [    QUEUE_W-1:0] queue_head;
 
-  // The queue never holds more than four requests while the derandomizer
-  // takes records after each slot decision, and the checker asserts that no
-  // request meets a full queue. The push is still cut to the free entries so
-  // that a full queue could never overwrite its oldest entry.
+  // Every queued request is one of the 16 admitted requests that the
+  // derandomizer still expects records for, so an admitted push always
+  // finds room
   assign queue_empty = (queue_count_reg == {(QUEUE_PTR_W + 1) {1'b0}});
-  assign queue_room  = QUEUE_DEPTH[QUEUE_PTR_W:0] - queue_count_reg;
-  assign queue_push  = ({3'b000, push_count} > queue_room) ? queue_room[1:0] : push_count;
+  assign queue_push  = push_count;
   assign queue_head  = queue_mem[queue_rd_ptr_reg];
 
   integer place;

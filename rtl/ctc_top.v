@@ -210,6 +210,8 @@ module ctc_top #(
   wire [              REC_W-1:0] l1rsp_rec;
   wire [    `CTC_REC_FLAG_W-1:0] l1rsp_flags;
 
+  wire [                    2:0] request_admit;
+
   wire                           mrec_valid;
   wire                           mrec_ready;
   wire [              REC_W-1:0] mrec_data;
@@ -527,6 +529,7 @@ module ctc_top #(
       .s_str_bcid   (str_bcid),
       .s_r3_valid   (r3_valid),
       .s_r3_trig    (r3_trig),
+      .i_admit      (request_admit),
       .m_rd_valid   (l1rd_valid),
       .m_rd_ready   (l1rd_ready),
       .m_rd_xing    (l1rd_xing),
@@ -562,6 +565,7 @@ module ctc_top #(
       .s_r3_num        (r3_num),
       .s_r3_mask       (r3_mask),
       .s_r3_floss      (r3_floss),
+      .o_admit         (request_admit),
       .s_rec_valid     (mrec_valid),
       .s_rec_ready     (mrec_ready),
       .s_rec           (mrec_data),

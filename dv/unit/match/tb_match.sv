@@ -109,6 +109,8 @@ module tb_match #(
       .o_reg_rdata(reg_rdata)
   );
 
+  wire [2:0] admit;
+
   ctc_match #(
       .N_BOARDS(N_BOARDS)
   ) u_match (
@@ -124,6 +126,7 @@ module tb_match #(
       .s_str_bcid   (str_bcid),
       .s_r3_valid   (r3_valid),
       .s_r3_trig    (r3_trig),
+      .i_admit      (admit),
       .m_rd_valid   (rd_valid),
       .m_rd_ready   (rd_ready),
       .m_rd_xing    (rd_xing),
@@ -190,7 +193,10 @@ module tb_match #(
   int                       n_words = 0;
   int                       n_trailers = 0;
 
+  wire [               2:0] derand_admit;
+
   assign out_ready = DERAND ? derand_ready : TAKE ? take_ready : free_ready;
+  assign admit     = DERAND ? derand_admit : 3'b111;
 
   always @(*) derand_phase = `CTC_PHASE_W'((phase + DERAND_PHASE_SHIFT) % PHASES);
 
@@ -210,6 +216,7 @@ module tb_match #(
           .s_r3_num        (`CTC_R3_NUM_W'(n_r3)),
           .s_r3_mask       (`CTC_R3_MASK_W'(1)),
           .s_r3_floss      (1'b0),
+          .o_admit         (derand_admit),
           .s_rec_valid     (out_valid),
           .s_rec_ready     (derand_ready),
           .s_rec           (out_rec),
