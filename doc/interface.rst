@@ -292,8 +292,9 @@ strobe cuts r to one or two cycles the step falls in crossing r+1, for
 example at (r+1, 1) when r has one cycle and r+1 more than one. An L1A or R3
 released in r reaches the matcher and the derandomizer in the cycle after
 the step, three cycles after (r, 0), and a stream request one cycle after
-(r, 0) (section 4.7). Requests enter both queues in the order in which they
-arrive, a stream request first within one cycle. After a crossing r of one
+(r, 0) (section 4.7). Requests enter the derandomizer's queue, and when
+admitted the matcher's (section 8.3), in the order in which they arrive, a
+stream request first within one cycle. After a crossing r of one
 or two cycles, a stream request of a later crossing therefore enters ahead
 of the L1A and R3 of r, and its frame leaves before their event and packet.
 The slot decision of every request is timed by section 9.1.
@@ -744,22 +745,26 @@ matcher's bound checker, with L1As in every crossing and stream requests
 that tile the crossings.
 
 The bounds on N hold while crossings have full length. A crossing cut to L
-cycles leaves 10-L fewer cycles for reads, while its requests still arrive
-(section 4.4), so the queue then holds more requests until the reads have
-caught up. Requests of every kind in every crossing leave a margin of one
-read in 4 crossings (section 18.3), so a cut can take many crossings to
-recover, and with wrong-phase
-strobes that take away more read cycles than the margin gives back, the
-queue fills. A request that then finds the 16 entries full is dropped and
-no flag records it, which breaks the pairing of requests and records from
-then on.
+cycles leaves 10-L fewer cycles for reads while its requests still arrive
+(section 4.4), and requests of every kind in every crossing leave a margin
+of one read in 4 crossings (section 18.3), so dense wrong-phase strobes let
+requests accumulate. A request is therefore admitted only while fewer than
+16 admitted requests, counting those admitted ahead of it in the same cycle,
+have records that the derandomizer has not all taken. The matcher queues
+admitted requests only, which are among those 16, so its queue is never
+full. A refused request gets no reads and no three-bunch update, and the
+derandomizer gives it the outcome of section 9.1. In crossings of full
+length no request is refused.
 
 The record wait B = 1 holds with wrong-phase strobes too. The first record
 of a request is offered no earlier than six cycles after the request
 arrives, and after the first record of the request before it. A request is
 due no later than that (section 9.1), and decisions keep pace with records
-because each request has at least one record, so no record waits for its
-decision more than one cycle.
+because each admitted request has at least one record, so no record waits
+for its decision more than one cycle. The derandomizer retires each refused
+request in a cycle of its own, so the first record of an admitted request
+can wait one more cycle for every refused request between it and the
+admitted request before it.
 
 8.4 No-data records
 -------------------
@@ -819,6 +824,14 @@ A slot is free again once the trailer of its event or frame has transferred,
 for decisions made two cycles or more after the transfer. An L1A that finds
 no free slot yields a busy event, which is header only. ``BUSY_EVENT_CNT``
 counts busy events.
+
+A request refused by the matcher (section 8.3) has no records and never
+takes a slot or a buffer. It is decided at its time like any other request.
+A refused L1A yields a busy event with BCID_NA set, a refused stream request
+is a lost frame (section 9.4) and a refused R3 is a lost R3 (section 18.4).
+A refusal sets the sticky ``REFUSED`` flag. The refused request leaves the
+request queue in the cycle after its decision at the earliest, and a
+refused L1A enters the descriptor queue in that cycle.
 
 Requests are decided one per cycle in the order in which they reach the
 derandomizer (section 4.4). An R3 released with an L1A is decided in the
@@ -913,8 +926,9 @@ of it (section 9.4). The packer expands a run into one busy event per L1ID,
 the BCID marked unavailable after the first.
 
 Every L1ID appears exactly once and in order, except after ``RUN_LOST``. The
-derandomizer holds up to 32 requests whose records have not all arrived,
-which covers the matcher's queue of 16 and the requests it is reading.
+derandomizer's request queue holds 32 requests from arrival until their
+last record is taken, or until a refused request leaves it. At most 16 of
+them are admitted (section 8.3).
 
 9.3 Record intake and slot store
 --------------------------------
@@ -997,7 +1011,8 @@ therefore holds whatever the record intake does.
 
 A stream request is decided at the time given in section 9.1, (r, 2) for a
 request released in a crossing r of full length. It takes a slot only when
-all of the following hold, and is otherwise a lost frame.
+it was admitted (section 8.3) and all of the following hold, and is
+otherwise a lost frame.
 
 .. table:: Slot conditions of a stream request
 
@@ -1030,8 +1045,8 @@ A lost frame increments ``STREAM_LOST_CNT`` and sets the sticky
 request that takes a slot carries the pending flag in its header, whatever
 number of frames were lost before it, and the pending flag then clears.
 ``CMD.CLEAR`` clears ``STREAM_LOST`` and the counter but leaves the pending
-flag, which only a frame that carries it and reset clear. Its records are taken and dropped, and it sends no
-word.
+flag, which only a frame that carries it and reset clear. Its records, if it
+was admitted, are taken and dropped, and it sends no word.
 
 10 Event Format
 ===============
@@ -1455,7 +1470,8 @@ the whole amount and stop at 0xFFFF.
                                                           crossing (8.4)
    0x0228          READOUT_STATUS          R     0x1000   [0] RUN_LOST, [1] m_busy, [2] STREAM_LOST
                                                           (sticky), [3] R3_LOST (sticky, 18.4),
-                                                          [12:8] free slots
+                                                          [4] REFUSED (sticky, 9.1), [12:8] free
+                                                          slots
    0x0229          BUSY_EVENT_CNT          R     0        Busy events
    0x022A          STREAM_LOST_CNT         R     0        Lost frames (9.4)
    0x022B          R3_LOST_CNT             R     0        Lost R3s (18.4)
@@ -2033,9 +2049,9 @@ when its region's bit is set.
 An R3 enters the matcher's in-order request queue (section 8.3) behind the
 L1A of its release crossing. It reads the one record of crossing T as a
 window record at position 0, with no T-1 or T+1 read and no three-bunch
-update. The queue takes every request presented to it in one cycle, in the
-order stream request, L1A, R3, so a wrong-phase strobe that brings the
-requests of two crossings into one cycle loses none. ``R3_LATENCY`` has the
+update. The queue takes every admitted request presented to it in one
+cycle, in the order stream request, L1A, R3, so a wrong-phase strobe that
+brings the requests of two crossings into one cycle loses none. ``R3_LATENCY`` has the
 legal range of ``L1_LATENCY``, 16 to 480, and
 is clamped like it, so record T is written before it is read and not yet
 overwritten. The read follows every rule of the record timing table of
@@ -2062,9 +2078,10 @@ Packets never take one of the 16 event slots. The slot store's rows 128 to
 ``R3_BUFFERS`` (1 to 16, default 8). An R3 is decided at the time of an L1A
 of its crossing (section 9.1), (r, 9) in a crossing r of full length. An R3
 released with an L1A is decided in the cycle of that L1A and after it.
-It takes a buffer when fewer than ``R3_BUFFERS`` buffers are held, counting
-every buffer taken by an earlier decision whose packet's trailer transferred
-less than two cycles before, or not at all. Otherwise the R3 is lost whole.
+It takes a buffer when it was admitted (section 8.3) and fewer than
+``R3_BUFFERS`` buffers are held, counting every buffer taken by an earlier
+decision whose packet's trailer transferred less than two cycles before, or
+not at all. Otherwise the R3 is lost whole.
 
 A lost R3 increments ``R3_LOST_CNT``, sets the sticky ``R3_LOST`` flag and
 sets a pending lost flag, and its FRAME_LOSS bit is ORed into a pending
@@ -2073,8 +2090,8 @@ in its header, ORed with its own FRAME_LOSS bit, and they then clear.
 ``CMD.CLEAR`` clears ``R3_LOST_CNT`` and ``R3_LOST`` but leaves the pending
 flags and the R3 counter, which only reset clears. A ``CMD.CLEAR`` in the
 cycle of a lost R3's decision clears the counter and the flag and then counts
-that R3. A lost R3's record is
-taken and dropped, and it sends no word.
+that R3. A lost R3's record, if it
+was admitted, is taken and dropped, and it sends no word.
 
 After a commit that lowers ``R3_BUFFERS``, packets already holding buffers
 keep them until their trailers transfer, and new R3s are lost until fewer

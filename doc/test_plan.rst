@@ -1500,12 +1500,15 @@ The limits of the block's own behaviour are listed in the following table.
           run saturates the lost-frame count that the checker follows. The
           busy mode of the same testbench now runs 1,200,000 cycles to reach
           its minimum of 20 lost frames.
-   KI-70  Wrong-phase strobes that take away more read cycles than the requests
-          leave free fill the matcher's request queue, for example requests of
-          every kind in every crossing at ``WIN_LEN`` 5 with a cut every dozen
-          crossings. A request that finds the queue full is dropped with no
-          flag, and the derandomizer then pairs later requests with the wrong
-          records (specification, section 8.3). No test covers this case.
+   KI-70  A request is refused while 16 admitted requests wait for records
+          (specification, section 8.3), so the matcher's queue never
+          overflows, but a refused request still takes an entry of the
+          derandomizer's request queue of 32 until the admitted requests
+          ahead of it have taken their records. Under a sustained backlog,
+          for example requests of every kind in every crossing at
+          ``WIN_LEN`` 5 with a cut every 3 to 12 crossings, that queue
+          overflows and later requests are paired with the wrong records.
+          ``derand_refuse`` fails on this (request queue overflow checker).
    =====  =========================================================================
 
 8.3 Reference model and checks

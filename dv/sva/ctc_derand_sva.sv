@@ -12,6 +12,9 @@ module ctc_derand_sva #(
     input wire                           s_l1a_valid,
     input wire                           s_str_valid,
     input wire                           s_r3_valid,
+    input wire [                    2:0] o_admit,
+    input wire                           head_refused,
+    input wire                           r3_refused,
     input wire [      `CTC_R3_NUM_W-1:0] s_r3_num,
     input wire [`CTC_STREAM_SLOTS_W-1:0] i_stream_slots,
     input wire [  `CTC_R3_BUFFERS_W-1:0] i_r3_buffers,
@@ -248,6 +251,45 @@ module ctc_derand_sva #(
       {4'd0, arrive_count} + pend_count_reg <= 6'd32 + {5'd0, rec_done})
   else $error("ctc_derand: request queue overflow");
 
+  // Admission. The checker counts admitted requests whose last record has
+  // not been taken. A request is admitted exactly when that count and the
+  // requests admitted ahead of it in the same cycle are below 16.
+  localparam ADMIT_LIMIT = 16;
+
+  int  admit_held;
+  int  admit_ahead;
+  bit  str_admit_model;
+  bit  l1a_admit_model;
+  bit  r3_admit_model;
+  wire admit_last_taken = s_rec_valid && s_rec_ready && s_rec_last;
+
+  always_comb begin
+    admit_ahead     = 0;
+    str_admit_model = admit_held < ADMIT_LIMIT;
+    if (s_str_valid && str_admit_model) admit_ahead++;
+    l1a_admit_model = admit_held + admit_ahead < ADMIT_LIMIT;
+    if (s_l1a_valid && l1a_admit_model) admit_ahead++;
+    r3_admit_model = admit_held + admit_ahead < ADMIT_LIMIT;
+    if (s_r3_valid && r3_admit_model) admit_ahead++;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) admit_held <= 0;
+    else admit_held <= admit_held + admit_ahead - int'(admit_last_taken);
+  end
+
+  a_admit_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!s_str_valid || o_admit[0] == str_admit_model) &&
+      (!s_l1a_valid || o_admit[1] == l1a_admit_model) &&
+      (!s_r3_valid || o_admit[2] == r3_admit_model))
+  else $error("ctc_derand: admission %b against %0d admitted requests", o_admit, admit_held);
+
+  a_admit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      admit_held <= ADMIT_LIMIT && admit_held >= 0 && (admit_held > 0 || !admit_last_taken))
+  else $error("ctc_derand: %0d admitted requests wait for records", admit_held);
+
   a_pend_order :
   assert property (@(posedge clk) disable iff (!rst_n) pend_wait_count_reg <= pend_count_reg)
   else $error("ctc_derand: more undecided requests than requests");
@@ -378,7 +420,7 @@ module ctc_derand_sva #(
 
   a_rec_taken_when_decided :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_rec_valid && pend_count_reg != pend_wait_count_reg |-> s_rec_ready)
+      s_rec_valid && pend_count_reg != pend_wait_count_reg && !head_refused |-> s_rec_ready)
   else $error("ctc_derand: record held back after the slot decision of its request");
 
   // ---------------------------------------------------------------------------
@@ -544,7 +586,7 @@ module ctc_derand_sva #(
 
   a_buf_limit_at_decision :
   assert property (@(posedge clk) disable iff (!rst_n)
-      r3_decide |-> r3_take == ($countones(buf_held_mask_reg) < i_r3_buffers))
+      r3_decide |-> r3_take == ($countones(buf_held_mask_reg) < i_r3_buffers && !r3_refused))
   else $error("ctc_derand: buffer outcome %0d with %0d held against a limit of %0d", r3_take,
                $countones(buf_held_mask_reg), i_r3_buffers);
 
@@ -773,6 +815,9 @@ bind ctc_derand ctc_derand_sva #(
     .pend_count_reg     (pend_count_reg),
     .pend_wait_count_reg(pend_wait_count_reg),
     .arrive_count       (arrive_count),
+    .o_admit            (o_admit),
+    .head_refused       (head_refused),
+    .r3_refused         (r3_refused),
     .r3_decide          (r3_decide),
     .r3_take            (r3_take),
     .r3_buf             (r3_buf),

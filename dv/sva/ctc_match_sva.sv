@@ -24,6 +24,7 @@ module ctc_match_sva #(
     input wire [                `CTC_BCID_W-1:0] s_str_bcid,
     input wire                                   s_r3_valid,
     input wire [                `CTC_XING_W-1:0] s_r3_trig,
+    input wire [                              2:0] i_admit,
     input wire                                   m_rd_valid,
     input wire                                   m_rd_ready,
     input wire [                `CTC_XING_W-1:0] m_rd_xing,
@@ -48,8 +49,12 @@ module ctc_match_sva #(
 
   wire [XING_W-1:0] l1a_pre = s_l1a_trig - s_l1a_first;
   wire              out_push = s_rd_valid && resp_window;
-  wire              request = s_l1a_valid || s_str_valid || s_r3_valid;
-  wire [       1:0] requests = {1'b0, s_str_valid} + {1'b0, s_l1a_valid} + {1'b0, s_r3_valid};
+  // Admitted requests, in the order stream, L1A, regional
+  wire              str_in = s_str_valid && i_admit[0];
+  wire              l1a_in = s_l1a_valid && i_admit[1];
+  wire              r3_in = s_r3_valid && i_admit[2];
+  wire              request = l1a_in || str_in || r3_in;
+  wire [       1:0] requests = {1'b0, str_in} + {1'b0, l1a_in} + {1'b0, r3_in};
 
   // ---------------------------------------------------------------------------
   // Requests in
@@ -65,11 +70,22 @@ module ctc_match_sva #(
       s_str_valid |-> s_str_len >= 3'd1 && s_str_len <= `CTC_FRAME_XINGS)
   else $error("ctc_match: stream request with frame length %0d", s_str_len);
 
-  // Requests of one cycle all enter the queue
+  // Admitted requests of one cycle all find room, and refused ones form the
+  // tail of the cycle's requests
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       request |-> queue_count_reg + requests <= QUEUE_DEPTH)
   else $error("ctc_match: request queue overflow");
+
+  a_queue_push_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> queue_count_reg == $past(queue_count_reg) + $past(requests) - $past(queue_pop))
+  else $error("ctc_match: admitted request not queued");
+
+  a_refused_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(s_str_valid && !str_in && (l1a_in || r3_in)) && !(s_l1a_valid && !l1a_in && r3_in))
+  else $error("ctc_match: request admitted behind a refused one of the same cycle");
 
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) queue_count_reg <= QUEUE_DEPTH)
@@ -82,16 +98,21 @@ module ctc_match_sva #(
   else $error("ctc_match: %0d requests queued, more than %0d", queue_count_reg, QUEUE_BOUND);
 
   int unsigned rec_wait;
+  int          rec_wait_extra;
 
   always @(posedge clk) begin
     if (!rst_n || !(m_rec_valid && !m_rec_ready)) rec_wait <= 0;
     else rec_wait <= rec_wait + 1;
   end
 
+  // The derandomizer retires each refused request ahead of a request in a
+  // cycle of its own, so the first record of a request may wait that much
+  // longer (order list below)
   a_rec_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_rec_valid && !m_rec_ready |-> rec_wait < REC_WAIT_BOUND)
-  else $error("ctc_match: window record waiting more than %0d cycles", REC_WAIT_BOUND);
+      m_rec_valid && !m_rec_ready |-> rec_wait < REC_WAIT_BOUND + rec_wait_extra)
+  else $error("ctc_match: window record waiting more than %0d cycles", REC_WAIT_BOUND +
+                rec_wait_extra);
 
   a_pop_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_count_reg != 5'd0)
@@ -170,9 +191,9 @@ module ctc_match_sva #(
       last_total_reg <= 32'd0;
       tb_total_reg   <= 32'd0;
     end else begin
-      l1a_total_reg  <= l1a_total_reg + {31'd0, s_l1a_valid};
-      str_total_reg  <= str_total_reg + {31'd0, s_str_valid};
-      r3_total_reg   <= r3_total_reg + {31'd0, s_r3_valid};
+      l1a_total_reg  <= l1a_total_reg + {31'd0, l1a_in};
+      str_total_reg  <= str_total_reg + {31'd0, str_in};
+      r3_total_reg   <= r3_total_reg + {31'd0, r3_in};
       last_total_reg <= last_total_reg + {31'd0, m_rec_valid && m_rec_ready && m_rec_last};
       tb_total_reg   <= tb_total_reg + {31'd0, m_tb_valid};
     end
@@ -198,12 +219,19 @@ module ctc_match_sva #(
   reg  [ 4:0] order_rd_reg;
   reg  [ 5:0] order_count_reg;
   reg  [ 2:0] order_seen_reg;
+  reg  [ 7:0] order_refused_mem[0:ORDER_DEPTH-1];
+  reg  [ 7:0] refused_run_reg;
+  wire [ 1:0] refused_now = {1'b0, s_str_valid && !str_in} + {1'b0, s_l1a_valid && !l1a_in} +
+      {1'b0, s_r3_valid && !r3_in};
   wire        rec_take = m_rec_valid && m_rec_ready;
   wire        order_stream = order_stream_mem[order_rd_reg];
   wire        order_r3 = order_r3_mem[order_rd_reg];
-  wire [ 4:0] l1a_place = order_wr_reg + {4'd0, s_str_valid};
-  wire [ 4:0] r3_place = l1a_place + {4'd0, s_l1a_valid};
+  wire [ 4:0] l1a_place = order_wr_reg + {4'd0, str_in};
+  wire [ 4:0] r3_place = l1a_place + {4'd0, l1a_in};
   wire        order_known = order_count_reg != 6'd0;
+
+  always_comb
+    rec_wait_extra = (order_known && order_seen_reg == 3'd0) ? int'(order_refused_mem[order_rd_reg]) : 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -211,20 +239,27 @@ module ctc_match_sva #(
       order_rd_reg    <= 5'd0;
       order_count_reg <= 6'd0;
       order_seen_reg  <= 3'd0;
+      refused_run_reg <= 8'd0;
     end else begin
-      if (s_str_valid) begin
+      // Refused requests are always the last of their cycle
+      if (request) refused_run_reg <= {6'd0, refused_now};
+      else refused_run_reg <= refused_run_reg + {6'd0, refused_now};
+      if (str_in) order_refused_mem[order_wr_reg] <= refused_run_reg;
+      if (l1a_in) order_refused_mem[l1a_place] <= str_in ? 8'd0 : refused_run_reg;
+      if (r3_in) order_refused_mem[r3_place] <= (str_in || l1a_in) ? 8'd0 : refused_run_reg;
+      if (str_in) begin
         order_stream_mem[order_wr_reg] <= 1'b1;
         order_r3_mem[order_wr_reg]     <= 1'b0;
         order_len_mem[order_wr_reg]    <= s_str_len;
         order_bcid_mem[order_wr_reg]   <= s_str_bcid;
       end
-      if (s_l1a_valid) begin
+      if (l1a_in) begin
         order_stream_mem[l1a_place] <= 1'b0;
         order_r3_mem[l1a_place]     <= 1'b0;
         order_len_mem[l1a_place]    <= s_l1a_len;
         order_bcid_mem[l1a_place]   <= 12'd0;
       end
-      if (s_r3_valid) begin
+      if (r3_in) begin
         order_stream_mem[r3_place] <= 1'b0;
         order_r3_mem[r3_place]     <= 1'b1;
         order_len_mem[r3_place]    <= 3'd1;
@@ -317,6 +352,7 @@ bind ctc_match ctc_match_sva #(
     .s_str_bcid     (s_str_bcid),
     .s_r3_valid     (s_r3_valid),
     .s_r3_trig      (s_r3_trig),
+    .i_admit        (i_admit),
     .m_rd_valid     (m_rd_valid),
     .m_rd_ready     (m_rd_ready),
     .m_rd_xing      (m_rd_xing),

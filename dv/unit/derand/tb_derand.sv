@@ -60,6 +60,7 @@ module tb_derand #(
   bit                check_due;  // no gap while a descriptor waits or a word is due
   bit                hover_limit;  // after the stall, ready only while 112 requests wait
   bit                back_to_back;  // matcher offers every record with no gap
+  int                rec_gap_max;  // matcher gap after every record, 0 to this
   int                r3_gap_min, r3_gap_max;  // crossings between R3s, 0 for none
   int                n_r3;  // R3s to release
   int                r3_buffers_set;
@@ -334,6 +335,7 @@ module tb_derand #(
     longint             xing;
     longint             queued;
     bit                 pair;
+    bit                 refused;
     logic        [ 6:0] pkt_flags;
     logic        [ 8:0] pkt_count;
     logic        [11:0] pkt_bcid;
@@ -611,6 +613,24 @@ module tb_derand #(
   int send_index = 0;
   int gap_left = 0;
 
+  // Admission: fewer than 16 admitted requests whose last record has not
+  // been taken, counting the ones admitted ahead in the same cycle
+  localparam ADMIT_LIMIT = 16;
+  int admitted_held = 0;
+  int refused_by_kind[3];
+  int refused_decided = 0;
+  int intake_holds = 0;
+
+  function automatic void admit(l1a_item it, input int kind);
+    if (admitted_held < ADMIT_LIMIT) begin
+      admitted_held++;
+      match_q.push_back(it);
+    end else begin
+      it.refused = 1;
+      refused_by_kind[kind]++;
+    end
+  endfunction
+
   // L1A source state
   int unsigned next_l1id;
   int unsigned next_frame;
@@ -671,6 +691,7 @@ module tb_derand #(
     prev_valid = 0;
     send_index = 0;
     busy_model_count = 0;
+    admitted_held = 0;
     for (int i = 0; i < 3; i++) free_hist[i] = SLOTS;
     pkt_expect_q.delete();
     pfree_q.delete();
@@ -829,6 +850,11 @@ module tb_derand #(
   task automatic check_intake();
     if (!rec_valid || match_q.size() == 0 || !match_q[0].decided) return;
     intake_checks++;
+    // Each refused request retired ahead may hold a record back one cycle
+    if (!rec_ready && intake_holds < refused_decided) begin
+      intake_holds++;
+      return;
+    end
     if (!rec_ready)
       fail($sformatf("record of %s %0d held back after the decision",
                      match_q[0].r3 ? "R3" : match_q[0].frame ? "frame" : "L1ID", match_q[0].l1id));
@@ -869,6 +895,31 @@ module tb_derand #(
     void'(undecided_q.pop_front());
     it.decided = 1;
     done = 1;
+    if (it.refused) begin
+      // No records and no slot or buffer: a busy event without a BCID, a
+      // lost frame or a lost R3
+      refused_decided++;
+      it.dropped = 1;
+      if (it.r3) begin
+        r3_lost_pending = 1;
+        r3_floss_pending |= it.floss;
+        r3_lost_flag = 1;
+        if (r3_lost_model < 65535) r3_lost_model++;
+      end else if (it.frame) begin
+        lost_pending = 1;
+        stream_lost_flag = 1;
+        if (lost_model < 65535) lost_model++;
+      end else begin
+        it.dropped = 0;
+        it.busy = 1;
+        it.bcid_na = 1;
+        build_busy(it);
+        if (busy_model_count < 65535) busy_model_count++;
+        waiting_requests++;
+        expect_q.push_back(it);
+      end
+      return;
+    end
     if (it.r3) begin
       if (r3_buffers == 5'd1) buffers_at_one++;
       if (r3_buffers == 5'd16) buffers_at_sixteen++;
@@ -1206,6 +1257,7 @@ module tb_derand #(
       if (send_index == it.win_len) begin
         void'(match_q.pop_front());
         send_index = 0;
+        admitted_held--;
         // Enqueue cycles: the next one for events and frames, the count lag
         // after the record for packets; each waits two cycles later
         if (it.r3 && !it.dropped) pk_wait_q.push_back(cycle + R3_LAG + 2);
@@ -1213,6 +1265,7 @@ module tb_derand #(
       end
       rec_valid <= 1'b0;
       gap_left = $urandom_range(3) == 0 ? $urandom_range(1, 4) : 0;
+      if (rec_gap_max != 0) gap_left = $urandom_range(rec_gap_max);
       if (back_to_back) gap_left = 0;
     end else if (rec_valid) begin
       return;
@@ -1272,7 +1325,7 @@ module tb_derand #(
     it.start = cycle + $urandom_range(1, 24);
     it.xing = xing_hist[2];
     it.queued = cycle + 2;
-    match_q.push_back(it);
+    admit(it, 1);
     undecided_q.push_back(it);
     l1a_pushed_now = 1;
     released++;
@@ -1314,7 +1367,7 @@ module tb_derand #(
     it.start = cycle + $urandom_range(1, 24);
     it.xing = xing_hist[0];
     it.queued = cycle + 2;
-    match_q.push_back(it);
+    admit(it, 0);
     undecided_q.push_back(it);
     frames_released++;
     last_frame_cycle = cycle;
@@ -1356,7 +1409,7 @@ module tb_derand #(
     it.xing = xing_hist[2];
     it.queued = cycle + 2;
     it.pair = l1a_pushed_now;
-    match_q.push_back(it);
+    admit(it, 2);
     undecided_q.push_back(it);
     r3_released++;
     r3_valid <= 1'b1;
@@ -1483,6 +1536,7 @@ module tb_derand #(
     check_due = 0;
     hover_limit = 0;
     back_to_back = 0;
+    rec_gap_max = 0;
     r3_gap_min = 0;
     r3_gap_max = 0;
     n_r3 = 0;
@@ -1707,6 +1761,27 @@ module tb_derand #(
         density = 2;
         stream_slots_set = 16;
         cut_every_min = 5;
+        cut_every_max = 12;
+      end
+      "refuse": begin
+        // Requests of every kind in every crossing at WIN_LEN 5, dense cuts
+        // and a matcher that offers records no faster than the reads that
+        // the cuts leave, so that requests are refused
+        stream_every = 4;
+        n_frames = 300;
+        n_l1a = 1200;
+        gap_min = 1;
+        gap_max = 1;
+        win_min = 5;
+        win_max = 5;
+        r3_gap_min = 1;
+        r3_gap_max = 1;
+        n_r3 = 1200;
+        ready_pct = 100;
+        density = 2;
+        stream_slots_set = 16;
+        r3_buffers_set = 16;
+        cut_every_min = 3;
         cut_every_max = 12;
       end
       "r3_ready_high": begin
@@ -2025,6 +2100,17 @@ module tb_derand #(
       enough = 0;
       why = {why, $sformatf(" few cuts (%0d %0d %0d) or overdue decisions (%0d)", cuts_by_len[1],
                             cuts_by_len[2], cuts_by_len[3], overdue_decisions)};
+    end
+    $display("tb_derand %s: refused frames/L1As/R3s=%0d/%0d/%0d, records held by refusals=%0d",
+             mode, refused_by_kind[0], refused_by_kind[1], refused_by_kind[2], intake_holds);
+    if (mode == "refuse" && (refused_by_kind[0] < 5 || refused_by_kind[1] < 20 ||
+                             refused_by_kind[2] < 20)) begin
+      enough = 0;
+      why = {why, " too few refused requests of some kind"};
+    end
+    if (mode != "refuse" && refused_by_kind[0] + refused_by_kind[1] + refused_by_kind[2] != 0) begin
+      enough = 0;
+      why = {why, " requests refused"};
     end
     if (mode == "stream_l1a" && frame_then_l1a < 20) begin
       enough = 0;
