@@ -806,6 +806,8 @@ package ctc_model_pkg;
     int        run_form;
     longint    enqueue_cycle;
     int        entries_in_use;
+    // A run member past the last entry, sent with L1ID_NA and L1ID 0
+    bit        l1id_na;
     // Window positions whose records hold hits a strobe at a wrong phase
     // leaves open, and the first block word of every position (words 2 on)
     int        open_pos[$];
@@ -1691,6 +1693,7 @@ package ctc_model_pkg;
     longint first;
     bit     run;
     int     run_next;
+    bit     l1id_na;
   } ctc_descriptor;
 
   // =========================================================================
@@ -4455,7 +4458,8 @@ package ctc_model_pkg;
       end
 
       // Busy L1As
-      joins = used >= DESC_SINGLE && tail >= 0 && entries[tail].run && entries[tail].run_next == e.l1id;
+      joins = used >= DESC_SINGLE && tail >= 0 && entries[tail].run && !entries[tail].l1id_na &&
+              entries[tail].run_next == e.l1id;
       if (used < DESC_SINGLE) begin
         add_entry(enqueue, 0, 0);
       end else if (joins) begin
@@ -4463,10 +4467,12 @@ package ctc_model_pkg;
       end else if (used < DESC_ENTRIES) begin
         add_entry(enqueue, 1, (e.l1id + 1) % L1ID_MOD);
       end else if (tail >= 0 && entries[tail].run) begin
-        // No entry left: the L1A joins the tail run with the run's next L1ID
-        e.l1id = entries[tail].run_next;
+        // No entry left: the L1A joins the tail run without an L1ID, and so
+        // does every later L1A that joins that run
+        e.l1id_na = 1;
         busy_words(e);
         join_tail(e);
+        entries[$].l1id_na = 1;
         run_lost = 1;
       end else begin
         warnings.push_back($sformatf("L1ID %06h finds %0d entries in use and no run at the tail", e.l1id, used));
@@ -4478,9 +4484,9 @@ package ctc_model_pkg;
     // form and the trailer
     function void busy_words(ctc_event e);
       e.words.delete();
-      e.words.push_back({WT_HDR0, 4'h0, 24'(e.l1id)});
+      e.words.push_back({WT_HDR0, e.l1id_na, 3'h0, e.l1id_na ? 24'd0 : 24'(e.l1id)});
       e.words.push_back(e.busy_header1);
-      e.words.push_back({WT_TRAILER, 12'(e.l1id), 16'd3});
+      e.words.push_back({WT_TRAILER, e.l1id_na ? 12'd0 : 12'(e.l1id), 16'd3});
     endfunction
 
     function void add_entry(longint enqueue, bit run, int run_next);

@@ -1018,9 +1018,10 @@ class ctc_env;
       return;
     end
 
-    // The model's run member must follow a busy event of the previous L1ID
+    // The model's run member must follow a busy event of the previous L1ID,
+    // unless it is sent without one
     run_form = (e.run_form == 1);
-    if (run_form && !(prev_event_busy && e.l1id == (prev_event_l1id + 1) % L1ID_MOD))
+    if (run_form && !e.l1id_na && !(prev_event_busy && e.l1id == (prev_event_l1id + 1) % L1ID_MOD))
       fail($sformatf("model puts L1ID %06h in a run after %s %06h", e.l1id,
                      prev_event_busy ? "busy event" : "event", prev_event_l1id));
     ok = (words.size() == e.words.size());

@@ -14,4 +14,5 @@ package ctc_tb_pkg;
   `include "ctc_tests_failover.svh"
   `include "ctc_tests_noise.svh"
   `include "ctc_tests_noise_corner.svh"
+  `include "ctc_tests_readout_i2c.svh"
 endpackage

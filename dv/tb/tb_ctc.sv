@@ -85,7 +85,7 @@ module tb_ctc #(
 
   initial begin
     string    name;
-    ctc_tests_noise_corner test;
+    ctc_tests_readout_i2c test;
     vif.samples    = '0;
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     test = new(vif, N_BOARDS, name);

@@ -574,7 +574,8 @@ module tb_model;
     end
 
     // The 16th run after an ECR finds no entry: the L1A joins the tail run
-    // with the run's next L1ID, 1, and sets RUN_LOST
+    // with L1ID_NA and L1ID 0 and sets RUN_LOST, and the next L1A, whose
+    // L1ID would follow it, joins the same way
     model.reset();
     model.event_queue.delete();
     cycle += 1000;
@@ -590,9 +591,15 @@ module tb_model;
     decided_crossing(1, cmd_frame(1, 0, 0));
     decided_idle(1);
     check("RUN_LOST with no entry left", model.run_lost, 1);
-    check("lost L1A header 0", model.event_queue[$].words[0], 32'hA000_0001);
+    check("lost L1A header 0", model.event_queue[$].words[0], 32'hA800_0000);
     check("lost L1A header 1", model.event_queue[$].words[1], 32'hBC00_0000);
-    check("lost L1A trailer", model.event_queue[$].words[2], 32'hE001_0003);
+    check("lost L1A trailer", model.event_queue[$].words[2], 32'hE000_0003);
+    check("lost L1A keeps its own L1ID", model.event_queue[$].l1id, 0);
+    decided_crossing(1, cmd_frame(1, 0, 0));
+    decided_idle(1);
+    check("L1A after the lost one header 0", model.event_queue[$].words[0], 32'hA800_0000);
+    check("L1A after the lost one in the run", model.event_queue[$].run_form, 1);
+    check("L1A after the lost one trailer", model.event_queue[$].words[2], 32'hE000_0003);
     check("no open outcome", model.warnings.size(), 0);
 
     // -----------------------------------------------------------------------
