@@ -4467,12 +4467,13 @@ package ctc_model_pkg;
       end else if (used < DESC_ENTRIES) begin
         add_entry(enqueue, 1, (e.l1id + 1) % L1ID_MOD);
       end else if (tail >= 0 && entries[tail].run) begin
-        // No entry left: the L1A joins the tail run without an L1ID, and so
-        // does every later L1A that joins that run
-        e.l1id_na = 1;
+        // No entry left: the L1A joins the tail run anyway, and every event
+        // of that run, earlier members included, is sent without an L1ID
         busy_words(e);
         join_tail(e);
         entries[$].l1id_na = 1;
+        foreach (event_queue[i])
+          if (event_queue[i].ordinal >= entries[$].first) mark_l1id_na(event_queue[i]);
         run_lost = 1;
       end else begin
         warnings.push_back($sformatf("L1ID %06h finds %0d entries in use and no run at the tail", e.l1id, used));
@@ -4487,6 +4488,12 @@ package ctc_model_pkg;
       e.words.push_back({WT_HDR0, e.l1id_na, 3'h0, e.l1id_na ? 24'd0 : 24'(e.l1id)});
       e.words.push_back(e.busy_header1);
       e.words.push_back({WT_TRAILER, e.l1id_na ? 12'd0 : 12'(e.l1id), 16'd3});
+    endfunction
+
+    function void mark_l1id_na(ctc_event e);
+      e.l1id_na = 1;
+      e.words[0] = {WT_HDR0, 1'b1, 3'h0, 24'd0};
+      e.words[e.words.size() - 1] = {WT_TRAILER, 12'd0, 16'(e.words.size())};
     endfunction
 
     function void add_entry(longint enqueue, bit run, int run_next);

@@ -132,6 +132,7 @@ class ctc_tests_readout_i2c extends ctc_tests_noise_corner;
     final_reads();
     l1id_summary();
     if (l1id_events != 154) fail($sformatf("%0d events, 154 L1As sent", l1id_events));
+    if (l1id_na_events == 0) fail("no event sent with L1ID_NA");
   endtask
 
   // -------------------------------------------------------------------------
