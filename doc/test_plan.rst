@@ -253,6 +253,23 @@ fixed seed of the following table.
                                        ``BUSY_EVENT_CNT`` read after each step
    run_lost                    4       130 L1As with ``m_data_ready`` low, then 24 ECRs each
                                        followed by two L1As, ``RUN_LOST`` and its clear
+   busy_run_ecr                4       ``ECR_RESET`` 0x6303bb and ``m_data_ready`` held low
+                                       while 120 L1As in consecutive crossings fill every slot
+                                       and descriptor entry, then 17 ECRs each in a frame with
+                                       an L1A and followed by a frame with an L1A. Every
+                                       header 0 is checked against the L1ID its L1A took at
+                                       release, or L1ID_NA with L1ID 0
+   busy_run_random             4       Four to six stalls of 150 to 700 crossings under random
+                                       L1As and ECRs, one with an L1A in every crossing and an
+                                       ECR in 90% of them, each followed by a partial release,
+                                       random ``ECR_RESET`` (near the L1ID wrap at half the
+                                       seeds), every header 0 checked as in busy_run_ecr
+   i2c_sda_hold                4       Writes of ``BUSY_THRESHOLD`` alone and with
+                                       ``TP_BOARD_MASK``, reads of one and several words and the
+                                       final reads, at 1 MHz and 400 kHz SCL under traffic. A
+                                       monitor on the pins requires every change of
+                                       ``o_sda_oe`` from F + 121 to F + 180 cycles after the
+                                       sampled SCL fall F, never with SCL high
    write_race                  4       I2C writes completing one cycle before, in and one cycle
                                        after the cycle of a fast-command write, to the same
                                        register and to another one, the shadow read back
@@ -541,6 +558,8 @@ each of their features are given in the following table.
    ``L1_STALE_CNT``                               every test (final reads),
                                                   ready_held
    ``RUN_LOST`` and its clear                     run_lost
+   L1ID_NA runs, L1IDs over many ECRs in a stall  busy_run_ecr, busy_run_random
+   SDA hold and valid time after SCL falls        i2c_sda_hold
    I2C and fast-command write on one address      write_race
    I2C START after reset in each bus state        i2c_reset_states
    ``READOUT_STATUS``, ``TP_STATUS``, ``BCID``,   every test (final reads)
