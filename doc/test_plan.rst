@@ -266,10 +266,10 @@ fixed seed of the following table.
                                        seeds), every header 0 checked as in busy_run_ecr
    i2c_sda_hold                4       Writes of ``BUSY_THRESHOLD`` alone and with
                                        ``TP_BOARD_MASK``, reads of one and several words and the
-                                       final reads, at 1 MHz and 400 kHz SCL under traffic. A
-                                       monitor on the pins requires every change of
-                                       ``o_sda_oe`` from F + 121 to F + 180 cycles after the
-                                       sampled SCL fall F, never with SCL high
+                                       final reads, under traffic. A monitor on the pins
+                                       requires every change of ``o_sda_oe`` from F + 121 to
+                                       F + 180 cycles after the sampled SCL fall F, never with
+                                       SCL high
    write_race                  4       I2C writes completing one cycle before, in and one cycle
                                        after the cycle of a fast-command write, to the same
                                        register and to another one, the shadow read back

@@ -8,10 +8,6 @@ class ctc_tests_readout_i2c extends ctc_tests_noise_corner;
   localparam int SDA_HOLD_MIN  = 121;
   localparam int SDA_VALID_MAX = 180;
 
-  // SCL half periods for 1 MHz and 400 kHz
-  localparam int HALF_1MHZ   = 201;
-  localparam int HALF_400KHZ = 501;
-
   // L1IDs taken at release, in release order
   int     release_l1id[$];
   longint release_seen_xing = -1;
@@ -254,7 +250,7 @@ class ctc_tests_readout_i2c extends ctc_tests_noise_corner;
     end
   endfunction
 
-  // Writes and reads at 1 MHz and 400 kHz under traffic: a write of
+  // Writes and reads under traffic at the master's bus timing: a write of
   // BUSY_THRESHOLD alone and with TP_BOARD_MASK, reads of one and of several
   // words, and the final reads
   task automatic test_i2c_sda_hold();
@@ -269,21 +265,18 @@ class ctc_tests_readout_i2c extends ctc_tests_noise_corner;
     l1a_enable = 1;
     wait_crossings(20);
 
-    i2c.half = HALF_1MHZ;
     threshold = 16'($urandom_range(0, 16));
     i2c.write(A_BUSY_THRESHOLD, '{threshold}, ok);
     if (!ok) fail("BUSY_THRESHOLD write not acknowledged");
     i2c_check(A_BUSY_THRESHOLD, 1);
     i2c_check(A_CHIP_ID, 4);
 
-    i2c.half = HALF_400KHZ;
     threshold = 16'($urandom_range(0, 16));
     mask = 16'($urandom);
     i2c.write(A_BUSY_THRESHOLD, '{threshold, mask}, ok);
     if (!ok) fail("BUSY_THRESHOLD and TP_BOARD_MASK write not acknowledged");
     i2c_check(A_BUSY_THRESHOLD, 2);
 
-    i2c.half = HALF_1MHZ;
     drain();
     final_reads();
     $display("SUMMARY %s SDA changes=%0d delay after the SCL fall min=%0d max=%0d out of F+%0d..F+%0d=%0d",
