@@ -176,10 +176,12 @@ class ctc_tests_readout_i2c extends ctc_tests_noise_corner;
         wait_crossings(1);
       end
 
-      // Partial release under sparse L1As and ECRs
+      // Partial release under sparse L1As and ECRs. A short one lets a few
+      // slotted events out, so that L1As of the next stall find a free slot
+      // at the last entries and are demoted.
       ready_mode = ($urandom_range(0, 1)) ? READY_ALWAYS : READY_RANDOM;
       ready_pct = $urandom_range(20, 80);
-      release_length = $urandom_range(20, 400);
+      release_length = ($urandom_range(0, 1)) ? $urandom_range(1, 4) : $urandom_range(20, 400);
       for (int i = 0; i < release_length; i++) begin
         if ($urandom_range(0, 99) < 10) extra_bits[FC_L1A] = 1;
         if ($urandom_range(0, 99) < 3) extra_bits[FC_ECR] = 1;
