@@ -267,9 +267,9 @@ fixed seed of the following table.
    i2c_sda_hold                4       Writes of ``BUSY_THRESHOLD`` alone and with
                                        ``TP_BOARD_MASK``, reads of one and several words and the
                                        final reads, under traffic. A monitor on the pins
-                                       requires every change of ``o_sda_oe`` from F + 121 to
-                                       F + 180 cycles after the sampled SCL fall F, never with
-                                       SCL high
+                                       requires every new value of ``o_sda_oe`` in port cycle
+                                       F + 128 after the sampled SCL fall F, never with SCL
+                                       high
    write_race                  4       I2C writes completing one cycle before, in and one cycle
                                        after the cycle of a fast-command write, to the same
                                        register and to another one, the shadow read back

@@ -3,10 +3,9 @@
 // ===========================================================================
 class ctc_tests_readout_i2c extends ctc_tests_noise_corner;
 
-  // SDA hold and valid time after the sampled SCL fall, 300 ns and 450 ns
-  // in cycles of 2.495 ns
-  localparam int SDA_HOLD_MIN  = 121;
-  localparam int SDA_VALID_MAX = 180;
+  // Port cycle after the sampled SCL fall F in which o_sda_oe takes its
+  // new value, for pins that change cleanly with clk
+  localparam int SDA_NEW_AT = 128;
 
   // L1IDs taken at release, in release order
   int     release_l1id[$];
@@ -199,9 +198,7 @@ class ctc_tests_readout_i2c extends ctc_tests_noise_corner;
   // SDA hold after the sampled SCL fall
   // =========================================================================
   // The pins are read at the rising edge that closes cycle n, which samples
-  // the values held during n, and the cycle count after that edge. A change
-  // at F + d is made by the edge d cycles after the one that closes F, so
-  // the new value is first held in cycle F + d + 1.
+  // the values held during n, and the cycle count after that edge
   task automatic watch_sda_hold();
     bit scl_before, oe_before, started;
     started = 0;
@@ -221,7 +218,7 @@ class ctc_tests_readout_i2c extends ctc_tests_noise_corner;
       if (started) begin
         if (scl_before && !scl_now) scl_fall = n;
         if (!scl_before && scl_now) scl_rise = n;
-        if (oe_now != oe_before) check_sda_change(n - 1, oe_now);
+        if (oe_now != oe_before) check_sda_change(n, oe_now);
       end
       scl_before = scl_now;
       oe_before  = oe_now;
@@ -229,7 +226,7 @@ class ctc_tests_readout_i2c extends ctc_tests_noise_corner;
     end
   endtask
 
-  // A change of o_sda_oe made by the edge that closes cycle n
+  // o_sda_oe holds a new value from cycle n on
   function void check_sda_change(longint n, bit value);
     longint delay;
     sda_changes++;
@@ -241,14 +238,14 @@ class ctc_tests_readout_i2c extends ctc_tests_noise_corner;
     delay = n - scl_fall;
     if (delay < sda_delay_min) sda_delay_min = int'(delay);
     if (delay > sda_delay_max) sda_delay_max = int'(delay);
-    if (scl_rise > scl_fall && n >= scl_rise) begin
+    if (scl_rise > scl_fall && n > scl_rise) begin
       sda_errors++;
-      fail($sformatf("o_sda_oe changed to %0d at F + %0d (F = cycle %0d), after SCL rose in cycle %0d", value,
+      fail($sformatf("o_sda_oe took %0d in cycle F + %0d (F = cycle %0d), after SCL rose in cycle %0d", value,
                      delay, scl_fall, scl_rise));
-    end else if (delay < SDA_HOLD_MIN || delay > SDA_VALID_MAX) begin
+    end else if (delay != SDA_NEW_AT) begin
       sda_errors++;
-      fail($sformatf("o_sda_oe changed to %0d at F + %0d (F = cycle %0d), expected F + %0d to F + %0d", value,
-                     delay, scl_fall, SDA_HOLD_MIN, SDA_VALID_MAX));
+      fail($sformatf("o_sda_oe took %0d in cycle F + %0d (F = cycle %0d), expected F + %0d", value, delay,
+                     scl_fall, SDA_NEW_AT));
     end
   endfunction
 
@@ -281,8 +278,8 @@ class ctc_tests_readout_i2c extends ctc_tests_noise_corner;
 
     drain();
     final_reads();
-    $display("SUMMARY %s SDA changes=%0d delay after the SCL fall min=%0d max=%0d out of F+%0d..F+%0d=%0d",
-             test_name, sda_changes, sda_delay_min, sda_delay_max, SDA_HOLD_MIN, SDA_VALID_MAX, sda_errors);
+    $display("SUMMARY %s SDA changes=%0d new value from F+%0d to F+%0d, not at F+%0d=%0d", test_name,
+             sda_changes, sda_delay_min, sda_delay_max, SDA_NEW_AT, sda_errors);
     if (sda_changes < 100) fail($sformatf("only %0d changes of o_sda_oe measured", sda_changes));
   endtask
 endclass
