@@ -145,7 +145,7 @@ Every test applies the checks of the following table.
                                  consecutive L1IDs across ECRs, flags and hits.
    Busy runs                     A busy event may carry BCID_NA with BCID 0 only
                                  when it follows a busy event with the previous
-                                 L1ID (a run)
+                                 L1ID (a run) or is sent with L1ID_NA
    Primitives                    One per crossing, equal to the model's, at
                                  (A, 0) + 24 cycles
    Test-pulse samples            Every word equals the model's, every cycle
@@ -261,9 +261,10 @@ fixed seed of the following table.
                                        release, or L1ID_NA with L1ID 0
    busy_run_random             4       Four to six stalls of 150 to 700 crossings under random
                                        L1As and ECRs, one with an L1A in every crossing and an
-                                       ECR in 90% of them, each followed by a partial release,
-                                       random ``ECR_RESET`` (near the L1ID wrap at half the
-                                       seeds), every header 0 checked as in busy_run_ecr
+                                       ECR in 90% of them, each followed by a release of one
+                                       to four crossings or of 20 to 400, random ``ECR_RESET``
+                                       (near the L1ID wrap at half the seeds), every header 0
+                                       checked as in busy_run_ecr (two seeds)
    i2c_sda_hold                4       Writes of ``BUSY_THRESHOLD`` alone and with
                                        ``TP_BOARD_MASK``, reads of one and several words and the
                                        final reads, under traffic. A monitor on the pins
