@@ -11,6 +11,8 @@ class ctc_tests_readout_i2c extends ctc_tests_noise_corner;
   int     release_l1id[$];
   longint release_seen_xing = -1;
   bit     l1id_in_event;
+  bit     l1id_checking;
+  bit [23:0] l1id_trailer;
   int     l1id_events;
   int     l1id_na_events;
   int     l1id_errors;
@@ -58,13 +60,22 @@ class ctc_tests_readout_i2c extends ctc_tests_noise_corner;
         end
       if (vif.rst_n !== 1'b1) continue;
       if (valid === 1'b1 && ready === 1'b1) begin
-        if (!l1id_in_event && word[31:28] == WT_HDR0) check_l1id(word);
+        if (!l1id_in_event) begin
+          l1id_checking = (word[31:28] == WT_HDR0);
+          if (l1id_checking) check_l1id(word);
+        end
+        if (last && l1id_checking && word[27:16] != l1id_trailer[11:0]) begin
+          l1id_errors++;
+          fail($sformatf("event %0d: trailer %08h, expected L1ID[11:0] %03h", l1id_events, word,
+                         l1id_trailer[11:0]));
+        end
         l1id_in_event = !last;
       end
     end
   endtask
 
-  // Header 0 carries the L1ID of its own L1A, or L1ID_NA (bit 27) with 0
+  // Header 0 carries the L1ID of its own L1A, or L1ID_NA (bit 27) with 0,
+  // and the trailer the same L1ID's low bits
   function void check_l1id(bit [31:0] word);
     int expected;
     if (release_l1id.size() == 0) begin
@@ -73,6 +84,7 @@ class ctc_tests_readout_i2c extends ctc_tests_noise_corner;
     end
     expected = release_l1id.pop_front();
     l1id_events++;
+    l1id_trailer = word[27] ? 24'd0 : 24'(expected);
     if (word[27]) begin
       l1id_na_events++;
       if (word[23:0] != 0) begin
