@@ -556,13 +556,13 @@ each of their features are given in the following table.
    L1As in every crossing, matcher queue          l1a_dense
    Demotion at 127 or 128 entries, busy runs      derand_last_two,
                                                   stream_lost_limit
+   L1ID_NA runs, L1IDs over many ECRs in a stall  busy_run_ecr, busy_run_random
    ``L1_STALE_CNT``                               every test (final reads),
                                                   ready_held
    ``RUN_LOST`` and its clear                     run_lost
-   L1ID_NA runs, L1IDs over many ECRs in a stall  busy_run_ecr, busy_run_random
-   SDA hold and valid time after SCL falls        i2c_sda_hold
    I2C and fast-command write on one address      write_race
    I2C START after reset in each bus state        i2c_reset_states
+   SDA hold and valid time after SCL falls        i2c_sda_hold
    ``READOUT_STATUS``, ``TP_STATUS``, ``BCID``,   every test (final reads)
    ``XING`` and ``HIST_LOST_CNT`` reads
    =============================================  ===============================
