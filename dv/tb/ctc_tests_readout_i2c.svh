@@ -8,22 +8,22 @@ class ctc_tests_readout_i2c extends ctc_tests_noise_corner;
   localparam int SDA_NEW_AT = 128;
 
   // L1IDs taken at release, in release order
-  int     release_l1id[$];
-  longint release_seen_xing = -1;
-  bit     l1id_in_event;
-  bit     l1id_checking;
+  int        release_l1id[$];
+  longint    release_seen_xing = -1;
+  bit        l1id_in_event;
+  bit        l1id_checking;
   bit [23:0] l1id_trailer;
-  int     l1id_events;
-  int     l1id_na_events;
-  int     l1id_errors;
+  int        l1id_events;
+  int        l1id_na_events;
+  int        l1id_errors;
 
   // SDA changes against the last sampled SCL fall and rise
-  longint scl_fall = -1;
-  longint scl_rise = -1;
-  int     sda_changes;
-  int     sda_errors;
-  int     sda_delay_min = 1 << 30;
-  int     sda_delay_max = -1;
+  longint    scl_fall = -1;
+  longint    scl_rise = -1;
+  int        sda_changes;
+  int        sda_errors;
+  int        sda_delay_min = 1 << 30;
+  int        sda_delay_max = -1;
 
   function new(virtual ctc_tb_if vif, int n_boards, string test_name);
     super.new(vif, n_boards, test_name);
