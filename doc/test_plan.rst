@@ -152,7 +152,7 @@ Every test applies the checks of the following table.
                                  consecutive L1IDs across ECRs, flags and hits.
    Busy runs                     A busy event may carry BCID_NA with BCID 0 only
                                  when it follows a busy event with the previous
-                                 L1ID (a run)
+                                 L1ID (a run) or is sent with L1ID_NA
    Primitives                    One per crossing, equal to the model's, at
                                  (A, 0) + 24 cycles
    Test-pulse samples            Every word equals the model's, every cycle
@@ -273,6 +273,24 @@ fixed seed of the following table.
                                        ``BUSY_EVENT_CNT`` read after each step
    run_lost                    4       130 L1As with ``m_data_ready`` low, then 24 ECRs each
                                        followed by two L1As, ``RUN_LOST`` and its clear
+   busy_run_ecr                4       ``ECR_RESET`` 0x6303bb and ``m_data_ready`` held low
+                                       while 120 L1As in consecutive crossings fill every slot
+                                       and descriptor entry, then 17 ECRs each in a frame with
+                                       an L1A and followed by a frame with an L1A. Every
+                                       header 0 is checked against the L1ID its L1A took at
+                                       release, or L1ID_NA with L1ID 0
+   busy_run_random             4       Four to six stalls of 150 to 700 crossings under random
+                                       L1As and ECRs, one with an L1A in every crossing and an
+                                       ECR in 90% of them, each followed by a release of one
+                                       to four crossings or of 20 to 400, random ``ECR_RESET``
+                                       (near the L1ID wrap at half the seeds), every header 0
+                                       checked as in busy_run_ecr (two seeds)
+   i2c_sda_hold                4       Writes of ``BUSY_THRESHOLD`` alone and with
+                                       ``TP_BOARD_MASK``, reads of one and several words and the
+                                       final reads, under traffic. A monitor on the pins
+                                       requires every new value of ``o_sda_oe`` in port cycle
+                                       F + 128 after the sampled SCL fall F, never with SCL
+                                       high
    write_race                  4       I2C writes completing one cycle before, in and one cycle
                                        after the cycle of a fast-command write, to the same
                                        register and to another one, the shadow read back
@@ -561,6 +579,7 @@ each of their features are given in the following table.
    L1As in every crossing, matcher queue          l1a_dense
    Demotion at 127 or 128 entries, busy runs      derand_last_two,
                                                   stream_lost_limit
+   L1ID_NA runs, L1IDs over many ECRs in a stall  busy_run_ecr, busy_run_random
    ``L1_STALE_CNT``                               every test (final reads),
                                                   ready_held
    ``RUN_LOST`` and its clear                     run_lost
@@ -568,6 +587,7 @@ each of their features are given in the following table.
                                                   derand_ecr_stall_macros
    I2C and fast-command write on one address      write_race
    I2C START after reset in each bus state        i2c_reset_states
+   SDA hold and valid time after SCL falls        i2c_sda_hold
    ``READOUT_STATUS``, ``TP_STATUS``, ``BCID``,   every test (final reads)
    ``XING`` and ``HIST_LOST_CNT`` reads
    =============================================  ===============================
