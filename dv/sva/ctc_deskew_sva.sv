@@ -24,54 +24,69 @@ module ctc_deskew_sva #(
 
   localparam N_CH = 16 * N_BOARDS;
 
-  // Cycles of regular phase counting, saturating; a restarted phase counter
-  // leaves the crossings around it unspecified.
-  int unsigned regular;
+  // Phase 0 of each crossing, and how many cycles ago
+  localparam HISTORY = 20;
+
+  logic [HISTORY-1:0] mark_history;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !i_run) regular <= 0;
-    else if (i_phase != ($past(i_phase) == 4'd9 ? 4'd0 : $past(i_phase) + 4'd1)) regular <= 0;
-    else if (regular < 1000) regular <= regular + 1;
+    if (!rst_n) mark_history <= '0;
+    else mark_history <= {mark_history[HISTORY-2:0], i_run && i_phase == 4'd0};
   end
 
-  wire steady = regular >= 100;
-
-  // One-cycle pulses
-  a_map_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) m_map_valid |=> !m_map_valid)
-  else $error("ctc_deskew: map valid for two cycles");
-
-  a_rec_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) m_rec_valid |=> !m_rec_valid)
-  else $error("ctc_deskew: record valid for two cycles");
-
-  a_pop_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) m_pop_valid |=> !m_pop_valid)
-  else $error("ctc_deskew: pop valid for two cycles");
-
-  // Fixed phases: map (A+1, 6), pop (A+3, 1), record (A+4, 1)
+  // Fixed delays from phase 0 of the crossing: map 5 cycles, pop 10 and
+  // record 20, which are (A+1, 6), (A+3, 1) and (A+4, 1) while the strobe is
+  // regular. A wrong-phase strobe moves the phase but never the delay.
   a_map_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) steady && m_map_valid |-> i_phase == 4'd5)
-  else $error("ctc_deskew: map at phase %0d", i_phase);
+  assert property (@(posedge clk) disable iff (!rst_n) m_map_valid |-> mark_history[4])
+  else $error("ctc_deskew: map not 5 cycles after a phase 0");
 
   a_pop_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) steady && m_pop_valid |-> i_phase == 4'd0)
-  else $error("ctc_deskew: pop at phase %0d", i_phase);
+  assert property (@(posedge clk) disable iff (!rst_n) m_pop_valid |-> mark_history[9])
+  else $error("ctc_deskew: pop not 10 cycles after a phase 0");
 
   a_rec_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) steady && m_rec_valid |-> i_phase == 4'd0)
-  else $error("ctc_deskew: record at phase %0d", i_phase);
+  assert property (@(posedge clk) disable iff (!rst_n) m_rec_valid |-> mark_history[19])
+  else $error("ctc_deskew: record not 20 cycles after a phase 0");
+
+  // One pulse per crossing, so two in a row only from a crossing cut to one
+  // cycle
+  a_map_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_map_valid && !mark_history[3] |=> !m_map_valid)
+  else $error("ctc_deskew: map valid for two cycles");
+
+  a_pop_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_pop_valid && !mark_history[8] |=> !m_pop_valid)
+  else $error("ctc_deskew: pop valid for two cycles");
+
+  a_rec_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rec_valid && !mark_history[18] |=> !m_rec_valid)
+  else $error("ctc_deskew: record valid for two cycles");
 
   // Crossing order
+  logic        map_seen;
+  logic [15:0] map_xing_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      map_seen      <= 1'b0;
+      map_xing_last <= '0;
+    end else if (m_map_valid) begin
+      map_seen      <= 1'b1;
+      map_xing_last <= m_map_xing;
+    end
+  end
+
   a_map_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      steady && m_map_valid |-> m_map_xing == $past(
-      m_map_xing, 10
-  ) + 16'd1)
+      m_map_valid && map_seen |-> m_map_xing == map_xing_last + 16'd1)
   else $error("ctc_deskew: map of crossing %0d out of order", m_map_xing);
 
   a_rec_follows_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) steady && m_rec_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) m_rec_valid |-> $past(
       m_pop_valid, 10
   ) && m_rec_xing == $past(
       m_pop_xing, 10
