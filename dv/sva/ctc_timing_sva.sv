@@ -148,10 +148,14 @@ module ctc_timing_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) step && !step_seen_reg |-> step_xing == 0)
   else $error("ctc_timing: first step after reset is crossing %0d", step_xing);
 
-  // Pulses land in phase 3, which the time base reports as phase 2
+  // Pulses land two cycles after the time base reports phase 0, which is
+  // phase 2 while the strobe is regular. A wrong-phase strobe in between
+  // moves the phase but not the delay.
   a_pulse_phase :
-  assert property (@(posedge clk) disable iff (!rst_n || strobe_err_flag)
-      (m_l1a_valid || m_r3_valid || o_tp || o_cal || m_wr_valid) |-> o_phase == 2)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_l1a_valid || m_r3_valid || o_tp || o_cal || m_wr_valid) |-> $past(
+      o_run && o_phase == 0, 2
+  ))
   else $error("ctc_timing: release or write pulse at time-base phase %0d", o_phase);
 
   // ---------------------------------------------------------------------------

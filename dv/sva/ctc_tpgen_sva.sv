@@ -42,12 +42,13 @@ module ctc_tpgen_sva #(
   // ---------------------------------------------------------------------------
   // Release pulses
   // ---------------------------------------------------------------------------
+  // Two cycles after phase 0, which is phase 2 while the strobe is regular
   a_tp_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) i_tp |-> i_run && i_phase == 4'd2)
+  assert property (@(posedge clk) disable iff (!rst_n) i_tp |-> $past(i_run && i_phase == 4'd0, 2))
   else $error("ctc_tpgen: TP released at phase %0d", i_phase);
 
   a_cal_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) i_cal |-> i_run && i_phase == 4'd2)
+  assert property (@(posedge clk) disable iff (!rst_n) i_cal |-> $past(i_run && i_phase == 4'd0, 2))
   else $error("ctc_tpgen: CAL released at phase %0d", i_phase);
 
   a_inputs_known :
