@@ -178,10 +178,9 @@ Every test applies the checks of the following table.
                                  leaves the outcome free fails the test
    Cycle watchdog                Every test has a cycle limit
    Bound checkers                The checkers of ``dv/sva`` run in every test.
-                                 Those of the deskew, matcher, derandomizer and
-                                 scan monitor assume ten cycles per crossing and
-                                 are off in strobe_error, strobe_l1a and
-                                 stream_strobe
+                                 Their timing properties hold at irregular
+                                 strobes too, as delays from a phase 0 or judged
+                                 outside a window around the strobe
    ============================  ================================================
 
 2 Tests
@@ -932,9 +931,7 @@ the drift registers, offsets and net moves it touches against the model.
                                 void at both edges of the window and clean just outside
                                 it, with a move due in each pulse. A wrong-phase strobe
                                 in (G, 1), which leaves G without a decision, and one in
-                                (G, 2), which voids the pulse just fired. The checkers
-                                that assume ten-cycle crossings are off, as in
-                                strobe_error
+                                (G, 2), which voids the pulse just fired
    drift_upset          4       A single flip in one active copy of a channel register
                                 whose move is waiting, in (B, 0) + 2, (B, 0) + 1,
                                 (B, 0) - 3 and (B, 0) + 3, on a fine and a coarse bit,
@@ -1541,10 +1538,6 @@ in the following table.
           20 cycles after the block sends the first word, so a late first word,
           or a gap between two events, before that cycle is not reported. Gaps
           after it, inside and between events and frames, are checked exactly.
-   KI-24  The top-level checkers of the deskew, matcher, derandomizer and scan
-          monitor assume ten cycles per crossing, so they are off in
-          strobe_error, strobe_l1a, stream_strobe, stream_strobe_cut and
-          drift_strobe.
    KI-25  Around a strobe at a wrong phase, the hits that the specification leaves
           open are checked only in form (channel order and field ranges), and the
           primitives of the crossings that hold them, and of crossings X-2 to X,
@@ -1702,11 +1695,11 @@ table.
           section 7, at four boards, with record contents left free, and without
           ``RUN_LOST``.
    KI-44  The matcher's bounds with stream requests (three requests queued, one
-          cycle of record wait) are asserted in every simulation but not proved.
-          k-induction of ``match:queue`` and ``match:wait`` fails at depths 4 and
-          8 with reachability invariants from the timing model, so both tasks run
-          in ``make formal`` as bounded checks of 6 cycles and are listed as known
-          issues in ``dv/formal/match.sby``.
+          cycle of record wait) are asserted in every top-level test but not
+          proved. k-induction of ``match:queue`` and ``match:wait`` fails at depths
+          4 and 8 with reachability invariants from the timing model, so both tasks
+          run in ``make formal`` as bounded checks of 6 cycles and are listed as
+          known issues in ``dv/formal/match.sby``.
    KI-45  The frame-ordering property (every stream request yields one frame or
           one counted loss, in order with the L1A events) is proved in parts, by
           ``derand:stream``, ``derand:outcome`` and ``pack:events``, and its

@@ -72,17 +72,6 @@ module tb_ctc #(
 
   initial vif.cfg_copy_width = $bits(dut.u_cfg.u_copy_a.copy_reg);
 
-  // The deskew, matcher, derandomizer and scan-monitor checkers assume a
-  // crossing of ten cycles, which an irregular strobe breaks
-  initial begin
-    if ($test$plusargs("IRREGULAR_STROBES")) begin
-      $assertoff(0, dut.u_deskew);
-      $assertoff(0, dut.u_match.u_ctc_match_sva);
-      $assertoff(0, dut.u_derand.u_ctc_derand_sva);
-      $assertoff(0, dut.u_scanmon.u_ctc_scanmon_sva);
-    end
-  end
-
   initial begin
     string    name;
     ctc_tests_noise_corner test;
