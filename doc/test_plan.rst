@@ -152,7 +152,7 @@ Every test applies the checks of the following table.
                                  consecutive L1IDs across ECRs, flags and hits.
    Busy runs                     A busy event may carry BCID_NA with BCID 0 only
                                  when it follows a busy event with the previous
-                                 L1ID (a run)
+                                 L1ID (a run) or is sent with L1ID_NA
    Primitives                    One per crossing, equal to the model's, at
                                  (A, 0) + 24 cycles
    Test-pulse samples            Every word equals the model's, every cycle
@@ -185,10 +185,9 @@ Every test applies the checks of the following table.
                                  leaves the outcome free fails the test
    Cycle watchdog                Every test has a cycle limit
    Bound checkers                The checkers of ``dv/sva`` run in every test.
-                                 Those of the deskew, matcher, derandomizer and
-                                 scan monitor assume ten cycles per crossing and
-                                 are off in strobe_error, strobe_l1a and
-                                 stream_strobe
+                                 Their timing properties hold at irregular
+                                 strobes too, as delays from a phase 0 or judged
+                                 outside a window around the strobe
    ============================  ================================================
 
 2 Tests
@@ -282,6 +281,24 @@ fixed seed of the following table.
                                        ``BUSY_EVENT_CNT`` read after each step
    run_lost                    4       130 L1As with ``m_data_ready`` low, then 24 ECRs each
                                        followed by two L1As, ``RUN_LOST`` and its clear
+   busy_run_ecr                4       ``ECR_RESET`` 0x6303bb and ``m_data_ready`` held low
+                                       while 120 L1As in consecutive crossings fill every slot
+                                       and descriptor entry, then 17 ECRs each in a frame with
+                                       an L1A and followed by a frame with an L1A. Every
+                                       header 0 is checked against the L1ID its L1A took at
+                                       release, or L1ID_NA with L1ID 0
+   busy_run_random             4       Four to six stalls of 150 to 700 crossings under random
+                                       L1As and ECRs, one with an L1A in every crossing and an
+                                       ECR in 90% of them, each followed by a release of one
+                                       to four crossings or of 20 to 400, random ``ECR_RESET``
+                                       (near the L1ID wrap at half the seeds), every header 0
+                                       checked as in busy_run_ecr (two seeds)
+   i2c_sda_hold                4       Writes of ``BUSY_THRESHOLD`` alone and with
+                                       ``TP_BOARD_MASK``, reads of one and several words and the
+                                       final reads, under traffic. A monitor on the pins
+                                       requires every new value of ``o_sda_oe`` in port cycle
+                                       F + 128 after the sampled SCL fall F, never with SCL
+                                       high
    write_race                  4       I2C writes completing one cycle before, in and one cycle
                                        after the cycle of a fast-command write, to the same
                                        register and to another one, the shadow read back
@@ -572,6 +589,7 @@ each of their features are given in the following table.
    L1As in every crossing, matcher queue          l1a_dense
    Demotion at 127 or 128 entries, busy runs      derand_last_two,
                                                   stream_lost_limit
+   L1ID_NA runs, L1IDs over many ECRs in a stall  busy_run_ecr, busy_run_random
    ``L1_STALE_CNT``                               every test (final reads),
                                                   ready_held
    ``RUN_LOST`` and its clear                     run_lost
@@ -579,6 +597,7 @@ each of their features are given in the following table.
                                                   derand_ecr_stall_macros
    I2C and fast-command write on one address      write_race
    I2C START after reset in each bus state        i2c_reset_states
+   SDA hold and valid time after SCL falls        i2c_sda_hold
    ``READOUT_STATUS``, ``TP_STATUS``, ``BCID``,   every test (final reads)
    ``XING`` and ``HIST_LOST_CNT`` reads
    =============================================  ===============================
@@ -969,9 +988,7 @@ the drift registers, offsets and net moves it touches against the model.
                                 void at both edges of the window and clean just outside
                                 it, with a move due in each pulse. A wrong-phase strobe
                                 in (G, 1), which leaves G without a decision, and one in
-                                (G, 2), which voids the pulse just fired. The checkers
-                                that assume ten-cycle crossings are off, as in
-                                strobe_error
+                                (G, 2), which voids the pulse just fired
    drift_upset          4       A single flip in one active copy of a channel register
                                 whose move is waiting, in (B, 0) + 2, (B, 0) + 1,
                                 (B, 0) - 3 and (B, 0) + 3, on a fine and a coarse bit,
@@ -1379,10 +1396,8 @@ The misses, limits and weaknesses known in release 1.5 are listed in this
 section. Every test of the lists passes in ``make test`` except
 failover_both_triple, which is listed as a known issue in
 ``dv/tb/tests.list`` for KI-55, and fv_stream_stall, listed in
-``dv/formal/tests.list`` for KI-67, and strobe_cut_repeat,
-strobe_cut_repeat_16, strobe_cut_single and strobe_phases, listed in
-``dv/tb/tests.list`` for KI-71, and strobe_cut_refuse, listed for KI-71 and
-KI-72. failover_target_seed2 is listed for KI-55
+``dv/formal/tests.list`` for KI-67, and derand_refuse, listed in
+``dv/unit/derand/tests.list`` for KI-70. failover_target_seed2 is listed for KI-55
 and passes at present, as its crossing without a used frame
 carries no command. Each issue carries a label that later
 changes cite. A label stays with its issue when the issue changes and is not
@@ -1551,25 +1566,15 @@ The limits of the block's own behaviour are listed in the following table.
           run saturates the lost-frame count that the checker follows. The
           busy mode of the same testbench now runs 1,200,000 cycles to reach
           its minimum of 20 lost frames.
-   KI-70  Wrong-phase strobes that take away more read cycles than the requests
-          leave free fill the matcher's request queue, for example requests of
-          every kind in every crossing at ``WIN_LEN`` 5 with a cut every dozen
-          crossings. A request that finds the queue full is dropped with no
-          flag, and the derandomizer then pairs later requests with the wrong
-          records (specification, section 8.3). No test covers this case.
-   KI-71  A wrong-phase strobe that cuts a crossing before the slot decision
-          phase of its requests moves their decisions to that phase of the next
-          crossing, and every later request waits for its own phase behind
-          them, so each such cut puts the decisions one crossing further
-          behind for good while every crossing releases a request. The record
-          wait bound B = 1 of the matcher then breaks after a single cut, the
-          queue bound after a few, and after 16 cuts a request is dropped and
-          the events and frames after it carry the windows of other requests
-          (specification, sections 8.3 and 9.1). strobe_cut_repeat and
-          strobe_cut_repeat_16 fail on the contents, strobe_cut_single on the
-          packer's take cycles, and all four cut tests on the matcher's bound
-          checker and on the deskew and scan-monitor checkers, which fire at
-          every wrong-phase strobe although the outputs are right.
+   KI-70  A request is refused while 16 admitted requests wait for records
+          (specification, section 8.3), so the matcher's queue never
+          overflows, but a refused request still takes an entry of the
+          derandomizer's request queue of 32 until the admitted requests
+          ahead of it have taken their records. Under a sustained backlog,
+          for example requests of every kind in every crossing at
+          ``WIN_LEN`` 5 with a cut every 3 to 12 crossings, that queue
+          overflows and later requests are paired with the wrong records.
+          ``derand_refuse`` fails on this (request queue overflow checker).
    =====  =========================================================================
 
 8.3 Reference model and checks
@@ -1611,10 +1616,6 @@ in the following table.
           20 cycles after the block sends the first word, so a late first word,
           or a gap between two events, before that cycle is not reported. Gaps
           after it, inside and between events and frames, are checked exactly.
-   KI-24  The top-level checkers of the deskew, matcher, derandomizer and scan
-          monitor assume ten cycles per crossing, so they are off in
-          strobe_error, strobe_l1a, stream_strobe, stream_strobe_cut and
-          drift_strobe.
    KI-25  Around a strobe at a wrong phase, the hits that the specification leaves
           open are checked only in form (channel order and field ranges), and the
           primitives of the crossings that hold them, and of crossings X-2 to X,
@@ -1667,14 +1668,14 @@ in the following table.
           model accepts the unit the block sends. The packet words and their
           order are still checked there. The record intake checker times an
           R3's record take only through the request order it shares with L1As.
-   KI-72  Under cuts dense enough that requests are refused, the record
-          intake's schedule checker (``a_last_record_schedule``) and the
-          matcher's queue bound checker (``a_queue_occupancy``, up to 16
-          requests against the bound of 4 that section 8.3 of the specification
-          gives for crossings of full length) fire, although every event,
-          frame and packet of strobe_cut_refuse (seed 235) matches the model.
-          The schedule checker first fires in cycle 3,207, 63 cycles after
-          the first refusal, and the cause was not traced.
+   KI-70  l1a_dense (seed 87) reads ``HIST_LOST_CNT`` 1 at its end, where the
+          model predicts no lost fine-time increment. It passes with the random
+          stimulus of the testbench's previous process order, and whether the
+          design or the model's load rule is at fault is not yet known.
+   KI-71  reset_traffic_random_start (seed 23, random start state 9) takes a
+          descriptor one cycle before the model chooses one, in cycle 27264.
+          It passes with the random stimulus of the testbench's previous
+          process order, and its cause is not yet known.
    =====  =========================================================================
 
 8.4 Stimulus
@@ -1780,12 +1781,11 @@ table.
           section 7, at four boards, with record contents left free, and without
           ``RUN_LOST``.
    KI-44  The matcher's bounds with stream requests (three requests queued, one
-          cycle of record wait) are asserted in the simulations that keep the
-          matcher's checker on, in crossings of full length, but not proved.
-          k-induction of ``match:queue`` and ``match:wait`` fails at depths 4 and
-          8 with reachability invariants from the timing model, so both tasks run
-          in ``make formal`` as bounded checks of 6 cycles and are listed as known
-          issues in ``dv/formal/match.sby``.
+          cycle of record wait) are asserted in every top-level test, in crossings of full length, but not
+          proved. k-induction of ``match:queue`` and ``match:wait`` fails at depths
+          4 and 8 with reachability invariants from the timing model, so both tasks
+          run in ``make formal`` as bounded checks of 6 cycles and are listed as
+          known issues in ``dv/formal/match.sby``.
    KI-45  The frame-ordering property (every stream request yields one frame or
           one counted loss, in order with the L1A events) is proved in parts, by
           ``derand:stream``, ``derand:outcome`` and ``pack:events``, and its
