@@ -259,7 +259,7 @@ fixed seed of the following table.
                                        streaming, an L1A and an R3 in every crossing and one
                                        pulse in every crossing, ready always high, and a cut at
                                        phase 1 to 5 every 3 to 6 crossings until every kind of
-                                       request is refused twice or 2,000 cuts are taken (1,520
+                                       request is refused twice or 2,000 cuts are taken (2,000
                                        at seed 235). Then regular strobes until the backlog
                                        drains, ``CMD.CLEAR``, and 600 crossings of the same
                                        load with no refusal. ``REFUSED`` is read after the cuts
@@ -1396,8 +1396,9 @@ The misses, limits and weaknesses known in release 1.5 are listed in this
 section. Every test of the lists passes in ``make test`` except
 failover_both_triple, which is listed as a known issue in
 ``dv/tb/tests.list`` for KI-55, and fv_stream_stall, listed in
-``dv/formal/tests.list`` for KI-67, and derand_refuse, listed in
-``dv/unit/derand/tests.list`` for KI-70. failover_target_seed2 is listed for KI-55
+``dv/formal/tests.list`` for KI-67, derand_refuse, listed in
+``dv/unit/derand/tests.list`` for KI-70, and strobe_cut_refuse, listed in
+``dv/tb/tests.list`` for KI-72. failover_target_seed2 is listed for KI-55
 and passes at present, as its crossing without a used frame
 carries no command. Each issue carries a label that later
 changes cite. A label stays with its issue when the issue changes and is not
@@ -1676,6 +1677,14 @@ in the following table.
           descriptor one cycle before the model chooses one, in cycle 27264.
           It passes with the random stimulus of the testbench's previous
           process order, and its cause is not yet known.
+   KI-72  Under cuts dense enough that requests are refused, the matcher's queue
+          bound checker (``a_queue_occupancy``, up to 16 requests against the
+          bound of 4 that the specification, section 8.3, gives for crossings
+          of full length) and the record intake's schedule checker
+          (``a_last_record_schedule``) fire, although every event, frame,
+          packet and register read of strobe_cut_refuse (seed 235) matches the
+          model. The schedule checker first fires in cycle 2,980, 68 cycles
+          after the first refusal, and its cause was not traced.
    =====  =========================================================================
 
 8.4 Stimulus
