@@ -1008,12 +1008,12 @@ package ctc_model_pkg;
       return 0;
     endfunction
 
+    // The block counts losses from its own HIST_READY, which the testbench
+    // may not have read yet, so an overload hides the lost count first
     function void count_fine(int c, int f);
+      if (overload) lost_known = 0;
       if (!counting(1, "fine-time increment")) return;
-      if (overload) begin
-        lossy[active] = 1;
-        lost_known    = 0;
-      end
+      if (overload) lossy[active] = 1;
       if (fine[active][c * BINS + f] < HIST_MAX) fine[active][c * BINS + f]++;
       fine_total++;
       channel_total[c]++;

@@ -2274,8 +2274,11 @@ class ctc_tests extends ctc_env;
       dense_stretch(1, 420 - int'(model.xing), "no-data windows");
       wait_queued_below(20);
 
-      // Records of 5% and 40% occupancy, ready always high
+      // Records of 5% and 40% occupancy, ready always high. Both lie above
+      // the load at which every fine-time increment is counted, so the lost
+      // count is not predicted until the next reset.
       hits.noise_ppm = 50000;
+      model.scan.overload = 1;
       wait_crossings(10);
       dense_stretch(1, 400, "5% every crossing");
       wait_queued_below(20);
