@@ -1659,10 +1659,6 @@ in the following table.
           model accepts the unit the block sends. The packet words and their
           order are still checked there. The record intake checker times an
           R3's record take only through the request order it shares with L1As.
-   KI-71  reset_traffic_random_start (seed 23, random start state 9) takes a
-          descriptor one cycle before the model chooses one, in cycle 27264.
-          It passes with the random stimulus of the testbench's previous
-          process order, and its cause is not yet known.
    =====  =========================================================================
 
 8.4 Stimulus
