@@ -19,6 +19,7 @@ module ctc_intake_sva (
     input wire                     l1a_extra_before,
     input wire                     l1a_extra_after,
     input wire [              2:0] str_len,
+    input wire [              2:0] i_admit,
     input wire                     read_ready
 );
 
@@ -49,48 +50,20 @@ module ctc_intake_sva (
                     regular + 1 : 0;
   end
 
-  // Last record WIN_LEN cycles after the decision
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      decision_cycle.delete();
-      decision_checked.delete();
-    end else begin
-      if (rec_done && decision_cycle.size() > 0) begin
-        longint offset;
-        longint expected;
-        offset   = cycle_count - decision_cycle[0];
-        expected = rec_pos_reg + 1;
-        if (decision_checked[0] && regular >= offset + PHASE_QUIET)
-          a_last_record_time :
-          assert (offset == expected)
-          else $error("ctc_intake: last record of an L1A %0d cycles after its decision, %0d expected",
-                      offset, expected);
-        void'(decision_cycle.pop_front());
-        void'(decision_checked.pop_front());
-      end
-      if (decide) begin
-        decision_cycle.push_back(cycle_count);
-        decision_checked.push_back(!decide_frame && since_stream >= STREAM_QUIET &&
-                                   regular >= PHASE_QUIET);
-      end
-      // A regional request's one record follows the schedule check below only
-      if (r3_decide) begin
-        decision_cycle.push_back(cycle_count);
-        decision_checked.push_back(1'b0);
-      end
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Read schedule
   // ---------------------------------------------------------------------------
-  // The reads of each request are issued, refused, reserved, offered and
-  // taken by the rules of the record timing table, and the last record taken
-  // must fall in the cycle of the block's own.
-  localparam int RESERVED = 6;
+  // The reads of each admitted request are issued, refused, reserved, offered
+  // and taken by the rules of the record timing table, and the last record
+  // taken must fall in the cycle of the block's own. A refused request has no
+  // reads and no records. It leaves in the first cycle after its decision in
+  // which every request ahead of it has left, in a cycle of its own.
+  localparam int RESERVED    = 6;
+  localparam int ADMIT_LIMIT = 16;
 
   typedef struct {
     longint arrive;
+    longint order;
     int     reads;
     int     window_first;
     int     window_last;
@@ -98,47 +71,70 @@ module ctc_intake_sva (
 
   typedef struct {
     longint offer;
-    int     request;
+    longint order;
     bit     last;
   } record_t;
 
   request_t requests[$];
   record_t  offers[$];
-  int       issued_request;
+  longint   leaving[$];
+  bit       admitted_of[longint];
+  longint   arrived;
   int       read_index;
   bit       read_held;
   longint   last_accept;
   int       windows_issued;
   int       records_taken;
   int       taken_before;
-  int       decided;
+  longint   decided;
+  int       admitted_waiting;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       requests.delete();
       offers.delete();
-      issued_request <= 0;
-      read_index     <= 0;
-      read_held      <= 1'b0;
-      last_accept    <= -1;
-      windows_issued <= 0;
-      records_taken  <= 0;
-      taken_before   <= 0;
-      decided        <= 0;
+      leaving.delete();
+      admitted_of.delete();
+      arrived          <= 0;
+      read_index       <= 0;
+      read_held        <= 1'b0;
+      last_accept      <= -1;
+      windows_issued   <= 0;
+      records_taken    <= 0;
+      taken_before     <= 0;
+      decided          <= 0;
+      admitted_waiting <= 0;
     end else begin
       bit       model_done;
+      bit       admitted_done;
       bit       present;
       bit       window;
+      bit       admit;
+      bit [2:0] admit_model;
       int       index;
+      int       ahead;
+      longint   order;
       request_t head;
       record_t  record;
 
-      // Take
-      model_done = 1'b0;
-      if (offers.size() > 0 && offers[0].offer <= cycle_count && offers[0].request < decided) begin
-        model_done = offers[0].last;
-        void'(offers.pop_front());
-        records_taken <= records_taken + 1;
+      // Take, or retire a refused request
+      model_done    = 1'b0;
+      admitted_done = 1'b0;
+      if (leaving.size() > 0 && leaving[0] < decided) begin
+        order = leaving[0];
+        if (!admitted_of[order]) begin
+          model_done = 1'b1;
+        end else if (offers.size() > 0 && offers[0].order == order &&
+                     offers[0].offer <= cycle_count) begin
+          model_done    = offers[0].last;
+          admitted_done = offers[0].last;
+          void'(offers.pop_front());
+          records_taken <= records_taken + 1;
+        end
+        if (model_done) begin
+          void'(leaving.pop_front());
+          admitted_of.delete(order);
+        end
       end
       taken_before <= records_taken;
 
@@ -163,15 +159,14 @@ module ctc_intake_sva (
           read_held   <= 1'b0;
           last_accept <= cycle_count;
           if (window) begin
-            record.offer   = cycle_count + 4;
-            record.request = issued_request;
-            record.last    = index == head.window_last;
+            record.offer    = cycle_count + 4;
+            record.order    = head.order;
+            record.last     = index == head.window_last;
             offers.push_back(record);
           end
           if (index == head.reads - 1) begin
             void'(requests.pop_front());
-            issued_request <= issued_request + 1;
-            read_index     <= 0;
+            read_index <= 0;
           end else begin
             read_index <= index + 1;
           end
@@ -180,27 +175,84 @@ module ctc_intake_sva (
         end
       end
 
-      // Arrivals, in the queue order stream request, L1A, regional request
+      // Arrivals, in the queue order stream request, L1A, regional request.
+      // A request is admitted while fewer than 16 admitted requests, with
+      // those admitted ahead of it in this cycle, wait for their last record.
+      order       = arrived;
+      ahead       = 0;
+      admit_model = 3'b000;
       head.arrive = cycle_count;
-      if (s_str_valid) begin
-        head.reads        = str_len;
-        head.window_first = 0;
-        head.window_last  = str_len - 1;
-        requests.push_back(head);
+      for (int kind = 0; kind < 3; kind++) begin
+        bit valid;
+        valid = kind == 0 ? s_str_valid : (kind == 1 ? s_l1a_valid : s_r3_valid);
+        if (!valid) continue;
+        admit = admitted_waiting + ahead < ADMIT_LIMIT;
+        admit_model[kind] = admit;
+        head.order = order;
+        if (kind == 0) begin
+          head.reads        = str_len;
+          head.window_first = 0;
+          head.window_last  = str_len - 1;
+        end else if (kind == 1) begin
+          head.reads        = l1a_extra_before + l1a_len + l1a_extra_after;
+          head.window_first = l1a_extra_before;
+          head.window_last  = l1a_extra_before + l1a_len - 1;
+        end else begin
+          head.reads        = 1;
+          head.window_first = 0;
+          head.window_last  = 0;
+        end
+        if (admit) begin
+          requests.push_back(head);
+          ahead++;
+        end
+        admitted_of[order] = admit;
+        leaving.push_back(order);
+        order++;
       end
-      if (s_l1a_valid) begin
-        head.reads        = l1a_extra_before + l1a_len + l1a_extra_after;
-        head.window_first = l1a_extra_before;
-        head.window_last  = l1a_extra_before + l1a_len - 1;
-        requests.push_back(head);
+
+      a_admit_schedule :
+      assert ((!s_str_valid || i_admit[0] == admit_model[0]) &&
+              (!s_l1a_valid || i_admit[1] == admit_model[1]) &&
+              (!s_r3_valid || i_admit[2] == admit_model[2]))
+      else $error("ctc_intake: admission %b, read schedule gives %b", i_admit, admit_model);
+
+      arrived          <= order;
+      admitted_waiting <= admitted_waiting + ahead - (admitted_done ? 1 : 0);
+      decided          <= decided + (decide ? 1 : 0) + (r3_decide ? 1 : 0);
+    end
+  end
+
+  // Last record WIN_LEN cycles after the decision
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      decision_cycle.delete();
+      decision_checked.delete();
+    end else begin
+      if (rec_done && decision_cycle.size() > 0) begin
+        longint offset;
+        longint expected;
+        offset   = cycle_count - decision_cycle[0];
+        expected = rec_pos_reg + 1;
+        if (decision_checked[0] && regular >= offset + PHASE_QUIET)
+          a_last_record_time :
+          assert (offset == expected)
+          else $error("ctc_intake: last record of an L1A %0d cycles after its decision, %0d expected",
+                      offset, expected);
+        void'(decision_cycle.pop_front());
+        void'(decision_checked.pop_front());
       end
-      if (s_r3_valid) begin
-        head.reads        = 1;
-        head.window_first = 0;
-        head.window_last  = 0;
-        requests.push_back(head);
+      if (decide) begin
+        decision_cycle.push_back(cycle_count);
+        decision_checked.push_back(!decide_frame && since_stream >= STREAM_QUIET &&
+                                   regular >= PHASE_QUIET && admitted_of.exists(decided) &&
+                                   admitted_of[decided]);
       end
-      decided <= decided + (decide ? 1 : 0) + (r3_decide ? 1 : 0);
+      // A regional request's one record follows the schedule check above only
+      if (r3_decide) begin
+        decision_cycle.push_back(cycle_count);
+        decision_checked.push_back(1'b0);
+      end
     end
   end
 
@@ -222,5 +274,6 @@ bind ctc_top ctc_intake_sva u_ctc_intake_sva (
     .l1a_extra_before(u_match.l1a_extra_before),
     .l1a_extra_after (u_match.l1a_extra_after),
     .str_len     (str_len),
+    .i_admit     (request_admit),
     .read_ready  (l1rd_ready)
 );
