@@ -745,17 +745,19 @@ record still waits at most B = 1 cycle. Both bounds are asserted by the
 matcher's bound checker, with L1As in every crossing and stream requests
 that tile the crossings.
 
-The bounds on N hold while crossings have full length. A crossing cut to L
-cycles leaves 10-L fewer cycles for reads while its requests still arrive
-(section 4.4), and requests of every kind in every crossing leave a margin
-of one read in 4 crossings (section 18.3), so dense wrong-phase strobes let
-requests accumulate. A request is therefore admitted only while fewer than
+The bounds on N hold while crossings have full length. After a crossing cut
+short they hold again from the first cycle in which the queue is empty until
+the next cut, and the bound checker asserts them over that span. A crossing
+cut to L cycles leaves 10-L fewer cycles for reads while its requests still
+arrive (section 4.4), and requests of every kind in every crossing leave a
+margin of one read in 4 crossings (section 18.3), so dense wrong-phase strobes
+let requests accumulate. A request is therefore admitted only while fewer than
 16 admitted requests, counting those admitted ahead of it in the same cycle,
 have records that the derandomizer has not all taken. The matcher queues
-admitted requests only, which are among those 16, so its queue is never
-full. A refused request gets no reads and no three-bunch update, and the
-derandomizer gives it the outcome of section 9.1. In crossings of full
-length no request is refused.
+admitted requests only, which are among those 16, so its queue is never full.
+A refused request gets no reads and no three-bunch update, and the
+derandomizer gives it the outcome of section 9.1. In crossings of full length
+no request is refused.
 
 The record wait B = 1 holds with wrong-phase strobes too. The first record
 of a request is offered no earlier than six cycles after the request

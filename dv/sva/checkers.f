@@ -10,6 +10,7 @@ dv/sva/ctc_deskew_sva.sv
 dv/sva/ctc_coinc_sva.sv
 dv/sva/ctc_l1buf_sva.sv
 dv/sva/ctc_match_sva.sv
+dv/sva/ctc_match_bind.sv
 dv/sva/ctc_derand_sva.sv
 dv/sva/ctc_pack_sva.sv
 dv/sva/ctc_r3_sva.sv

@@ -14,6 +14,7 @@ module ctc_match_sva #(
 ) (
     input wire                                   clk,
     input wire                                   rst_n,
+    input wire [               `CTC_PHASE_W-1:0] i_phase,
     input wire                                   s_l1a_valid,
     input wire [                `CTC_XING_W-1:0] s_l1a_trig,
     input wire [                `CTC_XING_W-1:0] s_l1a_first,
@@ -93,8 +94,24 @@ module ctc_match_sva #(
 
   // The next two hold with the derandomizer as the record consumer. A
   // testbench that stalls m_rec_ready at random turns them off.
+  //
+  // The occupancy bound holds in crossings of full length. A crossing cut
+  // short lets requests accumulate up to the queue depth, so each cut lifts
+  // the bound until the queue has emptied again.
+  reg [`CTC_PHASE_W-1:0] phase_before_reg;
+  reg                    bound_armed_reg;
+  wire                   crossing_cut = i_phase == {`CTC_PHASE_W{1'b0}} &&
+                                        phase_before_reg != `CTC_PHASE_W'(9);
+
+  always @(posedge clk) begin
+    phase_before_reg <= i_phase;
+    if (!rst_n || (!crossing_cut && queue_count_reg == 5'd0)) bound_armed_reg <= 1'b1;
+    else if (crossing_cut) bound_armed_reg <= 1'b0;
+  end
+
   a_queue_occupancy :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count_reg <= QUEUE_BOUND)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bound_armed_reg |-> queue_count_reg <= QUEUE_BOUND)
   else $error("ctc_match: %0d requests queued, more than %0d", queue_count_reg, QUEUE_BOUND);
 
   int unsigned rec_wait;
@@ -336,38 +353,3 @@ module ctc_match_sva #(
   else $error("ctc_match: request waiting more than %0d cycles for its reads", READ_BOUND);
 
 endmodule
-
-bind ctc_match ctc_match_sva #(
-    .N_BOARDS(N_BOARDS)
-) u_ctc_match_sva (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .s_l1a_valid    (s_l1a_valid),
-    .s_l1a_trig     (s_l1a_trig),
-    .s_l1a_first    (s_l1a_first),
-    .s_l1a_len      (s_l1a_len),
-    .s_str_valid    (s_str_valid),
-    .s_str_first    (s_str_first),
-    .s_str_len      (s_str_len),
-    .s_str_bcid     (s_str_bcid),
-    .s_r3_valid     (s_r3_valid),
-    .s_r3_trig      (s_r3_trig),
-    .i_admit        (i_admit),
-    .m_rd_valid     (m_rd_valid),
-    .m_rd_ready     (m_rd_ready),
-    .m_rd_xing      (m_rd_xing),
-    .s_rd_valid     (s_rd_valid),
-    .resp_window    (resp_window),
-    .m_rec_valid    (m_rec_valid),
-    .m_rec_ready    (m_rec_ready),
-    .m_rec          (m_rec),
-    .m_rec_flags    (m_rec_flags),
-    .m_rec_last     (m_rec_last),
-    .m_rec_bcid     (m_rec_bcid),
-    .m_rec_bcid_na  (m_rec_bcid_na),
-    .m_tb_valid     (m_tb_valid),
-    .queue_count_reg(queue_count_reg),
-    .queue_pop      (queue_pop),
-    .out_count_reg  (out_count_reg),
-    .reserved_reg   (reserved_reg)
-);

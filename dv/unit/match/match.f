@@ -18,3 +18,4 @@ dv/sva/ctc_derand_sva.sv
 dv/sva/ctc_pack_sva.sv
 dv/unit/common/tb_read_reset_cover.sv
 dv/unit/match/tb_match.sv
+dv/unit/match/tb_match_bind.sv

@@ -759,8 +759,8 @@ module tb_match #(
     // maps, so the packer's hit walk is not checked
     if (DERAND) $assertoff(0, tb_match.g_derand.u_pack.u_ctc_pack_sva.a_hit_has_channel);
     if ((!DERAND && !TAKE && (READY_PERCENT < 100 || STALL_PER_K > 0)) || JOINT_PERCENT > 0) begin
-      $assertoff(0, tb_match.u_match.u_ctc_match_sva.a_queue_occupancy);
-      $assertoff(0, tb_match.u_match.u_ctc_match_sva.a_rec_wait);
+      $assertoff(0, tb_match.u_ctc_match_sva.a_queue_occupancy);
+      $assertoff(0, tb_match.u_ctc_match_sva.a_rec_wait);
     end
   end
 
