@@ -1395,10 +1395,9 @@ Check, section 3).
 The misses, limits and weaknesses known in release 1.5 are listed in this
 section. Every test of the lists passes in ``make test`` except
 failover_both_triple, which is listed as a known issue in
-``dv/tb/tests.list`` for KI-55, and fv_stream_stall, listed in
-``dv/formal/tests.list`` for KI-67, derand_refuse, listed in
-``dv/unit/derand/tests.list`` for KI-70, and strobe_cut_refuse, listed in
-``dv/tb/tests.list`` for KI-72. failover_target_seed2 is listed for KI-55
+``dv/tb/tests.list`` for KI-55, fv_stream_stall, listed in
+``dv/formal/tests.list`` for KI-67, and derand_refuse, listed in
+``dv/unit/derand/tests.list`` for KI-70. failover_target_seed2 is listed for KI-55
 and passes at present, as its crossing without a used frame
 carries no command. Each issue carries a label that later
 changes cite. A label stays with its issue when the issue changes and is not
@@ -1669,6 +1668,9 @@ in the following table.
           model accepts the unit the block sends. The packet words and their
           order are still checked there. The record intake checker times an
           R3's record take only through the request order it shares with L1As.
+          The matcher's queue bound of 4 is not checked from a crossing cut
+          short until the queue is next empty, where up to 16 requests may
+          legally wait and only the queue depth is checked.
    KI-70  l1a_dense (seed 87) reads ``HIST_LOST_CNT`` 1 at its end, where the
           model predicts no lost fine-time increment. It passes with the random
           stimulus of the testbench's previous process order, and whether the
@@ -1677,14 +1679,6 @@ in the following table.
           descriptor one cycle before the model chooses one, in cycle 27264.
           It passes with the random stimulus of the testbench's previous
           process order, and its cause is not yet known.
-   KI-72  Under cuts dense enough that requests are refused, the matcher's queue
-          bound checker (``a_queue_occupancy``, up to 16 requests against the
-          bound of 4 that the specification, section 8.3, gives for crossings
-          of full length) and the record intake's schedule checker
-          (``a_last_record_schedule``) fire, although every event, frame,
-          packet and register read of strobe_cut_refuse (seed 235) matches the
-          model. The schedule checker first fires in cycle 2,980, 68 cycles
-          after the first refusal, and its cause was not traced.
    =====  =========================================================================
 
 8.4 Stimulus
