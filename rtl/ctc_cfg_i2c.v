@@ -31,6 +31,9 @@ module ctc_cfg_i2c (
   localparam [2:0] ST_TX = 3'd4;
   localparam [2:0] ST_RACK = 3'd5;
 
+  // Cycles from the filtered SCL fall to the SDA change
+  localparam [6:0] HOLD_CYCLES = 7'd121;
+
   localparam [1:0] BYTE_POINTER_HIGH = 2'd0;
   localparam [1:0] BYTE_POINTER_LOW = 2'd1;
   localparam [1:0] BYTE_DATA_HIGH = 2'd2;
@@ -145,8 +148,8 @@ module ctc_cfg_i2c (
   reg         tx_low_next;
   reg         master_ack_reg;
   reg         master_ack_next;
-  reg         sda_oe_reg;
-  reg         sda_oe_next;
+  reg         sda_drive_reg;
+  reg         sda_drive_next;
   reg         wr_valid_reg;
   reg         wr_valid_next;
   reg  [15:0] wr_addr_reg;
@@ -176,7 +179,7 @@ module ctc_cfg_i2c (
     tx_shift_next     = tx_shift_reg;
     tx_low_next       = tx_low_reg;
     master_ack_next   = master_ack_reg;
-    sda_oe_next       = sda_oe_reg;
+    sda_drive_next    = sda_drive_reg;
     wr_valid_next     = 1'b0;
     wr_addr_next      = wr_addr_reg;
     wr_data_next      = wr_data_reg;
@@ -187,10 +190,10 @@ module ctc_cfg_i2c (
       state_next      = ST_ADDR;
       bit_count_next  = 4'd0;
       byte_index_next = BYTE_POINTER_HIGH;
-      sda_oe_next     = 1'b0;
+      sda_drive_next  = 1'b0;
     end else if (bus_stop) begin
-      state_next  = ST_IDLE;
-      sda_oe_next = 1'b0;
+      state_next     = ST_IDLE;
+      sda_drive_next = 1'b0;
     end else begin
       case (state_reg)
         // Address byte
@@ -202,7 +205,7 @@ module ctc_cfg_i2c (
           if (scl_fall && bit_count_reg == 4'd8) begin
             if (shift_reg[7:1] == i_addr) begin
               state_next     = ST_ACK;
-              sda_oe_next    = 1'b1;
+              sda_drive_next = 1'b1;
               read_mode_next = shift_reg[0];
               rd_valid_next  = shift_reg[0];
               rd_addr_next   = pointer_reg;
@@ -220,11 +223,11 @@ module ctc_cfg_i2c (
               tx_word_next   = prefetch_reg;
               tx_shift_next  = prefetch_reg[15:8];
               tx_low_next    = 1'b0;
-              sda_oe_next    = !prefetch_reg[15];
+              sda_drive_next = !prefetch_reg[15];
               bit_count_next = 4'd1;
             end else begin
               state_next     = ST_RX;
-              sda_oe_next    = 1'b0;
+              sda_drive_next = 1'b0;
               bit_count_next = 4'd0;
             end
           end
@@ -238,7 +241,7 @@ module ctc_cfg_i2c (
           end
           if (scl_fall && bit_count_reg == 4'd8) begin
             state_next     = ST_ACK;
-            sda_oe_next    = 1'b1;
+            sda_drive_next = 1'b1;
             bit_count_next = 4'd0;
             case (byte_index_reg)
               BYTE_POINTER_HIGH: begin
@@ -268,15 +271,15 @@ module ctc_cfg_i2c (
         ST_TX: begin
           if (scl_fall) begin
             if (bit_count_reg == 4'd8) begin
-              state_next  = ST_RACK;
-              sda_oe_next = 1'b0;
+              state_next     = ST_RACK;
+              sda_drive_next = 1'b0;
               if (tx_low_reg) begin
                 pointer_next  = pointer_inc;
                 rd_valid_next = 1'b1;
                 rd_addr_next  = pointer_inc;
               end
             end else begin
-              sda_oe_next    = !tx_shift_reg[6];
+              sda_drive_next = !tx_shift_reg[6];
               tx_shift_next  = {tx_shift_reg[6:0], 1'b0};
               bit_count_next = bit_count_reg + 4'd1;
             end
@@ -293,14 +296,14 @@ module ctc_cfg_i2c (
               state_next     = ST_TX;
               bit_count_next = 4'd1;
               if (tx_low_reg) begin
-                tx_word_next  = prefetch_reg;
-                tx_shift_next = prefetch_reg[15:8];
-                tx_low_next   = 1'b0;
-                sda_oe_next   = !prefetch_reg[15];
+                tx_word_next   = prefetch_reg;
+                tx_shift_next  = prefetch_reg[15:8];
+                tx_low_next    = 1'b0;
+                sda_drive_next = !prefetch_reg[15];
               end else begin
-                tx_shift_next = tx_word_reg[7:0];
-                tx_low_next   = 1'b1;
-                sda_oe_next   = !tx_word_reg[7];
+                tx_shift_next  = tx_word_reg[7:0];
+                tx_low_next    = 1'b1;
+                sda_drive_next = !tx_word_reg[7];
               end
             end else begin
               state_next = ST_IDLE;
@@ -332,7 +335,7 @@ module ctc_cfg_i2c (
       tx_shift_reg     <= 8'd0;
       tx_low_reg       <= 1'b0;
       master_ack_reg   <= 1'b0;
-      sda_oe_reg       <= 1'b0;
+      sda_drive_reg    <= 1'b0;
       wr_valid_reg     <= 1'b0;
       wr_addr_reg      <= 16'd0;
       wr_data_reg      <= 16'd0;
@@ -351,12 +354,42 @@ module ctc_cfg_i2c (
       tx_shift_reg     <= tx_shift_next;
       tx_low_reg       <= tx_low_next;
       master_ack_reg   <= master_ack_next;
-      sda_oe_reg       <= sda_oe_next;
+      sda_drive_reg    <= sda_drive_next;
       wr_valid_reg     <= wr_valid_next;
       wr_addr_reg      <= wr_addr_next;
       wr_data_reg      <= wr_data_next;
       rd_valid_reg     <= rd_valid_next;
       rd_addr_reg      <= rd_addr_next;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // SDA hold
+  // -------------------------------------------------------------------------
+  // Every change waits HOLD_CYCLES after the filtered SCL fall, which puts it
+  // 128 cycles (319 ns) after the first cycle that samples SCL low, inside the
+  // bus's 300 ns hold and 450 ns valid time. A rise of SCL before the count
+  // ends drops the change, so SDA never moves while SCL is high, and the next
+  // fall brings the level up to date. A START or STOP releases SDA at once.
+  reg [6:0] hold_count_reg;
+  reg       sda_oe_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_count_reg <= 7'd0;
+      sda_oe_reg     <= 1'b0;
+    end else if (bus_start || bus_stop) begin
+      hold_count_reg <= 7'd0;
+      sda_oe_reg     <= 1'b0;
+    end else if (scl_fall) begin
+      hold_count_reg <= HOLD_CYCLES;
+    end else if (scl_rise) begin
+      hold_count_reg <= 7'd0;
+    end else if (hold_count_reg != 7'd0) begin
+      hold_count_reg <= hold_count_reg - 7'd1;
+      if (hold_count_reg == 7'd1) begin
+        sda_oe_reg <= sda_drive_reg;
+      end
     end
   end
 
