@@ -11,6 +11,7 @@ module ctc_cfg_sva #(
     input wire rst_n,
     input wire i_run,
     input wire i_orbit,
+    input wire i_scl,
     input wire o_sda_oe,
 
     // Active outputs
@@ -323,6 +324,55 @@ module ctc_cfg_sva #(
   assert property (@(posedge clk) !rst_n |=> !o_sda_oe)
   else $error("ctc_cfg: SDA driven after reset");
 
+  // SCL as the target's filter takes it, straight from the pin: a fall is
+  // four low samples after four high ones, and fall_age counts the cycles
+  // since the first of those low samples
+  localparam int FILTER_SAMPLES = 4;
+  localparam int SDA_HOLD_FIRST = 121;
+  localparam int SDA_VALID_LAST = 180;
+  localparam int AGE_LAST = 511;
+
+  logic       scl_last;
+  logic [2:0] scl_run;
+  logic       scl_filtered;
+  logic       fall_seen;
+  logic [8:0] fall_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scl_last     <= 1'b0;
+      scl_run      <= 3'd0;
+      scl_filtered <= 1'b0;
+      fall_seen    <= 1'b0;
+      fall_age     <= 9'd0;
+    end else begin
+      logic [2:0] run;
+      if (scl_run == 3'd0 || i_scl != scl_last) run = 3'd1;
+      else if (scl_run == FILTER_SAMPLES[2:0]) run = scl_run;
+      else run = scl_run + 3'd1;
+      scl_last <= i_scl;
+      scl_run  <= run;
+      if (fall_age != AGE_LAST[8:0]) fall_age <= fall_age + 9'd1;
+      if (run == FILTER_SAMPLES[2:0] && i_scl != scl_filtered) begin
+        scl_filtered <= i_scl;
+        if (!i_scl) begin
+          fall_seen <= 1'b1;
+          fall_age  <= 9'(FILTER_SAMPLES - 1);
+        end
+      end
+    end
+  end
+
+  // Output hold and valid time of SDA after an SCL fall
+  a_sda_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+      o_sda_oe
+  ) && $past(
+      rst_n
+  ) |-> fall_seen && fall_age + 9'd1 >= SDA_HOLD_FIRST[8:0] &&
+      fall_age + 9'd1 <= SDA_VALID_LAST[8:0])
+  else $error("ctc_cfg: SDA moved %0d cycles after SCL was sampled low", $sampled(fall_age) + 9'd1);
+
   a_i2c_read_single :
   assert property (@(posedge clk) disable iff (!rst_n) i2c_rd_valid |-> !read_busy)
   else $error("ctc_cfg: I2C read issued while one is in flight");
@@ -345,6 +395,7 @@ bind ctc_cfg ctc_cfg_sva #(
     .rst_n(rst_n),
     .i_run(i_run),
     .i_orbit(i_orbit),
+    .i_scl(i_scl),
     .o_sda_oe(o_sda_oe),
     .o_ch_mask(o_ch_mask),
     .o_ch_fine(o_ch_fine),

@@ -1391,6 +1391,55 @@ module tb_cfg;
     if (!rst_n && reset_last && sda_oe) fail("target drives SDA in reset");
   end
 
+  // Every SDA change of the target must come SDA_HOLD_FIRST to SDA_VALID_LAST
+  // cycles after the first cycle that samples SCL low. A fall counts when four
+  // low samples follow four high ones, as in the target's filter, so the SCL
+  // glitches are no falls.
+  localparam int SDA_HOLD_FIRST = 121;
+  localparam int SDA_VALID_LAST = 180;
+  localparam int FILTER_SAMPLES = 4;
+
+  bit          scl_sample_last;
+  int          scl_run;
+  int unsigned scl_run_start;
+  bit          scl_filtered;
+  bit          scl_fall_seen;
+  int unsigned scl_fall_cycle;
+  int          sda_changes;
+  int          sda_delay_min = 1 << 30;
+  int          sda_delay_max;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scl_run       <= 0;
+      scl_filtered  <= 1'b0;
+      scl_fall_seen <= 1'b0;
+    end else begin
+      int run;
+      run = (scl_run > 0 && scl_master == scl_sample_last) ? scl_run + 1 : 1;
+      scl_run <= run;
+      if (run == 1) scl_run_start <= cycle;
+      if (run == FILTER_SAMPLES && scl_master != scl_filtered) begin
+        scl_filtered <= scl_master;
+        if (!scl_master) begin
+          scl_fall_seen  <= 1'b1;
+          scl_fall_cycle <= scl_run_start;
+        end
+      end
+      if (sda_oe !== sda_oe_last && !reset_last) begin
+        int delay;
+        delay = scl_fall_seen ? int'(cycle - scl_fall_cycle) : -1;
+        sda_changes++;
+        if (delay < sda_delay_min) sda_delay_min = delay;
+        if (delay > sda_delay_max) sda_delay_max = delay;
+        if (delay < SDA_HOLD_FIRST || delay > SDA_VALID_LAST)
+          fail($sformatf("SDA moved %0d cycles after SCL was sampled low, outside %0d to %0d",
+                         delay, SDA_HOLD_FIRST, SDA_VALID_LAST));
+      end
+    end
+    scl_sample_last <= scl_master;
+  end
+
   // ---------------------------------------------------------------------------
   // Fast-command writes, boundaries and upsets
   // ---------------------------------------------------------------------------
@@ -3242,7 +3291,11 @@ module tb_cfg;
            ));
     checks++;
     if (glitches < 100) fail($sformatf("only %0d glitches", glitches));
+    checks++;
+    if (sda_changes < 100) fail($sformatf("only %0d SDA changes measured", sda_changes));
     $display("tb_cfg: %0d glitches", glitches);
+    $display("tb_cfg: %0d SDA changes, %0d to %0d cycles after SCL was sampled low", sda_changes,
+             sda_delay_min, sda_delay_max);
     $display("tb_cfg: %0d checks, %0d commits, %0d refused, %0d held writes, %0d bus reads",
              checks, commits_taken, commits_refused, held_writes, remote_reads);
     $display("tb_cfg: %0d moves applied, %0d refused, %0d dropped", moves_applied, moves_refused,
