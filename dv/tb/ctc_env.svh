@@ -109,6 +109,7 @@ class ctc_env;
   int               reset_length[$];
   bit               directed_after_reset;
   longint           max_cycles;
+  longint           i2c_cycles;
 
   // -------------------------------------------------------------------------
   // Monitor and scoreboard state
@@ -225,6 +226,7 @@ class ctc_env;
     ready_mode      = READY_ALTERNATE;
     ready_pct       = 50;
     max_cycles      = 2_000_000;
+    i2c_cycles      = 0;
     k_min           = 1000;
     k_max           = -1000;
     strobe_extra_cycle = -1;
@@ -251,8 +253,11 @@ class ctc_env;
       @(posedge vif.clk);
       clock.cycle++;
       sample(clock.cycle);
-      if (clock.cycle >= max_cycles) begin
-        fail($sformatf("cycle watchdog: %0d cycles", max_cycles));
+      // Cycles of I2C transactions run at the bus's pace and are left out,
+      // so max_cycles covers the rest of a test
+      if (i2c.busy) i2c_cycles++;
+      if (clock.cycle - i2c_cycles >= max_cycles) begin
+        fail($sformatf("cycle watchdog: %0d cycles besides %0d in I2C transactions", max_cycles, i2c_cycles));
         finish();
         $finish;
       end
@@ -1417,11 +1422,20 @@ class ctc_env;
     while (!model.running || crossings_to_boundary() * 10 < cycles + 400) @(posedge vif.clk);
   endtask
 
+  // A write too long to fit between two boundaries goes as several
+  // transactions, each in a window of its own
   task automatic i2c_write(bit [15:0] pointer, bit [15:0] data[$]);
     bit ok;
-    wait_i2c_window(2000 * (data.size() + 2));
-    i2c.write(pointer, data, ok);
-    if (!ok) fail($sformatf("I2C write to %04h not acknowledged", pointer));
+    int words;
+    words = data.size();
+    while (words > 1 && i2c.write_cycles(words) + 400 > BCID_BINS * PHASES) words--;
+    for (int first = 0; first < data.size(); first += words) begin
+      bit [15:0] piece[$];
+      for (int i = first; i < first + words && i < data.size(); i++) piece.push_back(data[i]);
+      wait_i2c_window(i2c.write_cycles(piece.size()));
+      i2c.write(pointer + first, piece, ok);
+      if (!ok) fail($sformatf("I2C write to %04h not acknowledged", pointer + first));
+    end
   endtask
 
   // Reads registers and compares each against the model
@@ -1557,7 +1571,7 @@ class ctc_env;
   endtask
 
   // A command by I2C aimed to complete in port cycle target. The master
-  // reports it after the acknowledge, about 80 cycles later, so the model
+  // reports it after the acknowledge, one SCL period later, so the model
   // takes it after the crossings it may have met.
   task automatic i2c_command_at(bit [15:0] value, longint target);
     bit ok;
@@ -1739,12 +1753,12 @@ class ctc_env;
   endtask
 
   // Each word must be a value that the register showed while the read ran.
-  // A word moves 18 bits of two half periods, so word i is sampled after
+  // A word moves 18 bits of one SCL period each, so word i is sampled after
   // the i words before it have moved and before the words after it do.
   task automatic failover_read(bit [15:0] pointer, int count);
     bit [15:0] data[$];
     longint lo, hi, word;
-    word = 36 * i2c.half;
+    word = 18 * i2c.period();
     lo = clock.cycle;
     i2c_read(pointer, count, data);
     hi = clock.cycle;

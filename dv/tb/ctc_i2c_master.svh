@@ -9,7 +9,9 @@ class ctc_i2c_master;
   virtual ctc_tb_if vif;
   ctc_clock_count   clock;
   ctc_model         model;
-  int               half;
+  int               scl_low;
+  int               scl_high;
+  int               data_hold;
   bit [6:0]         address;
   int               nacks;
   bit               busy;
@@ -19,7 +21,12 @@ class ctc_i2c_master;
     this.vif   = vif;
     this.clock = clock;
     this.model = model;
-    half       = 50;
+    // SCL at 1 MHz with the least low time of Fast-mode Plus (0.5 us), which
+    // the target needs because it moves SDA up to 0.45 us after SCL falls.
+    // SDA moves 0.32 us after SCL falls, as the bus's 0.3 us hold asks.
+    scl_low    = 201;
+    scl_high   = 200;
+    data_hold  = 130;
     address    = 7'h2A;
   endfunction
 
@@ -50,50 +57,55 @@ class ctc_i2c_master;
     end
     @(negedge vif.clk);
     vif.sda_drive_low = 1'b1;
-    wait_cycles(half);
+    wait_cycles(scl_high);
     vif.scl = 1'b0;
   endtask
 
   task automatic repeated_start();
-    wait_cycles(half / 2);
+    wait_cycles(data_hold);
     vif.sda_drive_low = 1'b0;
-    wait_cycles(half / 2);
+    wait_cycles(scl_low - data_hold);
     vif.scl = 1'b1;
-    wait_cycles(half);
+    wait_cycles(scl_high);
     vif.sda_drive_low = 1'b1;
-    wait_cycles(half);
+    wait_cycles(scl_high);
     vif.scl = 1'b0;
   endtask
 
+  // The bus stays free for one low time after the STOP
   task automatic stop();
-    wait_cycles(half / 2);
+    wait_cycles(data_hold);
     vif.sda_drive_low = 1'b1;
-    wait_cycles(half / 2);
+    wait_cycles(scl_low - data_hold);
     vif.scl = 1'b1;
-    wait_cycles(half);
+    wait_cycles(scl_high);
     vif.sda_drive_low = 1'b0;
-    wait_cycles(half);
+    wait_cycles(scl_low);
   endtask
 
   task automatic send_bit(bit b);
-    wait_cycles(half / 2);
+    wait_cycles(data_hold);
     vif.sda_drive_low = !b;
-    wait_cycles(half / 2);
+    wait_cycles(scl_low - data_hold);
     vif.scl = 1'b1;
-    wait_cycles(half);
+    wait_cycles(scl_high);
     vif.scl = 1'b0;
   endtask
 
+  // SDA is taken in the cycle SCL rises, so a late target is seen
   task automatic receive_bit(output bit b);
-    wait_cycles(half / 2);
+    wait_cycles(data_hold);
     vif.sda_drive_low = 1'b0;
-    wait_cycles(half / 2);
-    vif.scl = 1'b1;
-    wait_cycles(half / 2);
+    wait_cycles(scl_low - data_hold);
     b = sda();
-    wait_cycles(half / 2);
+    vif.scl = 1'b1;
+    wait_cycles(scl_high);
     vif.scl = 1'b0;
   endtask
+
+  function int period();
+    return scl_low + scl_high;
+  endfunction
 
   task automatic write_byte(bit [7:0] value, output bit ack);
     bit b;
@@ -116,7 +128,13 @@ class ctc_i2c_master;
   // the start, four bytes with their acknowledges and eight data bits to the
   // SCL fall, then the target's completion delay
   function int done_delay();
-    return 5 + (1 + 4 * 18 + 16) * half + I2C_DONE_CYCLES;
+    return 5 + scl_high + (4 * 9 + 8) * period() + I2C_DONE_CYCLES;
+  endfunction
+
+  // Cycles of a write of the given number of words, STOP and bus free time
+  // included
+  function int write_cycles(int words);
+    return 5 + scl_high + (3 * 9 + 18 * words) * period() + 2 * scl_low + scl_high;
   endfunction
 
   // -------------------------------------------------------------------------
