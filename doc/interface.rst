@@ -1199,9 +1199,25 @@ high byte leaves the pointer). A foreign address is not acknowledged.
 
 A write completes at the SCL fall that starts the acknowledge of its low
 byte. If the first rising edge of ``clk`` that samples ``i_scl`` low at that
-fall closes port cycle F, the write completes in port cycle F + 7. This
-holds for pins that change cleanly with ``clk``. An asynchronous fall can
-land one cycle later in the synchronizer.
+fall closes port cycle F, the write completes in port cycle F + 7. A read
+takes each word's value in port cycle F + 8, with F counted in the same way
+from the SCL fall that starts the acknowledge ahead of the word (the address
+acknowledge for the first word, the master's acknowledge after the previous
+low byte for the others). Histogram words are read from their RAM up to 64
+port cycles later. These cycles hold for pins that change cleanly with
+``clk``. An asynchronous fall can land one cycle later in the synchronizer.
+
+After every SCL fall, ``o_sda_oe`` keeps its value up to port cycle F + 127
+and takes its new value in port cycle F + 128, or F + 129 when an
+asynchronous fall lands a cycle later. This holds for every acknowledge and
+every read data bit. The output hold time is therefore at least 315 ns and
+the valid time at most 325 ns, which leaves the rest of the 450 ns of
+Fast-mode Plus for the rise of SDA. The master must hold SCL low for at
+least 0.5 us (201 port cycles), as Fast-mode Plus requires, so that SDA is
+valid before SCL rises. A change that is still waiting when SCL rises is
+dropped, so SDA never moves while SCL is high, and the next SCL fall brings
+SDA up to date. A START, a STOP and reset release SDA at once and drop a
+waiting change.
 
 While reset is asserted, and until the first START after it, the target
 acknowledges nothing. The synchronizer and the filter restart low at reset,
