@@ -109,11 +109,12 @@ The drivers and monitors are listed in the following table.
                        encoder. Poisson L1As with a minimum spacing, a BCR once
                        an orbit, ECR, addressed writes, injected single and
                        double bit errors, random frames outside phase 0
-   I2C master          Bit-level and open drain, 50 core cycles per SCL half
-                       period (40 in the histogram, race and reset tests),
-                       writes with auto-increment, reads with a repeated
-                       start, every START after four idle cycles out of reset
-                       and every write reported with its completion cycle
+   I2C master          Bit-level and open drain at 1 MHz, SCL low for 201
+                       core cycles and high for 200, SDA moved 130 cycles
+                       after SCL falls and sampled as SCL rises, writes with
+                       auto-increment, reads with a repeated start, every
+                       START after four idle cycles out of reset and every
+                       write reported with its completion cycle
    Pulse driver        Feeds ``m_tp_samples`` of board b back to the 16
                        channels of board b, each through its own cable and
                        flight time, OR'ed with the other hits
@@ -176,7 +177,12 @@ Every test applies the checks of the following table.
                                  the end
    Unspecified cases             A stimulus that falls where the specification
                                  leaves the outcome free fails the test
-   Cycle watchdog                Every test has a cycle limit
+   I2C SDA timing                Every change of ``o_sda_oe`` comes 121 to 180
+                                 cycles after the first cycle that samples the
+                                 SCL fall, in the configuration checker and the
+                                 configuration unit test
+   Cycle watchdog                Every test has a limit on its cycles outside
+                                 I2C transactions
    Bound checkers                The checkers of ``dv/sva`` run in every test.
                                  Those of the deskew, matcher, derandomizer and
                                  scan monitor assume ten cycles per crossing and
@@ -1059,10 +1065,9 @@ the map of the others, and through the I2C reads of four channels at a
 time, which cover every channel about twice over the run. A check therefore
 does not read every channel of the block at that check.
 
-The I2C master runs at 40 core cycles per SCL half period, above the rate
-the target is specified for, as in the histogram tests. Even so, reading one
-frozen bank of the phase scan takes longer than an orbit, so each point of
-drift_phase_scan spans two orbits and holds two gap pulses.
+Reading one frozen bank of the phase scan over I2C at 1 MHz takes several
+orbits, so each point of drift_phase_scan spans several orbits and holds a
+gap pulse in each.
 
 drift_gap_upset compares the latched gap settings with the model only by
 their count of ones before each flip, because the testbench does not know
@@ -1586,7 +1591,7 @@ in the following table.
           channels holding two increments first, because the specification leaves
           the engine timing open.
    KI-62  The model applies an I2C write once the acknowledge of its low byte
-          has been sampled, about two SCL half periods after the write
+          has been sampled, about one SCL period after the write
           completes. ``DROP_CNT`` keeps no value history, so a ``CMD.CLEAR``
           sent by I2C during heavy drops leaves the model behind (a probe read
           15 to 21 more drops in the block), and noise_main pauses its noisy

@@ -976,8 +976,8 @@ class ctc_tests_target extends ctc_tests_drift;
 
     for (int point = 0; point <= 40; point++) begin
       // New phase and swap at a natural boundary, so that every orbit holds
-      // a gap pulse. Reading a frozen bank takes longer than an orbit, so a
-      // point spans two.
+      // a gap pulse. Reading a frozen bank takes several orbits, so a point
+      // spans as many.
       if (point < 40) fc_write(A_PHASE, 16'(point));
       fc_write(A_CMD, 16'h0003);
       fc_flush();
