@@ -1590,13 +1590,13 @@ in the following table.
           lost, but not which ones are lost, nor the rule that the engines serve
           channels holding two increments first, because the specification leaves
           the engine timing open.
-   KI-62  The model applies an I2C write once the acknowledge of its low byte
-          has been sampled, about one SCL period after the write
-          completes. ``DROP_CNT`` keeps no value history, so a ``CMD.CLEAR``
-          sent by I2C during heavy drops leaves the model behind (a probe read
-          15 to 21 more drops in the block), and noise_main pauses its noisy
-          channels before each clear. Aimed AUTO_MASK clears at a boundary are
-          driven and reported by noise_clear_meet itself.
+   KI-62  The model applies an I2C write at the falling clock edge of the port
+          cycle in which the write completes. ``DROP_CNT`` keeps no value
+          history, so a ``CMD.CLEAR`` sent by I2C during heavy drops leaves the
+          model behind (a probe read 15 to 21 more drops in the block), and
+          noise_main pauses its noisy channels before each clear. Aimed
+          AUTO_MASK clears at a boundary are driven and reported by
+          noise_clear_meet itself.
    KI-64  The packer's choice and the descriptor take cycles are not checked from
           50 cycles before to 1,000 cycles after an irregular strobe, where the
           model accepts the unit the block sends. The packet words and their

@@ -1571,8 +1571,7 @@ class ctc_env;
   endtask
 
   // A command by I2C aimed to complete in port cycle target. The master
-  // reports it after the acknowledge, one SCL period later, so the model
-  // takes it after the crossings it may have met.
+  // reports it to the model in that cycle.
   task automatic i2c_command_at(bit [15:0] value, longint target);
     bit ok;
     longint call;

@@ -140,8 +140,8 @@ class ctc_i2c_master;
   // -------------------------------------------------------------------------
   // Transactions
   // -------------------------------------------------------------------------
-  // Writes words from the pointer on; each word is reported to the model at
-  // its low-byte acknowledge with the cycles it may have completed in.
+  // Writes words from the pointer on; each word is reported to the model in
+  // the cycle it completes.
   task automatic write(bit [15:0] pointer, bit [15:0] data[$], output bit ok);
     bit ack;
     busy = 1;
@@ -163,13 +163,20 @@ class ctc_i2c_master;
         lo = clock.cycle + 1 + I2C_DONE_CYCLES;
         hi = lo;
         done_cycle = lo;
-        begin
-          bit b;
-          receive_bit(b);
-          ack = !b;
-        end
+        // The model hears of the word in its completion cycle rather than
+        // after the acknowledge, because a boundary can pass in between
+        fork
+          begin
+            while (clock.cycle < lo) @(negedge vif.clk);
+            if (ok) model.i2c_write(pointer + i, data[i], lo, hi);
+          end
+          begin
+            bit b;
+            receive_bit(b);
+            ack = !b;
+          end
+        join
         ok &= ack;
-        if (ack) model.i2c_write(pointer + i, data[i], lo, hi);
       end
     end
     stop();
