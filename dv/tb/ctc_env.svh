@@ -110,6 +110,7 @@ class ctc_env;
   bit               directed_after_reset;
   longint           max_cycles;
   longint           i2c_cycles;
+  bit               i2c_waiting;
 
   // -------------------------------------------------------------------------
   // Monitor and scoreboard state
@@ -253,11 +254,11 @@ class ctc_env;
       @(posedge vif.clk);
       clock.cycle++;
       sample(clock.cycle);
-      // Cycles of I2C transactions run at the bus's pace and are left out,
-      // so max_cycles covers the rest of a test
-      if (i2c.busy) i2c_cycles++;
+      // Cycles of I2C transactions and of the waits for their windows run at
+      // the bus's pace and are left out, so max_cycles covers the rest
+      if (i2c.busy || i2c_waiting) i2c_cycles++;
       if (clock.cycle - i2c_cycles >= max_cycles) begin
-        fail($sformatf("cycle watchdog: %0d cycles besides %0d in I2C transactions", max_cycles, i2c_cycles));
+        fail($sformatf("cycle watchdog: %0d cycles besides %0d of I2C", max_cycles, i2c_cycles));
         finish();
         $finish;
       end
@@ -1419,7 +1420,11 @@ class ctc_env;
 
   // An I2C transaction of about the given length that meets no boundary
   task automatic wait_i2c_window(int cycles);
-    while (!model.running || crossings_to_boundary() * 10 < cycles + 400) @(posedge vif.clk);
+    while (!model.running || crossings_to_boundary() * 10 < cycles + 400) begin
+      i2c_waiting = model.running;
+      @(posedge vif.clk);
+    end
+    i2c_waiting = 0;
   endtask
 
   // A write too long to fit between two boundaries goes as several
