@@ -1645,11 +1645,22 @@ following table.
           4.8.8 of the specification is not applied. Input B is dead in
           failover_reset only and never stuck.
    KI-63  The noise target reads 3 of its 15 banks, one of them whole, because
-          a whole-bank read takes about 10 orbits at 16 boards. The other
+          a whole-bank read takes about 52 orbits at 16 boards. The other
           intervals are checked through their decisions only. The target runs
           one monitor setting with streaming off. The gate-level upset run
           flips no ``AUTO_MASK`` copy, and it flips the six ``NOISE_*`` words
           of the copies but does not read them back.
+   KI-70  config_commit and hist_swap were written for an I2C master with an
+          SCL period of 80 to 100 cycles. At 1 MHz a one-word write takes about
+          1,900 crossings and a one-word read about 2,300. In config_commit the
+          read of ``CFG_STATUS`` that follows an I2C commit cannot end before
+          the boundary that takes the commit, so it reads the commit armed while
+          the model has taken it, and the test then waits for a commit that
+          never comes. In hist_swap, whose BCRs come every 300 crossings, a
+          swap asked for by I2C can be taken before the command's transaction
+          ends, and the test then waits 2,000 crossings for a second swap and
+          reads ``SWAP_XING`` and banks that differ from the model. Both are
+          listed as known issues until their sequences fit the bus rate.
    =====  =========================================================================
 
 8.5 Coverage

@@ -22,8 +22,8 @@ class ctc_i2c_master;
     this.clock = clock;
     this.model = model;
     // SCL at 1 MHz with the least low time of Fast-mode Plus (0.5 us), which
-    // the target needs because it moves SDA up to 0.45 us after SCL falls.
-    // SDA moves 0.32 us after SCL falls, as the bus's 0.3 us hold asks.
+    // the target needs because it moves SDA 0.32 us after SCL falls. The
+    // master moves SDA as late, inside the bus's 0.3 us hold.
     scl_low    = 201;
     scl_high   = 200;
     data_hold  = 130;
