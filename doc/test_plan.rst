@@ -1650,17 +1650,23 @@ following table.
           one monitor setting with streaming off. The gate-level upset run
           flips no ``AUTO_MASK`` copy, and it flips the six ``NOISE_*`` words
           of the copies but does not read them back.
-   KI-70  config_commit and hist_swap were written for an I2C master with an
-          SCL period of 80 to 100 cycles. At 1 MHz a one-word write takes about
-          1,900 crossings and a one-word read about 2,300. In config_commit the
-          read of ``CFG_STATUS`` that follows an I2C commit cannot end before
-          the boundary that takes the commit, so it reads the commit armed while
-          the model has taken it, and the test then waits for a commit that
-          never comes. In hist_swap, whose BCRs come every 300 crossings, a
-          swap asked for by I2C can be taken before the command's transaction
-          ends, and the test then waits 2,000 crossings for a second swap and
-          reads ``SWAP_XING`` and banks that differ from the model. Both are
-          listed as known issues until their sequences fit the bus rate.
+   KI-70  bcr_place, config_commit, hist_swap, noise_clear_meet, noise_commits,
+          noise_reset and scan_corners place their stimulus around I2C
+          transactions timed for an SCL period of 80 to 100 cycles. At 1 MHz a
+          one-word write takes about 1,900 crossings and a one-word read about
+          2,300, so sequences meant to fit between two boundaries no longer do.
+          In config_commit the read of ``CFG_STATUS`` after an I2C commit
+          cannot end before the boundary that takes the commit. In hist_swap
+          and bcr_place a swap asked for by I2C is taken before the command's
+          transaction ends or misses the boundary it was aimed at, and
+          bcr_place then runs two transactions on the master at once, which
+          the target does not acknowledge. In noise_clear_meet, noise_reset
+          and scan_corners, pulses, clears and commands come after the
+          crossings they were planned for, and noise_commits finds channels
+          counted in intervals whose ``AUTO_MASK`` hides the decision it
+          checks. The causes in the noise tests and scan_corners were not
+          traced further. The tests are listed as known issues until their
+          sequences are rearranged for the bus rate.
    =====  =========================================================================
 
 8.5 Coverage
