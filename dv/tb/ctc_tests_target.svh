@@ -169,7 +169,6 @@ class ctc_tests_target extends ctc_tests_drift;
     int applied, fired, tps;
     bit [15:0] delay;
     max_cycles = 2_500_000;
-    i2c.half = 40;
     kept = new[n_ch];
     l1a_enable = 0;
     ready_mode = READY_ALWAYS;
@@ -255,7 +254,6 @@ class ctc_tests_target extends ctc_tests_drift;
     int start_offset[];
     int tempting, far, captured;
     max_cycles = 2_500_000;
-    i2c.half = 40;
     start_offset = new[n_ch];
     ready_mode = READY_ALWAYS;
 
@@ -337,7 +335,6 @@ class ctc_tests_target extends ctc_tests_drift;
   task automatic test_drift_gap_late();
     int xings[3] = '{20, 31, 10};
     max_cycles = 3_000_000;
-    i2c.half = 40;
     l1a_enable = 0;
 
     // D = 20 with hits on target, so that the pulse at the limit has moves
@@ -392,7 +389,6 @@ class ctc_tests_target extends ctc_tests_drift;
   task automatic test_drift_cal_meet();
     int busy_skips, ignored, fired;
     max_cycles = 3_000_000;
-    i2c.half = 40;
     l1a_enable = 0;
     fc_write(A_CAL_COUNT, 16'd3);
     fc_write(A_CAL_SPACING, 16'd5);
@@ -448,7 +444,6 @@ class ctc_tests_target extends ctc_tests_drift;
   task automatic test_drift_strobe();
     int voids, clean;
     max_cycles = 3_000_000;
-    i2c.half = 40;
     l1a_enable = 0;
     tracking_setup(8, 16'h000F, 0, 1, 4);
     board_drift(0, 1);
@@ -531,7 +526,6 @@ class ctc_tests_target extends ctc_tests_drift;
     int channel, fine_bit, coarse_bit, applied;
     longint boundary_cycle;
     max_cycles = 3_000_000;
-    i2c.half = 40;
     l1a_enable = 0;
     channel = $urandom_range(0, 15);
     hits.enable = 0;
@@ -648,7 +642,6 @@ class ctc_tests_target extends ctc_tests_drift;
     int order[$];
     bit [15:0] mask, delay;
     max_cycles = 1_500_000;
-    i2c.half = 40;
     ready_mode = READY_ALWAYS;
     orbits = 10;
 
@@ -824,7 +817,6 @@ class ctc_tests_target extends ctc_tests_drift;
     string mode;
     mode = tracking ? "on" : "off";
     max_cycles = 12_000_000;
-    i2c.half = 40;
     k0 = 6;
     amplitude = new[n_boards];
     step_every = new[n_boards];
@@ -961,7 +953,6 @@ class ctc_tests_target extends ctc_tests_drift;
     int edge_at;
     max_cycles = 9_000_000;
     triggers = 1000;
-    i2c.half = 40;
     model.scan.strict = 1;
     hits.enable = 0;
     hits.track_ppm = 0;
@@ -985,8 +976,8 @@ class ctc_tests_target extends ctc_tests_drift;
 
     for (int point = 0; point <= 40; point++) begin
       // New phase and swap at a natural boundary, so that every orbit holds
-      // a gap pulse. Reading a frozen bank takes longer than an orbit, so a
-      // point spans two.
+      // a gap pulse. Reading a frozen bank takes several orbits, so a point
+      // spans as many.
       if (point < 40) fc_write(A_PHASE, 16'(point));
       fc_write(A_CMD, 16'h0003);
       fc_flush();
