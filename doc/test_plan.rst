@@ -115,11 +115,12 @@ The drivers and monitors are listed in the following table.
                        encoder. Poisson L1As with a minimum spacing, a BCR once
                        an orbit, ECR, addressed writes, injected single and
                        double bit errors, random frames outside phase 0
-   I2C master          Bit-level and open drain, 50 core cycles per SCL half
-                       period (40 in the histogram, race and reset tests),
-                       writes with auto-increment, reads with a repeated
-                       start, every START after four idle cycles out of reset
-                       and every write reported with its completion cycle
+   I2C master          Bit-level and open drain at 1 MHz, SCL low for 201
+                       core cycles and high for 200, SDA moved 130 cycles
+                       after SCL falls and sampled as SCL rises, writes with
+                       auto-increment, reads with a repeated start, every
+                       START after four idle cycles out of reset and every
+                       write reported with its completion cycle
    Pulse driver        Feeds ``m_tp_samples`` of board b back to the 16
                        channels of board b, each through its own cable and
                        flight time, OR'ed with the other hits
@@ -183,7 +184,12 @@ Every test applies the checks of the following table.
                                  the end
    Unspecified cases             A stimulus that falls where the specification
                                  leaves the outcome free fails the test
-   Cycle watchdog                Every test has a cycle limit
+   I2C SDA timing                Every change of ``o_sda_oe`` comes 121 to 180
+                                 cycles after the first cycle that samples the
+                                 SCL fall, in the configuration checker and the
+                                 configuration unit test
+   Cycle watchdog                Every test has a limit on its cycles outside
+                                 I2C transactions
    Bound checkers                The checkers of ``dv/sva`` run in every test.
                                  Those of the deskew, matcher, derandomizer and
                                  scan monitor assume ten cycles per crossing and
@@ -1105,10 +1111,9 @@ the map of the others, and through the I2C reads of four channels at a
 time, which cover every channel about twice over the run. A check therefore
 does not read every channel of the block at that check.
 
-The I2C master runs at 40 core cycles per SCL half period, above the rate
-the target is specified for, as in the histogram tests. Even so, reading one
-frozen bank of the phase scan takes longer than an orbit, so each point of
-drift_phase_scan spans two orbits and holds two gap pulses.
+Reading one frozen bank of the phase scan over I2C at 1 MHz takes several
+orbits, so each point of drift_phase_scan spans several orbits and holds a
+gap pulse in each.
 
 drift_gap_upset compares the latched gap settings with the model only by
 their count of ones before each flip, because the testbench does not know
@@ -1652,13 +1657,13 @@ in the following table.
           lost, but not which ones are lost, nor the rule that the engines serve
           channels holding two increments first, because the specification leaves
           the engine timing open.
-   KI-62  The model applies an I2C write once the acknowledge of its low byte
-          has been sampled, about two SCL half periods after the write
-          completes. ``DROP_CNT`` keeps no value history, so a ``CMD.CLEAR``
-          sent by I2C during heavy drops leaves the model behind (a probe read
-          15 to 21 more drops in the block), and noise_main pauses its noisy
-          channels before each clear. Aimed AUTO_MASK clears at a boundary are
-          driven and reported by noise_clear_meet itself.
+   KI-62  The model applies an I2C write at the falling clock edge of the port
+          cycle in which the write completes. ``DROP_CNT`` keeps no value
+          history, so a ``CMD.CLEAR`` sent by I2C during heavy drops leaves the
+          model behind (a probe read 15 to 21 more drops in the block), and
+          noise_main pauses its noisy channels before each clear. Aimed
+          AUTO_MASK clears at a boundary are driven and reported by
+          noise_clear_meet itself.
    KI-64  The packer's choice and the descriptor take cycles are not checked from
           50 cycles before to 1,000 cycles after an irregular strobe, where the
           model accepts the unit the block sends. The packet words and their
@@ -1707,11 +1712,22 @@ following table.
           4.8.8 of the specification is not applied. Input B is dead in
           failover_reset only and never stuck.
    KI-63  The noise target reads 3 of its 15 banks, one of them whole, because
-          a whole-bank read takes about 10 orbits at 16 boards. The other
+          a whole-bank read takes about 52 orbits at 16 boards. The other
           intervals are checked through their decisions only. The target runs
           one monitor setting with streaming off. The gate-level upset run
           flips no ``AUTO_MASK`` copy, and it flips the six ``NOISE_*`` words
           of the copies but does not read them back.
+   KI-70  config_commit and hist_swap were written for an I2C master with an
+          SCL period of 80 to 100 cycles. At 1 MHz a one-word write takes about
+          1,900 crossings and a one-word read about 2,300. In config_commit the
+          read of ``CFG_STATUS`` that follows an I2C commit cannot end before
+          the boundary that takes the commit, so it reads the commit armed while
+          the model has taken it, and the test then waits for a commit that
+          never comes. In hist_swap, whose BCRs come every 300 crossings, a
+          swap asked for by I2C can be taken before the command's transaction
+          ends, and the test then waits 2,000 crossings for a second swap and
+          reads ``SWAP_XING`` and banks that differ from the model. Both are
+          listed as known issues until their sequences fit the bus rate.
    =====  =========================================================================
 
 8.5 Coverage
