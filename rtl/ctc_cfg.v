@@ -110,6 +110,7 @@ module ctc_cfg #(
   wire [   N_CH-1:0] move_apply_ch;
   wire [   N_CH-1:0] move_shadow_write;
   wire [16*N_CH-1:0] move_shadow_words;
+  wire [   N_CH-1:0] move_shadow_parity;
 
   // -------------------------------------------------------------------------
   // I2C target
@@ -168,6 +169,7 @@ module ctc_cfg #(
       .i_deskew_load  (load_deskew),
       .i_move_write   (move_shadow_write),
       .i_move_words   (move_shadow_words),
+      .i_move_parity  (move_shadow_parity),
       .o_written      (written),
       .o_shadow       (shadow),
       .o_shadow_words (shadow_words),
@@ -369,6 +371,8 @@ module ctc_cfg #(
       wire [10:0] from_vote;
       wire [ 5:0] moved_fine;
       wire [ 3:0] moved_coarse;
+      wire        shadow_parity;
+      wire        vote_parity;
       wire        step;
       wire        at_limit;
       wire [ 7:0] net;
@@ -398,6 +402,11 @@ module ctc_cfg #(
         2'd0,
         moved_fine
       };
+
+      // Both bases carry their own parity, so the deskew check selects it too
+      assign shadow_parity = ^{shadow[F_CH_MASK+channel], from_shadow[9:0]};
+      assign vote_parity = ^{active[F_CH_MASK+channel], from_vote[9:0]};
+      assign move_shadow_parity[channel] = load_deskew ? shadow_parity : vote_parity;
 
       assign load_value[F_CH_FINE+6*channel+:6] = move_apply_ch[channel] ? moved_fine :
           shadow[F_CH_FINE+6*channel+:6];

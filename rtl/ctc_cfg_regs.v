@@ -25,6 +25,7 @@ module ctc_cfg_regs #(
     // Drift moves, ahead of this cycle's writes
     input  wire [   16*N_BOARDS-1:0] i_move_write,
     input  wire [16*16*N_BOARDS-1:0] i_move_words,
+    input  wire [   16*N_BOARDS-1:0] i_move_parity,
     output wire [   16*N_BOARDS-1:0] o_written,
 
     // Shadow contents
@@ -148,7 +149,8 @@ module ctc_cfg_regs #(
   // Write order
   // -------------------------------------------------------------------------
   // I2C goes first unless only the fast-command write was parked, or both
-  // were and the fast-command one is older.
+  // were and the fast-command one is older. Commands and mask clears take
+  // this order.
   wire        fc_first;
   wire        first_valid;
   wire [15:0] first_addr;
@@ -165,6 +167,38 @@ module ctc_cfg_regs #(
   assign second_addr  = fc_first ? i2c_addr : fc_addr;
   assign second_data  = fc_first ? i2c_data : fc_data;
 
+  // Register writes are decoded in the order taken with the window open, and
+  // i_hold only gates the result. A mapped write never passes while i_hold is
+  // asserted, and with it low both orders are the same. This keeps the
+  // boundary flags off the decode and the parity trees.
+  wire        open_i2c_valid;
+  wire [15:0] open_i2c_addr;
+  wire [15:0] open_i2c_data;
+  wire        open_fc_valid;
+  wire [15:0] open_fc_addr;
+  wire [15:0] open_fc_data;
+  wire        open_fc_first;
+  wire        open_first_valid;
+  wire [15:0] open_first_addr;
+  wire [15:0] open_first_data;
+  wire        open_second_valid;
+  wire [15:0] open_second_addr;
+  wire [15:0] open_second_data;
+
+  assign open_i2c_valid    = i2c_held_reg || s_i2c_valid;
+  assign open_i2c_addr     = i2c_held_reg ? i2c_held_addr_reg : s_i2c_addr;
+  assign open_i2c_data     = i2c_held_reg ? i2c_held_data_reg : s_i2c_data;
+  assign open_fc_valid     = fc_held_reg || s_fc_valid;
+  assign open_fc_addr      = fc_held_reg ? fc_held_addr_reg : s_fc_addr;
+  assign open_fc_data      = fc_held_reg ? fc_held_data_reg : s_fc_data;
+  assign open_fc_first     = fc_held_reg && (!i2c_held_reg || !i2c_older_reg);
+  assign open_first_valid  = open_fc_first ? open_fc_valid : open_i2c_valid;
+  assign open_first_addr   = open_fc_first ? open_fc_addr : open_i2c_addr;
+  assign open_first_data   = open_fc_first ? open_fc_data : open_i2c_data;
+  assign open_second_valid = open_fc_first ? open_i2c_valid : open_fc_valid;
+  assign open_second_addr  = open_fc_first ? open_i2c_addr : open_fc_addr;
+  assign open_second_data  = open_fc_first ? open_i2c_data : open_fc_data;
+
   // -------------------------------------------------------------------------
   // Decode and legal range
   // -------------------------------------------------------------------------
@@ -173,17 +207,19 @@ module ctc_cfg_regs #(
   wire        first_accept;
   wire        first_range_err;
   wire        first_cmd;
+  wire        first_parity;
   wire [ 8:0] second_index;
   wire [15:0] second_value;
   wire        second_accept;
   wire        second_range_err;
   wire        second_cmd;
+  wire        second_parity;
 
   ctc_cfg_legal #(
       .N_BOARDS(N_BOARDS)
   ) u_first (
-      .i_addr     (first_addr),
-      .i_data     (first_data),
+      .i_addr     (open_first_addr),
+      .i_data     (open_first_data),
       .o_index    (first_index),
       .o_value    (first_value),
       .o_accept   (first_accept),
@@ -194,8 +230,8 @@ module ctc_cfg_regs #(
   ctc_cfg_legal #(
       .N_BOARDS(N_BOARDS)
   ) u_second (
-      .i_addr     (second_addr),
-      .i_data     (second_data),
+      .i_addr     (open_second_addr),
+      .i_data     (open_second_data),
       .o_index    (second_index),
       .o_value    (second_value),
       .o_accept   (second_accept),
@@ -203,12 +239,16 @@ module ctc_cfg_regs #(
       .o_cmd      (second_cmd)
   );
 
+  assign first_parity  = ^first_value;
+  assign second_parity = ^second_value;
+
   // -------------------------------------------------------------------------
   // Register write enables
   // -------------------------------------------------------------------------
   // The second write wins on a shared register
   wire [   N_REGS-1:0] write_enable;
   wire [16*N_REGS-1:0] write_words;
+  wire [   N_REGS-1:0] write_parity;
 
   genvar index;
   generate
@@ -216,10 +256,11 @@ module ctc_cfg_regs #(
       wire first_hit;
       wire second_hit;
 
-      assign first_hit = first_valid && first_accept && (first_index == index);
-      assign second_hit = second_valid && second_accept && (second_index == index);
-      assign write_enable[index] = first_hit || second_hit;
+      assign first_hit = open_first_valid && first_accept && (first_index == index);
+      assign second_hit = open_second_valid && second_accept && (second_index == index);
+      assign write_enable[index] = !i_hold && (first_hit || second_hit);
       assign write_words[16*index+:16] = second_hit ? second_value : first_value;
+      assign write_parity[index] = second_hit ? second_parity : first_parity;
     end
   endgenerate
 
@@ -385,7 +426,7 @@ module ctc_cfg_regs #(
       .o_words(reset_words)
   );
 
-  // A move's parity is taken from its word, and a write in the same cycle wins
+  // A move brings the parity of its word, and a write in the same cycle wins
   wire [N_REGS-1:0] move_enable;
   wire [N_REGS-1:0] move_parity;
 
@@ -393,7 +434,7 @@ module ctc_cfg_regs #(
     for (index = 0; index < N_REGS; index = index + 1) begin : g_parity
       if (index >= R_CH_CFG) begin : g_channel
         assign move_enable[index] = i_move_write[index-R_CH_CFG];
-        assign move_parity[index] = ^i_move_words[16*(index-R_CH_CFG)+:16];
+        assign move_parity[index] = i_move_parity[index-R_CH_CFG];
       end else begin : g_global
         assign move_enable[index] = 1'b0;
         assign move_parity[index] = 1'b0;
@@ -405,7 +446,7 @@ module ctc_cfg_regs #(
         if (!rst_n) begin
           parity_reg[index] <= parity_reset[index];
         end else if (write_enable[index]) begin
-          parity_reg[index] <= ^write_words[16*index+:16];
+          parity_reg[index] <= write_parity[index];
         end else if (move_enable[index]) begin
           parity_reg[index] <= move_parity[index];
         end
@@ -468,14 +509,21 @@ module ctc_cfg_regs #(
   // -------------------------------------------------------------------------
   // Commands
   // -------------------------------------------------------------------------
+  wire [4:0] open_command;
+  wire [4:0] held_command;
   wire [4:0] command;
   reg        swap_reg;
   reg        release_reg;
   reg        clear_reg;
   reg        noise_release_reg;
 
-  assign command = ((first_valid && first_cmd) ? first_data[4:0] : 5'd0) |
-                   ((second_valid && second_cmd) ? second_data[4:0] : 5'd0);
+  // While i_hold is asserted no parked write drains, so a command can only
+  // come from the incoming writes.
+  assign open_command = ((open_first_valid && first_cmd) ? open_first_data[4:0] : 5'd0) |
+                        ((open_second_valid && second_cmd) ? open_second_data[4:0] : 5'd0);
+  assign held_command = ((s_i2c_valid && (s_i2c_addr == `CTC_A_CMD)) ? s_i2c_data[4:0] : 5'd0) |
+                        ((s_fc_valid && (s_fc_addr == `CTC_A_CMD)) ? s_fc_data[4:0] : 5'd0);
+  assign command      = i_hold ? held_command : open_command;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -563,8 +611,8 @@ module ctc_cfg_regs #(
       range_err_reg     <= 1'b0;
       range_err_cnt_reg <= 16'd0;
     end else begin
-      range_events_reg <= {1'b0, first_valid && first_range_err} +
-                          {1'b0, second_valid && second_range_err};
+      range_events_reg <= {1'b0, !i_hold && open_first_valid && first_range_err} +
+                          {1'b0, !i_hold && open_second_valid && second_range_err};
       if (range_events_reg != 2'd0) begin
         range_err_reg <= 1'b1;
       end
