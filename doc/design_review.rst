@@ -89,10 +89,9 @@ plan.
 4 Release Read
 ==============
 
-A read of the RTL, the test lists and the coverage report before release
-1.0 found the cases in the following table. Each was fixed in the
-specification and the RTL, and the covering test failed on the design as it
-stood.
+A read of the RTL, the test lists and the coverage report found the cases
+in the following table. Each was fixed in the specification and the RTL, and
+the covering test failed on the design as it stood.
 
 .. table:: Release read
 
@@ -124,6 +123,10 @@ stood.
    RR-7  A register-array RAM of 40, 160 or 223 words     Low       Addresses at or above the depth read        ``wrap_ram_sp_odd_flops``,
          read past its end gives x in simulation and                zeros.                                      ``make elab``
          any value in the netlist.
+   RR-8  More than 15 ECRs within one readout stall. The  High      A busy L1A that joins a full queue's tail   ``derand_ecr_stall``,
+         16 run entries are used up, a busy L1A at 128              run out of sequence flags the run L1ID_NA.  ``derand_ecr_stall_macros``
+         entries joins the tail run anyway, and its                 Every event of the run carries L1ID_NA and
+         events carry other L1As' L1IDs.                            L1ID 0 in header 0 and in the trailer.
    ====  ===============================================  ========  ==========================================  ==============================
 
 5 Streaming Review
@@ -386,4 +389,16 @@ following table.
           lands before or after the gap depending on the             that takes a buffer, at its decision, as
           link's timing, which a transaction-level model             for frames.
           cannot predict.
+   DR-46  Repeated cut crossings with an L1A in every      High      A request whose crossing ended before its   ``derand_cut``,
+          crossing: a request of a cut crossing waits for            decision phase is due at once and goes as   ``derand_refuse``
+          its phase in the next crossing, each cut adds a            soon as it is the oldest undecided one.     (KI-70)
+          crossing of lag that never drains, and at the              Decisions in crossings of full length keep
+          16th cut the matcher's queue drops a request,              their cycles. A request is admitted only
+          so events read other requests' records.                    while fewer than 16 admitted requests wait
+                                                                     for records, so the matcher's queue never
+                                                                     overflows, and a refused request becomes a
+                                                                     busy event, a lost frame or a lost R3 with
+                                                                     the sticky REFUSED flag. Refused requests
+                                                                     can still overflow the derandomizer's
+                                                                     request queue (KI-70).
    =====  ===============================================  ========  ==========================================  ==============================

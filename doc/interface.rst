@@ -284,7 +284,20 @@ A command decoded in crossing d is stamped with the target crossing
 in-order release queue of 16 entries. A command is released in crossing
 ``r = max(t, r_prev + 1)``, where ``r_prev`` is the release crossing of the
 previous command of the same type. No command is lost, repeated or
-reordered when a delay changes. Release happens before phase 5 of crossing r.
+reordered when a delay changes.
+
+The release step of crossing r falls two cycles after (r, 0), whatever the
+length of r. It is (r, 2) when r has three cycles or more. When a wrong-phase
+strobe cuts r to one or two cycles the step falls in crossing r+1, for
+example at (r+1, 1) when r has one cycle and r+1 more than one. An L1A or R3
+released in r reaches the matcher and the derandomizer in the cycle after
+the step, three cycles after (r, 0), and a stream request one cycle after
+(r, 0) (section 4.7). Requests enter the derandomizer's queue, and when
+admitted the matcher's (section 8.3), in the order in which they arrive, a
+stream request first within one cycle. After a crossing r of one
+or two cycles, a stream request of a later crossing therefore enters ahead
+of the L1A and R3 of r, and its frame leaves before their event and packet.
+The slot decision of every request is timed by section 9.1.
 
 Within one release crossing the commands act in this order: BCR, ECR, L1A,
 R3, TP, CAL. The regional readout request (R3) passes the L1A delay and has
@@ -343,11 +356,12 @@ the frames alone. ``FRAME_NUM_LO`` and ``FRAME_NUM_HI`` read the number of the
 next stream request.
 
 A stream request released in crossing r reaches the matcher at (r, 1), ahead
-of an L1A released in the same crossing. Events and frames leave in release
-order, so a frame released in r leaves before the event of an L1A released in
-r. A wrong-phase strobe changes neither the tiling nor the numbering, because
-crossing index and BCID still advance once per crossing. The records it voids
-(section 2.1) are read into frames as into events.
+of an L1A released in the same crossing. Events and frames leave in the order
+in which their requests reach the matcher (section 4.4), so a frame released
+in r leaves before the event of an L1A released in r. A wrong-phase strobe
+changes neither the tiling nor the numbering, because crossing index and
+BCID still advance once per crossing. The records it voids (section 2.1) are
+read into frames as into events.
 
 4.8 Redundant inputs and failover
 ---------------------------------
@@ -649,9 +663,10 @@ Up to 4 candidates leave per crossing, lowest strip first, and
 and every ``m_trig_*`` field is 0 while ``m_trig_valid`` is low.
 One primitive leaves for every crossing, also when empty, with
 ``m_trig_valid`` high for one cycle at ``(A, 0) + K``, where
-``K = 24`` cycles for every crossing A (``CTC_TRIG_LATENCY``). A hit on a
-channel at coarse offset 15 therefore leaves no more than 18 crossings after
-its raw crossing starts. ``ROAD_WIDTH`` in force is the one of crossing A.
+``K = 24`` cycles for every crossing A (``CTC_TRIG_LATENCY``). A hit of raw
+crossing R on a channel at coarse offset 15 therefore leaves no more than 194
+cycles (19.4 crossings) after (R, 0). ``ROAD_WIDTH`` in force is the one of
+crossing A.
 
 8 Level-1 Buffer and Matching
 =============================
@@ -726,9 +741,31 @@ therefore need at most 31 reads against the 36 cycles in which the buffer
 accepts reads, so a backlog does not grow from one request to the next. A stream request released in r takes its slot decision at
 (r, 2), before its first record can arrive, and delays the L1A of crossing r
 by its reads. The queue then holds at most N = 3 requests, and a window
-record still waits at most B = 1 cycle. Both bounds are asserted in every
-simulation by the matcher's bound checker, with L1As in every crossing and
-stream requests that tile the crossings.
+record still waits at most B = 1 cycle. Both bounds are asserted by the
+matcher's bound checker, with L1As in every crossing and stream requests
+that tile the crossings.
+
+The bounds on N hold while crossings have full length. A crossing cut to L
+cycles leaves 10-L fewer cycles for reads while its requests still arrive
+(section 4.4), and requests of every kind in every crossing leave a margin
+of one read in 4 crossings (section 18.3), so dense wrong-phase strobes let
+requests accumulate. A request is therefore admitted only while fewer than
+16 admitted requests, counting those admitted ahead of it in the same cycle,
+have records that the derandomizer has not all taken. The matcher queues
+admitted requests only, which are among those 16, so its queue is never
+full. A refused request gets no reads and no three-bunch update, and the
+derandomizer gives it the outcome of section 9.1. In crossings of full
+length no request is refused.
+
+The record wait B = 1 holds with wrong-phase strobes too. The first record
+of a request is offered no earlier than six cycles after the request
+arrives, and after the first record of the request before it. A request is
+due no later than that (section 9.1), and decisions keep pace with records
+because each admitted request has at least one record, so no record waits
+for its decision more than one cycle. The derandomizer retires each refused
+request in a cycle of its own, so the first record of an admitted request
+can wait one more cycle for every refused request between it and the
+admitted request before it.
 
 8.4 No-data records
 -------------------
@@ -787,14 +824,30 @@ frame. An L1A released in crossing r takes a slot at (r, 9) if one is free.
 A slot is free again once the trailer of its event or frame has transferred,
 for decisions made two cycles or more after the transfer. An L1A that finds
 no free slot yields a busy event, which is header only. ``BUSY_EVENT_CNT``
-counts busy events. Decisions follow release order. An L1A is decided in the
-cycle after phase 8 of its release crossing and a stream request in the
-cycle after phase 1, which are (r, 9) and (r, 2) in a crossing of full
-length. When a wrong-phase strobe cuts crossing r right after that phase,
-the decision falls in (r+1, 0). When it cuts r before that phase, the
-decision is taken in the cycle after the same phase of the next crossing
-that reaches it, and every request behind it waits for its own phase after
-it.
+counts busy events.
+
+A request refused by the matcher (section 8.3) has no records and never
+takes a slot or a buffer. It is decided at its time like any other request.
+A refused L1A yields a busy event with BCID_NA set, a refused stream request
+is a lost frame (section 9.4) and a refused R3 is a lost R3 (section 18.4).
+A refusal sets the sticky ``REFUSED`` flag. The refused request leaves the
+request queue in the cycle after its decision at the earliest, and a
+refused L1A enters the descriptor queue in that cycle.
+
+Requests are decided one per cycle in the order in which they reach the
+derandomizer (section 4.4). An R3 released with an L1A is decided in the
+cycle of that L1A (section 18.4). A request released in crossing r is due
+from the cycle after phase 8 of r for an L1A or R3, and from the cycle after
+phase 1 of r for a stream request. These are (r, 9) and (r, 2) in a crossing
+of full length, and (r+1, 0) when a wrong-phase strobe cuts r right after
+that phase. When r ends before that phase, the request is overdue. It is
+then due from the cycle after (r+1, 0), or from the cycle after it reaches
+the derandomizer if that is later. A request is decided in the first cycle in
+which it is due and every request ahead of it is decided. In crossings of
+full length that follow crossings of full length, the decisions therefore
+fall at (r, 9) and (r, 2). After a cut, the overdue requests are decided in
+the cycles that follow their arrival, so the lag of a cut does not carry
+over to later crossings.
 
 The slot decision looks at the free slots only. The descriptor entries are
 judged later, when the request enters the descriptor queue (section 9.2), and
@@ -843,11 +896,11 @@ earlier event and waits for k, which leaves at most one entry in use. The
 count n therefore follows from the enqueue cycles and the trailers seen on
 ``m_data``.
 
-A run holds the first L1ID, its BCID and a 32-bit count of up to 2^32 - 1
-L1As. A busy L1A can join the run at the queue's tail (the newest entry) when
-the tail is a run that is not full and the L1ID is the run's next one (first
-+ count, modulo 2^24). The outcome of a request at E is given in the
-following table.
+A run holds the first L1ID, its BCID, a 32-bit count of up to 2^32 - 1
+L1As and the L1ID_NA flag. A busy L1A can join the run at the queue's tail
+(the newest entry) when the tail is a run that is not full and has no
+L1ID_NA, and the L1ID is the run's next one (first + count, modulo 2^24).
+The outcome of a request at E is given in the following table.
 
 .. table:: Descriptor entries at the enqueue cycle
 
@@ -860,7 +913,8 @@ following table.
    Busy L1A       0 to 111               Single busy entry
    Busy L1A       112 to 127             Joins the tail run if it can, else opens a run
    Busy L1A       128                    Joins the tail run if it can, else joins it
-                                         anyway and sets ``RUN_LOST``
+                                         anyway, sets its L1ID_NA and sets
+                                         ``RUN_LOST``
    =============  =====================  ==============================================
 
 The busy event of a slotted L1A, a demotion, happens when the L1A would take
@@ -868,14 +922,20 @@ the last free entry or none is left. It gives its slot back in E and is
 counted in ``BUSY_EVENT_CNT`` in E. This keeps the tail a run whenever all
 128 entries are in use, so a busy L1A can always join it. A run opened at 112
 entries or more, for example after an ECR, takes one of the 16 entries above
-112, so ``RUN_LOST`` needs more than 15 ECRs within one stall. A frame always
+112, so L1ID_NA needs more than 15 ECRs within one stall. A frame always
 finds fewer than 112 entries in use, because at most 111 requests wait ahead
-of it (section 9.4). The packer expands a run into one busy event per L1ID,
-the BCID marked unavailable after the first.
+of it (section 9.4). The packer expands a run into one busy event per L1A,
+the BCID marked unavailable after the first. Every event of a run with
+L1ID_NA is sent with L1ID_NA and L1ID 0 (section 10.2), including the events
+that joined it before the flag was set. A full run takes no more L1As, so a
+busy L1A that meets a full tail run at 128 entries yields no event.
 
-Every L1ID appears exactly once and in order, except after ``RUN_LOST``. The
-derandomizer holds up to 32 requests whose records have not all arrived,
-which covers the matcher's queue of 16 and the requests it is reading.
+Every L1A yields exactly one event, in order, except in that case, and no
+event carries an L1ID other than its own L1A's. Every L1ID appears exactly
+once and in order, except that the events of a run with L1ID_NA carry none.
+The derandomizer's request queue holds 32 requests from arrival until their
+last record is taken, or until a refused request leaves it. At most 16 of
+them are admitted (section 8.3).
 
 9.3 Record intake and slot store
 --------------------------------
@@ -956,8 +1016,10 @@ therefore holds whatever the record intake does.
 9.4 Frames and lost frames
 --------------------------
 
-A stream request released in crossing r is decided at (r, 2). It takes a
-slot only when all of the following hold, and is otherwise a lost frame.
+A stream request is decided at the time given in section 9.1, (r, 2) for a
+request released in a crossing r of full length. It takes a slot only when
+it was admitted (section 8.3) and all of the following hold, and is
+otherwise a lost frame.
 
 .. table:: Slot conditions of a stream request
 
@@ -990,8 +1052,8 @@ A lost frame increments ``STREAM_LOST_CNT`` and sets the sticky
 request that takes a slot carries the pending flag in its header, whatever
 number of frames were lost before it, and the pending flag then clears.
 ``CMD.CLEAR`` clears ``STREAM_LOST`` and the counter but leaves the pending
-flag, which only a frame that carries it and reset clear. Its records are taken and dropped, and it sends no
-word.
+flag, which only a frame that carries it and reset clear. Its records, if it
+was admitted, are taken and dropped, and it sends no word.
 
 10 Event Format
 ===============
@@ -1011,7 +1073,9 @@ busy event is the two header words and the trailer.
 A record with a double error is sent as its crossing word alone, with DBE
 set, its position, and every other field 0. A single error is corrected and
 sets the header's SBE flag. A busy event's header 1 carries BUSY, BCID_NA and
-the BCID only, with every other flag 0.
+the BCID only, with every other flag 0. An event of a busy run with L1ID_NA
+(section 9.2) carries L1ID_NA and L1ID 0 in header 0, and L1ID 0 in its
+trailer.
 
 A frame has the structure of an event, with its own header markers, the
 frame number in place of the L1ID and one block per crossing of the frame
@@ -1030,7 +1094,7 @@ The event words are given in the following table.
    ========  ==========================================================================
    Word      Bits
    ========  ==========================================================================
-   Header 0  [31:28] 0xA, [27:24] 0, [23:0] L1ID
+   Header 0  [31:28] 0xA, [27] L1ID_NA, [26:24] 0, [23:0] L1ID (0 when L1ID_NA)
    Header 1  [31:28] 0xB, [27] BUSY, [26] BCID_NA, [25] NODATA, [24] DBE, [23] SBE,
              [22] TRUNC, [21] OVERFLOW, [20:15] 0, [14:12] WIN_LEN (0 when busy),
              [11:0] BCID of T (0 when BCID_NA)
@@ -1039,8 +1103,8 @@ The event words are given in the following table.
    Hit       [31:28] 0x8, [27:25] 0, [24] DOUBLE, [23:16] channel, [15:14] 0,
              [13:8] fine time, [7:6] 0, [5:0] ToT
    Map       MAP[32j+31:32j], j = 0 to 7 (N_CH/32 words)
-   Trailer   [31:28] 0xE, [27:16] L1ID[11:0], [15:0] words in the event, trailer
-             included
+   Trailer   [31:28] 0xE, [27:16] L1ID[11:0] (0 when L1ID_NA), [15:0] words in the
+             event, trailer included
    ========  ==========================================================================
 
 The words of a frame that differ from an event's are given in the following
@@ -1061,7 +1125,9 @@ table.
 
 The header flags NODATA, DBE, TRUNC and OVERFLOW are the OR over the window's
 records. BCID_NA is set when record T is a no-data or double-error record,
-and on every event of a busy run but the first. ``m_data_last`` is high on the trailer only.
+and on every event of a busy run but the first. L1ID_NA is set on every event
+of a busy run with L1ID_NA and on no other event. ``m_data_last`` is high on
+the trailer only.
 
 10.3 Word rate
 --------------
@@ -1153,7 +1219,10 @@ A sweep writes one memory row per idle cycle of each engine, about 250
 cycles without traffic and longer under traffic.
 
 After reset both banks are swept. ``HIST_READY`` is set when the sweep ends.
-Records closed before that are not counted.
+Records closed before that are not counted. A swap requested before then
+waits as during the sweep of a frozen bank. Crossing 0 is the first candidate
+for S, so a swap requested before the first strobe after reset takes effect
+at crossing 0 when ``HIST_READY`` is set at least 16 cycles before (3, 0).
 
 12.3 Readout
 ------------
@@ -1251,7 +1320,8 @@ active value is always legal.
 next orbit boundary B whose phase-0 cycle (B, 0) is at or after the cycle in
 which the request completed. A fast-command write completes in phase 3 of the
 decode crossing X of its eighth frame, so a commit sent that way takes effect
-at the first boundary after X.
+at the first boundary after X. A commit requested before the first strobe
+after reset is armed, and crossing 0 is its boundary.
 
 The commit takes the shadow as it stands after every write completed at or
 before (B, 0). Its parity is checked in port cycle (B, 0) + 1 on every
@@ -1408,7 +1478,8 @@ the whole amount and stop at 0xFFFF.
                                                           [15] CH_MASK; refused when FINE_OFF > 39
    0x0200          TIMING_STATUS           R     0        [0] RUNNING, [1] BC_LOCKED, [2] STROBE_ERR,
                                                           [3] ORBIT_ERR, [4] FRAME_DBE, [5] WRITE_ERR,
-                                                          [6] R3_MASK_ERR (18.1)
+                                                          [6] R3_MASK_ERR (18.1); RUNNING: 1 from the
+                                                          cycle after the first strobe after reset
    0x0201          FRAME_SBE_CNT           R     0        Used frames that were corrected (4.8.3)
    0x0202          FRAME_DBE_CNT           R     0        Crossings without a used frame and with a
                                                           double error (4.8.3)
@@ -1431,7 +1502,8 @@ the whole amount and stop at 0xFFFF.
                                                           crossing (8.4)
    0x0228          READOUT_STATUS          R     0x1000   [0] RUN_LOST, [1] m_busy, [2] STREAM_LOST
                                                           (sticky), [3] R3_LOST (sticky, 18.4),
-                                                          [12:8] free slots
+                                                          [4] REFUSED (sticky, 9.1), [12:8] free
+                                                          slots
    0x0229          BUSY_EVENT_CNT          R     0        Busy events
    0x022A          STREAM_LOST_CNT         R     0        Lost frames (9.4)
    0x022B          R3_LOST_CNT             R     0        Lost R3s (18.4)
@@ -1489,8 +1561,9 @@ the whole amount and stop at 0xFFFF.
 Reset returns every register, configuration included, to its reset value,
 empties every queue and abandons events in flight. While ``rst_n`` is low no
 port accepts a transfer: samples and frames are ignored, I2C is not
-acknowledged, and from the first clock edge with ``rst_n`` low
-``m_data_valid``, ``m_trig_valid``, ``m_tp_samples`` and ``m_busy`` are 0.
+acknowledged. ``m_data_valid`` and ``m_busy`` are 0 in every cycle with
+``rst_n`` low, so no word transfers at the edge that samples it.
+``m_trig_valid`` and ``m_tp_samples`` are 0 from the cycle after that edge.
 After reset the block waits for the first strobe (section 2.1). The first
 event after reset starts with a fresh header, and its L1ID is 0 unless an
 ECR preceded it. Frames in flight are abandoned like events, streaming is
@@ -1721,7 +1794,8 @@ has been added.
 The moves of a pulse are applied at the first orbit boundary B whose cycle
 (B, 0) comes at least 40 cycles after (G+D+5, 0). Until then they are
 waiting. After a BCR at a wrong count that boundary can be an orbit later,
-and the gap pulse due in between is skipped (16.1). A move of +1 bin adds one to ``FINE_OFF``, and from 39 gives
+and the gap pulse due in between is skipped when the earlier pulse has
+moves waiting (16.1). A move of +1 bin adds one to ``FINE_OFF``, and from 39 gives
 ``FINE_OFF`` 0 with ``COARSE_OFF`` + 1. A move of -1 bin subtracts one, and
 from 0 gives 39 with ``COARSE_OFF`` - 1. Boundary B applies the waiting moves
 whether or not it takes a commit, channel by channel, in this order:
@@ -1990,8 +2064,9 @@ and then increments modulo 2^24, so it counts accepted R3s only. ECRs, L1As
 and frames leave it alone. ``R3_NUM_LO`` and ``R3_NUM_HI`` read the number
 of the next R3 to be released.
 
-An R3 released in crossing r reaches the matcher and the derandomizer at
-(r, 3), in the same cycle as an L1A released in r and behind it in order.
+An R3 released in crossing r reaches the matcher and the derandomizer in the
+same cycle as an L1A released in r, (r, 3) in a crossing of full length
+(section 4.4), and behind it in order.
 
 18.2 Region
 -----------
@@ -2008,9 +2083,9 @@ when its region's bit is set.
 An R3 enters the matcher's in-order request queue (section 8.3) behind the
 L1A of its release crossing. It reads the one record of crossing T as a
 window record at position 0, with no T-1 or T+1 read and no three-bunch
-update. The queue takes every request presented to it in one cycle, in the
-order stream request, L1A, R3, so a wrong-phase strobe that brings the
-requests of two crossings into one cycle loses none. ``R3_LATENCY`` has the
+update. The queue takes every admitted request presented to it in one
+cycle, in the order stream request, L1A, R3, so a wrong-phase strobe that
+brings the requests of two crossings into one cycle loses none. ``R3_LATENCY`` has the
 legal range of ``L1_LATENCY``, 16 to 480, and
 is clamped like it, so record T is written before it is read and not yet
 overwritten. The read follows every rule of the record timing table of
@@ -2025,19 +2100,22 @@ after its read is issued, so the matcher keeps 6 entries for window records
 backlog would grow. A search of every timing state of the matcher and the
 record intake with requests of every kind in every crossing gives at most
 N = 4 requests in the queue and a wait of at most B = 1 cycle for a window
-record, at every window length. Both bounds are asserted in every simulation by the matcher's bound
-checker and proved at 4 boards (``make formal``).
+record, at every window length, in crossings of full length (section 8.3). Both bounds are
+asserted by the matcher's bound checker and checked at 4 boards for a
+bounded depth after reset (``make formal``).
 
 18.4 Buffers
 ------------
 
 Packets never take one of the 16 event slots. The slot store's rows 128 to
 143 (section 9.3) are 16 single-record buffers, of which R3s may hold
-``R3_BUFFERS`` (1 to 16, default 8). An R3 released in crossing r is decided
-at (r, 9), in the cycle of an L1A decision of that crossing and after it.
-It takes a buffer when fewer than ``R3_BUFFERS`` buffers are held, counting
-every buffer taken by an earlier decision whose packet's trailer transferred
-less than two cycles before, or not at all. Otherwise the R3 is lost whole.
+``R3_BUFFERS`` (1 to 16, default 8). An R3 is decided at the time of an L1A
+of its crossing (section 9.1), (r, 9) in a crossing r of full length. An R3
+released with an L1A is decided in the cycle of that L1A and after it.
+It takes a buffer when it was admitted (section 8.3) and fewer than
+``R3_BUFFERS`` buffers are held, counting every buffer taken by an earlier
+decision whose packet's trailer transferred less than two cycles before, or
+not at all. Otherwise the R3 is lost whole.
 
 A lost R3 increments ``R3_LOST_CNT``, sets the sticky ``R3_LOST`` flag and
 sets a pending lost flag, and its FRAME_LOSS bit is ORed into a pending
@@ -2046,8 +2124,8 @@ in its header, ORed with its own FRAME_LOSS bit, and they then clear.
 ``CMD.CLEAR`` clears ``R3_LOST_CNT`` and ``R3_LOST`` but leaves the pending
 flags and the R3 counter, which only reset clears. A ``CMD.CLEAR`` in the
 cycle of a lost R3's decision clears the counter and the flag and then counts
-that R3. A lost R3's record is
-taken and dropped, and it sends no word.
+that R3. A lost R3's record, if it
+was admitted, is taken and dropped, and it sends no word.
 
 After a commit that lowers ``R3_BUFFERS``, packets already holding buffers
 keep them until their trailers transfer, and new R3s are lost until fewer

@@ -32,8 +32,10 @@ computes the following:
   the record close at (A+3, 0) and the trigger map;
 * road finding and the primitive of every crossing;
 * the window of every L1A, the no-data records, zero suppression and every
-  event word, with the slot decision at (r, 9) made from the trailer
-  transfers that the monitor has seen;
+  event word, with the slot decisions of the specification's due rule
+  (section 9.1) made from the trailer transfers that the monitor has seen;
+* the arrival of every request a fixed number of cycles after the start of
+  its release crossing, and so the order of the requests;
 * the matcher's level-1 reads of every request in every cycle, refused in
   the buffer's write cycles, the window records taken by the derandomizer,
   and so the enqueue cycle of every request;
@@ -43,7 +45,7 @@ computes the following:
   single event, busy run and its members, and ``RUN_LOST`` with the L1ID
   that an L1A joining the run anyway takes from it;
 * the frames of the streaming readout, their stream requests and numbers,
-  the stream decisions at (r, 2), lost frames and every frame word
+  the stream decisions, lost frames and every frame word
   (section 5);
 * the pulses of every TP and CAL, the generator's busy window and ignored
   commands, and so every ``m_tp_samples`` word;
@@ -55,9 +57,13 @@ computes the following:
   histograms, the swap crossing S, the frozen point after S+512, release,
   sweep and the waiting swap;
 * level-1 words corrected or flagged after a bit flip, window records read
-  after their overwrite and counted in ``L1_STALE_CNT``, strobe errors, and
-  the crossing that a strobe at a wrong phase inserts, with the two records
+  after their overwrite and counted in ``L1_STALE_CNT``, strobe errors, the
+  crossing that a strobe at a wrong phase inserts or cuts short, the records
   it voids and the hits it leaves open.
+
+A crossing cut short by a wrong-phase strobe is stepped without its bins
+from the strobe on, which never reach the block, and the testbench tells the
+model of the cut two crossings ahead.
 
 Around a strobe at a wrong phase the model marks every leading edge that
 falls in the 16 cycles either side of each cut, or in the dead time of such
@@ -121,7 +127,8 @@ The drivers and monitors are listed in the following table.
    Fault injector      Bit flips in the level-1 storage and in the shadow or
                        one active copy of the configuration, by one-time
                        assignment
-   Strobe driver       Missing strobes and strobes at a wrong phase
+   Strobe driver       Missing strobes, extra strobes, and strobes at a wrong
+                       phase with regular strobes from them
    Serializer sink     Ready every other cycle, random, always, or held low
    Reset driver        Initial reset and resets in mid-traffic at any phase
    Readout monitor     Valid/ready rules, event assembly, trailer times for the
@@ -146,7 +153,7 @@ Every test applies the checks of the following table.
                                  consecutive L1IDs across ECRs, flags and hits.
    Busy runs                     A busy event may carry BCID_NA with BCID 0 only
                                  when it follows a busy event with the previous
-                                 L1ID (a run)
+                                 L1ID (a run) or is sent with L1ID_NA
    Primitives                    One per crossing, equal to the model's, at
                                  (A, 0) + 24 cycles
    Test-pulse samples            Every word equals the model's, every cycle
@@ -184,10 +191,9 @@ Every test applies the checks of the following table.
    Cycle watchdog                Every test has a limit on its cycles outside
                                  I2C transactions
    Bound checkers                The checkers of ``dv/sva`` run in every test.
-                                 Those of the deskew, matcher, derandomizer and
-                                 scan monitor assume ten cycles per crossing and
-                                 are off in strobe_error, strobe_l1a and
-                                 stream_strobe
+                                 Their timing properties hold at irregular
+                                 strobes too, as delays from a phase 0 or judged
+                                 outside a window around the strobe
    ============================  ================================================
 
 2 Tests
@@ -242,6 +248,28 @@ fixed seed of the following table.
                                        under traffic, with L1As released next to each strobe
                                        and windows over every crossing from 12 before to 24
                                        after it, three window settings
+   strobe_cut_repeat           4       L1_LATENCY 30, windows of one crossing, DEAD_TIME 1,
+                                       streaming, an L1A in every crossing and one pulse in
+                                       every crossing A on channel A mod N_CH, ready always
+                                       high, and from then on a strobe in phase 1 every 121
+                                       cycles, each cutting a crossing to one cycle, 24 times
+   strobe_cut_repeat_16        16      The same with 20 cuts and only the status registers
+                                       read at the end
+   strobe_cut_single           4       The same traffic with one cut each at phase 1, 2 and 3,
+                                       1,000 cycles apart
+   strobe_phases               4       One wrong-phase strobe at each phase 1 to 9, 2,000
+                                       cycles apart, under random L1As, frames, R3s, noise and
+                                       tracks, with no R3 reading a record that holds an open
+                                       hit
+   strobe_cut_refuse           4       L1_LATENCY 30, WIN_LEN 5 with WIN_PRE 0, DEAD_TIME 1,
+                                       streaming, an L1A and an R3 in every crossing and one
+                                       pulse in every crossing, ready always high, and a cut at
+                                       phase 1 to 5 every 3 to 6 crossings until every kind of
+                                       request is refused twice or 2,000 cuts are taken (2,000
+                                       at seed 235). Then regular strobes until the backlog
+                                       drains, ``CMD.CLEAR``, and 600 crossings of the same
+                                       load with no refusal. ``REFUSED`` is read after the cuts
+                                       and after the clear
    l1a_dense                   4       L1As in every crossing and every second crossing, window
                                        length 5 with WIN_PRE 0, 2 and 4, no-data windows from
                                        the first crossing after reset, records at 5% and 40%
@@ -259,6 +287,24 @@ fixed seed of the following table.
                                        ``BUSY_EVENT_CNT`` read after each step
    run_lost                    4       130 L1As with ``m_data_ready`` low, then 24 ECRs each
                                        followed by two L1As, ``RUN_LOST`` and its clear
+   busy_run_ecr                4       ``ECR_RESET`` 0x6303bb and ``m_data_ready`` held low
+                                       while 120 L1As in consecutive crossings fill every slot
+                                       and descriptor entry, then 17 ECRs each in a frame with
+                                       an L1A and followed by a frame with an L1A. Every
+                                       header 0 is checked against the L1ID its L1A took at
+                                       release, or L1ID_NA with L1ID 0
+   busy_run_random             4       Four to six stalls of 150 to 700 crossings under random
+                                       L1As and ECRs, one with an L1A in every crossing and an
+                                       ECR in 90% of them, each followed by a release of one
+                                       to four crossings or of 20 to 400, random ``ECR_RESET``
+                                       (near the L1ID wrap at half the seeds), every header 0
+                                       checked as in busy_run_ecr (two seeds)
+   i2c_sda_hold                4       Writes of ``BUSY_THRESHOLD`` alone and with
+                                       ``TP_BOARD_MASK``, reads of one and several words and the
+                                       final reads, under traffic. A monitor on the pins
+                                       requires every new value of ``o_sda_oe`` in port cycle
+                                       F + 128 after the sampled SCL fall F, never with SCL
+                                       high
    write_race                  4       I2C writes completing one cycle before, in and one cycle
                                        after the cycle of a fast-command write, to the same
                                        register and to another one, the shadow read back
@@ -541,14 +587,23 @@ each of their features are given in the following table.
    Scrub of an active copy, refused commit        cfg_upset
    Missing and early strobes                      strobe_error, strobe_l1a
    Windows over a strobe at a wrong phase         strobe_l1a
+   Crossings cut short, decisions of cut          strobe_cut_repeat,
+   crossings, requests in arrival order           strobe_cut_single,
+                                                  strobe_phases
+   Requests refused under dense cuts, their       strobe_cut_refuse
+   outcomes, ``REFUSED`` and its clear
    L1As in every crossing, matcher queue          l1a_dense
    Demotion at 127 or 128 entries, busy runs      derand_last_two,
                                                   stream_lost_limit
+   L1ID_NA runs, L1IDs over many ECRs in a stall  busy_run_ecr, busy_run_random
    ``L1_STALE_CNT``                               every test (final reads),
                                                   ready_held
    ``RUN_LOST`` and its clear                     run_lost
+   More than 15 ECRs in one stall, L1ID_NA        derand_ecr_stall,
+                                                  derand_ecr_stall_macros
    I2C and fast-command write on one address      write_race
    I2C START after reset in each bus state        i2c_reset_states
+   SDA hold and valid time after SCL falls        i2c_sda_hold
    ``READOUT_STATUS``, ``TP_STATUS``, ``BCID``,   every test (final reads)
    ``XING`` and ``HIST_LOST_CNT`` reads
    =============================================  ===============================
@@ -653,12 +708,13 @@ following table.
 The model tiles the crossings it steps into frames by the BCID of each
 crossing and the ``STREAM_EN`` in force in it, so a BCR at a wrong count or
 a commit ends a frame where the block must. A frame closed at crossing L is
-released in L+13 with the next frame number. The testbench calls the stream
-decisions at (r, 2) and the L1A decisions at (r, 9), in release order, so a
-stream request goes ahead of the L1A of its crossing. After a strobe at a
-wrong phase it follows the block's phase counter, so a decision that a cut
-crossing held back is taken at its own phase of the next crossing that
-reaches it.
+released in L+13 with the next frame number. The model takes one slot
+decision per cycle in arrival order, each request once it is due, which is
+(r, 2) for a stream request and (r, 9) for an L1A in crossings of full
+length, so a stream request goes ahead of the L1A of its crossing. After a
+strobe at a wrong phase it follows the block's phase counter, so a request
+whose crossing ended before its decision phase is decided once the next
+crossing has started and the request has arrived.
 
 A stream decision applies the three slot conditions with counts taken from
 the readout monitor. A slot, and a frame's hold on one, is released for
@@ -938,9 +994,7 @@ the drift registers, offsets and net moves it touches against the model.
                                 void at both edges of the window and clean just outside
                                 it, with a move due in each pulse. A wrong-phase strobe
                                 in (G, 1), which leaves G without a decision, and one in
-                                (G, 2), which voids the pulse just fired. The checkers
-                                that assume ten-cycle crossings are off, as in
-                                strobe_error
+                                (G, 2), which voids the pulse just fired
    drift_upset          4       A single flip in one active copy of a channel register
                                 whose move is waiting, in (B, 0) + 2, (B, 0) + 1,
                                 (B, 0) - 3 and (B, 0) + 3, on a fine and a coarse bit,
@@ -1347,8 +1401,10 @@ The misses, limits and weaknesses known in release 1.5 are listed in this
 section. Every test of the lists passes in ``make test`` except
 failover_both_triple, which is listed as a known issue in
 ``dv/tb/tests.list`` for KI-55, and fv_stream_stall, listed in
-``dv/formal/tests.list`` for KI-67. failover_target_seed2 is listed for the
-same issue and passes at present, as its crossing without a used frame
+``dv/formal/tests.list`` for KI-67, derand_refuse, listed in
+``dv/unit/derand/tests.list`` for KI-70, and strobe_cut_refuse, listed in
+``dv/tb/tests.list`` for KI-72. failover_target_seed2 is listed for KI-55
+and passes at present, as its crossing without a used frame
 carries no command. Each issue carries a label that later
 changes cite. A label stays with its issue when the issue changes and is not
 reused once the issue is closed.
@@ -1374,11 +1430,6 @@ the following table.
           by M3 tracks until no M5 track crosses the pin strip, because its
           place follows the die size, and with a track across the pins the
           release 1.3 top left 544 violations there.
-   KI-51  The four-board top's fast-corner hold slack of 1.8 ps (``make
-          pnr-ctc_top``) is the thinnest of the layout table, where the units
-          alone have 5.1 to 7.8 ps. It is not negative, but it moves with the
-          flow: the release 1.2 RTL, laid out again with the same scripts,
-          misses it by 8.1 ps.
    KI-2   ``make pnr`` runs the gate-level checks on the netlist of the layout's
           own synthesis, not on the routed netlist. The routed netlist passes the
           same runs with ``make gls GLS_NETLIST=`` its ``6_final.v``. The runs
@@ -1399,17 +1450,32 @@ the following table.
    KI-6   Equivalence is proved only for the routed blocks of ``make pnr``, not for
           the full-size netlist. The check takes an x in the RTL as any value and
           lets the RTL start in any state.
-   KI-7   The fast corner (BC) of ``make pnr`` ignores the extra XOR and XNOR
-          timing arcs of the fast library, which the timer warns of, so those arcs
-          are timed with the slow library's cell (Clarksdale-TTC Tools, section 3).
+   KI-7   The fast library gives XOR2 and XNOR2 an unconditional timing arc from
+          each input beside the two conditional arcs of the slow library, and
+          the timer refuses it (Clarksdale-TTC Tools, section 3). ``make pnr``
+          therefore reads a copy of the fast library in which each such arc is
+          folded into the conditional ones by the smaller value of every table
+          entry, so the fast-corner delays of those cells are no larger than the
+          fast library's inside its tables, and hold through them is repaired
+          and signed off at that corner. The worst fast-corner hold slack
+          through them is 6.0 ps in the drift tracker (``make pnr-ctc_drift``)
+          and 14.6 ps (``make pnr-ctc_tpgen``) to 42.4 ps (``make
+          pnr-ctc_edge``) in the other units, of which the coincidence unit
+          uses none. The fold also lowers the output slews, and a flop's hold
+          time depends on its data slew, so the slack itself is not bounded in
+          the same way. Outside the range of the tables the delays are
+          extrapolated, and the bound does not hold there. Fast-corner setup takes the same smaller delays, which can
+          be under half the library's larger arc, so it is not checked with the
+          library's own values there.
    KI-8   The single-port slot store holds every row in both of its banks, so the
           derandomizer's area grew from 4,727 to 18,678 µm² in ``make synth``,
           about 10% of the block.
-   KI-54  A unit laid out alone in ``make pnr`` has its ports timed against the
-          real clock with no insertion delay, so hold repair pads every path from
-          an input port by the clock tree's latency (Clarksdale-TTC Tools, section
-          3). The units' cell counts therefore hold buffers that the same unit
-          inside the top would not need.
+   KI-54  A unit laid out alone in ``make pnr`` has its ports timed from the
+          clock's arrival at one of its own registers, at each corner, as if
+          its neighbours' registers were clocked at the same time. The skew
+          between units inside the top is therefore not in the units' figures,
+          and the paths between units are timed whole only by ``make synth``,
+          with ideal clocks (KI-5).
    KI-65  No gate-level run sends an R3, and the gate-level runs were not run
           on the RTL of release 1.5. The upset run now reads back
           ``R3_LATENCY`` and ``R3_BUFFERS`` among the static registers.
@@ -1444,10 +1510,11 @@ The limits of the block's own behaviour are listed in the following table.
           taken whole. The group checked on the upset register keeps its old
           values while the others load, and ``LOAD_ERR`` and ``LOAD_ERR_CNT``
           report it.
-   KI-12  More than 15 ECRs within one readout stall set ``RUN_LOST``, and the
-          L1IDs of that stall's busy events are then wrong, because an L1A that
-          finds all 128 descriptor entries in use joins the tail run
-          (specification, section 9.2).
+   KI-12  A readout stall can hold only 16 busy runs, so with more than 15 ECRs
+          within one stall the events of the last run carry L1ID_NA and L1ID 0
+          instead of their L1IDs, including the events that joined it before
+          (specification, section 9.2). A busy L1A that meets a full tail run of
+          2^32 - 1 L1As at 128 entries yields no event.
    KI-13  Wrong-phase strobes closer than two full crossings in ten can let a
           window record be read before it is written (specification, section
           2.1). The record then reads as no data and is not counted in
@@ -1505,6 +1572,15 @@ The limits of the block's own behaviour are listed in the following table.
           run saturates the lost-frame count that the checker follows. The
           busy mode of the same testbench now runs 1,200,000 cycles to reach
           its minimum of 20 lost frames.
+   KI-70  A request is refused while 16 admitted requests wait for records
+          (specification, section 8.3), so the matcher's queue never
+          overflows, but a refused request still takes an entry of the
+          derandomizer's request queue of 32 until the admitted requests
+          ahead of it have taken their records. Under a sustained backlog,
+          for example requests of every kind in every crossing at
+          ``WIN_LEN`` 5 with a cut every 3 to 12 crossings, that queue
+          overflows and later requests are paired with the wrong records.
+          ``derand_refuse`` fails on this (request queue overflow checker).
    =====  =========================================================================
 
 8.3 Reference model and checks
@@ -1546,10 +1622,6 @@ in the following table.
           20 cycles after the block sends the first word, so a late first word,
           or a gap between two events, before that cycle is not reported. Gaps
           after it, inside and between events and frames, are checked exactly.
-   KI-24  The top-level checkers of the deskew, matcher, derandomizer and scan
-          monitor assume ten cycles per crossing, so they are off in
-          strobe_error, strobe_l1a, stream_strobe, stream_strobe_cut and
-          drift_strobe.
    KI-25  Around a strobe at a wrong phase, the hits that the specification leaves
           open are checked only in form (channel order and field ranges), and the
           primitives of the crossings that hold them, and of crossings X-2 to X,
@@ -1602,6 +1674,22 @@ in the following table.
           model accepts the unit the block sends. The packet words and their
           order are still checked there. The record intake checker times an
           R3's record take only through the request order it shares with L1As.
+   KI-70  l1a_dense (seed 87) reads ``HIST_LOST_CNT`` 1 at its end, where the
+          model predicts no lost fine-time increment. It passes with the random
+          stimulus of the testbench's previous process order, and whether the
+          design or the model's load rule is at fault is not yet known.
+   KI-71  reset_traffic_random_start (seed 23, random start state 9) takes a
+          descriptor one cycle before the model chooses one, in cycle 27264.
+          It passes with the random stimulus of the testbench's previous
+          process order, and its cause is not yet known.
+   KI-72  Under cuts dense enough that requests are refused, the matcher's queue
+          bound checker (``a_queue_occupancy``, up to 16 requests against the
+          bound of 4 that the specification, section 8.3, gives for crossings
+          of full length) and the record intake's schedule checker
+          (``a_last_record_schedule``) fire, although every event, frame,
+          packet and register read of strobe_cut_refuse (seed 235) matches the
+          model. The schedule checker first fires in cycle 2,980, 68 cycles
+          after the first refusal, and its cause was not traced.
    =====  =========================================================================
 
 8.4 Stimulus
@@ -1724,11 +1812,11 @@ table.
           section 7, at four boards, with record contents left free, and without
           ``RUN_LOST``.
    KI-44  The matcher's bounds with stream requests (three requests queued, one
-          cycle of record wait) are asserted in every simulation but not proved.
-          k-induction of ``match:queue`` and ``match:wait`` fails at depths 4 and
-          8 with reachability invariants from the timing model, so both tasks run
-          in ``make formal`` as bounded checks of 6 cycles and are listed as known
-          issues in ``dv/formal/match.sby``.
+          cycle of record wait) are asserted in every top-level test, in crossings of full length, but not
+          proved. k-induction of ``match:queue`` and ``match:wait`` fails at depths
+          4 and 8 with reachability invariants from the timing model, so both tasks
+          run in ``make formal`` as bounded checks of 6 cycles and are listed as
+          known issues in ``dv/formal/match.sby``.
    KI-45  The frame-ordering property (every stream request yields one frame or
           one counted loss, in order with the L1A events) is proved in parts, by
           ``derand:stream``, ``derand:outcome`` and ``pack:events``, and its

@@ -27,6 +27,9 @@ module ctc_derand #(
     input wire [`CTC_R3_MASK_W-1:0]    s_r3_mask,
     input wire                         s_r3_floss,
 
+    // Admission to the matcher, one bit per request kind
+    output wire [2:0] o_admit,
+
     // Window records from the matcher
     input  wire                               s_rec_valid,
     output wire                               s_rec_ready,
@@ -119,6 +122,14 @@ module ctc_derand #(
   localparam PEND_COUNT_W = PEND_ADDR_W + 1;
   localparam [PEND_DEPTH-1:0] ONE_PLACE = {{(PEND_DEPTH - 1) {1'b0}}, 1'b1};
 
+  // Admitted requests with records still to come, which covers every entry
+  // of the matcher's request queue
+  localparam ADMIT_COUNT_W = 5;
+  localparam [ADMIT_COUNT_W-1:0] ADMIT_LIMIT = 16;
+  localparam ADMIT_STR = 0;
+  localparam ADMIT_L1A = 1;
+  localparam ADMIT_R3 = 2;
+
   // Record fields
   localparam R_COUNT_LSB = `CTC_REC_COUNT_LSB(N_CH);
   localparam R_TRUNC = `CTC_REC_TRUNC(N_CH);
@@ -159,12 +170,14 @@ module ctc_derand #(
 
   // The phase input describes the previous port cycle, as in the slot unit
   localparam [`CTC_PHASE_W-1:0] L1A_PHASE = 4'd8;
+  localparam [`CTC_PHASE_W-1:0] FRAME_PHASE = 4'd1;
 
   // Status register fields
   localparam S_RUN_LOST = 0;
   localparam S_BUSY = 1;
   localparam S_STREAM_LOST = 2;
   localparam S_R3_LOST = 3;
+  localparam S_REFUSED = 4;
   localparam S_FREE_LSB = 8;
 
   // ---------------------------------------------------------------------------
@@ -200,6 +213,8 @@ module ctc_derand #(
   // so a decision that waits holds back every one behind it. A wrong-phase
   // strobe can bring a stream request, an L1A and a regional request into one
   // cycle, and they then enter in that order, as in the matcher's queue.
+  // An entry is marked due at its decision phase or once its release
+  // crossing has ended, whichever comes first, and keeps the mark.
   reg  [      L1ID_W-1:0] pend_id_mem         [0:PEND_DEPTH-1];
   reg  [      MASK_W-1:0] pend_mask_mem       [0:PEND_DEPTH-1];
   reg  [      SLOT_W-1:0] pend_slot_mem       [0:PEND_DEPTH-1];
@@ -209,6 +224,9 @@ module ctc_derand #(
   reg  [  PEND_DEPTH-1:0] pend_floss_reg;
   reg  [  PEND_DEPTH-1:0] pend_drop_reg;
   reg  [  PEND_DEPTH-1:0] pend_lost_reg;
+  reg  [  PEND_DEPTH-1:0] pend_due_reg;
+  reg  [  PEND_DEPTH-1:0] pend_refused_reg;
+  reg                     crossing_start_reg;
   reg  [ PEND_ADDR_W-1:0] pend_wr_ptr_reg;
   reg  [ PEND_ADDR_W-1:0] pend_dec_ptr_reg;
   reg  [ PEND_ADDR_W-1:0] pend_rd_ptr_reg;
@@ -228,12 +246,18 @@ module ctc_derand #(
   wire [             2:0] lane_frame;
   wire [             2:0] lane_r3;
   wire [             2:0] lane_pair;
+  wire [             2:0] lane_overdue;
+  wire                    crossing_start;
+  wire                    l1a_phase;
+  wire                    frame_phase;
+  wire [  PEND_DEPTH-1:0] phase_due;
   wire [  PEND_DEPTH-1:0] lane0_place;
   wire [  PEND_DEPTH-1:0] lane1_place;
   wire [  PEND_DEPTH-1:0] lane2_place;
   wire [  PEND_DEPTH-1:0] arrive_place;
   wire [  PEND_DEPTH-1:0] r3_place;
   wire [  PEND_DEPTH-1:0] pair_place;
+  wire [  PEND_DEPTH-1:0] overdue_place;
   wire [  PEND_DEPTH-1:0] decide_place;
   wire [  PEND_DEPTH-1:0] r3_decide_place;
   wire                    undecided;
@@ -245,6 +269,7 @@ module ctc_derand #(
   wire                    next_frame;
   wire                    next_r3;
   wire                    next_pair;
+  wire                    next_due;
   wire                    r3_decide;
   wire [  PEND_DEPTH-1:0] r3_dec_place;
   wire                    r3_take;
@@ -258,6 +283,10 @@ module ctc_derand #(
   wire                    head_drop;
   wire                    head_lost;
   wire                    head_floss;
+  wire                    head_refused;
+  wire                    next_refused;
+  wire                    r3_refused;
+  wire                    refused_done;
   wire [      SLOT_W-1:0] head_slot;
   wire [      MASK_W-1:0] head_mask;
   wire [      L1ID_W-1:0] head_id;
@@ -278,6 +307,8 @@ module ctc_derand #(
   assign next_frame   = pend_frame_reg[pend_dec_ptr_reg];
   assign next_r3      = pend_r3_reg[pend_dec_ptr_reg];
   assign next_pair    = pend_pair_reg[pend_dec_ptr_reg];
+  assign next_due     = pend_due_reg[pend_dec_ptr_reg] | crossing_start;
+  assign next_refused = pend_refused_reg[pend_dec_ptr_reg];
 
   assign pend_valid   = pend_count_reg != pend_wait_count_reg;
   assign head_frame   = pend_frame_reg[pend_rd_ptr_reg];
@@ -285,15 +316,17 @@ module ctc_derand #(
   assign head_drop    = pend_drop_reg[pend_rd_ptr_reg];
   assign head_lost    = pend_lost_reg[pend_rd_ptr_reg];
   assign head_floss   = pend_floss_reg[pend_rd_ptr_reg];
+  assign head_refused = pend_refused_reg[pend_rd_ptr_reg];
   assign head_slot    = pend_slot_mem[pend_rd_ptr_reg];
   assign head_mask    = pend_mask_mem[pend_rd_ptr_reg];
   assign head_id      = pend_id_mem[pend_rd_ptr_reg];
 
   // A regional request is decided with the L1A of its crossing, right after
   // it, or alone in the L1A decision cycle when its crossing has no L1A
-  assign r3_decide = (undecided & next_r3 & (i_phase == L1A_PHASE)) |
+  assign r3_decide = (undecided & next_r3 & (next_due | l1a_phase)) |
       (decide & ~next_frame & next_pair);
   assign r3_dec_place = next_r3 ? pend_dec_place : dec_place_1;
+  assign r3_refused = |(pend_refused_reg & r3_dec_place);
   assign decide_count = {1'b0, decide} + {1'b0, r3_decide};
 
   // Arrival lanes. Lane k carries the k-th request of the cycle and writes
@@ -305,10 +338,69 @@ module ctc_derand #(
   assign lane_valid[2] = str_arrive & l1a_arrive & r3_arrive;
 
 
+  // Admission. Lane k is admitted while fewer than 16 - k admitted requests
+  // still wait for records, so the requests ahead of it in the cycle count.
+  // Refused lanes are always the last of the cycle. A refused request enters
+  // this queue for its outcome but gets no reads from the matcher.
+  reg  [ADMIT_COUNT_W-1:0] admit_count_reg;
+  reg                      refused_reg;
+
+  wire [              2:0] lane_admit;
+  wire [              2:0] lane_refused;
+  wire [              1:0] admit_arrive_count;
+  wire                     admit_done;
+  wire                     refuse_event;
+  wire [   PEND_DEPTH-1:0] refused_place;
+
+  assign lane_admit[0] = admit_count_reg < ADMIT_LIMIT;
+  assign lane_admit[1] = admit_count_reg < ADMIT_LIMIT - 5'd1;
+  assign lane_admit[2] = admit_count_reg < ADMIT_LIMIT - 5'd2;
+  assign lane_refused = lane_valid & ~lane_admit;
+
+  assign o_admit[ADMIT_STR] = lane_admit[0];
+  assign o_admit[ADMIT_L1A] = s_str_valid ? lane_admit[1] : lane_admit[0];
+  assign o_admit[ADMIT_R3] = (s_str_valid & s_l1a_valid) ? lane_admit[2] :
+      (s_str_valid | s_l1a_valid) ? lane_admit[1] : lane_admit[0];
+
+  assign admit_arrive_count = {1'b0, lane_valid[0] & lane_admit[0]} +
+      {1'b0, lane_valid[1] & lane_admit[1]} + {1'b0, lane_valid[2] & lane_admit[2]};
+  assign admit_done = rec_take & s_rec_last;
+  assign refuse_event = |lane_refused;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      admit_count_reg <= {ADMIT_COUNT_W{1'b0}};
+      refused_reg     <= 1'b0;
+    end else begin
+      admit_count_reg <= admit_count_reg + {{(ADMIT_COUNT_W - 2) {1'b0}}, admit_arrive_count} -
+          {{(ADMIT_COUNT_W - 1) {1'b0}}, admit_done};
+      if (refuse_event) begin
+        refused_reg <= 1'b1;
+      end else if (i_clear) begin
+        refused_reg <= 1'b0;
+      end
+    end
+  end
+
   assign lane_frame = {2'b00, str_arrive};
   assign lane_r3 = {1'b1, ~(str_arrive & l1a_arrive), ~str_arrive & ~l1a_arrive};
   assign lane_pair = {1'b0, str_arrive & l1a_arrive & r3_arrive,
                       ~str_arrive & l1a_arrive & r3_arrive};
+
+  // Crossing ends. The phase input lags a cycle, so a zero marks a crossing
+  // that started in the previous cycle. An L1A or regional request arrives
+  // three cycles after its crossing started, so it is overdue on arrival
+  // when either of the two cycles before showed a new crossing. A stream
+  // request arrives with its own crossing's start and is never overdue then.
+  assign crossing_start = (i_phase == {`CTC_PHASE_W{1'b0}});
+  assign lane_overdue = ~lane_frame & {3{crossing_start | crossing_start_reg}};
+
+  // Entries held at their phase stay due, so a request held back by older
+  // ones that went late is decided as soon as they are
+  assign l1a_phase = (i_phase == L1A_PHASE);
+  assign frame_phase = (i_phase == FRAME_PHASE);
+  assign phase_due = (pend_frame_reg & {PEND_DEPTH{frame_phase}}) |
+      (~pend_frame_reg & {PEND_DEPTH{l1a_phase}});
 
   assign lane0_place = lane_valid[0] ? pend_wr_place : {PEND_DEPTH{1'b0}};
   assign lane1_place = lane_valid[1] ? wr_place_1 : {PEND_DEPTH{1'b0}};
@@ -320,6 +412,12 @@ module ctc_derand #(
   assign pair_place = (lane_pair[0] ? lane0_place : {PEND_DEPTH{1'b0}}) |
       (lane_pair[1] ? lane1_place : {PEND_DEPTH{1'b0}}) |
       (lane_pair[2] ? lane2_place : {PEND_DEPTH{1'b0}});
+  assign overdue_place = (lane_overdue[0] ? lane0_place : {PEND_DEPTH{1'b0}}) |
+      (lane_overdue[1] ? lane1_place : {PEND_DEPTH{1'b0}}) |
+      (lane_overdue[2] ? lane2_place : {PEND_DEPTH{1'b0}});
+  assign refused_place = (lane_refused[0] ? lane0_place : {PEND_DEPTH{1'b0}}) |
+      (lane_refused[1] ? lane1_place : {PEND_DEPTH{1'b0}}) |
+      (lane_refused[2] ? lane2_place : {PEND_DEPTH{1'b0}});
 
   assign decide_place = decide ? pend_dec_place : {PEND_DEPTH{1'b0}};
   assign r3_decide_place = r3_decide ? r3_dec_place : {PEND_DEPTH{1'b0}};
@@ -371,11 +469,25 @@ module ctc_derand #(
   // holds none in any entry
   always @(posedge clk) begin
     if (!rst_n) begin
-      pend_r3_reg   <= {PEND_DEPTH{1'b0}};
-      pend_pair_reg <= {PEND_DEPTH{1'b0}};
+      pend_r3_reg      <= {PEND_DEPTH{1'b0}};
+      pend_pair_reg    <= {PEND_DEPTH{1'b0}};
+      pend_refused_reg <= {PEND_DEPTH{1'b0}};
     end else begin
-      pend_r3_reg   <= (pend_r3_reg & ~arrive_place) | r3_place;
-      pend_pair_reg <= (pend_pair_reg & ~arrive_place) | pair_place;
+      pend_r3_reg      <= (pend_r3_reg & ~arrive_place) | r3_place;
+      pend_pair_reg    <= (pend_pair_reg & ~arrive_place) | pair_place;
+      pend_refused_reg <= (pend_refused_reg & ~arrive_place) | refused_place;
+    end
+  end
+
+  // Entries already held become due at every crossing start
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pend_due_reg       <= {PEND_DEPTH{1'b0}};
+      crossing_start_reg <= 1'b0;
+    end else begin
+      pend_due_reg <= ((pend_due_reg | {PEND_DEPTH{crossing_start}} | phase_due) & ~arrive_place) |
+          overdue_place;
+      crossing_start_reg <= crossing_start;
     end
   end
 
@@ -413,6 +525,8 @@ module ctc_derand #(
       .i_phase         (i_phase),
       .s_req_valid     (undecided & ~next_r3),
       .s_req_frame     (next_frame),
+      .s_req_due       (next_due),
+      .s_req_refused   (next_refused),
       .o_decide        (decide),
       .o_take          (take_slot),
       .o_slot          (alloc_slot),
@@ -438,7 +552,9 @@ module ctc_derand #(
   // Record intake
   // ---------------------------------------------------------------------------
   // A record is taken in every cycle after its request's slot decision.
-  // Records of a busy L1A or a lost frame are dropped.
+  // Records of a busy L1A or a lost frame are dropped. A refused request has
+  // no records and leaves the queue in the cycle after its decision at the
+  // earliest, as a busy event, a lost frame or a lost packet.
   reg  [        2:0] rec_pos_reg;
   reg                acc_nodata_reg;
   reg                acc_dbe_reg;
@@ -465,9 +581,10 @@ module ctc_derand #(
   wire [WIN_MAX-1:0] fin_xonly;
   wire [        2:0] fin_len;
 
-  assign s_rec_ready = rst_n & pend_valid;
+  assign s_rec_ready = rst_n & pend_valid & ~head_refused;
   assign rec_take = s_rec_valid & s_rec_ready;
-  assign rec_done = rec_take & s_rec_last;
+  assign refused_done = rst_n & pend_valid & head_refused;
+  assign rec_done = (rec_take & s_rec_last) | refused_done;
 
   assign rec_nodata = s_rec_flags[`CTC_REC_FLAG_NODATA];
   assign rec_dbe = s_rec_flags[`CTC_REC_FLAG_DBE];
@@ -592,8 +709,8 @@ module ctc_derand #(
       .s_enq_slot      (head_slot),
       .s_enq_l1id      (head_id),
       .s_enq_bcid      (s_rec_bcid),
-      .s_enq_bcid_na   (s_rec_bcid_na & ~head_frame),
-      .s_enq_flags     ({fin_nodata, fin_dbe, fin_sbe, fin_trunc, fin_ovf}),
+      .s_enq_bcid_na   ((s_rec_bcid_na | head_refused) & ~head_frame),
+      .s_enq_flags     ({fin_nodata, fin_dbe, fin_sbe, fin_trunc, fin_ovf} & {5{~head_refused}}),
       .s_enq_keep      (fin_keep),
       .s_enq_xing_only (fin_xonly),
       .s_enq_len       (fin_len),
@@ -631,8 +748,8 @@ module ctc_derand #(
   wire [  BUFFERS-1:0] buf_release;
 
   assign buf_room = (buf_held_count_reg < i_r3_buffers) & (buf_held_count_reg != ALL_BUFFERS);
-  assign r3_take = r3_decide & buf_room;
-  assign r3_lost_event = r3_decide & ~buf_room;
+  assign r3_take = r3_decide & buf_room & ~r3_refused;
+  assign r3_lost_event = r3_decide & ~r3_take;
   assign buf_alloc_onehot = ~buf_held_mask_reg & (buf_held_mask_reg + ONE_BUFFER);
   assign buf_alloc = r3_take ? buf_alloc_onehot : {BUFFERS{1'b0}};
   assign buf_release = s_pfree_valid ? (ONE_BUFFER << s_pfree_buf) : {BUFFERS{1'b0}};
@@ -881,6 +998,7 @@ module ctc_derand #(
     status_word[S_BUSY]             = busy;
     status_word[S_STREAM_LOST]      = stream_lost;
     status_word[S_R3_LOST]          = r3_lost_reg;
+    status_word[S_REFUSED]          = refused_reg;
     status_word[S_FREE_LSB+:FREE_W] = free_count;
   end
 

@@ -13,6 +13,8 @@ module ctc_derand_slots (
     // Oldest request without a decision
     input wire s_req_valid,
     input wire s_req_frame,
+    input wire s_req_due,
+    input wire s_req_refused,
 
     // Decision
     output wire                      o_decide,
@@ -58,7 +60,9 @@ module ctc_derand_slots (
   localparam [SLOTS-1:0] ONE_SLOT = {{(SLOTS - 1) {1'b0}}, 1'b1};
 
   // The phase input describes the previous port cycle, so a request released
-  // in crossing r is decided at (r,9) for an L1A and at (r,2) for a frame
+  // in crossing r is decided at (r,9) for an L1A and at (r,2) for a frame.
+  // A request held since that phase, or whose crossing ended before it, is
+  // due and goes at once, so a cut crossing adds no lag to later requests.
   localparam [`CTC_PHASE_W-1:0] L1A_PHASE = 4'd8;
   localparam [`CTC_PHASE_W-1:0] FRAME_PHASE = 4'd1;
 
@@ -101,16 +105,17 @@ module ctc_derand_slots (
   wire [ SLOTS-1:0] alloc_onehot;
   wire [SLOT_W-1:0] alloc_slot;
 
-  assign decide_l1a = s_req_valid & ~s_req_frame & (i_phase == L1A_PHASE);
-  assign decide_frame = s_req_valid & s_req_frame & (i_phase == FRAME_PHASE);
+  assign decide_l1a = s_req_valid & ~s_req_frame & (s_req_due | (i_phase == L1A_PHASE));
+  assign decide_frame = s_req_valid & s_req_frame & (s_req_due | (i_phase == FRAME_PHASE));
   assign decide = decide_l1a | decide_frame;
   assign slot_available = |free_mask_reg;
   assign frame_room = frames_held_reg < i_stream_slots;
   assign request_room   = waiting_up_reg ? (waiting_reg < REQ_LIMIT - 1'b1) : (waiting_reg < REQ_LIMIT);
-  assign take_frame = decide_frame & slot_available & frame_room & request_room;
+  // A request refused at arrival has no records, so it never takes a slot
+  assign take_frame = decide_frame & ~s_req_refused & slot_available & frame_room & request_room;
   assign frame_lost = decide_frame & ~take_frame;
-  assign take_slot = (decide_l1a & slot_available) | take_frame;
-  assign decide_busy = decide_l1a & ~slot_available;
+  assign take_slot = (decide_l1a & ~s_req_refused & slot_available) | take_frame;
+  assign decide_busy = decide_l1a & ~take_slot;
   assign alloc_onehot = free_mask_reg & (~free_mask_reg + ONE_SLOT);
   assign alloc_slot = encode_slot(alloc_onehot);
 

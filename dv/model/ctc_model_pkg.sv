@@ -39,6 +39,8 @@ package ctc_model_pkg;
   localparam int L1A_ARRIVAL  = 3;
   localparam int FRAME_ARRIVAL = 1;
   localparam int FIRST_READ   = 2;
+  localparam int ADMIT_LIMIT  = 16;
+  localparam int REQUEST_QUEUE = 32;
   localparam int PACKER_TAKE  = 2;
   localparam int R3_QUEUE     = 16;
   localparam int R3_BUFFERS   = 16;
@@ -755,6 +757,7 @@ package ctc_model_pkg;
     longint first;
     int     win_len;
     int     l1id;
+    longint arrival;
   endclass
 
   // Stream request of one frame, crossings first to first+length-1
@@ -764,6 +767,7 @@ package ctc_model_pkg;
     int     bcid;
     int     number;
     longint release_xing;
+    longint arrival;
   endclass
 
   // Regional readout request: decode, target and read crossing T, fixed at
@@ -776,6 +780,7 @@ package ctc_model_pkg;
     bit       floss;
     longint   release_xing;
     int       number;
+    longint   arrival;
   endclass
 
   class ctc_event;
@@ -806,6 +811,8 @@ package ctc_model_pkg;
     int        run_form;
     longint    enqueue_cycle;
     int        entries_in_use;
+    // A run member past the last entry, sent with L1ID_NA and L1ID 0
+    bit        l1id_na;
     // Window positions whose records hold hits a strobe at a wrong phase
     // leaves open, and the first block word of every position (words 2 on)
     int        open_pos[$];
@@ -1037,6 +1044,20 @@ package ctc_model_pkg;
         if (triple[b][g][3] < TRIPLE_MAX) triple[b][g][3]++;
       end
       l1a_total++;
+    endfunction
+
+    // A refused L1A takes back the update made at its release. A count
+    // that saturated in between is left as it is.
+    function void uncount_l1a(longint t, int hits[16][3]);
+      int b;
+      if (!ready) return;
+      b = (swapped && t < swap_xing) ? 1 - active : active;
+      for (int g = 0; g < n_boards; g++) begin
+        for (int k = 0; k < 3; k++)
+          if (triple[b][g][k] < TRIPLE_MAX) triple[b][g][k] -= hits[g][k];
+        if (triple[b][g][3] < TRIPLE_MAX) triple[b][g][3]--;
+      end
+      l1a_total--;
     endfunction
 
     function void clear_counters();
@@ -1653,6 +1674,7 @@ package ctc_model_pkg;
     longint   key;
     int       kind;
     longint   release_xing;
+    longint   arrival;
     longint   arrive;
     bit       late;
     int       reads_before;
@@ -1664,6 +1686,8 @@ package ctc_model_pkg;
     longint   enqueue;
     longint   last_take;
     bit       lost;
+    bit       refused;
+    longint   trig;
     ctc_event ev;
   } ctc_request;
 
@@ -1691,6 +1715,7 @@ package ctc_model_pkg;
     longint first;
     bit     run;
     int     run_next;
+    bit     l1id_na;
   } ctc_descriptor;
 
   // =========================================================================
@@ -1860,6 +1885,8 @@ package ctc_model_pkg;
     longint       open_bin_lo[$];
     longint       open_bin_hi[$];
     longint       open_gap[$];
+    int           open_gap_len[$];
+    int           cut_from[longint];
     longint       open_chain[];
 
     // Time base errors and the scan monitor
@@ -1906,6 +1933,19 @@ package ctc_model_pkg;
     longint       loose_until;
     longint       last_enqueue;
 
+    // Admission: the sticky REFUSED flag and the refusals by kind since reset
+    bit           admit_refused;
+    longint       refusals[3];
+    longint       first_refusal;
+    longint       last_refusal;
+    int           request_queue_most;
+
+    // Start, phase 1 and phase 8 cycles of recent crossings for the slot
+    // decisions
+    longint       due_start[longint];
+    longint       due_phase1[longint];
+    longint       due_phase8[longint];
+
     // Descriptor entries in use or not yet known to be taken, the first
     // trailer offer of every event since reset, and L1As demoted at the
     // last free entry
@@ -1932,6 +1972,7 @@ package ctc_model_pkg;
     int            lost_at_cap;
     int            lost_at_full;
     int            lost_at_limit;
+    int            lost_refused;
     int            max_frames_held;
     int            stream_cover[$];
     longint        frames_closed;
@@ -2064,6 +2105,8 @@ package ctc_model_pkg;
       open_bin_lo.delete();
       open_bin_hi.delete();
       open_gap.delete();
+      open_gap_len.delete();
+      cut_from.delete();
       open_chain = new[n_ch];
       foreach (open_chain[c]) open_chain[c] = -1;
       run_lost       = 0;
@@ -2086,6 +2129,14 @@ package ctc_model_pkg;
       read_refused     = 0;
       refused_window   = 0;
       loose_until      = -1;
+      admit_refused    = 0;
+      foreach (refusals[k]) refusals[k] = 0;
+      first_refusal    = -1;
+      last_refusal     = -1;
+      request_queue_most = 0;
+      due_start.delete();
+      due_phase1.delete();
+      due_phase8.delete();
       last_enqueue     = -1;
       entries.delete();
       events_entered   = 0;
@@ -2205,7 +2256,8 @@ package ctc_model_pkg;
 
       // Record close of crossing xing-3, then the words of this crossing
       close_record(xing - CLOSE_XINGS);
-      for (int c = 0; c < n_ch; c++) process_channel(c, vec[c], s);
+      for (int c = 0; c < n_ch; c++)
+        process_channel(c, cut_from.exists(xing) ? vec[c] & ((40'd1 << cut_from[xing]) - 1) : vec[c], s);
       make_primitive(xing, s);
 
       // Frame decode, the gap pulse decided in phase 1, then releases
@@ -3011,6 +3063,7 @@ package ctc_model_pkg;
       r3_mask_err       = 0;
       r3_lost_cnt       = 0;
       r3_lost           = 0;
+      admit_refused     = 0;
       r3_change_cycle   = xing_cycle;
       note_history(r3_lost_history_cycle, r3_lost_history_value, xing_cycle, 0);
       note_history(r3_mask_history_cycle, r3_mask_history_value, xing_cycle, 0);
@@ -3057,10 +3110,11 @@ package ctc_model_pkg;
           CMD_TP, CMD_CAL: fire_pulses(k == CMD_CAL, s);
           CMD_L1A: begin
             cmd.l1id = evcnt;
+            cmd.arrival = xing_cycle + L1A_ARRIVAL;
             evcnt = (evcnt + 1) % L1ID_MOD;
             released.push_back(cmd);
             add_request(REQ_L1A, xing, (cmd.first == cmd.trig), cmd.win_len,
-                        (cmd.first + cmd.win_len - 1 == cmd.trig));
+                        (cmd.first + cmd.win_len - 1 == cmd.trig), cmd.trig);
             three_bunch(cmd.trig);
           end
           default: ;
@@ -3080,6 +3134,7 @@ package ctc_model_pkg;
       void'(r3_queue.pop_front());
       r3_last_release = xing;
       q.release_xing  = xing;
+      q.arrival       = xing_cycle + L1A_ARRIVAL;
       q.number        = r3_counter;
       r3_counter      = (r3_counter + 1) % L1ID_MOD;
       r3_numbered++;
@@ -3091,7 +3146,7 @@ package ctc_model_pkg;
 
     // Hits per board of records T-1, T and T+1; no-data and double-error
     // records count 0
-    function void three_bunch(longint t);
+    function void three_bunch(longint t, bit undo = 0);
       int counts[16][3];
       for (int g = 0; g < 16; g++) for (int k = 0; k < 3; k++) counts[g][k] = 0;
       for (int k = 0; k < 3; k++) begin
@@ -3100,7 +3155,8 @@ package ctc_model_pkg;
         if (x < 0 || !record.exists(x) || record[x].dbe) continue;
         for (int g = 0; g < n_boards; g++) counts[g][k] = $countones(record[x].map[16 * g +: 16]);
       end
-      scan.count_l1a(t, counts);
+      if (undo) scan.uncount_l1a(t, counts);
+      else scan.count_l1a(t, counts);
     endfunction
 
     // -----------------------------------------------------------------------
@@ -3965,16 +4021,79 @@ package ctc_model_pkg;
       end
     endfunction
 
+    // Cycle n of the block, in phase p of crossing x: the slot decisions.
+    // Requests are decided one per cycle in arrival order, each in the first
+    // cycle in which it is due, and an R3 in the cycle of the L1A of its own
+    // crossing.
+    function void decide_due(longint n, longint x, int p);
+      bit l1a_of;
+      longint l1a_xing;
+      count_transfers(n);
+      if (p == 0) due_start[x] = n;
+      if (p == 1) due_phase1[x] = n;
+      if (p == 8) due_phase8[x] = n;
+      if (p == 0 && due_start.exists(x - 64)) begin
+        due_start.delete(x - 64);
+        due_phase1.delete(x - 64);
+        due_phase8.delete(x - 64);
+      end
+      l1a_of = 0;
+      forever begin
+        longint key[3];
+        int     next;
+        key[REQ_STREAM] = (stream_released.size() > 0) ? 4 * stream_released[0].arrival + REQ_STREAM : -1;
+        key[REQ_L1A]    = (released.size() > 0) ? 4 * released[0].arrival + REQ_L1A : -1;
+        key[REQ_R3]     = (r3_released.size() > 0) ? 4 * r3_released[0].arrival + REQ_R3 : -1;
+        next = -1;
+        foreach (key[k]) if (key[k] >= 0 && (next < 0 || key[k] < key[next])) next = k;
+        if (next < 0) break;
+        if (l1a_of) begin
+          if (next == REQ_R3 && r3_released[0].release_xing == l1a_xing)
+            decide_r3(r3_released.pop_front(), x, n);
+          break;
+        end
+        case (next)
+          REQ_STREAM: begin
+            if (!due(stream_released[0].release_xing, stream_released[0].arrival, due_phase1, n)) break;
+            decide_stream(stream_released.pop_front(), x, n);
+            break;
+          end
+          REQ_L1A: begin
+            if (!due(released[0].release_xing, released[0].arrival, due_phase8, n)) break;
+            l1a_xing = released[0].release_xing;
+            decide_l1a(released.pop_front(), n);
+            l1a_of = 1;
+          end
+          default: begin
+            if (!due(r3_released[0].release_xing, r3_released[0].arrival, due_phase8, n)) break;
+            decide_r3(r3_released.pop_front(), x, n);
+            break;
+          end
+        endcase
+      end
+    endfunction
+
+    // A request of crossing r is due from the cycle after its decision
+    // phase of r, or, when r ended before that phase, from the cycle after
+    // (r+1, 0) and after its arrival
+    function bit due(longint r, longint arrival, const ref longint phase_cycle[longint], input longint n);
+      if (phase_cycle.exists(r)) return n > phase_cycle[r];
+      if (due_start.exists(r + 1)) return n > due_start[r + 1] && n > arrival;
+      return 0;
+    endfunction
+
     // Buffer rule of an R3 at its decision, with the R3_BUFFERS in force
     function void decide_r3(ctc_r3 q, longint r, longint cycle);
       ctc_event e;
       int limit;
+      bit refused;
       while (r3_free_cycle.size() > 0 && r3_free_cycle[0] <= cycle) begin
         void'(r3_free_cycle.pop_front());
         r3_held--;
       end
       limit = cfg.at(r).r3_buffers();
-      if (r3_held < limit) begin
+      refused = request_refused(REQ_R3, q.release_xing);
+      if (r3_held < limit && !refused) begin
         r3_held++;
         if (r3_held > r3_held_max) r3_held_max = r3_held;
         e = build_packet(q, r3_pending_lost, r3_pending_floss | q.floss, 1);
@@ -3986,7 +4105,7 @@ package ctc_model_pkg;
         r3_packets_total++;
         return;
       end
-      void'(build_packet(q, 0, 0, 1));
+      if (!refused) void'(build_packet(q, 0, 0, 1));
       request_decided(REQ_R3, q.release_xing, cycle, 1, null);
       r3_lost_cnt      = sat16(r3_lost_cnt + 1);
       r3_lost          = 1;
@@ -4065,8 +4184,9 @@ package ctc_model_pkg;
     // are judged at the enqueue cycle.
     function void decide_l1a(ctc_l1a cmd, longint cycle);
       ctc_event e;
-      bit busy;
-      busy = (slots_used >= EVENT_SLOTS);
+      bit busy, refused;
+      refused = request_refused(REQ_L1A, cmd.release_xing);
+      busy = refused || (slots_used >= EVENT_SLOTS);
       if (!busy) begin
         slots_used++;
         slot_change_cycle = cycle;
@@ -4075,6 +4195,10 @@ package ctc_model_pkg;
       requests_decided++;
       if (cmd.release_xing == last_stream_xing) stream_cover.push_back(STREAM_SAME_XING);
       e = build_event(cmd, busy);
+      if (refused) begin
+        e.busy_header1 = e.run_header1;
+        e.words[1]     = e.run_header1;
+      end
       request_decided(REQ_L1A, cmd.release_xing, cycle, 0, e);
       event_queue.push_back(e);
       events_total++;
@@ -4083,14 +4207,15 @@ package ctc_model_pkg;
     // Slot rule of a stream request; a lost frame's records are still read
     function void decide_stream(ctc_stream_req q, longint r, longint cycle);
       int limit;
-      bit cap, free, room;
+      bit cap, free, room, refused;
       limit = cfg.at(r).stream_slots();
       if (limit == 0) stream_cover.push_back(STREAM_SLOTS_NONE);
       if (limit == EVENT_SLOTS) stream_cover.push_back(STREAM_SLOTS_ALL);
       cap  = frames_held < limit;
       free = slots_used < EVENT_SLOTS;
       room = requests_waiting() < WAIT_LIMIT;
-      if (cap && free && room) begin
+      refused = request_refused(REQ_STREAM, q.release_xing);
+      if (cap && free && room && !refused) begin
         slots_used++;
         slot_change_cycle = cycle;
         frames_held++;
@@ -4103,13 +4228,15 @@ package ctc_model_pkg;
         frames_total++;
         return;
       end
-      void'(build_frame(q, 1'b0));
+      if (!refused) void'(build_frame(q, 1'b0));
       request_decided(REQ_STREAM, q.release_xing, cycle, 1, null);
       stream_lost_cnt = sat16(stream_lost_cnt + 1);
       stream_lost     = 1;
       lost_pending    = 1;
       frames_lost++;
-      if (!cap) begin
+      if (refused) begin
+        lost_refused++;
+      end else if (!cap) begin
         lost_at_cap++;
         stream_cover.push_back(STREAM_LOST_CAP);
       end else if (!free) begin
@@ -4125,12 +4252,15 @@ package ctc_model_pkg;
     // -----------------------------------------------------------------------
     // Record intake and descriptor entries
     // -----------------------------------------------------------------------
-    // Requests in release order, a stream request ahead of the L1A of its
-    // own crossing
-    function void add_request(int kind, longint r, int lead, int window, int trail);
+    // Requests in the order in which they reach the matcher, a stream
+    // request first within one cycle and an R3 behind the L1A of its own
+    // crossing. A request arrives a fixed time after the start of its
+    // release crossing, whatever the length of that crossing.
+    function void add_request(int kind, longint r, int lead, int window, int trail, longint trig = -1);
       ctc_request q;
       int at;
-      q.key          = 4 * r + kind;
+      q.arrival      = xing_cycle + ((kind == REQ_STREAM) ? FRAME_ARRIVAL : L1A_ARRIVAL);
+      q.key          = 4 * q.arrival + kind;
       q.kind         = kind;
       q.release_xing = r;
       q.arrive       = -1;
@@ -4144,6 +4274,8 @@ package ctc_model_pkg;
       q.enqueue      = -1;
       q.last_take    = -1;
       q.lost         = 0;
+      q.refused      = 0;
+      q.trig         = trig;
       q.ev           = null;
       at = intake.size();
       while (at > 0 && intake[at - 1].key > q.key) at--;
@@ -4152,7 +4284,7 @@ package ctc_model_pkg;
 
     function void request_decided(int kind, longint r, longint cycle, bit lost, ctc_event e);
       foreach (intake[i]) begin
-        if (intake[i].key != 4 * r + kind) continue;
+        if (intake[i].kind != kind || intake[i].release_xing != r) continue;
         intake[i].decided = cycle;
         intake[i].lost    = lost;
         intake[i].ev      = e;
@@ -4302,6 +4434,9 @@ package ctc_model_pkg;
     function void intake_cycle(longint n, longint x, int p);
       bit write_now;
       int outstanding;
+      int waiting;
+      int held;
+      bit retiring;
 
       // Buffer writes, 23 cycles after the start of every crossing from 2
       if (p == 0) begin
@@ -4315,18 +4450,31 @@ package ctc_model_pkg;
       // Requests reaching the matcher. One that the model released only
       // after its arrival, in a crossing that a wrong-phase strobe inserted,
       // is read late, and its enqueue cycle is not exact.
+      // A request is admitted while fewer than ADMIT_LIMIT admitted ones,
+      // those ahead of it in this cycle included, wait for records. The
+      // derandomizer's request queue holds REQUEST_QUEUE of either kind.
+      waiting = 0;
+      held    = 0;
       foreach (intake[i]) begin
-        int phase;
-        longint r;
-        if (intake[i].arrive >= 0) continue;
-        r = intake[i].release_xing;
-        phase = (intake[i].kind != REQ_STREAM) ? L1A_ARRIVAL : FRAME_ARRIVAL;
-        if (x < r || (x == r && p < phase)) continue;
+        if (intake[i].arrive >= 0 && !intake[i].refused && intake[i].taken < intake[i].reads_window) waiting++;
+        if (intake[i].arrive >= 0 && (intake[i].refused ? intake[i].enqueue < 0 :
+                                      intake[i].taken < intake[i].reads_window)) held++;
+        if (intake[i].arrive >= 0 || n < intake[i].arrival) continue;
         intake[i].arrive = n;
-        if (xing_start.exists(r) && xing_start[r] + phase < n) begin
+        if (intake[i].arrival < n) begin
           intake[i].late = 1;
           loose_until = n + 1000;
         end
+        held++;
+        if (held > request_queue_most) request_queue_most = held;
+        if (held == REQUEST_QUEUE + 1)
+          warnings.push_back($sformatf("request released in %0d finds the derandomizer's request queue of %0d full in cycle %0d",
+                                       intake[i].release_xing, REQUEST_QUEUE, n));
+        if (waiting < ADMIT_LIMIT) begin
+          waiting++;
+          continue;
+        end
+        refuse(i, n);
       end
 
       // Requests whose last window record was taken in the cycle before
@@ -4372,9 +4520,26 @@ package ctc_model_pkg;
         end
       end
 
+      // A refused request at the head of those still taking records is
+      // retired in a cycle of its own, after its slot decision, and enters
+      // the descriptor queue in that cycle
+      retiring = 0;
+      foreach (intake[j]) begin
+        if (!intake[j].refused && intake[j].taken >= intake[j].reads_window) continue;
+        if (intake[j].refused && intake[j].enqueue >= 0) continue;
+        if (intake[j].refused) begin
+          retiring = 1;
+          if (intake[j].decided >= 0 && intake[j].decided < n) begin
+            intake[j].last_take = n;
+            intake[j].enqueue   = n;
+          end
+        end
+        break;
+      end
+
       // The oldest waiting record is taken once offered, after the slot
       // decision of its request
-      foreach (window_reads[i]) begin
+      if (!retiring) foreach (window_reads[i]) begin
         if (window_reads[i].take >= 0) continue;
         if (window_reads[i].offer < 0 || window_reads[i].offer > n) break;
         foreach (intake[j]) begin
@@ -4390,6 +4555,33 @@ package ctc_model_pkg;
       end
       while (window_reads.size() > 0 && window_reads[0].take >= 0 && window_reads[0].take < n - 1)
         void'(window_reads.pop_front());
+    endfunction
+
+    // A refused request issues no read, and a refused L1A takes back its
+    // three-bunch update
+    function void refuse(int i, longint n);
+      intake[i].refused      = 1;
+      intake[i].reads_before = 0;
+      intake[i].reads_window = 0;
+      intake[i].reads_after  = 0;
+      if (intake[i].kind == REQ_L1A) three_bunch(intake[i].trig, 1);
+      admit_refused = 1;
+      refusals[intake[i].kind]++;
+      if (first_refusal < 0) first_refusal = n;
+      last_refusal = n;
+    endfunction
+
+    // Admitted requests that have arrived and still wait for records
+    function int admitted_waiting();
+      int count;
+      count = 0;
+      foreach (intake[i]) if (intake[i].arrive >= 0 && !intake[i].refused && intake[i].taken < intake[i].reads_window) count++;
+      return count;
+    endfunction
+
+    function bit request_refused(int kind, longint r);
+      foreach (intake[i]) if (intake[i].kind == kind && intake[i].release_xing == r) return intake[i].refused;
+      return 0;
     endfunction
 
     // The outcome of a request at its enqueue cycle E, against the entries
@@ -4455,7 +4647,8 @@ package ctc_model_pkg;
       end
 
       // Busy L1As
-      joins = used >= DESC_SINGLE && tail >= 0 && entries[tail].run && entries[tail].run_next == e.l1id;
+      joins = used >= DESC_SINGLE && tail >= 0 && entries[tail].run && !entries[tail].l1id_na &&
+              entries[tail].run_next == e.l1id;
       if (used < DESC_SINGLE) begin
         add_entry(enqueue, 0, 0);
       end else if (joins) begin
@@ -4463,10 +4656,13 @@ package ctc_model_pkg;
       end else if (used < DESC_ENTRIES) begin
         add_entry(enqueue, 1, (e.l1id + 1) % L1ID_MOD);
       end else if (tail >= 0 && entries[tail].run) begin
-        // No entry left: the L1A joins the tail run with the run's next L1ID
-        e.l1id = entries[tail].run_next;
+        // No entry left: the L1A joins the tail run anyway, and every event
+        // of that run, earlier members included, is sent without an L1ID
         busy_words(e);
         join_tail(e);
+        entries[$].l1id_na = 1;
+        foreach (event_queue[i])
+          if (event_queue[i].ordinal >= entries[$].first) mark_l1id_na(event_queue[i]);
         run_lost = 1;
       end else begin
         warnings.push_back($sformatf("L1ID %06h finds %0d entries in use and no run at the tail", e.l1id, used));
@@ -4478,9 +4674,15 @@ package ctc_model_pkg;
     // form and the trailer
     function void busy_words(ctc_event e);
       e.words.delete();
-      e.words.push_back({WT_HDR0, 4'h0, 24'(e.l1id)});
+      e.words.push_back({WT_HDR0, e.l1id_na, 3'h0, e.l1id_na ? 24'd0 : 24'(e.l1id)});
       e.words.push_back(e.busy_header1);
-      e.words.push_back({WT_TRAILER, 12'(e.l1id), 16'd3});
+      e.words.push_back({WT_TRAILER, e.l1id_na ? 12'd0 : 12'(e.l1id), 16'd3});
+    endfunction
+
+    function void mark_l1id_na(ctc_event e);
+      e.l1id_na = 1;
+      e.words[0] = {WT_HDR0, 1'b1, 3'h0, 24'd0};
+      e.words[e.words.size() - 1] = {WT_TRAILER, 12'd0, 16'(e.words.size())};
     endfunction
 
     function void add_entry(longint enqueue, bit run, int run_next);
@@ -4544,6 +4746,7 @@ package ctc_model_pkg;
         ctc_stream_req q;
         q = stream_closed.pop_front();
         q.number = frame_counter;
+        q.arrival = xing_cycle + FRAME_ARRIVAL;
         frame_counter = (frame_counter + 1) % L1ID_MOD;
         stream_released.push_back(q);
         add_request(REQ_STREAM, q.release_xing, 0, q.length, 0);
@@ -4604,17 +4807,34 @@ package ctc_model_pkg;
       open_bin_lo.push_back(BINS * (x - 1) + 4 * (cut - CUT_CYCLES));
       open_bin_hi.push_back(BINS * (x + 1) + 4 * CUT_CYCLES);
       open_gap.push_back(BINS * x);
+      open_gap_len.push_back(BINS);
+    endfunction
+
+    // A strobe at a wrong phase that starts crossing x, with regular strobes
+    // from it. Crossing x-1 is cut short to cut cycles and its bins from
+    // 4*cut on never arrive. Called before the model steps x-2.
+    function void strobe_cut(longint x, int cut);
+      cut_len[x - 1]  = cut;
+      cut_from[x - 1] = 4 * cut;
+      wrong_phase_at[x] = 1;
+      if (x >= tp_busy_from && x <= tp_busy_until) open_tp(x);
+      void_xing[x - 3] = 1;
+      for (longint p = x - 2; p <= x - 1; p++) open_prim[p] = 1;
+      open_bin_lo.push_back(BINS * (x - 1) + 4 * (cut - CUT_CYCLES));
+      open_bin_hi.push_back(BINS * x + 4 * CUT_CYCLES);
+      open_gap.push_back(BINS * (x - 1) + 4 * cut);
+      open_gap_len.push_back(BINS - 4 * cut);
     endfunction
 
     // A leading edge at absolute bin t that the cut leaves open. The chain
-    // of dead times is counted in samples, so it spans the gap's 40 bins
-    // when it starts before the gap.
+    // of dead times is counted in samples, so it spans the gap's bins when
+    // it starts before the gap.
     function bit edge_open(int c, longint t, int dead);
       bit open;
       open = (t <= open_chain[c]);
       foreach (open_bin_lo[i]) begin
         if (t >= open_bin_lo[i] && t < open_bin_hi[i]) open = 1;
-        if (open && t < open_gap[i] && t + dead + BINS >= open_gap[i]) dead += BINS;
+        if (open && t < open_gap[i] && t + dead + open_gap_len[i] >= open_gap[i]) dead += open_gap_len[i];
       end
       if (open && t + dead > open_chain[c]) open_chain[c] = t + dead;
       return open;
@@ -4773,7 +4993,8 @@ package ctc_model_pkg;
         A_READOUT_STATUS: begin
           if (event_queue.size() > 0 || released.size() > 0 || stream_pending() || r3_pending()) return 0;
           if (xing_cycle - slot_change_cycle < SLOT_QUIET) return 0;
-          value = {3'd0, 5'(free_slots(xing_cycle)), 4'd0, r3_lost, stream_lost, busy_at(xing_cycle), run_lost};
+          value = {3'd0, 5'(free_slots(xing_cycle)), 3'd0, admit_refused, r3_lost, stream_lost, busy_at(xing_cycle),
+                   run_lost};
         end
         // Quiet state: no R3 waiting for its release or its decision
         A_R3_NUM_LO: begin

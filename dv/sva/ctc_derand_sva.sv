@@ -12,6 +12,9 @@ module ctc_derand_sva #(
     input wire                           s_l1a_valid,
     input wire                           s_str_valid,
     input wire                           s_r3_valid,
+    input wire [                    2:0] o_admit,
+    input wire                           head_refused,
+    input wire                           r3_refused,
     input wire [      `CTC_R3_NUM_W-1:0] s_r3_num,
     input wire [`CTC_STREAM_SLOTS_W-1:0] i_stream_slots,
     input wire [  `CTC_R3_BUFFERS_W-1:0] i_r3_buffers,
@@ -112,8 +115,11 @@ module ctc_derand_sva #(
     input wire                           run_lost
 );
 
-  localparam [`CTC_PHASE_W-1:0] L1A_PHASE = 4'd2;
-  localparam [`CTC_PHASE_W-1:0] STREAM_PHASE = 4'd0;
+  localparam [`CTC_PHASE_W-1:0] PHASE_ZERO = 4'd0;
+
+  longint model_cycle;
+  localparam [`CTC_PHASE_W-1:0] L1A_DECIDE_PHASE = 4'd8;
+  localparam [`CTC_PHASE_W-1:0] FRAME_DECIDE_PHASE = 4'd1;
   localparam [7:0] FRAME_ENTRIES = `CTC_DESC_SINGLE;
   localparam [7:0] RUN_ENTRIES = `CTC_DESC_SINGLE;
   localparam [7:0] ALL_ENTRIES = `CTC_DESC_DEPTH;
@@ -121,22 +127,168 @@ module ctc_derand_sva #(
   // ---------------------------------------------------------------------------
   // Requests and decisions
   // ---------------------------------------------------------------------------
+  // The phase input shows the port cycle before, so an L1A or R3 that
+  // arrives three cycles after (r,0) sees phase 0 two cycles earlier, and a
+  // stream request one cycle after (r,0) sees it in its own cycle. The first
+  // two cycles after reset have no phase history.
+  a_l1a_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_l1a_valid && model_cycle >= 2 |-> $past(i_phase, 2) == PHASE_ZERO)
+  else $error("ctc_derand: L1A not three cycles after the start of a crossing");
+
+  a_str_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n) s_str_valid |-> i_phase == PHASE_ZERO)
+  else $error("ctc_derand: stream request not one cycle after the start of a crossing");
+
+  a_r3_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_r3_valid && model_cycle >= 2 |-> $past(i_phase, 2) == PHASE_ZERO)
+  else $error("ctc_derand: regional request not three cycles after the start of a crossing");
+
+  // Decision model. Each request is tagged with its release crossing, counted
+  // from the phase input, and with the cycle from which it is queued. It is
+  // due from the cycle after phase 8 (L1A, R3) or phase 1 (frame) of its
+  // crossing, or once a later crossing has started when its own ended before
+  // that phase. The oldest undecided request goes in the first cycle it is
+  // due, an R3 in the cycle of the L1A it arrived with.
+  localparam MODEL_DEPTH = 64;
+
+  longint xing_count;
+  longint xing_past[0:1];
+  bit     model_frame [0:MODEL_DEPTH-1];
+  bit     model_r3    [0:MODEL_DEPTH-1];
+  bit     model_pair  [0:MODEL_DEPTH-1];
+  longint model_xing  [0:MODEL_DEPTH-1];
+  longint model_from  [0:MODEL_DEPTH-1];
+  int     model_in;
+  int     model_out;
+
+  wire    [1:0] decided_now = {1'b0, decide} + {1'b0, r3_decide};
+  wire    [3:0] head_phase = model_frame[model_out%MODEL_DEPTH] ? FRAME_DECIDE_PHASE : L1A_DECIDE_PHASE;
+  wire          xing_now_start = (i_phase == PHASE_ZERO);
+  longint       xing_prev_cycle;
+  bit           head_known;
+  bit           head_due;
+  bit           next_paired;
+
+  always_comb begin
+    xing_prev_cycle = xing_count + (xing_now_start ? 1 : 0);
+    head_known = model_out < model_in;
+    head_due = head_known && model_cycle >= model_from[model_out%MODEL_DEPTH] &&
+        (xing_prev_cycle > model_xing[model_out%MODEL_DEPTH] ||
+         (xing_prev_cycle == model_xing[model_out%MODEL_DEPTH] && i_phase >= head_phase));
+    next_paired = model_out + 1 < model_in && !model_frame[model_out%MODEL_DEPTH] &&
+        !model_r3[model_out%MODEL_DEPTH] && model_pair[(model_out+1)%MODEL_DEPTH];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_cycle  <= 0;
+      xing_count   <= 0;
+      xing_past[0] <= 0;
+      xing_past[1] <= 0;
+      model_in     <= 0;
+      model_out    <= 0;
+    end else begin
+      int place;
+      model_cycle  <= model_cycle + 1;
+      xing_count   <= xing_prev_cycle;
+      xing_past[0] <= xing_prev_cycle;
+      xing_past[1] <= xing_past[0];
+      place = model_in;
+      if (s_str_valid) begin
+        model_frame[place%MODEL_DEPTH] <= 1'b1;
+        model_r3[place%MODEL_DEPTH]    <= 1'b0;
+        model_pair[place%MODEL_DEPTH]  <= 1'b0;
+        model_xing[place%MODEL_DEPTH]  <= xing_prev_cycle;
+        model_from[place%MODEL_DEPTH]  <= model_cycle + 1;
+        place++;
+      end
+      if (s_l1a_valid) begin
+        model_frame[place%MODEL_DEPTH] <= 1'b0;
+        model_r3[place%MODEL_DEPTH]    <= 1'b0;
+        model_pair[place%MODEL_DEPTH]  <= 1'b0;
+        model_xing[place%MODEL_DEPTH]  <= xing_past[1];
+        model_from[place%MODEL_DEPTH]  <= model_cycle + 1;
+        place++;
+      end
+      if (s_r3_valid) begin
+        model_frame[place%MODEL_DEPTH] <= 1'b0;
+        model_r3[place%MODEL_DEPTH]    <= 1'b1;
+        model_pair[place%MODEL_DEPTH]  <= s_l1a_valid;
+        model_xing[place%MODEL_DEPTH]  <= xing_past[1];
+        model_from[place%MODEL_DEPTH]  <= model_cycle + 1;
+        place++;
+      end
+      model_in  <= place;
+      model_out <= model_out + int'(decided_now);
+    end
+  end
+
   a_l1a_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) s_l1a_valid |-> i_phase == L1A_PHASE)
-  else $error("ctc_derand: L1A outside phase (r,3)");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_known && !model_frame[model_out%MODEL_DEPTH] && !model_r3[model_out%MODEL_DEPTH] |->
+      decide == head_due && r3_decide == (head_due && next_paired))
+  else $error("ctc_derand: L1A decision %0d, due %0d, at phase %0d", decide, head_due, i_phase);
 
   a_str_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) s_str_valid |-> i_phase == STREAM_PHASE)
-  else $error("ctc_derand: stream request outside phase (r,1)");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_known && model_frame[model_out%MODEL_DEPTH] |-> decide == head_due && !r3_decide)
+  else $error("ctc_derand: frame decision %0d, due %0d, at phase %0d", decide, head_due, i_phase);
 
   a_r3_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) s_r3_valid |-> i_phase == L1A_PHASE)
-  else $error("ctc_derand: regional request outside phase (r,3)");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_known && model_r3[model_out%MODEL_DEPTH] |-> r3_decide == head_due && !decide)
+  else $error("ctc_derand: regional request decision %0d, due %0d, at phase %0d", r3_decide,
+              head_due, i_phase);
+
+  a_no_decision_unknown :
+  assert property (@(posedge clk) disable iff (!rst_n) !head_known |-> decided_now == 2'd0)
+  else $error("ctc_derand: decision with no request in the model");
 
   a_pend_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
       {4'd0, arrive_count} + pend_count_reg <= 6'd32 + {5'd0, rec_done})
   else $error("ctc_derand: request queue overflow");
+
+  // Admission. The checker counts admitted requests whose last record has
+  // not been taken. A request is admitted exactly when that count and the
+  // requests admitted ahead of it in the same cycle are below 16.
+  localparam ADMIT_LIMIT = 16;
+
+  int  admit_held;
+  int  admit_ahead;
+  bit  str_admit_model;
+  bit  l1a_admit_model;
+  bit  r3_admit_model;
+  wire admit_last_taken = s_rec_valid && s_rec_ready && s_rec_last;
+
+  always_comb begin
+    admit_ahead     = 0;
+    str_admit_model = admit_held < ADMIT_LIMIT;
+    if (s_str_valid && str_admit_model) admit_ahead++;
+    l1a_admit_model = admit_held + admit_ahead < ADMIT_LIMIT;
+    if (s_l1a_valid && l1a_admit_model) admit_ahead++;
+    r3_admit_model = admit_held + admit_ahead < ADMIT_LIMIT;
+    if (s_r3_valid && r3_admit_model) admit_ahead++;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) admit_held <= 0;
+    else admit_held <= admit_held + admit_ahead - int'(admit_last_taken);
+  end
+
+  a_admit_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!s_str_valid || o_admit[0] == str_admit_model) &&
+      (!s_l1a_valid || o_admit[1] == l1a_admit_model) &&
+      (!s_r3_valid || o_admit[2] == r3_admit_model))
+  else $error("ctc_derand: admission %b against %0d admitted requests", o_admit, admit_held);
+
+  a_admit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      admit_held <= ADMIT_LIMIT && admit_held >= 0 && (admit_held > 0 || !admit_last_taken))
+  else $error("ctc_derand: %0d admitted requests wait for records", admit_held);
 
   a_pend_order :
   assert property (@(posedge clk) disable iff (!rst_n) pend_wait_count_reg <= pend_count_reg)
@@ -268,7 +420,7 @@ module ctc_derand_sva #(
 
   a_rec_taken_when_decided :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_rec_valid && pend_count_reg != pend_wait_count_reg |-> s_rec_ready)
+      s_rec_valid && pend_count_reg != pend_wait_count_reg && !head_refused |-> s_rec_ready)
   else $error("ctc_derand: record held back after the slot decision of its request");
 
   // ---------------------------------------------------------------------------
@@ -387,6 +539,31 @@ module ctc_derand_sva #(
       enq_valid_reg && event_busy && desc_count_reg == ALL_ENTRIES && !tail_joinable |=> run_lost)
   else $error("ctc_derand: L1A joined a full queue's tail run without RUN_LOST");
 
+  // A run loses its L1IDs only to a join out of sequence at 128 entries
+  a_l1id_na_at_full_join :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enq_valid_reg && event_busy && queue_full && !tail_joinable |=>
+      tail_flags_reg[`CTC_EVF_L1ID_NA])
+  else $error("ctc_derand: run joined out of sequence without L1ID_NA");
+
+  a_l1id_na_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tail_run_reg && tail_flags_reg[`CTC_EVF_L1ID_NA] |->
+      $past(tail_run_reg && tail_flags_reg[`CTC_EVF_L1ID_NA]) ||
+      $past(enq_valid_reg && event_busy && queue_full && !tail_joinable))
+  else $error("ctc_derand: L1ID_NA set on a run below 128 entries");
+
+  a_l1id_na_not_joinable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tail_flags_reg[`CTC_EVF_L1ID_NA] |-> !tail_joinable)
+  else $error("ctc_derand: run without L1IDs joined in sequence");
+
+  a_l1id_na_desc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_desc_valid && m_desc_flags[`CTC_EVF_L1ID_NA] |-> m_desc_flags[`CTC_EVF_BUSY] &&
+      !m_desc_frame && m_desc_len == 3'd0)
+  else $error("ctc_derand: L1ID_NA on a descriptor that is not a busy run");
+
   // An entry reaches the packer two cycles after it enters the queue, or as
   // soon as the packer takes the one before it
   longint cycle_count;
@@ -422,11 +599,6 @@ module ctc_derand_sva #(
   // ---------------------------------------------------------------------------
   // Regional request buffers
   // ---------------------------------------------------------------------------
-  // Decisions at (r,9), with the L1A of the crossing or alone
-  a_r3_decide_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) r3_decide |-> i_phase == 4'd8)
-  else $error("ctc_derand: regional request decided outside the L1A decision cycle");
-
   a_r3_outcome :
   assert property (@(posedge clk) disable iff (!rst_n)
       r3_decide |-> r3_take != r3_lost_event)
@@ -439,7 +611,7 @@ module ctc_derand_sva #(
 
   a_buf_limit_at_decision :
   assert property (@(posedge clk) disable iff (!rst_n)
-      r3_decide |-> r3_take == ($countones(buf_held_mask_reg) < i_r3_buffers))
+      r3_decide |-> r3_take == ($countones(buf_held_mask_reg) < i_r3_buffers && !r3_refused))
   else $error("ctc_derand: buffer outcome %0d with %0d held against a limit of %0d", r3_take,
                $countones(buf_held_mask_reg), i_r3_buffers);
 
@@ -668,6 +840,9 @@ bind ctc_derand ctc_derand_sva #(
     .pend_count_reg     (pend_count_reg),
     .pend_wait_count_reg(pend_wait_count_reg),
     .arrive_count       (arrive_count),
+    .o_admit            (o_admit),
+    .head_refused       (head_refused),
+    .r3_refused         (r3_refused),
     .r3_decide          (r3_decide),
     .r3_take            (r3_take),
     .r3_buf             (r3_buf),
