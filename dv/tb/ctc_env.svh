@@ -1799,12 +1799,13 @@ class ctc_env;
   endtask
 
   // Each word must be a value that the register showed while the read ran.
-  // A word moves 18 bits of one SCL period each, so word i is sampled after
-  // the i words before it have moved and before the words after it do.
+  // Every word takes at least read_word_cycles on the bus, so word i is
+  // sampled after the i words before it have moved and before the words
+  // after it do.
   task automatic failover_read(bit [15:0] pointer, int count);
     bit [15:0] data[$];
     longint lo, hi, word;
-    word = 18 * i2c.period();
+    word = i2c.read_word_cycles();
     lo = clock.cycle;
     i2c_read(pointer, count, data);
     hi = clock.cycle;

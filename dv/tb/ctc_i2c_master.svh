@@ -10,8 +10,10 @@ class ctc_i2c_master;
   ctc_clock_count   clock;
   ctc_model         model;
   int               scl_low;
+  int               target_low;
   int               scl_high;
   int               data_hold;
+  bit               target_turn;
   bit [6:0]         address;
   int               nacks;
   bit               busy;
@@ -21,12 +23,13 @@ class ctc_i2c_master;
     this.vif   = vif;
     this.clock = clock;
     this.model = model;
-    // SCL at 1 MHz with the least low time of Fast-mode Plus (0.5 us), which
-    // the target needs because it moves SDA 0.32 us after SCL falls. The
-    // master moves SDA as late, inside the bus's 0.3 us hold.
-    scl_low    = 201;
-    scl_high   = 200;
-    data_hold  = 130;
+    // The target moves SDA in port cycle F + 128, so SCL stays low for
+    // target_low in every bit it drives and in the bit after, where it lets
+    // SDA go. The other bits run at the target's filter pace.
+    scl_low    = 50;
+    target_low = 140;
+    scl_high   = 50;
+    data_hold  = 25;
     address    = 7'h2A;
   endfunction
 
@@ -59,12 +62,21 @@ class ctc_i2c_master;
     vif.sda_drive_low = 1'b1;
     wait_cycles(scl_high);
     vif.scl = 1'b0;
+    target_turn = 0;
   endtask
 
+  // Low time of the next bit, long while the target still moves SDA
+  function int next_low();
+    return target_turn ? target_low : scl_low;
+  endfunction
+
   task automatic repeated_start();
+    int low;
+    low = next_low();
+    target_turn = 0;
     wait_cycles(data_hold);
     vif.sda_drive_low = 1'b0;
-    wait_cycles(scl_low - data_hold);
+    wait_cycles(low - data_hold);
     vif.scl = 1'b1;
     wait_cycles(scl_high);
     vif.sda_drive_low = 1'b1;
@@ -74,37 +86,71 @@ class ctc_i2c_master;
 
   // The bus stays free for one low time after the STOP
   task automatic stop();
+    int low;
+    low = next_low();
+    target_turn = 0;
     wait_cycles(data_hold);
     vif.sda_drive_low = 1'b1;
-    wait_cycles(scl_low - data_hold);
+    wait_cycles(low - data_hold);
     vif.scl = 1'b1;
     wait_cycles(scl_high);
     vif.sda_drive_low = 1'b0;
     wait_cycles(scl_low);
   endtask
 
-  task automatic send_bit(bit b);
+  // SDA moves data_hold after the SCL fall and is taken as SCL rises, so a
+  // late target is seen
+  task automatic clock_bit(bit level, int low, output bit b);
     wait_cycles(data_hold);
-    vif.sda_drive_low = !b;
-    wait_cycles(scl_low - data_hold);
-    vif.scl = 1'b1;
-    wait_cycles(scl_high);
-    vif.scl = 1'b0;
-  endtask
-
-  // SDA is taken in the cycle SCL rises, so a late target is seen
-  task automatic receive_bit(output bit b);
-    wait_cycles(data_hold);
-    vif.sda_drive_low = 1'b0;
-    wait_cycles(scl_low - data_hold);
+    vif.sda_drive_low = !level;
+    wait_cycles(low - data_hold);
     b = sda();
     vif.scl = 1'b1;
     wait_cycles(scl_high);
     vif.scl = 1'b0;
   endtask
 
-  function int period();
+  task automatic send_bit(bit value);
+    bit b;
+    clock_bit(value, next_low(), b);
+    target_turn = 0;
+  endtask
+
+  task automatic receive_bit(output bit b);
+    clock_bit(1'b1, target_low, b);
+    target_turn = 1;
+  endtask
+
+  // An acknowledge after a read byte is short, because SDA pulled low by the
+  // master reads low whether or not the target has let go of it yet. A NACK
+  // waits for the target to let go.
+  task automatic master_ack(bit ack);
+    bit b;
+    clock_bit(!ack, ack ? scl_low : next_low(), b);
+    target_turn = 0;
+  endtask
+
+  function int short_bit();
     return scl_low + scl_high;
+  endfunction
+
+  function int long_bit();
+    return target_low + scl_high;
+  endfunction
+
+  // A written byte with its acknowledge, after a START and after an
+  // acknowledge
+  function int first_byte_cycles();
+    return 8 * short_bit() + long_bit();
+  endfunction
+
+  function int byte_cycles();
+    return 2 * long_bit() + 7 * short_bit();
+  endfunction
+
+  // Least cycles of a read word, both master acknowledges short
+  function int read_word_cycles();
+    return 16 * long_bit() + 2 * short_bit();
   endfunction
 
   task automatic write_byte(bit [7:0] value, output bit ack);
@@ -120,7 +166,7 @@ class ctc_i2c_master;
       receive_bit(b);
       value[i] = b;
     end
-    send_bit(!ack);
+    master_ack(ack);
   endtask
 
   // Cycles from a call of a one-word write at a falling clock edge, out of
@@ -128,13 +174,20 @@ class ctc_i2c_master;
   // the start, four bytes with their acknowledges and eight data bits to the
   // SCL fall, then the target's completion delay
   function int done_delay();
-    return 5 + scl_high + (4 * 9 + 8) * period() + I2C_DONE_CYCLES;
+    return 5 + scl_high + first_byte_cycles() + 3 * byte_cycles() + long_bit() + 7 * short_bit() +
+        I2C_DONE_CYCLES;
   endfunction
 
   // Cycles of a write of the given number of words, STOP and bus free time
   // included
   function int write_cycles(int words);
-    return 5 + scl_high + (3 * 9 + 18 * words) * period() + 2 * scl_low + scl_high;
+    return 5 + scl_high + first_byte_cycles() + (2 + 2 * words) * byte_cycles() + long_bit() + scl_low;
+  endfunction
+
+  // Cycles of an address byte clocked from SCL high, with its acknowledge
+  // and the STOP
+  function int probe_cycles();
+    return scl_high + first_byte_cycles() + long_bit() + scl_low;
   endfunction
 
   // -------------------------------------------------------------------------

@@ -1363,13 +1363,13 @@ class ctc_tests extends ctc_env;
     vif.scl = 1'b1;
     reset_ack_cycles = 0;
     fork
-      watch_sda(first, first + 12 * i2c.period());
+      watch_sda(first, first + i2c.probe_cycles());
     join_none
     i2c.wait_cycles(i2c.scl_high);
     vif.scl = 1'b0;
     i2c.write_byte({i2c.address, 1'b0}, ack);
     i2c.stop();
-    while (clock.cycle < first + 12 * i2c.period()) @(posedge vif.clk);
+    while (clock.cycle < first + i2c.probe_cycles()) @(posedge vif.clk);
     if (ack || reset_ack_cycles > 0)
       fail($sformatf("%s: address acknowledged without a START (%0d cycles of SDA pulled)", what,
                      reset_ack_cycles));
