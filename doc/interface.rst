@@ -1281,12 +1281,12 @@ and takes its new value in port cycle F + 128, or F + 129 when an
 asynchronous fall lands a cycle later. This holds for every acknowledge and
 every read data bit. The output hold time is therefore at least 315 ns and
 the valid time at most 325 ns, which leaves the rest of the 450 ns of
-Fast-mode Plus for the rise of SDA. The master must hold SCL low for at
-least 0.5 us (201 port cycles), as Fast-mode Plus requires, so that SDA is
-valid before SCL rises. A change that is still waiting when SCL rises is
-dropped, so SDA never moves while SCL is high, and the next SCL fall brings
-SDA up to date. A START, a STOP and reset release SDA at once and drop a
-waiting change.
+Fast-mode Plus for the rise of SDA. SCL must stay low past port cycle
+F + 128 (F + 129) by the set-up time of SDA in every bit the target drives
+and in the bit after it, in which the target releases SDA. A change that is
+still waiting when SCL rises is dropped, so SDA never moves while SCL is
+high, and the next SCL fall brings SDA up to date. A START, a STOP and reset
+release SDA at once and drop a waiting change.
 
 While reset is asserted, and until the first START after it, the target
 acknowledges nothing. The synchronizer and the filter restart low at reset,
