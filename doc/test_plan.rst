@@ -115,9 +115,11 @@ The drivers and monitors are listed in the following table.
                        encoder. Poisson L1As with a minimum spacing, a BCR once
                        an orbit, ECR, addressed writes, injected single and
                        double bit errors, random frames outside phase 0
-   I2C master          Bit-level and open drain at 1 MHz, SCL low for 201
-                       core cycles and high for 200, SDA moved 130 cycles
-                       after SCL falls and sampled as SCL rises, writes with
+   I2C master          Bit-level and open drain, SCL high for 50 core
+                       cycles and low for 140 in every bit the target drives
+                       and in the bit after it unless the master acknowledges
+                       there, for 50 in the others, SDA moved 25 cycles after
+                       SCL falls and sampled as SCL rises, writes with
                        auto-increment, reads with a repeated start, every
                        START after four idle cycles out of reset and every
                        write reported with its completion cycle
@@ -1119,7 +1121,7 @@ the map of the others, and through the I2C reads of four channels at a
 time, which cover every channel about twice over the run. A check therefore
 does not read every channel of the block at that check.
 
-Reading one frozen bank of the phase scan over I2C at 1 MHz takes several
+Reading one frozen bank of the phase scan over I2C takes several
 orbits, so each point of drift_phase_scan spans several orbits and holds a
 gap pulse in each.
 
@@ -1738,23 +1740,22 @@ following table.
           one monitor setting with streaming off. The gate-level upset run
           flips no ``AUTO_MASK`` copy, and it flips the six ``NOISE_*`` words
           of the copies but does not read them back.
-   KI-70  bcr_place, config_commit, hist_swap, noise_clear_meet, noise_commits,
-          noise_reset and scan_corners place their stimulus around I2C
-          transactions timed for an SCL period of 80 to 100 cycles. At 1 MHz a
-          one-word write takes about 1,900 crossings and a one-word read about
-          2,300, so sequences meant to fit between two boundaries no longer do.
-          In config_commit the read of ``CFG_STATUS`` after an I2C commit
-          cannot end before the boundary that takes the commit. In hist_swap
-          and bcr_place a swap asked for by I2C is taken before the command's
-          transaction ends or misses the boundary it was aimed at, and
-          bcr_place then runs two transactions on the master at once, which
-          the target does not acknowledge. In noise_clear_meet, noise_reset
-          and scan_corners, pulses, clears and commands come after the
-          crossings they were planned for, and noise_commits finds channels
-          counted in intervals whose ``AUTO_MASK`` hides the decision it
-          checks. The causes in the noise tests and scan_corners were not
-          traced further. The tests are listed as known issues until their
-          sequences are rearranged for the bus rate.
+   KI-74  hist_swap, noise_clear_meet, noise_commits and scan_corners place their
+          stimulus around I2C transactions timed for an SCL period of 80
+          cycles. SCL stays low for 140 cycles in the bits the target
+          drives and in the bits after them (specification, section 13.2), so
+          a one-word write takes about 560 crossings and a four-word read
+          about 1,770, and sequences meant to fit between two boundaries no
+          longer do. In noise_clear_meet the reads of ``AUTO_MASK`` and of the
+          noise status after one boundary end after the crossings planned for
+          the pulses and the aimed clear of the next. In scan_corners a swap
+          asked for by I2C in the drain after a swap is not placed in the
+          drain. hist_swap misses its fifth and sixth swaps within 2,000
+          crossings, and in noise_commits the interval that the first commit
+          back to the base settings should cut ends by its length instead.
+          The causes in hist_swap and noise_commits were not traced.
+          The tests are listed as known issues until their sequences are
+          rearranged for the bus rate.
    =====  =========================================================================
 
 8.5 Coverage
