@@ -1402,14 +1402,15 @@ Check, section 3).
 The misses, limits and weaknesses known in release 1.5 are listed in this
 section. Every test of the lists passes in ``make test`` except
 failover_both_triple, which is listed as a known issue in
-``dv/tb/tests.list`` for KI-55, and fv_stream_stall, listed in
+``dv/tb/tests.list`` for KI-55, fv_stream_stall, listed in
 ``dv/formal/tests.list`` for KI-67, derand_refuse, listed in
-``dv/unit/derand/tests.list`` for KI-70, and strobe_cut_refuse, listed in
-``dv/tb/tests.list`` for KI-72. failover_target_seed2 is listed for KI-55
-and passes at present, as its crossing without a used frame
-carries no command. Each issue carries a label that later
-changes cite. A label stays with its issue when the issue changes and is not
-reused once the issue is closed.
+``dv/unit/derand/tests.list`` for KI-70, strobe_cut_refuse, listed in
+``dv/tb/tests.list`` for KI-72, and hist_swap, noise_clear_meet,
+noise_commits and scan_corners, listed there for KI-74.
+failover_target_seed2 is listed for KI-55 and passes at present, as its
+crossing without a used frame carries no command. Each issue carries a label
+that later changes cite. A label stays with its issue when the issue changes
+and is not reused once the issue is closed.
 
 8.1 Layout and gate level
 -------------------------
