@@ -54,7 +54,14 @@ and software takes the register map from `sw/ctc_regs.h`.
   record, so a stale or overwritten entry reads as no data and is counted.
 - Trigger matching over 1 to 5 crossings, a 16-event derandomizer that never
   skips an L1ID, and a 32-bit valid/ready readout stream that sends one word
-  per cycle while words are queued.
+  per cycle while words are queued. A busy run that a full descriptor queue
+  cannot keep in sequence is sent flagged `L1ID_NA`, so no event carries
+  another L1A's L1ID.
+- Slot decisions that absorb crossings cut short by wrong-phase strobes, and
+  request admission: while 16 admitted requests wait for records, a further
+  request is refused, gets no reads and leaves as a busy event, lost frame or
+  lost R3, counted and flagged by `REFUSED`. No request is refused in
+  crossings of full length.
 - Triggerless streaming readout (`STREAM_EN`): every crossing is read out in
   frames of 4 crossings that tile the orbit, through the same level-1 ring,
   matcher, slots and packer as events. Frames hold at most `STREAM_SLOTS`
@@ -185,33 +192,32 @@ The test figures of the lists, proofs and mutants are those of a clean `.ci/run`
 | Proofs of ordering, completeness, slot ownership, frame outcome, queue bounds, bounded progress, drift moves, the failover frame choice, the automatic mask, regional readout outcomes, order and waits, and mutant M059's equivalence | decided | 21 of 30 proved in 1,230 s with three tasks at once, by k-induction or PDR as in release 1.4 plus `m059:boards4` and `m059:boards16`; 9 open and run as bounded checks from reset, listed as known issues: the matcher's `match:queue` (30 cycles) and `match:wait` (24), the stream proofs (12) and the five regional readout proofs `r3:buffers` (35), `r3:order` (26), `r3:mixed`, `r3:packets` and `r3:wait` (20) | `make formal` |
 | Mutants killed | 30 drawn, then the shares of each later feature, at most 2 waived | 57 rows (M017 and M036 left the table, their lines gone): 54 killed, M059 proved equivalent, 2 waived as equivalent (M042, M052), 328 s | `make mutants` |
 | Wall time of a clean `.ci/run` on 8 cores | about 30 minutes | 26.7 minutes: coverage 1,598 s, tests 1,287 s, proofs 1,230 s, mutants 328 s, lint 266 s, elaboration 8 s, side by side (a layout ran at the lowest priority on the same machine) | `make ci` |
-| Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +110.5 ps | `make synth` |
-| Cells, flops and area of the full design | | 655,092 cells, 131,509 flops, 157,037 µm² | `make synth` |
+| Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +7.8 ps | `make synth` |
+| Cells, flops and area of the full design | | 653,675 cells, 131,597 flops, 156,847 µm² | `make synth` |
 | Flops in each configuration copy | three equal copies | 3,203, 3,203, 3,203 | `make synth` |
 
 The full design of `make synth` is broken down by unit in the following
 table. Slacks are in ps with ideal clocks, before any repair. Many paths
 start at `rst_n`, whose fan-out the whole design shares, so the slacks of
 unchanged units move from run to run of the synthesis. The worst path runs
-from the derandomizer's request-queue pointer to its lost-frame counter.
-Regional readout adds about 21,900 cells, most of them in the packer's
-region filter and the matcher's two extra window-record entries.
+from the configuration unit's held-write order to the parity of a channel
+register.
 
 | Unit | Cells | Flops | Macros | Area µm² | Worst slack |
 |---|---|---|---|---|---|
-| u_timing | 12,063 | 2,800 | 0 | 1,667.7 | 319.6 |
-| u_cfg | 145,934 | 19,574 | 0 | 18,795.7 | 146.6 |
-| u_edge | 68,364 | 9,235 | 0 | 8,313.5 | 565.8 |
-| u_deskew | 182,970 | 42,671 | 0 | 26,785.9 | 434.8 |
-| u_coinc | 18,321 | 3,791 | 0 | 2,675.9 | 1013.2 |
-| u_l1buf | 15,713 | 3,955 | 8 | 24,396.9 | 526.9 |
-| u_match | 19,304 | 5,353 | 0 | 2,880.2 | 543.9 |
-| u_derand | 19,273 | 4,815 | 8 | 19,833.3 | 110.5 |
-| u_pack | 5,669 | 790 | 0 | 740.1 | 452.6 |
-| u_tpgen | 6,189 | 980 | 0 | 786.3 | 482.0 |
-| u_scanmon | 61,883 | 11,280 | 10 | 35,578.2 | 270.1 |
-| u_drift | 48,259 | 13,605 | 0 | 7,304.6 | 568.6 |
-| u_noise | 51,082 | 12,660 | 0 | 7,269.2 | 539.1 |
+| u_timing | 12,054 | 2,800 | 0 | 1,671.3 | 409.3 |
+| u_cfg | 141,699 | 19,582 | 0 | 18,449.0 | 7.8 |
+| u_edge | 68,516 | 9,235 | 0 | 8,325.0 | 706.9 |
+| u_deskew | 183,239 | 42,671 | 0 | 26,774.7 | 534.5 |
+| u_coinc | 18,048 | 3,791 | 0 | 2,642.5 | 889.0 |
+| u_l1buf | 15,756 | 3,955 | 8 | 24,398.1 | 467.0 |
+| u_match | 19,268 | 5,353 | 0 | 2,875.1 | 360.0 |
+| u_derand | 19,781 | 4,894 | 8 | 19,909.8 | 126.3 |
+| u_pack | 5,768 | 791 | 0 | 747.0 | 420.3 |
+| u_tpgen | 6,202 | 980 | 0 | 789.8 | 750.9 |
+| u_scanmon | 63,845 | 11,280 | 10 | 35,690.1 | 378.5 |
+| u_drift | 48,354 | 13,605 | 0 | 7,290.1 | 541.0 |
+| u_noise | 51,091 | 12,660 | 0 | 7,274.5 | 463.7 |
 
 The layout results of `make pnr` at the slow (WC) and fast (BC) corners are
 given in the following table. Slacks are in ps after routing. In release 1.5
