@@ -1484,14 +1484,6 @@ the following table.
    KI-65  No gate-level run sends an R3, and the gate-level runs were not run
           on the RTL of release 1.5. The upset run now reads back
           ``R3_LATENCY`` and ``R3_BUFFERS`` among the static registers.
-   KI-68  The four-board top of release 1.5 misses the fast-corner hold after
-          two layouts (``make pnr-ctc_top``). With the 20 ps hold margin of
-          release 1.4 it misses by 3.9 ps (total -6.7 ps, WC setup +85.2 ps),
-          and its equivalence check was stopped before it ended. With a 40 ps
-          margin it misses by 6.1 ps (WC setup +103.9 ps) and is proved equal to
-          the RTL. Both have no DRC and every net routed. The make target keeps
-          the 20 ps margin. The units that regional readout changed each close
-          alone.
    =====  =========================================================================
 
 8.2 Design

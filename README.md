@@ -220,47 +220,32 @@ register.
 | u_noise | 51,091 | 12,660 | 0 | 7,274.5 | 463.7 |
 
 The layout results of `make pnr` at the slow (WC) and fast (BC) corners are
-given in the following table. Slacks are in ps after routing. In release 1.5
-the units that regional readout changed were laid out: the timing unit,
-matcher, derandomizer and packer (`make pnr-ctc_timing`, `make
-pnr-ctc_match`, `make pnr-ctc_derand`, `make pnr-ctc_pack`, 2 cores each).
-The rows of the noise monitor at 8 boards, the configuration unit and the
-test-pulse generator are those of release 1.4. The rows of the edge
-extractor, deskew unit and scan monitor are those of release 1.2, and before
-them the drift tracker. The rows of the coincidence unit and level-1 buffer
-are those of release 1.0. The configuration unit gained the two regional readout
-settings and was not laid out again. The top places its
-two register files by the script `syn/pnr/macro_place.tcl` in a column at
-the core's right edge, stepped left until no M5 track crosses their pins,
-and took 7 minutes with 3 cores for the router (`make pnr-ctc_top`). Its
-first layout in release 1.4, with the hold margin of the other blocks
-(5 ps), missed the fast-corner hold by 8.4 ps (WC setup +109.5 ps), and the
-top then repaired hold with a 20 ps margin and closed. Release 1.5 was laid
-out twice. The first layout, with the same settings, misses the fast-corner
-hold by 3.9 ps (total -6.7 ps), and its equivalence check was stopped before
-it ended. The second, with a 40 ps hold margin, misses it by 6.1 ps (WC setup
-+103.9 ps, 365,628 routed cells) and its routed netlist is proved equal to
-the RTL. The make target keeps the 20 ps margin of the better one (KI-68).
-The row of release 1.4 is given under it.
+given in the following table. Slacks are in ps after routing. Every block
+was laid out again for this release, with the unit ports timed from the
+clock's arrival at one of the unit's own registers on both the minimum and
+the maximum side, and with a fast corner whose XOR2 and XNOR2 arcs take
+delays no larger than the fast library's (test plan, KI-7 and KI-54). Each
+unit ran with 2 cores (`make pnr-<block>`), and the top with 4. The top
+places its two register files by the script `syn/pnr/macro_place.tcl` in a
+column at the core's right edge, stepped left until no M5 track crosses
+their pins, and repairs hold with a 20 ps margin (`make pnr-ctc_top`).
 
 | Block | Routed cells | DRC | WC setup | WC hold | BC setup | BC hold | Equivalence |
 |---|---|---|---|---|---|---|---|
-| ctc_top, 4 boards, release 1.5 | 321,792 | 0 | 85.2 | 50.1 | 278.7 | -3.9 | not run |
-| ctc_top, 4 boards, release 1.5, 40 ps hold margin | 365,628 | 0 | 103.9 | 43.9 | 274.3 | -6.1 | proved |
-| ctc_top, 4 boards, release 1.4 | 307,054 | 0 | 108.0 | 64.5 | 294.0 | 11.1 | proved |
-| ctc_timing | 14,180 | 0 | 907.9 | 59.8 | 1211.4 | 6.0 | proved |
-| ctc_cfg, 4 boards | 44,176 | 0 | 634.3 | 60.4 | 1265.6 | 6.5 | proved |
-| ctc_noise, 8 boards | 31,806 | 0 | 1063.3 | 54.3 | 1586.4 | 5.3 | proved |
-| ctc_edge, 128 channels | 34,154 | 0 | 970.6 | 55.3 | 1486.3 | 5.9 | proved |
-| ctc_deskew, 2 boards | 35,042 | 0 | 1126.9 | 53.9 | 1573.5 | 6.1 | proved |
-| ctc_coinc | 21,458 | 0 | 1637.7 | 59.5 | 1791.6 | 6.7 | proved |
-| ctc_l1buf | 23,193 | 0 | 872.5 | 31.6 | 1246.3 | 5.4 | proved |
-| ctc_match | 27,455 | 0 | 1212.8 | 58.5 | 1372.4 | 5.3 | proved |
-| ctc_derand | 27,441 | 0 | 883.9 | 38.0 | 1267.0 | 6.0 | proved |
-| ctc_pack | 8,873 | 0 | 885.7 | 60.1 | 1274.5 | 7.1 | proved |
-| ctc_tpgen | 5,106 | 0 | 988.1 | 61.9 | 1274.0 | 7.4 | proved |
-| ctc_scanmon, 4 boards | 39,165 | 0 | 1032.4 | 34.6 | 1542.2 | 6.9 | proved |
-| ctc_drift | 65,656 | 0 | 1242.5 | 44.4 | 1630.2 | 5.8 | proved |
+| ctc_top, 4 boards | 310,103 | 0 | 86.5 | 53.9 | 276.6 | 8.7 | proved |
+| ctc_timing | 14,041 | 0 | 790.0 | 16.3 | 1208.3 | 6.3 | proved |
+| ctc_cfg, 4 boards | 41,983 | 0 | 560.1 | 15.9 | 1269.4 | 6.7 | proved |
+| ctc_noise, 8 boards | 32,400 | 0 | 1074.5 | 13.4 | 1525.0 | 5.3 | proved |
+| ctc_edge, 128 channels | 34,548 | 0 | 821.3 | 17.1 | 1400.4 | 5.2 | proved |
+| ctc_deskew, 2 boards | 35,478 | 0 | 1022.0 | 17.0 | 1474.7 | 5.6 | proved |
+| ctc_coinc | 21,186 | 0 | 1714.8 | 16.2 | 1833.3 | 5.5 | proved |
+| ctc_l1buf | 20,761 | 0 | 868.9 | 14.1 | 1241.4 | 6.0 | proved |
+| ctc_match | 27,064 | 0 | 1074.2 | 30.5 | 1352.2 | 5.4 | proved |
+| ctc_derand | 25,789 | 0 | 898.4 | 24.4 | 1228.3 | 6.4 | proved |
+| ctc_pack | 8,823 | 0 | 926.6 | 20.3 | 1250.6 | 7.2 | proved |
+| ctc_tpgen | 5,130 | 0 | 930.4 | 22.0 | 1204.5 | 7.2 | proved |
+| ctc_scanmon, 4 boards | 37,477 | 0 | 842.6 | 20.2 | 1419.8 | 6.6 | proved |
+| ctc_drift | 65,808 | 0 | 1057.1 | 19.2 | 1516.3 | 6.0 | proved |
 
 The gate-level runs of `make gls` on the four-board top are given in the
 following table, on the synthesized netlist of the current RTL and on the
