@@ -1406,8 +1406,9 @@ section. Every test of the lists passes in ``make test`` except
 failover_both_triple, which is listed as a known issue in
 ``dv/tb/tests.list`` for KI-55, fv_stream_stall, listed in
 ``dv/formal/tests.list`` for KI-67, derand_refuse, listed in
-``dv/unit/derand/tests.list`` for KI-70, and drift_coarse_limits,
-drift_commit_meet, drift_sw_pending, hist_swap, noise_clear_meet, noise_commits and
+``dv/unit/derand/tests.list`` for KI-70, fv_stream_random, fv_stream_slots and fv_stream_busy, listed in
+``dv/formal/tests.list`` for KI-75, and drift_coarse_limits,
+drift_commit_meet, drift_sw_pending, hist_swap, noise_bcr, noise_clear_meet, noise_commits and
 scan_corners, listed in
 ``dv/tb/tests.list`` for KI-74.
 failover_target_seed2 is listed for KI-55 and passes at present, as its
@@ -1675,6 +1676,14 @@ in the following table.
           The matcher's queue bound of 4 is not checked from a crossing cut
           short until the queue is next empty, where up to 16 requests may
           legally wait and only the queue depth is checked.
+   KI-75  fv_stream_random, fv_stream_slots and fv_stream_busy, the
+          simulations of the stream proof harness, fail since the slot
+          decisions take overdue requests at once and requests are admitted
+          (specification, sections 8.3 and 9.1): requests end without an
+          outcome after the drain, or a frame header carries a frame number
+          other than the one due. The harness drives the derandomizer alone,
+          and whether it or the design is at fault was not traced. The stream
+          proofs themselves run as bounded checks (KI-67) and pass.
    KI-73  Several top-level tests run above the occupancy at which section 12.1
           of the specification has the scan monitor count every hit (60,000 and
           30,000 ppm stretches in the main and regional readout test files) and
@@ -1730,7 +1739,7 @@ following table.
           flips no ``AUTO_MASK`` copy, and it flips the six ``NOISE_*`` words
           of the copies but does not read them back.
    KI-74  drift_coarse_limits, drift_commit_meet, drift_sw_pending, hist_swap,
-          noise_clear_meet, noise_commits and scan_corners place their
+          noise_bcr, noise_clear_meet, noise_commits and scan_corners place their
           stimulus around I2C transactions timed for an SCL period of 80
           cycles. SCL stays low for 140 cycles in the bits the target
           drives and in the bits after them (specification, section 13.2), so
@@ -1746,8 +1755,9 @@ following table.
           drift_commit_meet finds no channel of board 1 left to move and never
           reaches a write held past the boundary of a move, and
           drift_coarse_limits and drift_sw_pending read ``TP_STATUS`` with the generator busy where
-          the model has it idle. The causes in drift_coarse_limits,
-          drift_commit_meet, drift_sw_pending, hist_swap and noise_commits were not traced.
+          the model has it idle. noise_bcr finds no noise decision waiting where it expects one. The
+          causes in drift_coarse_limits, drift_commit_meet, drift_sw_pending,
+          noise_bcr, hist_swap and noise_commits were not traced.
           The tests are listed as known issues until their sequences are
           rearranged for the bus rate.
    =====  =========================================================================

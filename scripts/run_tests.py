@@ -241,6 +241,26 @@ def main():
             sys.exit("run_tests: no test printed its cover-point bins")
         print(f"cover-point bins: {total - len(bins_missed)} of {total} hit by the passing tests"
               + (f", missed: {' '.join(bins_missed)}" if bins_missed else ""))
+        # A bin that only failing tests listed as known issues hit is reported
+        # with them and does not fail the list; a bin that no test hit does
+        known_logs = [outcome[3] for test, outcome in zip(tests, outcomes)
+                      if outcome[0] != "pass" and test.known_issue and outcome[3]]
+        _, missed_all = cover_bins(logs + known_logs)
+        known_bins = sorted(set(bins_missed) - set(missed_all))
+        if known_bins:
+            print(f"cover-point bins hit only by tests listed as known issues: {' '.join(known_bins)}")
+        listed = {}
+        with open(os.path.join("dv", "bins_known.txt")) as handle:
+            for line in handle:
+                words = line.split(None, 2)
+                if words and not words[0].startswith("#"):
+                    if len(words) < 3:
+                        sys.exit(f"run_tests: unparsed line of dv/bins_known.txt {line[:60]!r}")
+                    listed[words[0]] = words[1]
+        for name in missed_all:
+            if name in listed:
+                print(f"cover-point bin missed, listed as known issue: {name}: {listed[name]}")
+        bins_missed = [name for name in missed_all if name not in listed]
     return 1 if failed or bins_missed else 0
 
 

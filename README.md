@@ -161,7 +161,7 @@ requirements' own figures. The known issues of this release are listed, each
 under a KI label, in the Clarksdale-TTC Top-Level Test Plan, section 8
 (Known Issues).
 
-The test figures of the lists, proofs and mutants are those of a clean `.ci/run` of release 1.5, and the other test figures those of release 1.4, whose targets release 1.5 kept passing in that run. The regional readout targets were measured by their own `make test` runs.
+The test figures of the lists, coverage, proofs and mutants are those of one `.ci/run` of a clean clone of this state. The target figures are those of earlier runs of their own `make test` targets, which that run passed again.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
@@ -185,13 +185,13 @@ The test figures of the lists, proofs and mutants are those of a clean `.ci/run`
 | Packet trailer after its R3's release, same run | within 64 crossings, maximum and mean printed | 17.3 crossings at most, 3.30 on average | `make test T=r3_target_half` |
 | Regional readout as above with streaming on, serializer at one word per cycle, at least 20,000 crossings | 0 lost frames, 0 lost packets, 0 busy events | 21,367 crossings, 0 lost frames, 0 lost packets, 0 busy events | `make test T=r3_target_stream` |
 | An R3 in every crossing with mask 0xF, serializer at one word per two cycles | 0 busy events, packets lost only as the model predicts | 0 busy events, 11,528 packets lost, each as the model predicts | `make test T=r3_target_every` |
-| Tests of the lists | | 325 pass; failover_both_triple (KI-55) and fv_stream_stall (KI-67) fail and are listed as known issues, and failover_target_seed2, listed for KI-55, passes | `make test` |
-| Line coverage of the RTL by the coverage list | 90% | 95.5%, 2,098 of 2,197 points, 141 runs | `make coverage` |
-| Branch coverage of the RTL by the coverage list | 90% | 91.2%, 3,879 of 4,252 points | `make coverage` |
-| Cover-point bins of the test plan | the test plan's cover points | 142 of 142, each hit by a passing test of the whole list (the coverage list's own runs hit 88) | `make test` |
-| Proofs of ordering, completeness, slot ownership, frame outcome, queue bounds, bounded progress, drift moves, the failover frame choice, the automatic mask, regional readout outcomes, order and waits, and mutant M059's equivalence | decided | 21 of 30 proved in 1,230 s with three tasks at once, by k-induction or PDR as in release 1.4 plus `m059:boards4` and `m059:boards16`; 9 open and run as bounded checks from reset, listed as known issues: the matcher's `match:queue` (30 cycles) and `match:wait` (24), the stream proofs (12) and the five regional readout proofs `r3:buffers` (35), `r3:order` (26), `r3:mixed`, `r3:packets` and `r3:wait` (20) | `make formal` |
-| Mutants killed | 30 drawn, then the shares of each later feature, at most 2 waived | 57 rows (M017 and M036 left the table, their lines gone): 54 killed, M059 proved equivalent, 2 waived as equivalent (M042, M052), 328 s | `make mutants` |
-| Wall time of a clean `.ci/run` on 8 cores | about 30 minutes | 26.7 minutes: coverage 1,598 s, tests 1,287 s, proofs 1,230 s, mutants 328 s, lint 266 s, elaboration 8 s, side by side (a layout ran at the lowest priority on the same machine) | `make ci` |
+| Tests of the lists | | 326 pass; 14 fail and are listed as known issues: failover_both_triple (KI-55), fv_stream_stall (KI-67), derand_refuse (KI-70), fv_stream_random, fv_stream_slots and fv_stream_busy (KI-75), and drift_coarse_limits, drift_commit_meet, drift_sw_pending, hist_swap, noise_bcr, noise_clear_meet, noise_commits and scan_corners, whose sequences were timed for the faster I2C master of the earlier release (KI-74) | `make test` |
+| Line coverage of the RTL by the coverage list | 90% | 96.0%, 2,009 of 2,092 points, 145 runs | `make coverage` |
+| Branch coverage of the RTL by the coverage list | 90% | 92.3%, 3,718 of 4,026 points | `make coverage` |
+| Cover-point bins of the test plan | the test plan's cover points | 130 of 142 hit by passing tests of the whole list; 10 more hit only by tests listed under KI-74, and WAIT_DRAIN and noise_unmask_mid_pulse missed while their tests fail (KI-74, `dv/bins_known.txt`) | `make test` |
+| Proofs of ordering, completeness, slot ownership, frame outcome, queue bounds, bounded progress, drift moves, the failover frame choice, the automatic mask, regional readout outcomes, order and waits, and mutant M059's equivalence | decided | 21 of 30 proved, 9 open and run as bounded checks from reset, listed as known issues, as in the release before: the matcher's `match:queue` (30 cycles) and `match:wait` (24), the stream proofs (12) and the five regional readout proofs (20 to 35) | `make formal` |
+| Mutants killed | 30 drawn, then the shares of each later feature, at most 2 waived | 57 rows: 54 killed, M059 proved equivalent, 2 waived as equivalent (M042, M052) | `make mutants` |
+| Wall time of a clean `.ci/run` on 8 cores | about 30 minutes | 41.5 minutes (coverage 2,491 s, proofs 1,965 s, tests 1,865 s, mutants 573 s, lint 439 s, elaboration 23 s) while two layouts and the gate-level runs shared the machine; that run predates the known-issue marks of drift_coarse_limits, drift_sw_pending, noise_bcr and the three stream harness tests and failed on them, and on the cover-point bins of the KI-74 tests | `make ci` |
 | Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +7.8 ps | `make synth` |
 | Cells, flops and area of the full design | | 653,675 cells, 131,597 flops, 156,847 µm² | `make synth` |
 | Flops in each configuration copy | three equal copies | 3,203, 3,203, 3,203 | `make synth` |
