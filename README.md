@@ -248,14 +248,14 @@ their pins, and repairs hold with a 20 ps margin (`make pnr-ctc_top`).
 | ctc_drift | 65,808 | 0 | 1057.1 | 19.2 | 1516.3 | 6.0 | proved |
 
 The gate-level runs of `make gls` on the four-board top are given in the
-following table, on the synthesized netlist of the current RTL and on the
-routed netlist of the release 1.2 layout of `make pnr-ctc_top` (`make gls
-GLS_NETLIST=` its `6_final.v`), which was not run again on the layouts of
-releases 1.3 and 1.4. `make pnr` runs them on the netlist of the layout's own synthesis.
-The cells' timing is not simulated.
+following table, on the synthesized netlist of this release's
+`make pnr-ctc_top` (`make gls GLS_NETLIST=` its `synth/netlist.v`), the
+netlist that `make pnr` runs them on. The cells' timing is not simulated.
+The upset run was still running when these figures were written and is not
+reported (test plan, KI-65).
 
-| Run | Synthesized netlist, release 1.4 | Routed netlist, release 1.2 | Make target |
-|---|---|---|---|
-| Reset from X: every reset flip-flop known after reset, control outputs known for 600 cycles | pass, 14,904 flip-flops, 3 s | pass, 13,672 flip-flops, 3 s | `make gls` |
-| Top-level smoke test against the reference model | pass, 125,276 cycles, 262 s | pass, 125,276 cycles, 974 s | `make gls` |
-| Single-bit upsets in the configuration copies, each bit of a copy (957 in release 1.4, 893 in release 1.2) flipped once in a random copy plus 3 fixed flips, each seen to land and be repaired by the scrub with no effect at the outputs, then the static registers read back (30 global words in release 1.4, whose six `NOISE_*` words are flipped but not read back, 27 in release 1.2, 4 `TP_DELAY` and 64 `CH_CFG` words) | pass, 960 flips, 584,262 cycles, 1,155 s | pass, 896 flips, 559,606 cycles, 4,257 s (KI-3) | `make gls` |
+| Run | Synthesized netlist | Make target |
+|---|---|---|
+| Reset from X: every reset flip-flop known after reset, control outputs known for 600 cycles | pass, 15,293 flip-flops, 6 s | `make gls` |
+| Top-level smoke test against the reference model | pass, 1,543 s on a loaded machine | `make gls` |
+| Single-bit upsets in the configuration copies | not finished, not reported | `make gls` |
