@@ -1,3 +1,4 @@
++incdir+dv/sva
 dv/sva/ctc_ram_sp_sva.sv
 dv/sva/ctc_ram_1r1w_sva.sv
 dv/sva/ctc_timing_sva.sv

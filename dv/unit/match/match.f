@@ -10,6 +10,7 @@ rtl/ctc_derand_queue.v
 rtl/ctc_derand_store.v
 rtl/ctc_derand.v
 rtl/ctc_pack.v
++incdir+dv/sva
 dv/sva/ctc_ram_sp_sva.sv
 dv/sva/ctc_ram_1r1w_sva.sv
 dv/sva/ctc_l1buf_sva.sv
