@@ -146,30 +146,105 @@ BINS_MISSED = re.compile(r"^BINS (?:(?:stream|r3) )?missed (\d+) of (\d+):(.*)$"
 SCAN_LINE = re.compile(r"^COVERAGE scan=\S+((?: \w+=\d+)+)$")
 
 
-def cover_bins(logs):
-    # A group's bin is missed when every log that printed the group missed it,
-    # so a group printed only by some tests is judged by those alone.
-    total = {}
-    missed = {}
-    for text in logs:
-        groups = {}
-        for line in text.splitlines():
-            match = BINS_MISSED.match(line)
-            if match:
-                names = set(match.group(3).split())
-                if len(names) != int(match.group(1)):
-                    sys.exit(f"run_tests: unparsed bins line {line[:60]!r}")
-                group = line.split(" missed")[0]
-                groups[group] = names
-                total[group] = int(match.group(2))
-            match = SCAN_LINE.match(line)
-            if match:
-                counts = dict(word.split("=") for word in match.group(1).split())
-                groups["scan"] = {name for name, count in counts.items() if count == "0"}
-                total["scan"] = len(counts)
-        for group, names in groups.items():
-            missed[group] = names if group not in missed else missed[group] & names
-    return sum(total.values()), sorted(set().union(*missed.values()))
+def log_bins(text):
+    """Missed bins and size of each group that one log printed."""
+    groups = {}
+    sizes = {}
+    for line in text.splitlines():
+        match = BINS_MISSED.match(line)
+        if match:
+            names = set(match.group(3).split())
+            if len(names) != int(match.group(1)):
+                sys.exit(f"run_tests: unparsed bins line {line[:60]!r}")
+            group = line.split(" missed")[0]
+            groups[group] = names
+            sizes[group] = int(match.group(2))
+        match = SCAN_LINE.match(line)
+        if match:
+            counts = dict(word.split("=") for word in match.group(1).split())
+            groups["scan"] = {name for name, count in counts.items() if count == "0"}
+            sizes["scan"] = len(counts)
+    return groups, sizes
+
+
+class CoverBins:
+    """Bins missed by the passing logs, and by those with the known-issue logs.
+
+    A group's bin is missed when every log that printed the group missed it,
+    so a group printed only by some tests is judged by those alone. Each log
+    is read once, and the known-issue logs count towards the second set only.
+    """
+
+    def __init__(self, passing, known):
+        sizes = {}
+        missed = {}
+        missed_all = {}
+        self.group_of = {}
+        for text, is_passing in [(text, True) for text in passing] + [(text, False) for text in known]:
+            groups, log_sizes = log_bins(text)
+            for group, names in groups.items():
+                if is_passing:
+                    sizes[group] = log_sizes[group]
+                    missed[group] = names if group not in missed else missed[group] & names
+                missed_all[group] = names if group not in missed_all else missed_all[group] & names
+                for name in names:
+                    self.group_of[name] = group
+        self.total = sum(sizes.values())
+        self.passing_groups = set(sizes)
+        self.missed = sorted(set().union(*missed.values()))
+        self.missed_all = sorted(set().union(*missed_all.values()))
+
+    def hit_by_passing(self, name):
+        """A bin that a passing test printed its group without missing."""
+        return self.group_of.get(name) in self.passing_groups and name not in self.missed
+
+
+def read_bins_known(path):
+    listed = {}
+    with open(path) as handle:
+        for line in handle:
+            words = line.split(None, 2)
+            if words and not words[0].startswith("#"):
+                if len(words) < 3:
+                    sys.exit(f"run_tests: unparsed line of {path} {line[:60]!r}")
+                listed[words[0]] = words[1]
+    return listed
+
+
+def judge_bins(passing, known, known_path):
+    """Print the bins and return the names that fail the list.
+
+    An entry of the known-bins file covers a bin that no test reached. Once
+    any test reaches its bin the entry is stale, and it fails the list
+    until it is removed, so that a waiver cannot outlive its cause.
+    """
+    bins = CoverBins(passing, known)
+    if bins.total == 0:
+        sys.exit("run_tests: no test printed its cover-point bins")
+    print(f"cover-point bins: {bins.total - len(bins.missed)} of {bins.total} hit by the passing tests"
+          + (f", missed: {' '.join(bins.missed)}" if bins.missed else ""))
+    # A bin that only failing tests listed as known issues hit is reported
+    # with them and does not fail the list; a bin that no test hit does
+    known_bins = sorted(set(bins.missed) - set(bins.missed_all))
+    if known_bins:
+        print(f"cover-point bins hit only by tests listed as known issues: {' '.join(known_bins)}")
+    listed = read_bins_known(known_path)
+    for name in bins.missed_all:
+        if name in listed:
+            print(f"cover-point bin missed, listed as known issue: {name}: {listed[name]}")
+    failing = [name for name in bins.missed_all if name not in listed]
+    for name, label in sorted(listed.items()):
+        if name in bins.missed_all:
+            continue
+        if bins.hit_by_passing(name):
+            reason = "hit by a passing test"
+        elif name in bins.group_of:
+            reason = "hit by a test listed as a known issue"
+        else:
+            reason = "named in no test's missed bins"
+        print(f"run_tests: stale entry of {known_path}: {name} ({label}) is {reason}")
+        failing.append(name)
+    return failing
 
 
 def main():
@@ -236,31 +311,10 @@ def main():
     bins_missed = []
     if not args.only:
         logs = [outcome[3] for outcome in outcomes if outcome[0] == "pass"]
-        total, bins_missed = cover_bins(logs)
-        if total == 0:
-            sys.exit("run_tests: no test printed its cover-point bins")
-        print(f"cover-point bins: {total - len(bins_missed)} of {total} hit by the passing tests"
-              + (f", missed: {' '.join(bins_missed)}" if bins_missed else ""))
-        # A bin that only failing tests listed as known issues hit is reported
-        # with them and does not fail the list; a bin that no test hit does
         known_logs = [outcome[3] for test, outcome in zip(tests, outcomes)
                       if outcome[0] != "pass" and test.known_issue and outcome[3]]
-        _, missed_all = cover_bins(logs + known_logs)
-        known_bins = sorted(set(bins_missed) - set(missed_all))
-        if known_bins:
-            print(f"cover-point bins hit only by tests listed as known issues: {' '.join(known_bins)}")
-        listed = {}
-        with open(os.path.join("dv", "bins_known.txt")) as handle:
-            for line in handle:
-                words = line.split(None, 2)
-                if words and not words[0].startswith("#"):
-                    if len(words) < 3:
-                        sys.exit(f"run_tests: unparsed line of dv/bins_known.txt {line[:60]!r}")
-                    listed[words[0]] = words[1]
-        for name in missed_all:
-            if name in listed:
-                print(f"cover-point bin missed, listed as known issue: {name}: {listed[name]}")
-        bins_missed = [name for name in missed_all if name not in listed]
+        bins_known = os.path.join(os.path.dirname(args.list), "bins_known.txt")
+        bins_missed = judge_bins(logs, known_logs, bins_known)
     return 1 if failed or bins_missed else 0
 
 
