@@ -51,9 +51,14 @@ port cycle of phase p of crossing X (section 2). Counters are saturating
 
 A bunch crossing is ten core cycles (24.95 ns). The cycle in which
 ``i_bc_strobe`` is high is phase 0 of a crossing, and the phase counts 0 to 9.
-After reset the block does nothing until the first cycle with
-``i_bc_strobe`` high. That cycle is phase 0 of crossing index 0. Samples and
-frames presented before it are ignored.
+After reset the time base waits for the first cycle with ``i_bc_strobe``
+high. That cycle is phase 0 of crossing index 0. Samples and frames
+presented before it are ignored, so no command, hit, record, primitive or
+event arises before it. The configuration runs from the end of reset. The
+I2C target answers (section 13.2), its register writes and reads,
+``CMD.CLEAR`` and the scrub act as usual, and a ``CMD.COMMIT`` or
+``CMD.SWAP`` is armed and can take effect at crossing 0 (sections 12.2 and
+13.4). The sweep of the histogram banks also starts at reset (section 12.2).
 
 The phase counter then runs freely. A strobe in a cycle whose phase would not
 be 0, or a missing strobe in a cycle whose phase would be 0, sets the sticky
@@ -288,8 +293,9 @@ reordered when a delay changes.
 
 The release step of crossing r falls two cycles after (r, 0), whatever the
 length of r. It is (r, 2) when r has three cycles or more. When a wrong-phase
-strobe cuts r to one or two cycles the step falls in crossing r+1, for
-example at (r+1, 1) when r has one cycle and r+1 more than one. An L1A or R3
+strobe cuts r to one or two cycles the step falls in a later crossing, at
+(r+1, 0) when r has two cycles, at (r+1, 1) when r has one cycle and r+1
+more than one, and at (r+2, 0) when r and r+1 both have one. An L1A or R3
 released in r reaches the matcher and the derandomizer in the cycle after
 the step, three cycles after (r, 0), and a stream request one cycle after
 (r, 0) (section 4.7). Requests enter the derandomizer's queue, and when
@@ -321,10 +327,14 @@ order, except across an ECR.
 4.6 Bunch counter, BCR and ECR
 ------------------------------
 
-A BCR released in crossing r makes BCID(r+1) = 0. If the bunch counter is
-locked and BCID(r) is not 3563, the orbit-error flag ``ORBIT_ERR`` is set and
-``ORBIT_ERR_CNT`` increments. The first BCR after reset locks the counter
-without an error. ``BC_LOCKED`` reads the lock.
+A BCR released in crossing r makes 0 the BCID of the first crossing that
+starts after its release step (section 4.4). That crossing is r+1 when r has
+three cycles or more. When a wrong-phase strobe cuts r to one or two cycles
+it is r+2, or r+3 when r and r+1 both have one cycle. If the bunch counter is
+locked and the crossing before the one made 0 does not have BCID 3563, the
+orbit-error flag ``ORBIT_ERR`` is set and ``ORBIT_ERR_CNT`` increments. The
+first BCR after reset locks the counter without an error. ``BC_LOCKED`` reads
+the lock.
 
 An ECR released in crossing r loads the event counter with ``ECR_RESET``, as
 in force in crossing r. An L1A released in the same crossing takes that value.
@@ -346,8 +356,12 @@ its boundary B, and a commit that clears it ends streaming with the frame
 that ends at B-1.
 
 Each frame yields one stream request, released in crossing ``r = L + 13``
-(``CTC_STREAM_LAG``). Every record of the frame is then written before it is
-read, by the argument given for the shortest level-1 latency in section 2.1.
+(``CTC_STREAM_LAG``). The record of L is written 23 cycles after (L+2, 0)
+(section 8.1), and the request issues no read before three cycles after
+(r, 0) (sections 4.4 and 9.3). Crossings L+2 to L+12 last 110 cycles at full length
+and at least 29 cycles while every ten consecutive crossings include two of
+full length (section 2.1), so every record of the frame is written before it
+is read.
 The request carries F, the length, ``BCID(F)`` as counted by the bunch counter
 and a 24-bit frame number. The frame counter is 0 after reset, gives its value
 to every stream request at release and then increments modulo 2^24, so a lost
@@ -1613,8 +1627,9 @@ resource. Section 18.8 gives the cases of regional readout requests.
    Close, completion and leading edge in one cycle    Close, completion, edge (6.2)
    L1A in the first crossing after reset              Served with no-data records (8.4)
    Uncorrectable word in another crossing's entry     Double-error record, not counted stale (8.4)
-   L1A with no free slot                              Busy header-only event (9.1)
-   Record write and packer slot read in one cycle     Both done, separate ports (9.3)
+   L1A with no free slot                              Busy event of two header words and a
+                                                      trailer (9.1, 10.1)
+   Record write and packer slot read in one cycle     Both done, in different banks (9.3)
    Stream request and L1A released in one crossing    Stream request first (4.7)
    BCR at a wrong count inside a frame                Frame ends early, next frame at BCID 0 (4.7)
    Commit of ``STREAM_EN`` and a frame                Frames from the boundary on follow it (4.7)
