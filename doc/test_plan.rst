@@ -171,7 +171,7 @@ Every test applies the checks of the following table.
    Histograms                    Every frozen word read equals the model's bank
    Frozen point                  ``FROZEN_VALID`` is never read 1 before the
                                  model has closed crossing S+512
-   Busy events of a lost run     Header-only form and one event per L1A
+   Busy events of a lost run     Form without data words, one event per L1A
                                  (``run_lost`` only, where the L1IDs of runs
                                  are left open by the stall rules)
    Frame stream                  Every frame equals the model's word for word,
@@ -491,7 +491,7 @@ hit, without judging them.
    Event flags                  BUSY, run form, BCID_NA, NODATA, SBE, TRUNC,
                                 OVERFLOW, each 0 and 1
    Window length                0 (busy) to 5
-   Event size                   header only, 4 to 10, 11 to 40, over 40 words
+   Event size                   no data word, 4 to 10, 11 to 40, over 40 words
    Primitive candidates         0 to 4, crossed with road width 0 to 2
    Primitive overflow           0 and 1
    Swap request                 Armed, ignored while another is armed
@@ -533,7 +533,7 @@ derand_full l1_upset"``.
    Dropped, event OVERFLOW 1        trunc_windows             Hit dropped, OVERFLOW event
    Event TRUNC 1, over 40 words     trunc_windows             Each size at each position
    BUSY 1, window length 0,         derand_full               Busy events seen
-   header only
+   no data word
    Run form 1                       derand_full               Run-form events seen
    BCID_NA 1, NODATA 1              window_sweep              Each flag sampled
    SBE 1                            l1_upset                  Corrected words read
