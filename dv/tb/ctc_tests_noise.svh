@@ -971,6 +971,15 @@ class ctc_tests_noise extends ctc_tests_failover;
     fresh_c = fresh_channel();
   endtask
 
+  // Returns once the running interval has passed count boundaries
+  task automatic wait_boundaries(int count, string what);
+    int number;
+    number = model.noise.interval;
+    while (model.noise.interval == number && model.noise.boundaries < count) @(posedge vif.clk);
+    if (model.noise.interval != number)
+      fail($sformatf("%s: interval %0d ended before its boundary %0d", what, number, count));
+  endtask
+
   task automatic test_noise_commits();
     bit [15:0] address[6];
     int base[6], changed[6], value[6], cuts, fresh_c;
@@ -984,16 +993,17 @@ class ctc_tests_noise extends ctc_tests_failover;
     bcr_enable = 1;
     address = '{A_NOISE_FIRST, A_NOISE_LAST, A_NOISE_PERIOD, A_NOISE_THRESHOLD, A_NOISE_AUTOMASK,
                 A_NOISE_LIMIT};
-    base    = '{3444, 3546, 1, 10, 1, 16};
-    changed = '{3450, 3540, 0, 12, 0, 15};
+    base    = '{3444, 3546, 2, 10, 1, 16};
+    changed = '{3450, 3540, 1, 12, 0, 15};
     start_monitors();
     noise_commit_at_wrap(base[0], base[1], base[2], base[3], base[4], base[5]);
     fresh_c = fresh_channel();
     cuts = 0;
 
     // A changed value committed at the wrap that ends the first orbit of an
-    // interval cuts it, and so does the commit back. NOISE_PERIOD 0 ends
-    // its interval by length at the commit back, which is then no cut.
+    // interval cuts it, and so does the commit back at the end of the next
+    // interval's second orbit. NOISE_PERIOD 1 ends its interval by length
+    // at the commit back, which is then no cut.
     for (int k = 0; k < 6; k++) begin
       foreach (value[i]) value[i] = base[i];
       value[k] = changed[k];
@@ -1007,20 +1017,28 @@ class ctc_tests_noise extends ctc_tests_failover;
       end
       noise_check(A_ACTIVE | address[k], 1, "changed setting");
       noise_check_status();
+
+      // The reads take about an orbit, so the commit back waits for the
+      // interval's first boundary and is taken at its second
+      wait_boundaries(1, $sformatf("%04h changed", address[k]));
       commit_step(base, (k == 2) ? NOISE_END_LENGTH : NOISE_CUT_COMMIT,
                   $sformatf("%04h back from %0d to %0d", address[k], changed[k], base[k]), iv, fresh_c);
       if (iv != null && iv.ended_by == NOISE_CUT_COMMIT) cuts++;
     end
     noise_check_settings();
 
-    // The values already active: no cut, and the boundary counts toward the
-    // length. Then a commit at the length end (no cut, a decision) and one
-    // at that decision's boundary, which applies it and cuts.
+    // The values already active, taken at the interval's second boundary
+    // because the settings reads outlast the first: no cut, and the
+    // boundary counts toward the length. Then a commit at the length end
+    // (no cut, a decision) and one at that decision's boundary, which
+    // applies it and cuts.
+    wait_boundaries(1, "settings read");
     commit_step(base, -1, "unchanged values", iv, fresh_c);
-    if (model.noise.boundaries != 1) fail($sformatf("%0d boundaries after the unchanged commit", model.noise.boundaries));
+    if (model.noise.boundaries != 2) fail($sformatf("%0d boundaries after the unchanged commit", model.noise.boundaries));
     noise_check_status();
     value = base;
     value[3] = base[3] + 1;
+    wait_boundaries((1 << base[2]) - 1, "unchanged values");
     commit_step(value, NOISE_END_LENGTH, "threshold at the length end", iv, fresh_c);
     d = (iv == null) ? null : decision_of(iv.end_xing);
     noise_check_status();
