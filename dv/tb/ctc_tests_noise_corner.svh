@@ -126,6 +126,21 @@ class ctc_tests_noise_corner extends ctc_tests_noise;
       fail($sformatf("%s: model has channel %0d %s in crossing %0d", what, c, masked ? "unmasked" : "masked", x));
   endfunction
 
+  // Returns in the crossing after the boundary that applied decision d
+  task automatic wait_applied(ctc_noise_decision d, string what);
+    longint start;
+    if (d == null) return;
+    start = clock.cycle;
+    while (d.apply_xing < 0) begin
+      @(posedge vif.clk);
+      if (clock.cycle - start > 3 * BCID_BINS * PHASES) begin
+        fail($sformatf("%s: decision of interval %0d not applied within 3 orbits", what, d.interval));
+        return;
+      end
+    end
+    wait_xing(d.apply_xing + 1);
+  endtask
+
   function void expect_bin(string name);
     if (cov.noise_count(name) <= 0) fail($sformatf("noise cover point %s not reached", name));
   endfunction
@@ -824,10 +839,16 @@ class ctc_tests_noise_corner extends ctc_tests_noise;
         fail($sformatf("model counts %0d where the gap was and %0d where it moved", iv.counts[old_gap],
                        iv.counts[new_gap]));
     end
-    noise_check_count_list('{old_gap, new_gap});
+
+    // The status is read while the decision waits and the held bank after
+    // it, so the bank read ends after the decision's boundary
+    d = need_decision(e, "BCR at a wrong count");
+    while (clock.cycle < port_cycle(e, 0) + 1100) @(posedge vif.clk);
+    if (d != null && model.noise.waiting != d) fail("case not reached: the decision is not waiting");
     noise_check_status();
+    noise_check_count_list('{old_gap, new_gap});
     noise_release();
-    wait_decision_applied();
+    wait_applied(d, "BCR at a wrong count");
     expect_masked(new_gap, e + BCID_BINS, 1, "BCR at a wrong count");
     expect_masked(old_gap, e + BCID_BINS, 0, "BCR at a wrong count");
     noise_check_automask();
