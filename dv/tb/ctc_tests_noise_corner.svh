@@ -492,8 +492,8 @@ class ctc_tests_noise_corner extends ctc_tests_noise;
     int threshold;
     int picked[$];
     int meet_i2c, meet_fc, late_fc, after_b, at_b;
-    longint e1, b1, b2, b3;
-    max_cycles = 14 * BCID_BINS * PHASES;
+    longint e1, b1, b2, b3, b4, b5;
+    max_cycles = 16 * BCID_BINS * PHASES;
     gap_clean_traffic();
     threshold = $urandom_range(3, 6);
     pick_channels(5, picked);
@@ -511,8 +511,10 @@ class ctc_tests_noise_corner extends ctc_tests_noise;
     b1 = e1 + BCID_BINS;
     b2 = b1 + BCID_BINS;
     b3 = b2 + BCID_BINS;
-    $display("CORNER clear_meet channels %0d %0d %0d %0d %0d, boundaries %0d %0d %0d %0d", meet_i2c, meet_fc,
-             late_fc, after_b, at_b, e1, b1, b2, b3);
+    b4 = b3 + BCID_BINS;
+    b5 = b4 + BCID_BINS;
+    $display("CORNER clear_meet channels %0d %0d %0d %0d %0d, boundaries %0d %0d %0d %0d %0d %0d", meet_i2c,
+             meet_fc, late_fc, after_b, at_b, e1, b1, b2, b3, b4, b5);
 
     // Fast-command clears decoded in b1-8 (acts at b1 with the new bit)
     // and in b1 (completes in (b1,3), acts at b2)
@@ -520,7 +522,7 @@ class ctc_tests_noise_corner extends ctc_tests_noise;
     schedule_write(b1 - 8, A_AUTO_MASK + meet_fc / 16, 16'(1 << (meet_fc % 16)));
     schedule_write(b1, A_AUTO_MASK + late_fc / 16, 16'(1 << (late_fc % 16)));
 
-    // Readout around each boundary; long pulses over b2 and b3 on the
+    // Readout around each boundary; long pulses over b2 and b5 on the
     // channels cleared there
     for (int k = -1; k <= 0; k++) begin
       pulse_at(meet_i2c, b1 + k, 10, 4);
@@ -528,6 +530,14 @@ class ctc_tests_noise_corner extends ctc_tests_noise;
       pulse_at(late_fc, b1 + k, 22, 4);
     end
     read_crossing(b1);
+    pulse_at(late_fc, b2 - 1, 20, 50);
+    read_crossing(b2);
+    pulse_at(after_b, b4 - 1, 12, 4);
+    pulse_at(after_b, b4, 12, 4);
+    read_crossing(b4);
+    pulse_at(at_b, b5 - 1, 30, 30);
+    pulse_at(after_b, b5 - 1, 6, 50);
+    read_crossing(b5);
     wait_xing(e1 + 2);
     expect_masked(meet_i2c, e1, 0, "clear meet");
 
@@ -538,34 +548,32 @@ class ctc_tests_noise_corner extends ctc_tests_noise;
     expect_masked(meet_fc, b1, 1, "fast-command clear and new bit at one boundary");
     expect_masked(late_fc, b1, 1, "fast-command clear after (b1,0)");
     expect_bin("clear_and_set");
+
+    // Each read gets an orbit of its own, because a four-word read takes
+    // half an orbit and the status read most of one. AUTO_MASK does not
+    // change at b3, so its read there holds the mask that b4 keeps.
     noise_check_automask();
-    noise_check_status();
-
-    pulse_at(late_fc, b2 - 1, 20, 50);
-    pulse_at(after_b, b2 - 1, 12, 4);
-    pulse_at(after_b, b2, 12, 4);
-    read_crossing(b2);
-
-    // I2C clear completing in (b2,0)+1: acts at b3
-    clear_at_cycle(after_b, port_cycle(b2, 0) + 1);
     wait_xing(b2 + 2);
     expect_masked(late_fc, b2, 0, "fast-command clear decoded in b1");
-    expect_masked(after_b, b2, 1, "I2C clear in (b2,0)+1");
-    pulse_at(at_b, b3 - 1, 30, 30);
-    pulse_at(after_b, b3 - 1, 6, 50);
-    read_crossing(b3);
+    noise_check_status();
+    wait_xing(b3 + 2);
     noise_check_automask();
+
+    // I2C clear completing in (b4,0)+1: acts at b5
+    clear_at_cycle(after_b, port_cycle(b4, 0) + 1);
+    wait_xing(b4 + 2);
+    expect_masked(after_b, b4, 1, "I2C clear in (b4,0)+1");
 
     // CMD.CLEAR with that clear waiting leaves AUTO_MASK and the clear alone
     i2c_command(16'h0008);
     noise_check_automask();
 
-    // I2C clear completing in (b3,0), in the middle of a pulse
-    clear_at_cycle(at_b, port_cycle(b3, 0));
-    wait_xing(b3 + 2);
-    expect_masked(after_b, b3, 0, "I2C clear in (b2,0)+1 after CMD.CLEAR");
-    expect_masked(at_b, b3, 0, "I2C clear in (b3,0)");
-    expect_masked(meet_i2c, b3, 1, "clear met by a new bit");
+    // I2C clear completing in (b5,0), in the middle of a pulse
+    clear_at_cycle(at_b, port_cycle(b5, 0));
+    wait_xing(b5 + 2);
+    expect_masked(after_b, b5, 0, "I2C clear in (b4,0)+1 after CMD.CLEAR");
+    expect_masked(at_b, b5, 0, "I2C clear in (b5,0)");
+    expect_masked(meet_i2c, b5, 1, "clear met by a new bit");
     expect_bin("unmask_mid_pulse");
     noise_check_regs();
     drain();
