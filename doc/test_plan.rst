@@ -1408,8 +1408,7 @@ failover_both_triple, which is listed as a known issue in
 ``dv/formal/tests.list`` for KI-67, derand_refuse, listed in
 ``dv/unit/derand/tests.list`` for KI-70, fv_stream_random, fv_stream_slots and fv_stream_busy, listed in
 ``dv/formal/tests.list`` for KI-75, and drift_coarse_limits,
-drift_commit_meet, drift_sw_pending, hist_swap, noise_bcr, noise_clear_meet, noise_commits and
-scan_corners, listed in
+drift_commit_meet, drift_sw_pending, hist_swap and scan_corners, listed in
 ``dv/tb/tests.list`` for KI-74.
 failover_target_seed2 is listed for KI-55 and passes at present, as its
 crossing without a used frame carries no command. Each issue carries a label
@@ -1740,26 +1739,23 @@ following table.
           one monitor setting with streaming off. The gate-level upset run
           flips no ``AUTO_MASK`` copy, and it flips the six ``NOISE_*`` words
           of the copies but does not read them back.
-   KI-74  drift_coarse_limits, drift_commit_meet, drift_sw_pending, hist_swap,
-          noise_bcr, noise_clear_meet, noise_commits and scan_corners place their
+   KI-74  drift_coarse_limits, drift_commit_meet, drift_sw_pending, hist_swap
+          and scan_corners place their
           stimulus around I2C transactions timed for an SCL period of 80
           cycles. SCL stays low for 140 cycles in the bits the target
           drives and in the bits after them (specification, section 13.2), so
           a one-word write takes about 560 crossings and a four-word read
           about 1,770, and sequences meant to fit between two boundaries no
-          longer do. In noise_clear_meet the reads of ``AUTO_MASK`` and of the
-          noise status after one boundary end after the crossings planned for
-          the pulses and the aimed clear of the next. In scan_corners a swap
+          longer do. In scan_corners a swap
           asked for by I2C in the drain after a swap is not placed in the
           drain. hist_swap misses its fifth and sixth swaps within 2,000
-          crossings, and in noise_commits the interval that the first commit
-          back to the base settings should cut ends by its length instead.
+          crossings.
           drift_commit_meet finds no channel of board 1 left to move and never
           reaches a write held past the boundary of a move, and
           drift_coarse_limits and drift_sw_pending read ``TP_STATUS`` with the generator busy where
-          the model has it idle. noise_bcr finds no noise decision waiting where it expects one. The
-          causes in drift_coarse_limits, drift_commit_meet, drift_sw_pending,
-          noise_bcr, hist_swap and noise_commits were not traced.
+          the model has it idle. The
+          causes in drift_coarse_limits, drift_commit_meet, drift_sw_pending
+          and hist_swap were not traced.
           The tests are listed as known issues until their sequences are
           rearranged for the bus rate.
    =====  =========================================================================
@@ -2212,17 +2208,18 @@ the model, and ends with a read of every noise register against the model.
                              limit 2 below the three bits set clears none and sets none,
                              and two more clears leave room for one. Every decision is
                              compared with the sets the test keeps itself
-   noise_commits     4       A chain of commits at consecutive wraps with intervals of
-                             two orbits. Each ``NOISE_*`` setting changed at the end of
-                             an interval's first orbit cuts it, with no decision
-                             although a channel made noisy at the interval's start
-                             counts above the threshold and is unmasked, then changed
-                             back (a second cut, or a length end after
-                             ``NOISE_PERIOD`` 0). Then a commit of unchanged values (no
-                             cut, its boundary counts), a commit at a length end (no
-                             cut, a decision) and a commit at that decision's boundary
-                             (the decision applies, the interval is cut). ``BANK_CUT``
-                             and ``NOISE_CUT_CNT`` read after each cut
+   noise_commits     4       A chain of commits at wraps with intervals of four orbits.
+                             Each ``NOISE_*`` setting changed at the end of an
+                             interval's first orbit cuts it, with no decision although
+                             a channel made noisy at the interval's start counts above
+                             the threshold and is unmasked, then changed back at the
+                             end of the next interval's second orbit (a second cut, or
+                             a length end after ``NOISE_PERIOD`` 1). Then a commit of
+                             unchanged values (no cut, its boundary counts), a commit
+                             at a length end (no cut, a decision) and a commit at that
+                             decision's boundary (the decision applies, the interval is
+                             cut). ``BANK_CUT`` and ``NOISE_CUT_CNT`` read after each
+                             cut
    noise_release     4       An empty bank (counts read 0, a release ignored), a cut
                              interval filling it, a bank held over three interval ends
                              (``NOISE_SKIP_CNT`` 3, counts unchanged), a release in
@@ -2275,11 +2272,14 @@ others.
                                  completing in (B1, 0) and a fast-command clear decoded in
                                  B1-8 meet their channels' new bits, which end masked. A
                                  fast-command clear decoded in B1 acts at B2, in the middle
-                                 of a pulse. An I2C clear completing in (B2, 0) + 1 acts at
-                                 B3 and not at B2, with ``CMD.CLEAR`` sent while it waits,
-                                 which leaves ``AUTO_MASK`` and the clear alone. An I2C
-                                 clear completing in (B3, 0) in the middle of a pulse gives
-                                 a hit from bin 0 of B3. Each boundary is read out by an L1A
+                                 of a pulse. ``AUTO_MASK`` and the noise status are read in
+                                 the orbits after B1, B2 and B3, one read in each. An I2C
+                                 clear completing in (B4, 0) + 1 acts at B5 and not at B4,
+                                 with ``CMD.CLEAR`` sent while it waits, which leaves
+                                 ``AUTO_MASK`` and the clear alone. An I2C clear completing
+                                 in (B5, 0) in the middle of a pulse gives a hit from bin 0
+                                 of B5. B1 to B5 are consecutive boundaries, and each one
+                                 but B3 is read out by an L1A
    noise_upset           4       Four channels masked and then noisy in 20% of crossings.
                                  Six single flips of the AUTO_MASK copies far from a
                                  boundary, two in each copy, on set and clear bits, then
