@@ -1485,21 +1485,77 @@ class ctc_env;
     end
   endtask
 
+  // Reads words and predicts each from the model in the port cycle that
+  // takes it (F + 8 of the SCL fall that starts the acknowledge ahead of the
+  // word). A read of several words lasts thousands of cycles, so a register
+  // that moves while it runs, such as the busy bit of TP_STATUS, cannot be
+  // predicted after the STOP.
+  task automatic i2c_read_taken(bit [15:0] pointer, int count, output bit [15:0] data[$], output bit ok,
+                                output bit [15:0] expected[$], output bit known[$]);
+    const int first_fall = 3 * 9 + 1 + 8;
+    const int word_falls = 2 * 9;
+    const int take_delay = 8;
+    bit finished;
+    expected.delete();
+    known.delete();
+    finished = 0;
+    fork
+      begin
+        i2c.read(pointer, count, data, ok);
+        finished = 1;
+      end
+
+      // SCL falls counted from the START's, each at the first rising edge
+      // that samples SCL low
+      begin
+        bit scl_before;
+        int falls;
+        longint take_cycle;
+        scl_before = 1'b1;
+        falls      = -1;
+        take_cycle = -1;
+        while (!finished && expected.size() < count) begin
+          bit scl_now;
+          @(posedge vif.clk);
+          scl_now = vif.scl;
+          #1;
+          if (scl_before && !scl_now) begin
+            falls++;
+            if (falls >= first_fall && (falls - first_fall) % word_falls == 0)
+              take_cycle = clock.cycle + take_delay;
+          end
+          scl_before = scl_now;
+          if (clock.cycle == take_cycle) begin
+            bit [15:0] value;
+            known.push_back(model.read_register(pointer + expected.size(), value));
+            expected.push_back(value);
+            take_cycle = -1;
+          end
+        end
+      end
+    join
+  endtask
+
   // Reads registers and compares each against the model
   task automatic i2c_check(bit [15:0] pointer, int count);
     bit ok;
     bit [15:0] data[$];
-    i2c.read(pointer, count, data, ok);
+    bit [15:0] expected[$];
+    bit known[$];
+    i2c_read_taken(pointer, count, data, ok, expected, known);
     if (!ok) begin
       fail($sformatf("I2C read of %04h not acknowledged", pointer));
       return;
     end
+    if (expected.size() != data.size()) begin
+      fail($sformatf("I2C read of %04h: %0d words taken of %0d read", pointer, expected.size(), data.size()));
+      return;
+    end
     foreach (data[i]) begin
-      bit [15:0] expected;
-      if (model.read_register(pointer + i, expected)) begin
+      if (known[i]) begin
         reads_checked++;
-        if (data[i] !== expected)
-          fail($sformatf("register %04h read %04h, expected %04h", pointer + i, data[i], expected));
+        if (data[i] !== expected[i])
+          fail($sformatf("register %04h read %04h, expected %04h", pointer + i, data[i], expected[i]));
         else if (pointer + i == A_SCAN_STATUS) sample_scan_read(data[i]);
       end
     end
