@@ -243,6 +243,8 @@ class ctc_tests_drift extends ctc_tests;
   // =========================================================================
   task automatic test_drift_reset_access();
     bit [15:0] data[$];
+    bit [15:0] taken[$];
+    bit known[$];
     bit ok;
     int moved, enables, fired_before;
     max_cycles = 30 * ORBIT * PHASES;
@@ -260,15 +262,13 @@ class ctc_tests_drift extends ctc_tests;
 
     // An I2C read begins in the first cycle after reset
     reset_here();
-    i2c.read(A_DRIFT_STATUS, 8, data, ok);
-    if (!ok) fail("drift status read after reset not acknowledged");
+    i2c_read_taken(A_DRIFT_STATUS, 8, data, ok, taken, known);
+    if (!ok || taken.size() != data.size()) fail("drift status read after reset not acknowledged");
     else foreach (data[i]) begin
-      bit [15:0] expected;
-      void'(model.read_register(A_DRIFT_STATUS + i, expected));
-      if (expected != 0) fail($sformatf("model register %04h is %04h after reset", A_DRIFT_STATUS + i, expected));
-      if (data[i] !== expected)
+      if (taken[i] != 0) fail($sformatf("model register %04h is %04h after reset", A_DRIFT_STATUS + i, taken[i]));
+      if (data[i] !== taken[i])
         fail($sformatf("register %04h read %04h in the first access after reset, expected %04h",
-                       A_DRIFT_STATUS + i, data[i], expected));
+                       A_DRIFT_STATUS + i, data[i], taken[i]));
       else drift_reads_checked++;
     end
     drift_check_net(0, n_ch);
@@ -351,7 +351,10 @@ class ctc_tests_drift extends ctc_tests;
 
     // A write held past (B,0) lands after the move of its channel. The
     // write starts before the pulse, on a channel whose move is certain.
+    // The cables of board 1 drift two bins further, so that its channels
+    // move in the pulse of this orbit however long the reads above took.
     wait_bcid(100);
+    set_board_drift(1, hits.drift[1] - 2);
     c_held = -1;
     for (int c = 16; c < 32; c++) if (c_held < 0 && gap_error(c) <= -1) c_held = c;
     if (c_held < 0) fail("no channel of board 1 is left to move");
