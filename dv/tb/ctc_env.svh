@@ -1496,9 +1496,11 @@ class ctc_env;
     const int word_falls = 2 * 9;
     const int take_delay = 8;
     bit finished;
+    int falls;
     expected.delete();
     known.delete();
     finished = 0;
+    falls    = -1;
     fork
       begin
         i2c.read(pointer, count, data, ok);
@@ -1509,19 +1511,18 @@ class ctc_env;
       // that samples SCL low
       begin
         bit scl_before;
-        int falls;
         longint take_cycle;
         scl_before = 1'b1;
-        falls      = -1;
         take_cycle = -1;
-        while (!finished && expected.size() < count) begin
+        while (!finished) begin
           bit scl_now;
           @(posedge vif.clk);
           scl_now = vif.scl;
           #1;
           if (scl_before && !scl_now) begin
             falls++;
-            if (falls >= first_fall && (falls - first_fall) % word_falls == 0)
+            if (falls >= first_fall && (falls - first_fall) % word_falls == 0 &&
+                (falls - first_fall) / word_falls < count)
               take_cycle = clock.cycle + take_delay;
           end
           scl_before = scl_now;
@@ -1534,6 +1535,11 @@ class ctc_env;
         end
       end
     join
+
+    // The last fall ends the NACK of the last word
+    if (ok && falls != first_fall + 1 + word_falls * count)
+      fail($sformatf("I2C read of %04h: %0d SCL falls counted, %0d expected", pointer, falls + 1,
+                     first_fall + 2 + word_falls * count));
   endtask
 
   // Reads registers and compares each against the model
