@@ -1407,8 +1407,8 @@ failover_both_triple, which is listed as a known issue in
 ``dv/tb/tests.list`` for KI-55, fv_stream_stall, listed in
 ``dv/formal/tests.list`` for KI-67, derand_refuse, listed in
 ``dv/unit/derand/tests.list`` for KI-70, fv_stream_random, fv_stream_slots and fv_stream_busy, listed in
-``dv/formal/tests.list`` for KI-75, and drift_coarse_limits,
-drift_commit_meet, drift_sw_pending, hist_swap, noise_bcr, noise_clear_meet, noise_commits and
+``dv/formal/tests.list`` for KI-75, and
+hist_swap, noise_bcr, noise_clear_meet, noise_commits and
 scan_corners, listed in
 ``dv/tb/tests.list`` for KI-74.
 failover_target_seed2 is listed for KI-55 and passes at present, as its
@@ -1740,7 +1740,7 @@ following table.
           one monitor setting with streaming off. The gate-level upset run
           flips no ``AUTO_MASK`` copy, and it flips the six ``NOISE_*`` words
           of the copies but does not read them back.
-   KI-74  drift_coarse_limits, drift_commit_meet, drift_sw_pending, hist_swap,
+   KI-74  hist_swap,
           noise_bcr, noise_clear_meet, noise_commits and scan_corners place their
           stimulus around I2C transactions timed for an SCL period of 80
           cycles. SCL stays low for 140 cycles in the bits the target
@@ -1754,12 +1754,8 @@ following table.
           drain. hist_swap misses its fifth and sixth swaps within 2,000
           crossings, and in noise_commits the interval that the first commit
           back to the base settings should cut ends by its length instead.
-          drift_commit_meet finds no channel of board 1 left to move and never
-          reaches a write held past the boundary of a move, and
-          drift_coarse_limits and drift_sw_pending read ``TP_STATUS`` with the generator busy where
-          the model has it idle. noise_bcr finds no noise decision waiting where it expects one. The
-          causes in drift_coarse_limits, drift_commit_meet, drift_sw_pending,
-          noise_bcr, hist_swap and noise_commits were not traced.
+          noise_bcr finds no noise decision waiting where it expects one. The
+          causes in noise_bcr, hist_swap and noise_commits were not traced.
           The tests are listed as known issues until their sequences are
           rearranged for the bus rate.
    =====  =========================================================================
