@@ -98,6 +98,7 @@ module ctc_timing (
   localparam R3_PAYLOAD_W = 1 + MASK_W + XING_W;
 
   localparam [PHASE_W-1:0] PHASE_LAST = `CTC_PHASES - 1;
+  localparam [BCID_W-1:0] BCID_BEFORE_LAST = `CTC_BCID_LAST - 1;
   localparam [`CTC_REG_AW-1:0] REG_BASE = `CTC_A_TIMING_STATUS;
   localparam [`CTC_REG_AW-1:0] FAILOVER_BASE = `CTC_A_FAILOVER_STATUS;
   localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
@@ -373,6 +374,9 @@ module ctc_timing (
   wire [L1ID_W-1:0] ecr_reset_plus_one;
   wire [L1ID_W-1:0] l1id_now;
   wire [L1ID_W-1:0] evcnt_next;
+  wire              bcid_last_now;
+  wire              bcid_last_next;
+  wire              crossing_last;
   wire              orbit_error;
 
   assign evcnt_plus_one     = evcnt_reg + 1'b1;
@@ -380,7 +384,15 @@ module ctc_timing (
   assign l1id_now           = release_now[TYPE_ECR] ? i_ecr_reset : evcnt_reg;
   assign evcnt_next         = !release_now[TYPE_L1A] ? l1id_now :
                               release_now[TYPE_ECR] ? ecr_reset_plus_one : evcnt_plus_one;
-  assign orbit_error = release_now[TYPE_BCR] & bc_locked_reg & (bcid_reg != `CTC_BCID_LAST);
+
+  // The orbit check takes the crossing in progress in the step, which comes
+  // before the one the BCR makes 0. A step in a slot cycle belongs to the
+  // crossing the slot starts, not yet in bcid_reg, so its 3563 is decoded
+  // from bcid_reg and the pending BCR rather than from the increment.
+  assign bcid_last_now  = (bcid_reg == `CTC_BCID_LAST);
+  assign bcid_last_next = run_reg & !bcr_pending_reg & (bcid_reg == BCID_BEFORE_LAST);
+  assign crossing_last  = slot ? bcid_last_next : bcid_last_now;
+  assign orbit_error    = release_now[TYPE_BCR] & bc_locked_reg & !crossing_last;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -1467,6 +1467,73 @@ module tb_timing;
     idle(20);
   endtask
 
+  // BCID of the crossing before the one that a BCR released in crossing r
+  // makes 0, for r and r+1 of the given lengths in cycles
+  function automatic int bcid_before_zero(input int bcid_r, input int length,
+                                          input int next_length);
+    int ahead;
+    if (length >= 3) ahead = 0;
+    else if (length == 2 || next_length > 1) ahead = 1;
+    else ahead = 2;
+    return (bcid_r + ahead) % (BCID_LAST + 1);
+  endfunction
+
+  // BCRs released in crossings cut short by a wrong-phase strobe, placed on
+  // both sides of the wrap. The last pattern has a second BCR in r+1, whose
+  // crossing before the one made 0 is the one the first BCR made 0.
+  task automatic test_bcr_cut();
+    int lengths[6][2] = '{
+        '{1, PHASES},
+        '{2, PHASES},
+        '{3, PHASES},
+        '{PHASES, PHASES},
+        '{1, 1},
+        '{2, 2}
+    };
+    logic [10:0] bcr = data_word(0, 1, 0, 0, 0, 0, 0, 0);
+    start_run();
+    idle(3);
+    send(bcr);
+    idle(30);
+    read_all_status();
+    drain_reads();
+    foreach (lengths[p]) begin
+      int length = lengths[p][0];
+      int next_length = lengths[p][1];
+      bit second_bcr = (p == 5);
+      int bcrs = second_bcr ? 2 : 1;
+      int targets[4] = '{$urandom_range(199, 100), BCID_LAST - 2, BCID_LAST - 1, BCID_LAST};
+      foreach (targets[i]) begin
+        int    bcid_r = targets[i];
+        int    errors_due = second_bcr;
+        int    releases_before = n_releases[T_BCR];
+        int    errors_before = n_orbit_err;
+        int    at_last_before = n_bcr_in_step;
+        string what = $sformatf("lengths %0d %0d from BCID %0d:", length, next_length, bcid_r);
+        if (bcid_before_zero(bcid_r, length, next_length) != BCID_LAST) errors_due++;
+
+        // Crossing r starts with BCID bcid_r
+        while (bcid != 12'(bcid_r - 1)) crossing(1'b0, 16'h0);
+        short_crossing(length, bcr);
+        if (next_length < PHASES) short_crossing(next_length, second_bcr ? bcr : 11'h000);
+        idle(6);
+        expect_model(n_releases[T_BCR] - releases_before == bcrs, {what, " BCR releases"});
+        expect_model(n_orbit_err - errors_before == errors_due, {what, " orbit errors"});
+        expect_model(n_bcr_in_step - at_last_before == bcrs - errors_due, {what, " BCRs at 3563"});
+
+        // Flag and count of this case alone
+        read_queue.push_back(16'h0200);
+        read_queue.push_back(16'h0204);
+        read_queue.push_back(16'h0206);
+        drain_reads();
+        clear_request = 1'b1;
+        while (clear_request) idle(1);
+      end
+    end
+    read_all_status();
+    drain_reads();
+  endtask
+
   // Event counter rollover and ECR with L1A in one release crossing
   task automatic test_evcnt();
     cfg_t value;
@@ -2879,6 +2946,7 @@ module tb_timing;
       "frame_code":    test_frame_code();
       "writes":        test_writes();
       "bunch":         test_bunch();
+      "bcr_cut":       test_bcr_cut();
       "evcnt":         test_evcnt();
       "delays":        test_delays();
       "strobe":        test_strobe();
@@ -2964,6 +3032,7 @@ module tb_timing;
       "frame_code": return n_sbe >= 64 * 16 && n_dbe >= 64 * 120 && n_writes >= 16;
       "writes": return n_writes >= 25 && n_write_err >= 28;
       "bunch": return n_orbit_err >= 8 && n_bcr_in_step >= 2 && n_releases[T_BCR] >= 15;
+      "bcr_cut": return n_orbit_err >= 22 && n_bcr_in_step >= 6 && n_releases[T_BCR] >= 29;
       "evcnt": return n_releases[T_ECR] >= 3 && n_releases[T_L1A] >= 100;
       "delays": return n_releases[T_L1A] >= 1500 && max_queue >= 15;
       "strobe": return n_strobe_err >= 65535 && n_strobe_missing >= 4 && n_strobe_wrong >= 4;
