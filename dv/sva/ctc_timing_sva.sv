@@ -17,6 +17,12 @@ module ctc_timing_sva #(
     input wire [ `CTC_BCID_W-1:0] o_bcid,
     input wire                    o_orbit,
     input wire                    o_strobe_err,
+    input wire                    slot,
+
+    // Bunch counter lock and orbit check
+    input wire bc_locked,
+    input wire bcr_pending,
+    input wire orbit_error,
 
     // Releases
     input wire                   step,
@@ -66,6 +72,7 @@ module ctc_timing_sva #(
 
   // Implications that look one cycle ahead carry rst_n in the antecedent, so
   // an attempt started in a reset cycle is vacuous in every simulator.
+  localparam TYPE_BCR = 0;
   localparam TYPE_ECR = 1;
   localparam [`CTC_L1ID_W-1:0] L1ID_ONE = 1;
 
@@ -116,6 +123,49 @@ module ctc_timing_sva #(
       }
   ))
   else $error("ctc_timing: unknown control output");
+
+  // ---------------------------------------------------------------------------
+  // Orbit check
+  // ---------------------------------------------------------------------------
+  // The checker records each BCR's verdict at its release and judges it at
+  // the slot that makes a crossing 0, where o_bcid still shows the crossing
+  // before. A BCR released in that slot's own cycle is judged at the next.
+  reg bcr_wait_reg;
+  reg bcr_judged_reg;
+  reg bcr_error_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bcr_wait_reg   <= 1'b0;
+      bcr_judged_reg <= 1'b0;
+      bcr_error_reg  <= 1'b0;
+    end else if (release_now[TYPE_BCR]) begin
+      bcr_wait_reg   <= 1'b1;
+      bcr_judged_reg <= bc_locked;
+      bcr_error_reg  <= orbit_error;
+    end else if (slot) begin
+      bcr_wait_reg <= 1'b0;
+    end
+  end
+
+  a_orbit_error_at_bcr :
+  assert property (@(posedge clk) disable iff (!rst_n) orbit_error |-> release_now[TYPE_BCR])
+  else $error("ctc_timing: orbit error without a BCR");
+
+  a_orbit_first_bcr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_now[TYPE_BCR] && !bc_locked |-> !orbit_error)
+  else $error("ctc_timing: orbit error on the BCR that locks the counter");
+
+  a_bcr_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) bcr_pending == bcr_wait_reg)
+  else $error("ctc_timing: BCR pending %b where %b", $sampled(bcr_pending), $sampled(bcr_wait_reg));
+
+  a_orbit_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot && bcr_wait_reg && bcr_judged_reg |-> bcr_error_reg == (o_bcid != `CTC_BCID_LAST))
+  else $error("ctc_timing: orbit error %b for a BCR after BCID %0d", $sampled(bcr_error_reg),
+              $sampled(o_bcid));
 
   // ---------------------------------------------------------------------------
   // One step per crossing
@@ -453,6 +503,10 @@ bind ctc_timing ctc_timing_sva #(
     .o_bcid(o_bcid),
     .o_orbit(o_orbit),
     .o_strobe_err(o_strobe_err),
+    .slot(slot),
+    .bc_locked(bc_locked_reg),
+    .bcr_pending(bcr_pending_reg),
+    .orbit_error(orbit_error),
     .step(step),
     .step_xing(step_xing),
     .release_now(release_now),
