@@ -1438,6 +1438,13 @@ class ctc_tests extends ctc_env;
     wait_crossings(4);
   endtask
 
+  // Cycles of an I2C read of the given number of words, STOP and bus free
+  // time included
+  function int read_cycles(int words);
+    return 5 + 2 * i2c.scl_high + 2 * i2c.first_byte_cycles() + 2 * i2c.byte_cycles() + 2 * i2c.long_bit() +
+        i2c.scl_low + words * i2c.read_word_cycles();
+  endfunction
+
   // L1As whose triggered crossings are S-1, S and S+1 of the last swap
   task automatic schedule_split_l1as();
     longint s;
@@ -1491,6 +1498,8 @@ class ctc_tests extends ctc_env;
     int board;
     longint s1, s2, storm_bcid, missing;
     int above;
+    longint room, boundary;
+    bit drain_done;
     bit [15:0] data[$];
     bit [15:0] status;
     ctc_scan_coverage::scan_bin_t needed[$];
@@ -1513,23 +1522,38 @@ class ctc_tests extends ctc_env;
     i2c_check(A_HIST_LOST_CNT, 1);
 
     // A plain swap is armed, not waiting, and a second request is ignored;
-    // both take the natural wrap
-    if (crossings_to_boundary() < 2200) bcr_boundary();
+    // both take the natural wrap. The request of the drain after S must be
+    // under way before S, so all five transactions go in one orbit.
+    room = 2 * i2c.write_cycles(1) + 2 * read_cycles(1) + i2c.done_delay() + 400 -
+        PHASES * (CLOSE_XINGS + FROZEN_XINGS / 2);
+    if (crossings_to_boundary() * PHASES < room) bcr_boundary();
+    boundary = model.cycle0 + PHASES * (model.xing + 1 + crossings_to_boundary());
     i2c_command(16'h0002);
     scan_status_check("swap armed");
     i2c_command(16'h0002);
     scan_status_check("second request while armed");
+
+    // A request completing half-way through the drain after S
+    drain_done = 0;
+    fork
+      begin
+        i2c_command_at(16'h0002, boundary + PHASES * (CLOSE_XINGS + FROZEN_XINGS / 2));
+        drain_done = 1;
+      end
+    join_none
 
     // The next bank holds the storm alone
     while (crossings_to_boundary() > 30) @(posedge vif.clk);
     hits.enable = 0;
     wait_swap_long(1);
     s1 = model.scan.swap_xing;
+    if (model.cycle0 + PHASES * s1 != boundary)
+      fail($sformatf("swap at S=%0d, not at the natural wrap of cycle %0d", s1, boundary));
     schedule_split_l1as();
 
-    // A request in the drain after S waits over the frozen point and over
-    // a BCR boundary
-    i2c_command(16'h0002);
+    // The request of the drain waits over the frozen point and over a BCR
+    // boundary
+    while (!drain_done) @(posedge vif.clk);
     if (model.scan.wait_from != SCAN_WAIT_DRAIN || !model.scan.draining)
       fail($sformatf("swap request not placed in the drain after S=%0d (crossing %0d)", s1, model.xing));
     i2c_check(A_SWAP_XING, 1);
@@ -1545,9 +1569,12 @@ class ctc_tests extends ctc_env;
     compare_bcid(BCID_BINS - 24, 24, "first bank BCID");
 
     // Release under a hit storm: the sweep outlasts a status read, which
-    // shows the waiting request, and increments are lost
-    if (crossings_to_boundary() < 2600) bcr_boundary();
+    // shows the waiting request, and increments are lost. No boundary may
+    // pass between the end of the sweep and the poll that sees it, so the
+    // storm, the release and two polls go in one orbit.
     i2c_check(A_HIST_LOST_CNT, 1);
+    room = 20 * PHASES + i2c.write_cycles(1) + 3 * read_cycles(1) + 30 * PHASES + 400;
+    if (crossings_to_boundary() * PHASES < room) bcr_boundary();
     l1a_mean = 40;
     storm_bcid = model.bcid_next;
     model.scan.overload = 1;
