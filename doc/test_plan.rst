@@ -87,6 +87,20 @@ model's count, and the counts missing must add up exactly to the change of
 ``HIST_LOST_CNT``, so an increment counted in a wrong bin also fails. From
 then on the model holds the count read.
 
+The model also judges the load itself, over every 64 consecutive record
+closes. The load that section 12.1 of the specification has counted in full
+is taken as one crossing with every channel hit plus random hits at 2%
+occupancy, whose count in 64 crossings stays within five standard deviations
+of its mean. This allows 191 increments in a window at 4 boards and 674 at
+16. Every increment of a window above it, of a window in which a test
+overloads the monitor, and of the 64 record closes after such a window may be
+lost. The bank that counted such an increment is then not predicted, and
+``HIST_LOST_CNT`` must lie between the count the model holds and that count
+plus every increment that may have been lost. Where the load stays within
+the window, ``HIST_LOST_CNT`` is compared exactly. The window counts the
+increments of all channels together, so a load within it that falls on a few
+channels is still expected to be counted in full.
+
 The model learns of a request released in a crossing that a strobe at a
 wrong phase inserts only at the next regular strobe, so it starts that
 request's reads late. A descriptor judgement at 110 entries or more within
@@ -164,8 +178,10 @@ Every test applies the checks of the following table.
    Readout protocol              Valid held and data stable until the transfer
    Reset                         Outputs idle from the second cycle of reset
    Registers                     I2C reads equal the model in a quiet state,
-                                 including ``READOUT_STATUS``, ``TP_STATUS``
-                                 and ``HIST_LOST_CNT`` at the end of every test
+                                 including ``READOUT_STATUS`` and
+                                 ``TP_STATUS`` at the end of every test, where
+                                 ``HIST_LOST_CNT`` lies in the range of
+                                 section 1.1
    Moving counters               ``BCID`` and ``XING`` read a value the model
                                  held while the read ran
    Histograms                    Every frozen word read equals the model's bank
@@ -1686,12 +1702,6 @@ in the following table.
           other than the one due. The harness drives the derandomizer alone,
           and whether it or the design is at fault was not traced. The stream
           proofs themselves run as bounded checks (KI-67) and pass.
-   KI-73  Several top-level tests run above the occupancy at which section 12.1
-          of the specification has the scan monitor count every hit (60,000 and
-          30,000 ppm stretches in the main and regional readout test files) and
-          still expect ``HIST_LOST_CNT`` 0 at their end. The block may lose and
-          count an increment there, so those checks hold for their present
-          stimulus only and can fail after a change of it with no design fault.
    =====  =========================================================================
 
 8.4 Stimulus

@@ -876,6 +876,27 @@ package ctc_model_pkg;
     bit      lossy[2];
     bit      lost_known;
 
+    // Load of the last LOAD_XINGS record closes against the load at which
+    // section 12.1 has every hit counted: one crossing with every channel
+    // hit, plus random hits at 2% occupancy, which lie within five standard
+    // deviations of their mean in a window. Every increment of a window
+    // above it, or made while the test overloads the monitor, may be lost,
+    // and so may those of the LOAD_XINGS closes after.
+    localparam int LOAD_XINGS = 64;
+    int      load_limit;
+    int      load_ring[LOAD_XINGS];
+    bit      load_flagged[LOAD_XINGS];
+    int      load_bank[LOAD_XINGS];
+    int      load_epoch[LOAD_XINGS];
+    int      bank_epoch[2];
+    int      load_pos;
+    int      load_sum;
+    int      load_now;
+    bit      load_forced;
+    int      load_tail;
+    int      load_most;
+    longint  losable;
+
     // Events for the cover points, taken by the testbench
     int      cover_log[$];
 
@@ -896,10 +917,12 @@ package ctc_model_pkg;
       for (int b = 0; b < 2; b++) fine[b] = new[n_ch * BINS];
       channel_total   = new[n_ch];
       channel_at_swap = new[n_ch];
+      load_limit      = n_ch + int'($ceil(0.02 * n_ch * LOAD_XINGS + 5.0 * $sqrt(0.02 * 0.98 * n_ch * LOAD_XINGS)));
       reset(0);
     endfunction
 
     function void clear_bank(int b);
+      bank_epoch[b]++;
       for (int i = 0; i < fine[b].size(); i++) fine[b][i] = 0;
       for (int n = 0; n < BCID_BINS; n++) bcid_hist[b][n] = 0;
       for (int g = 0; g < 16; g++) for (int k = 0; k < 4; k++) triple[b][g][k] = 0;
@@ -926,6 +949,17 @@ package ctc_model_pkg;
       sweep_release = 0;
       overload      = 0;
       lost_known    = 1;
+      foreach (load_ring[i]) begin
+        load_ring[i]    = 0;
+        load_flagged[i] = 0;
+      end
+      load_pos      = 0;
+      load_sum      = 0;
+      load_now      = 0;
+      load_forced   = 0;
+      load_tail     = 0;
+      load_most     = 0;
+      losable       = 0;
       fine_total   = 0;
       l1a_total    = 0;
       foreach (channel_total[c]) begin
@@ -981,6 +1015,7 @@ package ctc_model_pkg;
     // Record close of crossing x in the given cycle: the swap decision, then
     // the fine-time and BCID increments of the record
     function void begin_record(longint x, int bcid, longint cycle);
+      step_load();
       if (swap_waiting && sweeping && bcid == 0 && cycle >= sweep_lo + SWAP_GUARD)
         warnings.push_back($sformatf("boundary %0d while a waiting swap depends on a sweep end not yet seen", x));
       if (swap_armed && bcid == 0 && cycle >= swap_lo + SWAP_GUARD) begin
@@ -1004,6 +1039,44 @@ package ctc_model_pkg;
       end
     endfunction
 
+    // The increments of the record closed last enter the window
+    function void step_load();
+      load_sum -= load_ring[load_pos];
+      load_ring[load_pos]    = load_now;
+      load_flagged[load_pos] = 0;
+      load_bank[load_pos]    = active;
+      load_epoch[load_pos]   = bank_epoch[active];
+      load_sum += load_now;
+      if (load_sum > load_most) load_most = load_sum;
+      if (load_tail > 0) begin
+        load_tail--;
+        flag_load(load_pos);
+      end
+      if (load_sum > load_limit || load_forced) begin
+        foreach (load_ring[i]) flag_load(i);
+        load_tail = LOAD_XINGS;
+      end
+      load_pos    = (load_pos + 1) % LOAD_XINGS;
+      load_now    = 0;
+      load_forced = 0;
+    endfunction
+
+    // The increments of window slot i may be lost, and so may words of the
+    // bank they went to, unless it was swept since
+    function void flag_load(int i);
+      if (load_flagged[i] || load_ring[i] == 0) return;
+      load_flagged[i] = 1;
+      losable += load_ring[i];
+      if (ready && bank_epoch[load_bank[i]] == load_epoch[i]) lossy[load_bank[i]] = 1;
+    endfunction
+
+    // HIST_LOST_CNT lies in [low, high] unless an overload hid it
+    function bit lost_range(output int low, output int high);
+      low  = lost_cnt;
+      high = (lost_cnt + losable > HIST_MAX) ? HIST_MAX : int'(lost_cnt + losable);
+      return lost_known;
+    endfunction
+
     function bit counting(bit nonzero, string what);
       if (ready) return 1;
       if (nonzero && strict) warnings.push_back({what, " before HIST_READY was seen"});
@@ -1013,6 +1086,8 @@ package ctc_model_pkg;
     // The block counts losses from its own HIST_READY, which the testbench
     // may not have read yet, so an overload hides the lost count first
     function void count_fine(int c, int f);
+      load_now++;
+      if (overload) load_forced = 1;
       if (overload) lost_known = 0;
       if (!counting(1, "fine-time increment")) return;
       if (overload) lossy[active] = 1;
@@ -1071,6 +1146,7 @@ package ctc_model_pkg;
       if (count != lost_cnt) lost = 1;
       lost_cnt   = count;
       lost_known = 1;
+      losable    = 0;
     endfunction
 
     // Frozen-bank reads and status; returns 0 when the value is not known
@@ -1087,12 +1163,12 @@ package ctc_model_pkg;
         A_SCAN_STATUS: begin
           // A request armed by itself does not wait, so SWAP_PENDING is 0;
           // one armed at the end of a sweep is left open
-          if (!known_frozen || (swap_armed && !swap_direct) || !lost_known) return 0;
+          if (!known_frozen || (swap_armed && !swap_direct) || !lost_known || (losable > 0 && !lost)) return 0;
           value = {11'd0, lost, 1'b0, swap_waiting, frozen_valid, ready};
           return 1;
         end
         A_HIST_LOST_CNT: begin
-          if (!lost_known) return 0;
+          if (!lost_known || losable > 0) return 0;
           value = 16'(lost_cnt);
           return 1;
         end

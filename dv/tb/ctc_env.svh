@@ -1714,6 +1714,21 @@ class ctc_env;
     wait_crossings(4);
   endtask
 
+  // HIST_LOST_CNT equals the losses known, plus at most every increment
+  // that the model let the monitor lose
+  task automatic check_hist_lost();
+    bit [15:0] data[$];
+    int low, high;
+    i2c_read(A_HIST_LOST_CNT, 1, data);
+    if (data.size() != 1) return;
+    if (!model.scan.lost_range(low, high)) return;
+    $display("HIST_LOST_CNT %0d read, %0d to %0d allowed, at most %0d increments in %0d record closes against %0d",
+             data[0], low, high, model.scan.load_most, ctc_scan::LOAD_XINGS, model.scan.load_limit);
+    if (data[0] < low || data[0] > high)
+      fail($sformatf("HIST_LOST_CNT read %0d, expected %0d to %0d", data[0], low, high));
+    else reads_checked++;
+  endtask
+
   task automatic final_reads();
     i2c_check(A_CHIP_ID, 8);
     i2c_check(A_TIMING_STATUS, 6);
@@ -1724,7 +1739,7 @@ class ctc_env;
     i2c_check(A_BUSY_EVENT_CNT, 1);
     i2c_check(A_TP_IGNORED_CNT, 2);
     i2c_check(A_READOUT_STATUS, 1);
-    i2c_check(A_HIST_LOST_CNT, 1);
+    check_hist_lost();
     i2c_check(A_FRAME_NUM_LO, 2);
     i2c_check(A_STREAM_LOST_CNT, 1);
     r3_check_regs();

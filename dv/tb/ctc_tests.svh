@@ -660,11 +660,12 @@ class ctc_tests extends ctc_env;
     traffic(1);
 
     for (int round = 0; round < 3; round++) begin
-      // Test pulses through the cable model during the bank
+      // Test pulses through the cable model during the bank, one in every
+      // 64 crossings at most, as in the load the monitor is sized for
       fork
         begin
           for (int i = 0; i < 6; i++) begin
-            wait_crossings($urandom_range(40, 80));
+            wait_crossings($urandom_range(80, 120));
             extra_bits[FC_TP] = 1;
           end
         end
