@@ -331,7 +331,7 @@ fixed seed of the following table.
    hist_swap                   4       Swaps under noise, tracks, L1As and test pulses fed back
                                        through the cable model, a swap waiting for the release,
                                        a reset a few cycles after a release, the frozen banks
-                                       read and compared
+                                       read under noise and tracks and compared
    scan_corners                4       A plain swap and a second request while it is armed,
                                        taken at a natural wrap, a request in the drain after S
                                        waiting over a BCR boundary, L1As with T = S-1, S and
@@ -715,7 +715,7 @@ following table.
                       (16 boards)
    phase_scan         Shift 4 bins injected, 4.5 found                31 s
    bcr_place          Offset 2546 injected, 2546 found                31 s
-   hist_swap          248,275 entries of 18 channels over four        62 s
+   hist_swap          433,847 entries of 18 channels over four        245 s
                       banks, each counted exactly once
    =================  ==============================================  ===========
 
@@ -1424,9 +1424,8 @@ failover_both_triple, which is listed as a known issue in
 ``dv/formal/tests.list`` for KI-67, derand_refuse, listed in
 ``dv/unit/derand/tests.list`` for KI-70, fv_stream_random, fv_stream_slots and fv_stream_busy, listed in
 ``dv/formal/tests.list`` for KI-75, and drift_coarse_limits,
-drift_commit_meet, drift_sw_pending, hist_swap, noise_bcr, noise_clear_meet, noise_commits and
-scan_corners, listed in
-``dv/tb/tests.list`` for KI-74.
+drift_commit_meet, drift_sw_pending, noise_bcr, noise_clear_meet and noise_commits,
+listed in ``dv/tb/tests.list`` for KI-74.
 failover_target_seed2 is listed for KI-55 and passes at present, as its
 crossing without a used frame carries no command. Each issue carries a label
 that later changes cite. A label stays with its issue when the issue changes
@@ -1750,8 +1749,8 @@ following table.
           one monitor setting with streaming off. The gate-level upset run
           flips no ``AUTO_MASK`` copy, and it flips the six ``NOISE_*`` words
           of the copies but does not read them back.
-   KI-74  drift_coarse_limits, drift_commit_meet, drift_sw_pending, hist_swap,
-          noise_bcr, noise_clear_meet, noise_commits and scan_corners place their
+   KI-74  drift_coarse_limits, drift_commit_meet, drift_sw_pending, noise_bcr,
+          noise_clear_meet and noise_commits place their
           stimulus around I2C transactions timed for an SCL period of 80
           cycles. SCL stays low for 140 cycles in the bits the target
           drives and in the bits after them (specification, section 13.2), so
@@ -1759,17 +1758,15 @@ following table.
           about 1,770, and sequences meant to fit between two boundaries no
           longer do. In noise_clear_meet the reads of ``AUTO_MASK`` and of the
           noise status after one boundary end after the crossings planned for
-          the pulses and the aimed clear of the next. In scan_corners a swap
-          asked for by I2C in the drain after a swap is not placed in the
-          drain. hist_swap misses its fifth and sixth swaps within 2,000
-          crossings, and in noise_commits the interval that the first commit
-          back to the base settings should cut ends by its length instead.
+          the pulses and the aimed clear of the next. In noise_commits the
+          interval that the first commit back to the base settings should cut
+          ends by its length instead.
           drift_commit_meet finds no channel of board 1 left to move and never
           reaches a write held past the boundary of a move, and
           drift_coarse_limits and drift_sw_pending read ``TP_STATUS`` with the generator busy where
           the model has it idle. noise_bcr finds no noise decision waiting where it expects one. The
           causes in drift_coarse_limits, drift_commit_meet, drift_sw_pending,
-          noise_bcr, hist_swap and noise_commits were not traced.
+          noise_bcr and noise_commits were not traced.
           The tests are listed as known issues until their sequences are
           rearranged for the bus rate.
    =====  =========================================================================

@@ -640,6 +640,7 @@ class ctc_tests extends ctc_env;
 
   task automatic test_hist_swap();
     int board;
+    int taken;
     longint x;
     max_cycles = 12_000_000;
     model.scan.strict = 1;
@@ -672,9 +673,12 @@ class ctc_tests extends ctc_env;
       join_none
       wait_crossings(300);
 
-      // Swap at the next BCR; the bank freezes 512 crossings on
+      // Swap at the next BCR; the bank freezes 512 crossings on. The count
+      // is taken before the request, because a BCR can pass while the
+      // acknowledge and the STOP still run.
+      taken = model.scan.swaps;
       i2c_command(16'h0002);
-      wait_swap(model.scan.swaps + 1);
+      wait_swap(taken + 1);
       i2c_check(A_SWAP_XING, 1);
       wait_frozen();
       i2c_check(A_SCAN_STATUS, 3);
@@ -686,20 +690,31 @@ class ctc_tests extends ctc_env;
         wait_crossings(450);
         i2c_check(A_SCAN_STATUS, 3);
       end
+
+      // The frozen bank is read under hits but without L1As, because the
+      // events slow the 360,000 crossings of I2C reads of a bank by 40%
+      l1a_enable = 0;
       compare_bank($sformatf("bank %0d", round));
 
       if (round < 2) begin
-        // No boundary while a waiting swap depends on the sweep end
+        // No boundary while a waiting swap depends on the sweep end. Hits
+        // stay off until the waiting swap, so that the bank holds no BCID
+        // beyond the periodic BCR.
         periodic_bcr = round != 1;
+        l1a_enable = 1;
+        if (round == 1) hits.enable = 0;
         i2c_command(16'h0004);
         wait_sweep_done("release");
         periodic_bcr = 1;
         if (round == 1) begin
           // The waiting swap takes the next boundary after the sweep
-          wait_swap(model.scan.swaps + 1);
+          wait_swap(taken + 2);
+          hits.enable = 1;
           i2c_check(A_SWAP_XING, 1);
           wait_frozen();
+          l1a_enable = 0;
           compare_bank("bank of the waiting swap");
+          l1a_enable = 1;
           i2c_command(16'h0004);
           wait_sweep_done("release");
         end
@@ -735,9 +750,11 @@ class ctc_tests extends ctc_env;
         hist_setup(board);
         traffic(1);
         wait_crossings(300);
+        taken = model.scan.swaps;
         i2c_command(16'h0002);
-        wait_swap(model.scan.swaps + 1);
+        wait_swap(taken + 1);
         wait_frozen();
+        l1a_enable = 0;
         compare_bank("bank after the reset");
       end
     end
