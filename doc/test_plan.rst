@@ -87,6 +87,20 @@ model's count, and the counts missing must add up exactly to the change of
 ``HIST_LOST_CNT``, so an increment counted in a wrong bin also fails. From
 then on the model holds the count read.
 
+The model also judges the load itself, over every 64 consecutive record
+closes. The load that section 12.1 of the specification has counted in full
+is taken as one crossing with every channel hit plus random hits at 2%
+occupancy, whose count in 64 crossings stays within five standard deviations
+of its mean. This allows 191 increments in a window at 4 boards and 674 at
+16. Every increment of a window above it, of a window in which a test
+overloads the monitor, and of the 64 record closes after such a window may be
+lost. The bank that counted such an increment is then not predicted, and
+``HIST_LOST_CNT`` must lie between the count the model holds and that count
+plus every increment that may have been lost. Where the load stays within
+the window, ``HIST_LOST_CNT`` is compared exactly. The window counts the
+increments of all channels together, so a load within it that falls on a few
+channels is still expected to be counted in full.
+
 The model learns of a request released in a crossing that a strobe at a
 wrong phase inserts only at the next regular strobe, so it starts that
 request's reads late. A descriptor judgement at 110 entries or more within
@@ -164,8 +178,10 @@ Every test applies the checks of the following table.
    Readout protocol              Valid held and data stable until the transfer
    Reset                         Outputs idle from the second cycle of reset
    Registers                     I2C reads equal the model in a quiet state,
-                                 including ``READOUT_STATUS``, ``TP_STATUS``
-                                 and ``HIST_LOST_CNT`` at the end of every test
+                                 including ``READOUT_STATUS`` and
+                                 ``TP_STATUS`` at the end of every test, where
+                                 ``HIST_LOST_CNT`` lies in the range of
+                                 section 1.1
    Moving counters               ``BCID`` and ``XING`` read a value the model
                                  held while the read ran
    Histograms                    Every frozen word read equals the model's bank
@@ -315,7 +331,7 @@ fixed seed of the following table.
    hist_swap                   4       Swaps under noise, tracks, L1As and test pulses fed back
                                        through the cable model, a swap waiting for the release,
                                        a reset a few cycles after a release, the frozen banks
-                                       read and compared
+                                       read under noise and tracks and compared
    scan_corners                4       A plain swap and a second request while it is armed,
                                        taken at a natural wrap, a request in the drain after S
                                        waiting over a BCR boundary, L1As with T = S-1, S and
@@ -699,7 +715,7 @@ following table.
                       (16 boards)
    phase_scan         Shift 4 bins injected, 4.5 found                31 s
    bcr_place          Offset 2546 injected, 2546 found                31 s
-   hist_swap          248,275 entries of 18 channels over four        62 s
+   hist_swap          433,847 entries of 18 channels over four        245 s
                       banks, each counted exactly once
    =================  ==============================================  ===========
 
@@ -1407,9 +1423,7 @@ failover_both_triple, which is listed as a known issue in
 ``dv/tb/tests.list`` for KI-55, fv_stream_stall, listed in
 ``dv/formal/tests.list`` for KI-67, derand_refuse, listed in
 ``dv/unit/derand/tests.list`` for KI-70, fv_stream_random, fv_stream_slots and fv_stream_busy, listed in
-``dv/formal/tests.list`` for KI-75, and hist_swap and scan_corners,
-listed in
-``dv/tb/tests.list`` for KI-74.
+``dv/formal/tests.list`` for KI-75.
 failover_target_seed2 is listed for KI-55 and passes at present, as its
 crossing without a used frame carries no command. Each issue carries a label
 that later changes cite. A label stays with its issue when the issue changes
@@ -1685,12 +1699,6 @@ in the following table.
           other than the one due. The harness drives the derandomizer alone,
           and whether it or the design is at fault was not traced. The stream
           proofs themselves run as bounded checks (KI-67) and pass.
-   KI-73  Several top-level tests run above the occupancy at which section 12.1
-          of the specification has the scan monitor count every hit (60,000 and
-          30,000 ppm stretches in the main and regional readout test files) and
-          still expect ``HIST_LOST_CNT`` 0 at their end. The block may lose and
-          count an increment there, so those checks hold for their present
-          stimulus only and can fail after a change of it with no design fault.
    =====  =========================================================================
 
 8.4 Stimulus
@@ -1739,18 +1747,6 @@ following table.
           one monitor setting with streaming off. The gate-level upset run
           flips no ``AUTO_MASK`` copy, and it flips the six ``NOISE_*`` words
           of the copies but does not read them back.
-   KI-74  hist_swap and scan_corners place their
-          stimulus around I2C transactions timed for an SCL period of 80
-          cycles. SCL stays low for 140 cycles in the bits the target
-          drives and in the bits after them (specification, section 13.2), so
-          a one-word write takes about 560 crossings and a four-word read
-          about 1,770, and sequences meant to fit between two boundaries no
-          longer do. In scan_corners a swap
-          asked for by I2C in the drain after a swap is not placed in the
-          drain. hist_swap misses its fifth and sixth swaps within 2,000
-          crossings. The cause in hist_swap was not traced.
-          The tests are listed as known issues until their sequences are
-          rearranged for the bus rate.
    =====  =========================================================================
 
 8.5 Coverage
