@@ -1810,6 +1810,11 @@ package ctc_model_pkg;
     bit         bc_locked;
     bit         orbit_err;
     int         orbit_err_cnt;
+
+    // BCRs released and not yet taken, by release crossing, with the lock
+    // in force at release
+    longint     bcr_release[$];
+    bit         bcr_locked[$];
     int         evcnt;
 
     // Frames and writes
@@ -2072,6 +2077,8 @@ package ctc_model_pkg;
       bcid_of.delete();
       bcid_next     = 0;
       bc_locked     = 0;
+      bcr_release.delete();
+      bcr_locked.delete();
       orbit_err     = 0;
       orbit_err_cnt = 0;
       evcnt         = 0;
@@ -2265,8 +2272,8 @@ package ctc_model_pkg;
       gap_decision(s, cycle);
       release_commands(s);
       stream_step(s);
-      if (bcid_next == -1) bcid_next = 0;
-      else bcid_next = (bcid_of[xing] == BCID_LAST) ? 0 : bcid_of[xing] + 1;
+      bcid_next = (bcid_of[xing] == BCID_LAST) ? 0 : bcid_of[xing] + 1;
+      take_bcrs();
     endfunction
 
     // -----------------------------------------------------------------------
@@ -3099,12 +3106,9 @@ package ctc_model_pkg;
         cmd.release_xing = xing;
         case (k)
           CMD_BCR: begin
-            if (bc_locked && bcid_of[xing] != BCID_LAST) begin
-              orbit_err = 1;
-              if (orbit_err_cnt < 65535) orbit_err_cnt++;
-            end
+            bcr_release.push_back(xing);
+            bcr_locked.push_back(bc_locked);
             bc_locked = 1;
-            bcid_next = -1;
           end
           CMD_ECR: evcnt = s.ecr_reset();
           CMD_TP, CMD_CAL: fire_pulses(k == CMD_CAL, s);
@@ -3119,6 +3123,45 @@ package ctc_model_pkg;
           end
           default: ;
         endcase
+      end
+    endfunction
+
+    // Cycles of crossing x. The crossing that an extra strobe inserts ends
+    // at the regular strobe after it.
+    function int xing_cycles(longint x);
+      if (cut_len.exists(x)) return cut_len[x];
+      if (cut_len.exists(x - 1) && wrong_phase_at.exists(x) && wrong_phase_at.exists(x + 1))
+        return PHASES - cut_len[x - 1];
+      return PHASES;
+    endfunction
+
+    // A BCR released in crossing r makes 0 the first crossing that starts
+    // after its release step, two cycles after (r, 0)
+    function longint bcr_zero_xing(longint r);
+      longint z;
+      int     span;
+      z    = r;
+      span = 0;
+      while (span <= 2) begin
+        span += xing_cycles(z);
+        z++;
+      end
+      return z;
+    endfunction
+
+    // BCRs that make the next crossing 0, checked against the BCID of the
+    // crossing just stepped
+    function void take_bcrs();
+      while (bcr_release.size() > 0 && bcr_zero_xing(bcr_release[0]) <= xing + 1) begin
+        if (bcr_zero_xing(bcr_release[0]) <= xing)
+          warnings.push_back($sformatf("BCR of crossing %0d met a cut learned too late", bcr_release[0]));
+        if (bcr_locked[0] && bcid_of[xing] != BCID_LAST) begin
+          orbit_err = 1;
+          if (orbit_err_cnt < 65535) orbit_err_cnt++;
+        end
+        bcid_next = 0;
+        void'(bcr_release.pop_front());
+        void'(bcr_locked.pop_front());
       end
     endfunction
 
