@@ -152,8 +152,8 @@ class ctc_env;
   longint           strobe_noted;
   bit               irregular_xing[longint];
 
-  // Wrong-phase strobes with regular strobes from each, at least 30 cycles
-  // apart, and the cycle that is phase 0 of generator crossing 0
+  // Wrong-phase strobes with regular strobes from each, in order, and the
+  // cycle that is phase 0 of generator crossing 0
   longint           strobe_cuts[$];
   longint           cut_noted = -1;
   longint           grid_base;
@@ -416,17 +416,28 @@ class ctc_env;
   // The model learns of a cut two crossings ahead, because edges up to 16
   // cycles before the strobe are open. In cycle n, phase 0 of the crossing
   // about to be stepped, a cut at cycle c lies in crossing
-  // model.xing + 1 + (c - n) / 10.
+  // model.xing + 1 + (c - n) / 10, counted from the last cut before it.
   function void note_cut(longint n);
-    longint c, x;
-    if (strobe_cuts.size() == 0) return;
-    c = strobe_cuts[0];
-    if (c < n + 10 || c >= n + 30 || c == cut_noted || (c - grid_base) % 10 == 0) return;
-    x = model.xing + 2 + (c - n) / 10;
-    model.strobe_cut(x, int'((c - n) % 10));
-    irregular_xing[x - 2] = 1;
-    irregular_xing[x - 1] = 1;
-    cut_noted = c;
+    longint start, x;
+    start = n;
+    x = model.xing + 1;
+    foreach (strobe_cuts[i]) begin
+      longint c;
+      int cut;
+      c = strobe_cuts[i];
+      cut = int'((c - start) % 10);
+      if (c < start || cut == 0) continue;
+      x += (c - start) / 10 + 1;
+      start = c;
+      if (x > model.xing + 4) return;
+      if (c > cut_noted) begin
+        if (x < model.xing + 3) return;
+        model.strobe_cut(x, cut);
+        irregular_xing[x - 2] = 1;
+        irregular_xing[x - 1] = 1;
+        cut_noted = c;
+      end
+    end
   endfunction
 
   // A strobe in phase cut of the crossing in progress starts the next
@@ -435,7 +446,7 @@ class ctc_env;
   function void take_cut(longint n, bit rst_n, int cut);
     grid_base += cut - 10;
     if (!rst_n || !model.running) return;
-    if (cut_noted != n) fail($sformatf("cut in cycle %0d not known to the model in time", n));
+    if (cut_noted < n) fail($sformatf("cut in cycle %0d not known to the model in time", n));
     model.note_strobe_error(model.xing + 1);
     model.cycle0 -= 10 - cut;
     strobe_loose_until = n + STROBE_LOOSE;
