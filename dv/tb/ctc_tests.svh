@@ -109,6 +109,7 @@ class ctc_tests extends ctc_env;
       "strobe_cut_single": test_strobe_cut_single();
       "strobe_phases":   test_strobe_phases();
       "strobe_cut_refuse": test_strobe_cut_refuse();
+      "strobe_bcr_cut":  test_strobe_bcr_cut();
       default: begin
         bit found;
         run_more(test_name, found);

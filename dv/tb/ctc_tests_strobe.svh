@@ -129,3 +129,64 @@
     cut_checks(9);
     require(open_events_checked > 0, "an event with hits left open by a cut");
   endtask
+
+  // =========================================================================
+  // BCRs released in crossings cut to one, two and three cycles and to one
+  // and then one, once at the natural wrap and once a crossing past it
+  // =========================================================================
+  // The crossing that a BCR released in r makes 0 is r + ahead, and the
+  // crossing before it has BCID 3563 at the wrap or 0 past it. Tracks give
+  // primitives with candidates, and CMD.CLEAR after each read makes every
+  // ORBIT_ERR and ORBIT_ERR_CNT read belong to one BCR.
+  task automatic test_strobe_bcr_cut();
+    int first_cut[4]  = '{1, 2, 3, 1};
+    int second_cut[4] = '{0, 0, 0, 1};
+    int ahead[4]      = '{2, 2, 1, 3};
+    int cuts, candidates;
+    max_cycles = 450_000;
+    cut_dense_setup();
+    hits.enable    = 1;
+    hits.noise_ppm = 2000;
+    hits.track_ppm = 100_000;
+    cuts = 0;
+    for (int k = 0; k < 4; k++)
+      for (int past = 0; past <= 1; past++) begin
+        longint r, z;
+        int bcid_r, prims, events, frames;
+        bcid_r = (BCID_BINS - ahead[k] + past) % BCID_BINS;
+        r = model.xing + 1 + (bcid_r - model.bcid_next + BCID_BINS) % BCID_BINS;
+        if (r < model.xing + 8) r += BCID_BINS;
+        z = r + ahead[k];
+        schedule(r, FC_BCR);
+        strobe_cuts.push_back(cycle_of(r, first_cut[k]));
+        if (second_cut[k] > 0) strobe_cuts.push_back(cycle_of(r, first_cut[k]) + second_cut[k]);
+        cuts += (second_cut[k] > 0) ? 2 : 1;
+        prims  = prims_checked;
+        events = events_checked;
+        frames = frames_checked;
+        while (model.xing < z + 60) wait_crossings(1);
+
+        // The case as planned, on the model's own counts
+        if (model.bcid(r) != bcid_r || model.bcid(z) != 0 || model.bcid(z - 1) != (past ? 0 : BCID_LAST) ||
+            model.orbit_err_cnt != past)
+          fail($sformatf("case %0d/%0d: BCIDs %0d %0d %0d of crossings %0d, %0d, %0d and %0d orbit errors",
+                         k, past, model.bcid(r), model.bcid(z - 1), model.bcid(z), r, z - 1, z,
+                         model.orbit_err_cnt));
+        $display("BCR released in crossing %0d of %0d then %0d cycles, BCID %0d, crossing %0d made 0, %0d orbit errors",
+                 r, first_cut[k], second_cut[k], bcid_r, z, model.orbit_err_cnt);
+        i2c_check(A_TIMING_STATUS, 6);
+        if (prims_checked == prims || events_checked == events || frames_checked == frames)
+          fail($sformatf("case %0d/%0d: no primitive, event or frame compared after the BCR", k, past));
+        i2c_command(16'h0008);
+        wait_crossings(10);
+      end
+    drain();
+    final_reads();
+    $display("CUTS %0d taken, %0d L1As sent, %0d events, %0d frames, %0d primitives", cuts_done, l1a_sent,
+             events_checked, frames_checked, prims_checked);
+    if (cuts_done != cuts) fail($sformatf("%0d cuts taken, %0d planned", cuts_done, cuts));
+    if (events_checked != l1a_sent) fail($sformatf("%0d events for %0d L1As", events_checked, l1a_sent));
+    candidates = 0;
+    for (int c = 1; c <= 4; c++) candidates += cov.width_count(c, 1);
+    require(candidates > 0, "a primitive with candidates");
+  endtask
