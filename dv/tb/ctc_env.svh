@@ -344,7 +344,7 @@ class ctc_env;
       // learns of it two crossings ahead
       if (rst_n && model.running && strobe_extra_cycle > n && strobe_extra_cycle < n + 30 &&
           strobe_extra_cycle != strobe_noted) begin
-        model.strobe_between(model.xing + 2 + (strobe_extra_cycle - n) / 10, int'(strobe_extra_cycle % 10));
+        model.strobe_between(model.xing + 2 + (strobe_extra_cycle - n) / 10, int'((strobe_extra_cycle - n) % 10));
         strobe_noted = strobe_extra_cycle;
       end
       if (rst_n && model.running) note_cut(n);
