@@ -131,25 +131,33 @@
   endtask
 
   // =========================================================================
-  // BCRs released in crossings cut to one, two and three cycles and to one
-  // and then one, once at the natural wrap and once a crossing past it
+  // BCRs released in crossings of one, two and three cycles and in one of
+  // one cycle before another, once at the natural wrap and once a crossing
+  // past it
   // =========================================================================
   // The crossing that a BCR released in r makes 0 is r + ahead, and the
-  // crossing before it has BCID 3563 at the wrap or 0 past it. Tracks give
-  // primitives with candidates, and CMD.CLEAR after each read makes every
-  // ORBIT_ERR and ORBIT_ERR_CNT read belong to one BCR.
+  // crossing before it has BCID 3563 at the wrap or 0 past it. The first
+  // cases release the BCR in the crossing that an extra strobe inserts, the
+  // others in crossings that strobes cut short. Skew A is 1, so the BCR of
+  // an inserted crossing, which has no frame, comes from the frame before
+  // it. Tracks give primitives with candidates, and CMD.CLEAR after each
+  // read makes every ORBIT_ERR and ORBIT_ERR_CNT read belong to one BCR.
   task automatic test_strobe_bcr_cut();
-    int first_cut[4]  = '{1, 2, 3, 1};
-    int second_cut[4] = '{0, 0, 0, 1};
-    int ahead[4]      = '{2, 2, 1, 3};
-    int cuts, candidates;
-    max_cycles = 450_000;
+    localparam int CASES = 6;
+    int  first_len[CASES]  = '{1, 2, 1, 2, 3, 1};
+    int  second_len[CASES] = '{0, 0, 0, 0, 0, 1};
+    int  ahead[CASES]      = '{2, 2, 2, 2, 1, 3};
+    bit  inserted[CASES]   = '{1, 1, 0, 0, 0, 0};
+    int  cuts, extras, candidates;
+    max_cycles = 600_000;
+    fc_write(A_SKEW_A, 16'd1);
     cut_dense_setup();
     hits.enable    = 1;
     hits.noise_ppm = 2000;
     hits.track_ppm = 100_000;
-    cuts = 0;
-    for (int k = 0; k < 4; k++)
+    cuts   = 0;
+    extras = 0;
+    for (int k = 0; k < CASES; k++)
       for (int past = 0; past <= 1; past++) begin
         longint r, z;
         int bcid_r, prims, events, frames;
@@ -157,10 +165,15 @@
         r = model.xing + 1 + (bcid_r - model.bcid_next + BCID_BINS) % BCID_BINS;
         if (r < model.xing + 8) r += BCID_BINS;
         z = r + ahead[k];
-        schedule(r, FC_BCR);
-        strobe_cuts.push_back(cycle_of(r, first_cut[k]));
-        if (second_cut[k] > 0) strobe_cuts.push_back(cycle_of(r, first_cut[k]) + second_cut[k]);
-        cuts += (second_cut[k] > 0) ? 2 : 1;
+        schedule(r - 1, FC_BCR);
+        if (inserted[k]) begin
+          strobe_extra_cycle = cycle_of(r - 1, PHASES - first_len[k]);
+          extras++;
+        end else begin
+          strobe_cuts.push_back(cycle_of(r, first_len[k]));
+          if (second_len[k] > 0) strobe_cuts.push_back(cycle_of(r, first_len[k]) + second_len[k]);
+          cuts += (second_len[k] > 0) ? 2 : 1;
+        end
         prims  = prims_checked;
         events = events_checked;
         frames = frames_checked;
@@ -172,8 +185,10 @@
           fail($sformatf("case %0d/%0d: BCIDs %0d %0d %0d of crossings %0d, %0d, %0d and %0d orbit errors",
                          k, past, model.bcid(r), model.bcid(z - 1), model.bcid(z), r, z - 1, z,
                          model.orbit_err_cnt));
-        $display("BCR released in crossing %0d of %0d then %0d cycles, BCID %0d, crossing %0d made 0, %0d orbit errors",
-                 r, first_cut[k], second_cut[k], bcid_r, z, model.orbit_err_cnt);
+        $display("BCR released in %s crossing %0d of length %0d%s, BCID %0d, crossing %0d made 0, %0d orbit errors",
+                 inserted[k] ? "inserted" : "cut", r, first_len[k],
+                 (second_len[k] > 0) ? $sformatf(" before one of length %0d", second_len[k]) : "", bcid_r, z,
+                 model.orbit_err_cnt);
         i2c_check(A_TIMING_STATUS, 6);
         if (prims_checked == prims || events_checked == events || frames_checked == frames)
           fail($sformatf("case %0d/%0d: no primitive, event or frame compared after the BCR", k, past));
@@ -182,8 +197,8 @@
       end
     drain();
     final_reads();
-    $display("CUTS %0d taken, %0d L1As sent, %0d events, %0d frames, %0d primitives", cuts_done, l1a_sent,
-             events_checked, frames_checked, prims_checked);
+    $display("CUTS %0d taken, %0d extra strobes, %0d L1As sent, %0d events, %0d frames, %0d primitives",
+             cuts_done, extras, l1a_sent, events_checked, frames_checked, prims_checked);
     if (cuts_done != cuts) fail($sformatf("%0d cuts taken, %0d planned", cuts_done, cuts));
     if (events_checked != l1a_sent) fail($sformatf("%0d events for %0d L1As", events_checked, l1a_sent));
     candidates = 0;
