@@ -272,13 +272,15 @@ fixed seed of the following table.
                                        drains, ``CMD.CLEAR``, and 600 crossings of the same
                                        load with no refusal. ``REFUSED`` is read after the cuts
                                        and after the clear
-   strobe_bcr_cut              4       The traffic of strobe_cut_repeat with tracks and 0.2%
-                                       noise, and BCRs released in crossings cut to one, two
-                                       and three cycles and in two consecutive crossings of one
-                                       cycle. Each length is placed once so that the crossing
-                                       before the one made 0 has BCID 3563 and once so that it
-                                       has BCID 0. ``TIMING_STATUS`` to ``STROBE_ERR_CNT`` are
-                                       read after each BCR, then ``CMD.CLEAR``
+   strobe_bcr_cut              4       The traffic of strobe_cut_repeat with tracks, 0.2% noise
+                                       and ``SKEW_A`` 1, and BCRs released in crossings of one
+                                       and two cycles inserted by an extra strobe, in crossings
+                                       cut to one, two and three cycles and in two consecutive
+                                       crossings of one cycle. Each case is placed once so that
+                                       the crossing before the one made 0 has BCID 3563 and
+                                       once so that it has BCID 0. ``TIMING_STATUS`` to
+                                       ``STROBE_ERR_CNT`` are read after each BCR, then
+                                       ``CMD.CLEAR``
    l1a_dense                   4       L1As in every crossing and every second crossing, window
                                        length 5 with WIN_PRE 0, 2 and 4, no-data windows from
                                        the first crossing after reset, records at 5% and 40%
@@ -603,8 +605,9 @@ each of their features are given in the following table.
                                                   strobe_phases
    Requests refused under dense cuts, their       strobe_cut_refuse
    outcomes, ``REFUSED`` and its clear
-   BCR released in a crossing cut short, the      strobe_bcr_cut
-   orbit check at the wrap and past it
+   BCR released in a crossing cut short or        strobe_bcr_cut
+   inserted, the orbit check at the wrap and
+   past it
    L1As in every crossing, matcher queue          l1a_dense
    Demotion at 127 or 128 entries, busy runs      derand_last_two,
                                                   stream_lost_limit
