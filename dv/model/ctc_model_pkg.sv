@@ -1810,12 +1810,12 @@ package ctc_model_pkg;
     bit         bc_locked;
     bit         orbit_err;
     int         orbit_err_cnt;
+    int         evcnt;
 
     // BCRs released and not yet taken, by release crossing, with the lock
     // in force at release
     longint     bcr_release[$];
     bit         bcr_locked[$];
-    int         evcnt;
 
     // Frames and writes
     int         frame_sbe_cnt;
