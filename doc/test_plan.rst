@@ -275,12 +275,13 @@ fixed seed of the following table.
    strobe_bcr_cut              4       The traffic of strobe_cut_repeat with tracks, 0.2% noise
                                        and ``SKEW_A`` 1, and BCRs released in crossings of one
                                        and two cycles inserted by an extra strobe, in crossings
-                                       cut to one, two and three cycles and in two consecutive
-                                       crossings of one cycle. Each case is placed once so that
-                                       the crossing before the one made 0 has BCID 3563 and
-                                       once so that it has BCID 0. ``TIMING_STATUS`` to
-                                       ``STROBE_ERR_CNT`` are read after each BCR, then
-                                       ``CMD.CLEAR``
+                                       cut to one, two and three cycles, in the first of two
+                                       consecutive crossings of one cycle and in each of two
+                                       consecutive crossings of two cycles. Each case is placed
+                                       once so that the crossing before the first one made 0
+                                       has BCID 3563 and once so that it has BCID 0.
+                                       ``TIMING_STATUS`` to ``STROBE_ERR_CNT`` are read after
+                                       each case, then ``CMD.CLEAR``
    l1a_dense                   4       L1As in every crossing and every second crossing, window
                                        length 5 with WIN_PRE 0, 2 and 4, no-data windows from
                                        the first crossing after reset, records at 5% and 40%

@@ -131,25 +131,29 @@
   endtask
 
   // =========================================================================
-  // BCRs released in crossings of one, two and three cycles and in one of
-  // one cycle before another, once at the natural wrap and once a crossing
-  // past it
+  // BCRs released in crossings of one, two and three cycles, in one of one
+  // cycle before another and in two of two cycles, once at the natural wrap
+  // and once a crossing past it
   // =========================================================================
   // The crossing that a BCR released in r makes 0 is r + ahead, and the
   // crossing before it has BCID 3563 at the wrap or 0 past it. The first
   // cases release the BCR in the crossing that an extra strobe inserts, the
   // others in crossings that strobes cut short. Skew A is 1, so the BCR of
   // an inserted crossing, which has no frame, comes from the frame before
-  // it. Tracks give primitives with candidates, and CMD.CLEAR after each
-  // read makes every ORBIT_ERR and ORBIT_ERR_CNT read belong to one BCR.
+  // it. The last case releases a BCR in each of its two crossings, and the
+  // second always counts an error, because the crossing before the one it
+  // makes 0 was made 0 by the first. Tracks give primitives with
+  // candidates, and CMD.CLEAR after each read makes every ORBIT_ERR and
+  // ORBIT_ERR_CNT read belong to one case.
   task automatic test_strobe_bcr_cut();
-    localparam int CASES = 6;
-    int  first_len[CASES]  = '{1, 2, 1, 2, 3, 1};
-    int  second_len[CASES] = '{0, 0, 0, 0, 0, 1};
-    int  ahead[CASES]      = '{2, 2, 2, 2, 1, 3};
-    bit  inserted[CASES]   = '{1, 1, 0, 0, 0, 0};
+    localparam int CASES = 7;
+    int  first_len[CASES]  = '{1, 2, 1, 2, 3, 1, 2};
+    int  second_len[CASES] = '{0, 0, 0, 0, 0, 1, 2};
+    int  ahead[CASES]      = '{2, 2, 2, 2, 1, 3, 2};
+    bit  inserted[CASES]   = '{1, 1, 0, 0, 0, 0, 0};
+    bit  twice[CASES]      = '{0, 0, 0, 0, 0, 0, 1};
     int  cuts, extras, candidates;
-    max_cycles = 600_000;
+    max_cycles = 700_000;
     fc_write(A_SKEW_A, 16'd1);
     cut_dense_setup();
     hits.enable    = 1;
@@ -166,6 +170,7 @@
         if (r < model.xing + 8) r += BCID_BINS;
         z = r + ahead[k];
         schedule(r - 1, FC_BCR);
+        if (twice[k]) schedule(r, FC_BCR);
         if (inserted[k]) begin
           strobe_extra_cycle = cycle_of(r - 1, PHASES - first_len[k]);
           extras++;
@@ -177,16 +182,16 @@
         prims  = prims_checked;
         events = events_checked;
         frames = frames_checked;
-        while (model.xing < z + 60) wait_crossings(1);
+        while (model.xing < z + 61) wait_crossings(1);
 
         // The case as planned, on the model's own counts
         if (model.bcid(r) != bcid_r || model.bcid(z) != 0 || model.bcid(z - 1) != (past ? 0 : BCID_LAST) ||
-            model.orbit_err_cnt != past)
-          fail($sformatf("case %0d/%0d: BCIDs %0d %0d %0d of crossings %0d, %0d, %0d and %0d orbit errors",
-                         k, past, model.bcid(r), model.bcid(z - 1), model.bcid(z), r, z - 1, z,
+            (twice[k] && model.bcid(z + 1) != 0) || model.orbit_err_cnt != past + twice[k])
+          fail($sformatf("case %0d/%0d: BCIDs %0d %0d %0d %0d of crossings %0d to %0d and %0d orbit errors",
+                         k, past, model.bcid(r), model.bcid(z - 1), model.bcid(z), model.bcid(z + 1), r, z + 1,
                          model.orbit_err_cnt));
-        $display("BCR released in %s crossing %0d of length %0d%s, BCID %0d, crossing %0d made 0, %0d orbit errors",
-                 inserted[k] ? "inserted" : "cut", r, first_len[k],
+        $display("%s released in %s crossing %0d of length %0d%s, BCID %0d, crossing %0d made 0, %0d orbit errors",
+                 twice[k] ? "BCRs" : "BCR", inserted[k] ? "inserted" : "cut", r, first_len[k],
                  (second_len[k] > 0) ? $sformatf(" before one of length %0d", second_len[k]) : "", bcid_r, z,
                  model.orbit_err_cnt);
         i2c_check(A_TIMING_STATUS, 6);
