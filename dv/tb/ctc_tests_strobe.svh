@@ -129,3 +129,84 @@
     cut_checks(9);
     require(open_events_checked > 0, "an event with hits left open by a cut");
   endtask
+
+  // =========================================================================
+  // BCRs released in crossings of one, two and three cycles, in one of one
+  // cycle before another and in two of two cycles, once at the natural wrap
+  // and once a crossing past it
+  // =========================================================================
+  // The crossing that a BCR released in r makes 0 is r + ahead, and the
+  // crossing before it has BCID 3563 at the wrap or 0 past it. The first
+  // cases release the BCR in the crossing that an extra strobe inserts, the
+  // others in crossings that strobes cut short. Skew A is 1, so the BCR of
+  // an inserted crossing, which has no frame, comes from the frame before
+  // it. The last case releases a BCR in each of its two crossings, and the
+  // second always counts an error, because the crossing before the one it
+  // makes 0 was made 0 by the first. Tracks give primitives with
+  // candidates, and CMD.CLEAR after each read makes every ORBIT_ERR and
+  // ORBIT_ERR_CNT read belong to one case.
+  task automatic test_strobe_bcr_cut();
+    localparam int CASES = 7;
+    int  first_len[CASES]  = '{1, 2, 1, 2, 3, 1, 2};
+    int  second_len[CASES] = '{0, 0, 0, 0, 0, 1, 2};
+    int  ahead[CASES]      = '{2, 2, 2, 2, 1, 3, 2};
+    bit  inserted[CASES]   = '{1, 1, 0, 0, 0, 0, 0};
+    bit  twice[CASES]      = '{0, 0, 0, 0, 0, 0, 1};
+    int  cuts, extras, candidates;
+    max_cycles = 700_000;
+    fc_write(A_SKEW_A, 16'd1);
+    cut_dense_setup();
+    hits.enable    = 1;
+    hits.noise_ppm = 2000;
+    hits.track_ppm = 100_000;
+    cuts   = 0;
+    extras = 0;
+    for (int k = 0; k < CASES; k++)
+      for (int past = 0; past <= 1; past++) begin
+        longint r, z;
+        int bcid_r, prims, events, frames;
+        bcid_r = (BCID_BINS - ahead[k] + past) % BCID_BINS;
+        r = model.xing + 1 + (bcid_r - model.bcid_next + BCID_BINS) % BCID_BINS;
+        if (r < model.xing + 8) r += BCID_BINS;
+        z = r + ahead[k];
+        schedule(r - 1, FC_BCR);
+        if (twice[k]) schedule(r, FC_BCR);
+        if (inserted[k]) begin
+          strobe_extra_cycle = cycle_of(r - 1, PHASES - first_len[k]);
+          extras++;
+        end else begin
+          strobe_cuts.push_back(cycle_of(r, first_len[k]));
+          if (second_len[k] > 0) strobe_cuts.push_back(cycle_of(r, first_len[k]) + second_len[k]);
+          cuts += (second_len[k] > 0) ? 2 : 1;
+        end
+        prims  = prims_checked;
+        events = events_checked;
+        frames = frames_checked;
+        while (model.xing < z + 61) wait_crossings(1);
+
+        // The case as planned, on the model's own counts
+        if (model.bcid(r) != bcid_r || model.bcid(z) != 0 || model.bcid(z - 1) != (past ? 0 : BCID_LAST) ||
+            (twice[k] && model.bcid(z + 1) != 0) || model.orbit_err_cnt != past + twice[k])
+          fail($sformatf("case %0d/%0d: BCIDs %0d %0d %0d %0d of crossings %0d to %0d and %0d orbit errors",
+                         k, past, model.bcid(r), model.bcid(z - 1), model.bcid(z), model.bcid(z + 1), r, z + 1,
+                         model.orbit_err_cnt));
+        $display("%s released in %s crossing %0d of length %0d%s, BCID %0d, crossing %0d made 0, %0d orbit errors",
+                 twice[k] ? "BCRs" : "BCR", inserted[k] ? "inserted" : "cut", r, first_len[k],
+                 (second_len[k] > 0) ? $sformatf(" before one of length %0d", second_len[k]) : "", bcid_r, z,
+                 model.orbit_err_cnt);
+        i2c_check(A_TIMING_STATUS, 6);
+        if (prims_checked == prims || events_checked == events || frames_checked == frames)
+          fail($sformatf("case %0d/%0d: no primitive, event or frame compared after the BCR", k, past));
+        i2c_command(16'h0008);
+        wait_crossings(10);
+      end
+    drain();
+    final_reads();
+    $display("CUTS %0d taken, %0d extra strobes, %0d L1As sent, %0d events, %0d frames, %0d primitives",
+             cuts_done, extras, l1a_sent, events_checked, frames_checked, prims_checked);
+    if (cuts_done != cuts) fail($sformatf("%0d cuts taken, %0d planned", cuts_done, cuts));
+    if (events_checked != l1a_sent) fail($sformatf("%0d events for %0d L1As", events_checked, l1a_sent));
+    candidates = 0;
+    for (int c = 1; c <= 4; c++) candidates += cov.width_count(c, 1);
+    require(candidates > 0, "a primitive with candidates");
+  endtask
