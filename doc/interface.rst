@@ -764,10 +764,12 @@ of a request is offered no earlier than six cycles after the request
 arrives, and after the first record of the request before it. A request is
 due no later than that (section 9.1), and decisions keep pace with records
 because each admitted request has at least one record, so no record waits
-for its decision more than one cycle. The derandomizer retires each refused
-request in a cycle of its own, so the first record of an admitted request
-can wait one more cycle for every refused request between it and the
-admitted request before it.
+for its decision more than one cycle. Refused L1As wait in the
+derandomizer as refused runs, and each run leaves in a cycle of its own
+(section 9.1). The first record of an admitted request can therefore wait
+one more cycle for every refused run between it and the admitted request
+before it. That is one run at most, so B = 2, unless an ECR falls among
+those refused L1As, and each follow-on run it opens adds one cycle.
 
 8.4 No-data records
 -------------------
@@ -832,9 +834,36 @@ A request refused by the matcher (section 8.3) has no records and never
 takes a slot or a buffer. It is decided at its time like any other request.
 A refused L1A yields a busy event with BCID_NA set, a refused stream request
 is a lost frame (section 9.4) and a refused R3 is a lost R3 (section 18.4).
-A refusal sets the sticky ``REFUSED`` flag. The refused request leaves the
-request queue in the cycle after its decision at the earliest, and a
-refused L1A enters the descriptor queue in that cycle.
+A refusal sets the sticky ``REFUSED`` flag.
+
+Every request waits in the request queue of 32 entries from its arrival to
+its decision. An admitted request then waits in the record queue of 48
+entries until its last record is taken. A refused stream request or R3 has
+its whole outcome at the decision and takes no entry there. Refused L1As
+wait in the record queue as refused runs, each holding the first L1ID, a
+count of up to 65535 L1As, a count of those that keep their L1ID, and the
+L1ID_NA flag. A refused L1A decided in cycle d joins the run at the record
+queue's tail (the newest entry) when that run leaves after d, holds fewer
+than 65535 L1As and has no L1ID_NA, and the L1ID is the run's next one
+(first + count, modulo 2^24). Otherwise it opens a new run. A run opened
+while the tail is a run that stays, after an ECR for example, is a
+follow-on run.
+
+The record queue holds at most the 16 admitted requests (section 8.3), one
+run at its head or behind each of them, and the follow-on runs. At most 15
+follow-on runs are held, so at most 48 entries are ever in use. A refused
+L1A that would open a sixteenth follow-on run joins the tail run anyway,
+and this L1A and every later one of the run carry L1ID_NA. When the tail
+run already holds 65535 L1As, the L1A yields no event instead. Both cases
+set ``RUN_LOST`` (section 9.2). A follow-on run needs an ECR or a tail run
+of 65535 L1As, so these cases need more than 15 ECRs, or that many refused
+L1As, while the admitted requests ahead wait.
+
+A run leaves the record queue in the cycle after the later of the decision
+that opened it and the cycle in which the entry ahead of it left. An
+admitted request leaves in the cycle in which its last record is taken.
+The run enters the descriptor queue whole in the next cycle, its enqueue
+cycle (section 9.2).
 
 Requests are decided one per cycle in the order in which they reach the
 derandomizer (section 4.4). An R3 released with an L1A is decided in the
@@ -868,7 +897,9 @@ a trailer transfer. ``CMD.CLEAR`` in the cycle of a new busy event clears
 
 Events leave in release order through a descriptor queue of 128 entries. A
 request enters the queue in its enqueue cycle E, the cycle after its last
-window record is taken (section 9.3). A lost frame takes no entry. Every rule
+window record is taken (section 9.3). A refused run enters as one request in
+the cycle after it leaves the record queue (section 9.1). A lost frame takes
+no entry. Every rule
 of this section is judged in cycle E, never at the slot decision, against the
 number n of entries in use at the start of E.
 
@@ -899,10 +930,14 @@ count n therefore follows from the enqueue cycles and the trailers seen on
 ``m_data``.
 
 A run holds the first L1ID, its BCID, a 32-bit count of up to 2^32 - 1
-L1As and the L1ID_NA flag. A busy L1A can join the run at the queue's tail
-(the newest entry) when the tail is a run that is not full and has no
-L1ID_NA, and the L1ID is the run's next one (first + count, modulo 2^24).
-The outcome of a request at E is given in the following table.
+L1As, a 32-bit count of the L1As that keep their L1ID and the L1ID_NA
+flag. A busy L1A, or a refused run of n L1As, can join the run at the
+queue's tail (the newest entry) when the tail is a run that has room for
+them and has no L1ID_NA, and the first L1ID is the run's next one (first +
+count, modulo 2^24). A refused run is treated as one busy L1A that brings
+its n L1As, so its single busy entry holds all n, and no L1A ever joins a
+single busy entry. The outcome of a request at E is given in the following
+table.
 
 .. table:: Descriptor entries at the enqueue cycle
 
@@ -927,17 +962,18 @@ entries or more, for example after an ECR, takes one of the 16 entries above
 112, so L1ID_NA needs more than 15 ECRs within one stall. A frame always
 finds fewer than 112 entries in use, because at most 111 requests wait ahead
 of it (section 9.4). The packer expands a run into one busy event per L1A,
-the BCID marked unavailable after the first. Every event of a run with
-L1ID_NA is sent with L1ID_NA and L1ID 0 (section 10.2), including the events
-that joined it before the flag was set. A full run takes no more L1As, so a
-busy L1A that meets a full tail run at 128 entries yields no event.
+the BCID marked unavailable after the first. When a join sets L1ID_NA, the
+count of L1As that keep their L1ID stays as it was. The events of the L1As
+that joined before keep their L1IDs, and the event of the L1A that set the
+flag and every later event of the run are sent with L1ID_NA and L1ID 0
+(section 10.2). A refused run that brings L1ID_NA from the record queue
+keeps it the same way from its own first flagged L1A on. A run takes no more
+than 2^32 - 1 L1As, so at 128 entries the L1As beyond that yield no event.
 
-Every L1A yields exactly one event, in order, except in that case, and no
-event carries an L1ID other than its own L1A's. Every L1ID appears exactly
-once and in order, except that the events of a run with L1ID_NA carry none.
-The derandomizer's request queue holds 32 requests from arrival until their
-last record is taken, or until a refused request leaves it. At most 16 of
-them are admitted (section 8.3).
+Every L1A yields exactly one event, in order, except in that case and the
+one of section 9.1, and no event carries an L1ID other than its own L1A's.
+Every L1ID appears exactly once and in order, except that the events with
+L1ID_NA carry none.
 
 9.3 Record intake and slot store
 --------------------------------
@@ -1127,9 +1163,10 @@ table.
 
 The header flags NODATA, DBE, TRUNC and OVERFLOW are the OR over the window's
 records. BCID_NA is set when record T is a no-data or double-error record,
-and on every event of a busy run but the first. L1ID_NA is set on every event
-of a busy run with L1ID_NA and on no other event. ``m_data_last`` is high on
-the trailer only.
+and on every event of a busy run but the first. L1ID_NA is set on the event
+of the L1A that set a run's L1ID_NA (sections 9.1 and 9.2) and on every later
+event of that run, and on no other event. ``m_data_last`` is high on the
+trailer only.
 
 10.3 Word rate
 --------------
