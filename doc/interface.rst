@@ -836,34 +836,37 @@ A refused L1A yields a busy event with BCID_NA set, a refused stream request
 is a lost frame (section 9.4) and a refused R3 is a lost R3 (section 18.4).
 A refusal sets the sticky ``REFUSED`` flag.
 
-Every request waits in the request queue of 32 entries from its arrival to
-its decision. An admitted request then waits in the record queue of 48
-entries until its last record is taken. A refused stream request or R3 has
-its whole outcome at the decision and takes no entry there. Refused L1As
-wait in the record queue as refused runs, each holding the first L1ID, a
-count of up to 65535 L1As, a count of those that keep their L1ID, and the
-L1ID_NA flag. A refused L1A decided in cycle d joins the run at the record
-queue's tail (the newest entry) when that run leaves after d, holds fewer
-than 65535 L1As and has no L1ID_NA, and the L1ID is the run's next one
-(first + count, modulo 2^24). Otherwise it opens a new run. A run opened
-while the tail is a run that stays, after an ECR for example, is a
-follow-on run.
+The request queue holds the admitted requests, at most 16 (section 8.3),
+from their arrival until their last record is taken. A refused request
+waits in the refused queue of 16 entries until its decision and keeps its
+place in the decision order. A refused stream request or R3 has its whole
+outcome at the decision. A refused L1A then waits in the run queue of 32
+entries as part of a refused run, which holds the first L1ID, a count of up
+to 65535 L1As, the count of those that keep their L1ID and the L1ID_NA
+flag. A run is anchored at the admitted request that follows its L1As in
+release order, or at the end of the request queue. A refused L1A decided in
+cycle d joins the run at the run queue's tail (the newest entry) when that
+run has the same anchor, leaves after d, holds fewer than 65535 L1As and
+has no L1ID_NA, and the L1ID is the run's next one (first + count, modulo
+2^24). Otherwise it opens a new run. A run opened behind a run of the same
+anchor that stays, after an ECR for example, is a follow-on run.
 
-The record queue holds at most the 16 admitted requests (section 8.3), one
-run at its head or behind each of them, and the follow-on runs. At most 15
-follow-on runs are held, so at most 48 entries are ever in use. A refused
-L1A that would open a sixteenth follow-on run joins the tail run anyway,
-and this L1A and every later one of the run carry L1ID_NA. When the tail
-run already holds 65535 L1As, the L1A yields no event instead. Both cases
-set ``RUN_LOST`` (section 9.2). A follow-on run needs an ECR or a tail run
-of 65535 L1As, so these cases need more than 15 ECRs, or that many refused
+The run queue holds at most one run for each of the 16 admitted requests
+and one for the end of the request queue, and the follow-on runs. At most
+15 follow-on runs are held, so at most 32 runs are ever held. A refused L1A
+that would open a sixteenth follow-on run joins the tail run anyway, and
+this L1A and every later one of the run carry L1ID_NA. When the tail run
+already holds 65535 L1As, the L1A yields no event instead. Both cases set
+``RUN_LOST`` (section 9.2). A follow-on run needs an ECR or a tail run of
+65535 L1As, so these cases need more than 15 ECRs, or that many refused
 L1As, while the admitted requests ahead wait.
 
-A run leaves the record queue in the cycle after the later of the decision
-that opened it and the cycle in which the entry ahead of it left. An
-admitted request leaves in the cycle in which its last record is taken.
-The run enters the descriptor queue whole in the next cycle, its enqueue
-cycle (section 9.2).
+A run leaves the run queue in the cycle after the later of the decision
+that opened it and the cycle in which the request or run ahead of it in
+release order left. An admitted request leaves the request queue in the
+cycle in which its last record is taken, and no record is taken in a cycle
+in which a run leaves. The run enters the descriptor queue whole in the
+next cycle, its enqueue cycle (section 9.2).
 
 Requests are decided one per cycle in the order in which they reach the
 derandomizer (section 4.4). An R3 released with an L1A is decided in the
@@ -898,7 +901,7 @@ a trailer transfer. ``CMD.CLEAR`` in the cycle of a new busy event clears
 Events leave in release order through a descriptor queue of 128 entries. A
 request enters the queue in its enqueue cycle E, the cycle after its last
 window record is taken (section 9.3). A refused run enters as one request in
-the cycle after it leaves the record queue (section 9.1). A lost frame takes
+the cycle after it leaves the run queue (section 9.1). A lost frame takes
 no entry. Every rule
 of this section is judged in cycle E, never at the slot decision, against the
 number n of entries in use at the start of E.
@@ -911,7 +914,8 @@ P+1. Requests enter in release order, so at E every earlier request has
 entered.
 
 The packer takes the descriptor of an event k in the later of the following
-two cycles. A busy run's descriptor is taken once, for its first event.
+two cycles. A busy run's descriptor is taken once, for its first event, or
+twice when L1ID_NA splits it (see below).
 
 * The first cycle in which the trailer of the event before k is offered on
   ``m_data`` (``m_data_valid`` and ``m_data_last`` high). When that event
@@ -966,8 +970,11 @@ the BCID marked unavailable after the first. When a join sets L1ID_NA, the
 count of L1As that keep their L1ID stays as it was. The events of the L1As
 that joined before keep their L1IDs, and the event of the L1A that set the
 flag and every later event of the run are sent with L1ID_NA and L1ID 0
-(section 10.2). A refused run that brings L1ID_NA from the record queue
-keeps it the same way from its own first flagged L1A on. A run takes no more
+(section 10.2). A refused run that brings L1ID_NA from the run queue keeps
+it the same way from its own first flagged L1A on. The descriptor of a run
+with L1ID_NA in which some L1As keep their L1ID is taken twice, for its
+first event and again for its first event without an L1ID, and its entry is
+in use until the second take. A run takes no more
 than 2^32 - 1 L1As, so at 128 entries the L1As beyond that yield no event.
 
 Every L1A yields exactly one event, in order, except in that case and the

@@ -107,6 +107,17 @@
 `define CTC_BUSY_THR_W        5
 `define CTC_REQ_LIMIT         112
 
+// Decision phases, as the phase input shows them a cycle late
+`define CTC_L1A_PHASE         4'd8
+`define CTC_FRAME_PHASE       4'd1
+
+// Admitted requests, refused requests and refused runs
+`define CTC_PEND_ADDR_W       5
+`define CTC_REFUSED_DEPTH     16
+`define CTC_RUNQ_DEPTH        32
+`define CTC_RUNQ_FOLLOW       15
+`define CTC_REFUSED_CNT_W     16
+
 // Event flags, in header-1 order from bit 27 down, then header 0 bit 27 on
 // top, which header 1 does not carry
 `define CTC_EVF_L1ID_NA       7

@@ -115,10 +115,11 @@ module ctc_derand #(
   localparam SLOT_ROWS = 1 << SLOT_ADDR_W;
   localparam STORE_ADDR_W = $clog2(SLOT_ROWS + BUFFER_ROWS);
 
-  // Requests from release to their last record. The matcher holds up to 16
-  // in its own queue plus those it is reading, so 32 leaves room.
-  localparam PEND_DEPTH = 32;
-  localparam PEND_ADDR_W = 5;
+  // Admitted requests from release to their last record. At most 16 are
+  // held, and the pointers wrap at twice that so that a tag compares without
+  // ambiguity.
+  localparam PEND_ADDR_W = `CTC_PEND_ADDR_W;
+  localparam PEND_DEPTH = 1 << PEND_ADDR_W;
   localparam PEND_COUNT_W = PEND_ADDR_W + 1;
   localparam [PEND_DEPTH-1:0] ONE_PLACE = {{(PEND_DEPTH - 1) {1'b0}}, 1'b1};
 
@@ -168,10 +169,6 @@ module ctc_derand #(
   localparam [2:0] POS_LIMIT = WIN_MAX;
   localparam [STORE_ADDR_W-1:0] BUFFER_BASE = SLOT_ROWS;
 
-  // The phase input describes the previous port cycle, as in the slot unit
-  localparam [`CTC_PHASE_W-1:0] L1A_PHASE = 4'd8;
-  localparam [`CTC_PHASE_W-1:0] FRAME_PHASE = 4'd1;
-
   // Status register fields
   localparam S_RUN_LOST = 0;
   localparam S_BUSY = 1;
@@ -208,13 +205,15 @@ module ctc_derand #(
   // ---------------------------------------------------------------------------
   // Request queue
   // ---------------------------------------------------------------------------
-  // Requests enter in release order and keep it. A request is decided at the
-  // queue's decision pointer and its records are taken at the read pointer,
-  // so a decision that waits holds back every one behind it. A wrong-phase
-  // strobe can bring a stream request, an L1A and a regional request into one
-  // cycle, and they then enter in that order, as in the matcher's queue.
-  // An entry is marked due at its decision phase or once its release
-  // crossing has ended, whichever comes first, and keeps the mark.
+  // Admitted requests enter in release order and keep it. A request is
+  // decided at the queue's decision pointer and its records are taken at the
+  // read pointer, so a decision that waits holds back every one behind it. A
+  // wrong-phase strobe can bring a stream request, an L1A and a regional
+  // request into one cycle, and they then enter in that order, as in the
+  // matcher's queue. An entry is marked due at its decision phase or once its
+  // release crossing has ended, whichever comes first, and keeps the mark.
+  // Refused requests wait in a queue of their own, each tagged with its
+  // place among the admitted ones.
   reg  [      L1ID_W-1:0] pend_id_mem         [0:PEND_DEPTH-1];
   reg  [      MASK_W-1:0] pend_mask_mem       [0:PEND_DEPTH-1];
   reg  [      SLOT_W-1:0] pend_slot_mem       [0:PEND_DEPTH-1];
@@ -225,7 +224,6 @@ module ctc_derand #(
   reg  [  PEND_DEPTH-1:0] pend_drop_reg;
   reg  [  PEND_DEPTH-1:0] pend_lost_reg;
   reg  [  PEND_DEPTH-1:0] pend_due_reg;
-  reg  [  PEND_DEPTH-1:0] pend_refused_reg;
   reg                     crossing_start_reg;
   reg  [ PEND_ADDR_W-1:0] pend_wr_ptr_reg;
   reg  [ PEND_ADDR_W-1:0] pend_dec_ptr_reg;
@@ -278,56 +276,78 @@ module ctc_derand #(
   wire                    r3_floss_flag;
   wire [             1:0] decide_count;
   wire                    pend_valid;
+  wire                    pend_undecided;
   wire                    head_frame;
   wire                    head_r3;
   wire                    head_drop;
   wire                    head_lost;
   wire                    head_floss;
-  wire                    head_refused;
   wire                    next_refused;
   wire                    r3_refused;
-  wire                    refused_done;
+  wire                    r3_floss;
   wire [      SLOT_W-1:0] head_slot;
   wire [      MASK_W-1:0] head_mask;
   wire [      L1ID_W-1:0] head_id;
   wire                    rec_take;
   wire                    rec_done;
+  wire                    run_done;
 
   assign str_arrive   = rst_n & s_str_valid;
   assign l1a_arrive   = rst_n & s_l1a_valid;
   assign r3_arrive    = rst_n & s_r3_valid;
-  assign arrive_count = {1'b0, str_arrive} + {1'b0, l1a_arrive} + {1'b0, r3_arrive};
   assign pend_wr_place  = ONE_PLACE << pend_wr_ptr_reg;
   assign pend_dec_place = ONE_PLACE << pend_dec_ptr_reg;
   assign wr_place_1     = {pend_wr_place[PEND_DEPTH-2:0], pend_wr_place[PEND_DEPTH-1]};
   assign wr_place_2     = {pend_wr_place[PEND_DEPTH-3:0], pend_wr_place[PEND_DEPTH-1:PEND_DEPTH-2]};
   assign dec_place_1    = {pend_dec_place[PEND_DEPTH-2:0], pend_dec_place[PEND_DEPTH-1]};
 
-  assign undecided    = pend_wait_count_reg != {PEND_COUNT_W{1'b0}};
-  assign next_frame   = pend_frame_reg[pend_dec_ptr_reg];
-  assign next_r3      = pend_r3_reg[pend_dec_ptr_reg];
-  assign next_pair    = pend_pair_reg[pend_dec_ptr_reg];
-  assign next_due     = pend_due_reg[pend_dec_ptr_reg] | crossing_start;
-  assign next_refused = pend_refused_reg[pend_dec_ptr_reg];
+  // Decision order. The oldest refused request goes first once its tag is
+  // the decision pointer, that is once every admitted request ahead of it
+  // is decided. A pair bit marks an L1A with an R3 right behind it, which
+  // lies in the refused queue when it was refused.
+  wire                   ref_valid;
+  wire [PEND_ADDR_W-1:0] ref_tag;
+  wire                   ref_frame;
+  wire                   ref_r3;
+  wire                   ref_pair;
+  wire                   ref_due;
+  wire                   ref_floss;
+  wire [     L1ID_W-1:0] ref_id;
+  wire                   ref_second_floss;
+  wire                   ref_behind;
+  wire                   r3_from_ref;
+  wire [            1:0] ref_decided;
 
-  assign pend_valid   = pend_count_reg != pend_wait_count_reg;
-  assign head_frame   = pend_frame_reg[pend_rd_ptr_reg];
-  assign head_r3      = pend_r3_reg[pend_rd_ptr_reg];
-  assign head_drop    = pend_drop_reg[pend_rd_ptr_reg];
-  assign head_lost    = pend_lost_reg[pend_rd_ptr_reg];
-  assign head_floss   = pend_floss_reg[pend_rd_ptr_reg];
-  assign head_refused = pend_refused_reg[pend_rd_ptr_reg];
-  assign head_slot    = pend_slot_mem[pend_rd_ptr_reg];
-  assign head_mask    = pend_mask_mem[pend_rd_ptr_reg];
-  assign head_id      = pend_id_mem[pend_rd_ptr_reg];
+  assign pend_undecided = pend_wait_count_reg != {PEND_COUNT_W{1'b0}};
+  assign next_refused   = ref_valid & (ref_tag == pend_dec_ptr_reg);
+  assign ref_behind     = ref_valid & (ref_tag == pend_dec_ptr_reg + 1'b1);
+  assign undecided      = next_refused | pend_undecided;
+  assign next_frame     = next_refused ? ref_frame : pend_frame_reg[pend_dec_ptr_reg];
+  assign next_r3        = next_refused ? ref_r3 : pend_r3_reg[pend_dec_ptr_reg];
+  assign next_pair      = next_refused ? ref_pair : pend_pair_reg[pend_dec_ptr_reg];
+  assign next_due       = next_refused ? ref_due : (pend_due_reg[pend_dec_ptr_reg] | crossing_start);
+
+  assign pend_valid = pend_count_reg != pend_wait_count_reg;
+  assign head_frame = pend_frame_reg[pend_rd_ptr_reg];
+  assign head_r3    = pend_r3_reg[pend_rd_ptr_reg];
+  assign head_drop  = pend_drop_reg[pend_rd_ptr_reg];
+  assign head_lost  = pend_lost_reg[pend_rd_ptr_reg];
+  assign head_floss = pend_floss_reg[pend_rd_ptr_reg];
+  assign head_slot  = pend_slot_mem[pend_rd_ptr_reg];
+  assign head_mask  = pend_mask_mem[pend_rd_ptr_reg];
+  assign head_id    = pend_id_mem[pend_rd_ptr_reg];
 
   // A regional request is decided with the L1A of its crossing, right after
   // it, or alone in the L1A decision cycle when its crossing has no L1A
   assign r3_decide = (undecided & next_r3 & (next_due | l1a_phase)) |
       (decide & ~next_frame & next_pair);
+  assign r3_from_ref = next_r3 ? next_refused : (next_refused | ref_behind);
   assign r3_dec_place = next_r3 ? pend_dec_place : dec_place_1;
-  assign r3_refused = |(pend_refused_reg & r3_dec_place);
-  assign decide_count = {1'b0, decide} + {1'b0, r3_decide};
+  assign r3_refused = r3_from_ref;
+  assign r3_floss = r3_from_ref ? ((next_refused & ~next_r3) ? ref_second_floss : ref_floss) :
+      (|(pend_floss_reg & r3_dec_place));
+  assign decide_count = {1'b0, decide & ~next_refused} + {1'b0, r3_decide & ~r3_from_ref};
+  assign ref_decided = {1'b0, decide & next_refused} + {1'b0, r3_decide & r3_from_ref};
 
   // Arrival lanes. Lane k carries the k-th request of the cycle and writes
   // the entry k places after the write pointer, so each entry takes its
@@ -340,21 +360,21 @@ module ctc_derand #(
 
   // Admission. Lane k is admitted while fewer than 16 - k admitted requests
   // still wait for records, so the requests ahead of it in the cycle count.
-  // Refused lanes are always the last of the cycle. A refused request enters
-  // this queue for its outcome but gets no reads from the matcher.
+  // Refused lanes are always the last of the cycle. A refused request goes
+  // to the refused queue for its outcome and gets no reads from the matcher.
   reg  [ADMIT_COUNT_W-1:0] admit_count_reg;
   reg                      refused_reg;
 
   wire [              2:0] lane_admit;
+  wire [              2:0] lane_kept;
   wire [              2:0] lane_refused;
   wire [              1:0] admit_arrive_count;
-  wire                     admit_done;
   wire                     refuse_event;
-  wire [   PEND_DEPTH-1:0] refused_place;
 
   assign lane_admit[0] = admit_count_reg < ADMIT_LIMIT;
   assign lane_admit[1] = admit_count_reg < ADMIT_LIMIT - 5'd1;
   assign lane_admit[2] = admit_count_reg < ADMIT_LIMIT - 5'd2;
+  assign lane_kept = lane_valid & lane_admit;
   assign lane_refused = lane_valid & ~lane_admit;
 
   assign o_admit[ADMIT_STR] = lane_admit[0];
@@ -362,9 +382,8 @@ module ctc_derand #(
   assign o_admit[ADMIT_R3] = (s_str_valid & s_l1a_valid) ? lane_admit[2] :
       (s_str_valid | s_l1a_valid) ? lane_admit[1] : lane_admit[0];
 
-  assign admit_arrive_count = {1'b0, lane_valid[0] & lane_admit[0]} +
-      {1'b0, lane_valid[1] & lane_admit[1]} + {1'b0, lane_valid[2] & lane_admit[2]};
-  assign admit_done = rec_take & s_rec_last;
+  assign admit_arrive_count = {1'b0, lane_kept[0]} + {1'b0, lane_kept[1]} + {1'b0, lane_kept[2]};
+  assign arrive_count = admit_arrive_count;
   assign refuse_event = |lane_refused;
 
   always @(posedge clk) begin
@@ -373,7 +392,7 @@ module ctc_derand #(
       refused_reg     <= 1'b0;
     end else begin
       admit_count_reg <= admit_count_reg + {{(ADMIT_COUNT_W - 2) {1'b0}}, admit_arrive_count} -
-          {{(ADMIT_COUNT_W - 1) {1'b0}}, admit_done};
+          {{(ADMIT_COUNT_W - 1) {1'b0}}, rec_done};
       if (refuse_event) begin
         refused_reg <= 1'b1;
       end else if (i_clear) begin
@@ -397,14 +416,14 @@ module ctc_derand #(
 
   // Entries held at their phase stay due, so a request held back by older
   // ones that went late is decided as soon as they are
-  assign l1a_phase = (i_phase == L1A_PHASE);
-  assign frame_phase = (i_phase == FRAME_PHASE);
+  assign l1a_phase = (i_phase == `CTC_L1A_PHASE);
+  assign frame_phase = (i_phase == `CTC_FRAME_PHASE);
   assign phase_due = (pend_frame_reg & {PEND_DEPTH{frame_phase}}) |
       (~pend_frame_reg & {PEND_DEPTH{l1a_phase}});
 
-  assign lane0_place = lane_valid[0] ? pend_wr_place : {PEND_DEPTH{1'b0}};
-  assign lane1_place = lane_valid[1] ? wr_place_1 : {PEND_DEPTH{1'b0}};
-  assign lane2_place = lane_valid[2] ? wr_place_2 : {PEND_DEPTH{1'b0}};
+  assign lane0_place = lane_kept[0] ? pend_wr_place : {PEND_DEPTH{1'b0}};
+  assign lane1_place = lane_kept[1] ? wr_place_1 : {PEND_DEPTH{1'b0}};
+  assign lane2_place = lane_kept[2] ? wr_place_2 : {PEND_DEPTH{1'b0}};
   assign arrive_place = lane0_place | lane1_place | lane2_place;
   assign r3_place = (lane_r3[0] ? lane0_place : {PEND_DEPTH{1'b0}}) |
       (lane_r3[1] ? lane1_place : {PEND_DEPTH{1'b0}}) |
@@ -415,15 +434,13 @@ module ctc_derand #(
   assign overdue_place = (lane_overdue[0] ? lane0_place : {PEND_DEPTH{1'b0}}) |
       (lane_overdue[1] ? lane1_place : {PEND_DEPTH{1'b0}}) |
       (lane_overdue[2] ? lane2_place : {PEND_DEPTH{1'b0}});
-  assign refused_place = (lane_refused[0] ? lane0_place : {PEND_DEPTH{1'b0}}) |
-      (lane_refused[1] ? lane1_place : {PEND_DEPTH{1'b0}}) |
-      (lane_refused[2] ? lane2_place : {PEND_DEPTH{1'b0}});
 
-  assign decide_place = decide ? pend_dec_place : {PEND_DEPTH{1'b0}};
-  assign r3_decide_place = r3_decide ? r3_dec_place : {PEND_DEPTH{1'b0}};
+  assign decide_place = (decide & ~next_refused) ? pend_dec_place : {PEND_DEPTH{1'b0}};
+  assign r3_decide_place = (r3_decide & ~r3_from_ref) ? r3_dec_place : {PEND_DEPTH{1'b0}};
 
   // Numbers are data, written from the valids before reset gating, so the
-  // reset input stays off the enables of the number entries
+  // reset input stays off the enables of the number entries. A refused lane
+  // writes a place past the queue's end, which no entry uses.
   wire [PEND_DEPTH-1:0] id0_place;
   wire [PEND_DEPTH-1:0] id1_place;
   wire [PEND_DEPTH-1:0] id2_place;
@@ -469,13 +486,11 @@ module ctc_derand #(
   // holds none in any entry
   always @(posedge clk) begin
     if (!rst_n) begin
-      pend_r3_reg      <= {PEND_DEPTH{1'b0}};
-      pend_pair_reg    <= {PEND_DEPTH{1'b0}};
-      pend_refused_reg <= {PEND_DEPTH{1'b0}};
+      pend_r3_reg   <= {PEND_DEPTH{1'b0}};
+      pend_pair_reg <= {PEND_DEPTH{1'b0}};
     end else begin
-      pend_r3_reg      <= (pend_r3_reg & ~arrive_place) | r3_place;
-      pend_pair_reg    <= (pend_pair_reg & ~arrive_place) | pair_place;
-      pend_refused_reg <= (pend_refused_reg & ~arrive_place) | refused_place;
+      pend_r3_reg   <= (pend_r3_reg & ~arrive_place) | r3_place;
+      pend_pair_reg <= (pend_pair_reg & ~arrive_place) | pair_place;
     end
   end
 
@@ -508,6 +523,52 @@ module ctc_derand #(
           {{(PEND_COUNT_W - 2) {1'b0}}, decide_count};
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Refused requests and refused runs
+  // ---------------------------------------------------------------------------
+  wire                       run_ready;
+  wire [         L1ID_W-1:0] run_l1id;
+  wire [ `CTC_RUN_CNT_W-1:0] run_count;
+  wire [ `CTC_RUN_CNT_W-1:0] run_named;
+  wire                       run_l1id_na;
+  wire                       refused_run_lost;
+
+  ctc_derand_refused u_refused (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .i_phase        (i_phase),
+      .s_lane_refused (lane_refused),
+      .s_lane_admitted(lane_kept),
+      .s_lane_frame   (lane_frame),
+      .s_lane_r3      (lane_r3),
+      .s_lane_pair    (lane_pair),
+      .s_lane_overdue (lane_overdue),
+      .s_lane_id      ({s_r3_num, id1, id0}),
+      .s_r3_floss     (s_r3_floss),
+      .s_tag_base     (pend_wr_ptr_reg),
+      .o_head_valid   (ref_valid),
+      .o_head_tag     (ref_tag),
+      .o_head_frame   (ref_frame),
+      .o_head_r3      (ref_r3),
+      .o_head_pair    (ref_pair),
+      .o_head_due     (ref_due),
+      .o_head_floss   (ref_floss),
+      .o_head_id      (ref_id),
+      .o_second_floss (ref_second_floss),
+      .i_decided      (ref_decided),
+      .s_run_valid    (decide & next_refused & ~next_frame),
+      .s_run_tag      (ref_tag),
+      .s_run_l1id     (ref_id),
+      .i_pend_rd      (pend_rd_ptr_reg),
+      .o_run_ready    (run_ready),
+      .o_run_l1id     (run_l1id),
+      .o_run_count    (run_count),
+      .o_run_named    (run_named),
+      .o_run_l1id_na  (run_l1id_na),
+      .i_clear        (i_clear),
+      .o_run_lost     (refused_run_lost)
+  );
 
   // ---------------------------------------------------------------------------
   // Slot decisions
@@ -552,9 +613,9 @@ module ctc_derand #(
   // Record intake
   // ---------------------------------------------------------------------------
   // A record is taken in every cycle after its request's slot decision.
-  // Records of a busy L1A or a lost frame are dropped. A refused request has
-  // no records and leaves the queue in the cycle after its decision at the
-  // earliest, as a busy event, a lost frame or a lost packet.
+  // Records of a busy L1A or a lost frame are dropped. A refused run ahead of
+  // the oldest admitted request leaves first, in a cycle of its own, and
+  // enters the descriptor queue whole.
   reg  [        2:0] rec_pos_reg;
   reg                acc_nodata_reg;
   reg                acc_dbe_reg;
@@ -581,10 +642,10 @@ module ctc_derand #(
   wire [WIN_MAX-1:0] fin_xonly;
   wire [        2:0] fin_len;
 
-  assign s_rec_ready = rst_n & pend_valid & ~head_refused;
+  assign s_rec_ready = rst_n & pend_valid & ~run_ready;
   assign rec_take = s_rec_valid & s_rec_ready;
-  assign refused_done = rst_n & pend_valid & head_refused;
-  assign rec_done = (rec_take & s_rec_last) | refused_done;
+  assign rec_done = rec_take & s_rec_last;
+  assign run_done = run_ready;
 
   assign rec_nodata = s_rec_flags[`CTC_REC_FLAG_NODATA];
   assign rec_dbe = s_rec_flags[`CTC_REC_FLAG_DBE];
@@ -695,25 +756,32 @@ module ctc_derand #(
   // ---------------------------------------------------------------------------
   // A lost frame sends no word, so it gets no descriptor
   wire enq_valid;
+  wire queue_run_lost;
   wire run_lost;
 
-  assign enq_valid = rec_done & ~head_r3 & ~(head_frame & head_drop);
+  // A refused run's L1As are busy events without a BCID
+  localparam [`CTC_RUN_CNT_W-1:0] ONE_L1A = {{(`CTC_RUN_CNT_W - 1) {1'b0}}, 1'b1};
+
+  assign enq_valid = (rec_done & ~head_r3 & ~(head_frame & head_drop)) | run_done;
 
   ctc_derand_queue u_queue (
       .clk             (clk),
       .rst_n           (rst_n),
       .s_enq_valid     (enq_valid),
-      .s_enq_busy      (head_drop),
-      .s_enq_frame     (head_frame),
+      .s_enq_busy      (head_drop | run_done),
+      .s_enq_frame     (head_frame & ~run_done),
       .s_enq_lost      (head_lost),
       .s_enq_slot      (head_slot),
-      .s_enq_l1id      (head_id),
+      .s_enq_l1id      (run_done ? run_l1id : head_id),
       .s_enq_bcid      (s_rec_bcid),
-      .s_enq_bcid_na   ((s_rec_bcid_na | head_refused) & ~head_frame),
-      .s_enq_flags     ({fin_nodata, fin_dbe, fin_sbe, fin_trunc, fin_ovf} & {5{~head_refused}}),
+      .s_enq_bcid_na   (run_done | (s_rec_bcid_na & ~head_frame)),
+      .s_enq_flags     ({fin_nodata, fin_dbe, fin_sbe, fin_trunc, fin_ovf} & {5{~run_done}}),
       .s_enq_keep      (fin_keep),
       .s_enq_xing_only (fin_xonly),
       .s_enq_len       (fin_len),
+      .s_enq_count     (run_done ? run_count : ONE_L1A),
+      .s_enq_named     (run_done ? run_named : ONE_L1A),
+      .s_enq_l1id_na   (run_done & run_l1id_na),
       .o_demote        (demote),
       .o_demote_slot   (demote_slot),
       .m_desc_valid    (m_desc_valid),
@@ -728,8 +796,10 @@ module ctc_derand #(
       .m_desc_count    (m_desc_count),
       .m_desc_frame    (m_desc_frame),
       .i_clear         (i_clear),
-      .o_run_lost      (run_lost)
+      .o_run_lost      (queue_run_lost)
   );
+
+  assign run_lost = queue_run_lost | refused_run_lost;
 
   // ---------------------------------------------------------------------------
   // Request buffers
@@ -767,7 +837,7 @@ module ctc_derand #(
 
   assign r3_buf        = encode_buffer(buf_alloc_onehot);
   assign r3_lost_flag  = r3_lost_pending_reg;
-  assign r3_floss_flag = r3_floss_pending_reg | (|(pend_floss_reg & r3_dec_place));
+  assign r3_floss_flag = r3_floss_pending_reg | r3_floss;
 
   // ---------------------------------------------------------------------------
   // Lost regional requests

@@ -20,6 +20,9 @@ module ctc_derand_queue (
     input wire [  `CTC_WIN_MAX-1:0] s_enq_keep,
     input wire [  `CTC_WIN_MAX-1:0] s_enq_xing_only,
     input wire [               2:0] s_enq_len,
+    input wire [`CTC_RUN_CNT_W-1:0] s_enq_count,
+    input wire [`CTC_RUN_CNT_W-1:0] s_enq_named,
+    input wire                      s_enq_l1id_na,
 
     // Slot given back by a demoted event
     output wire                      o_demote,
@@ -62,14 +65,16 @@ module ctc_derand_queue (
   // Entry layout
   // ---------------------------------------------------------------------------
   // A run entry holds its L1A count in the payload; a slotted entry holds
-  // its window length, kept-record masks and slot there instead.
-  // Bit 0 marks a run entry and the top bit a frame.
+  // its window length, kept-record masks and slot there instead. Bit 0
+  // marks a run entry. The count of L1As that keep their L1ID sits above
+  // the frame bit.
   localparam D_L1ID_LSB = 1;
   localparam D_BCID_LSB = D_L1ID_LSB + L1ID_W;
   localparam D_FLAGS_LSB = D_BCID_LSB + BCID_W;
   localparam D_PAYLOAD_LSB = D_FLAGS_LSB + EVF_W;
   localparam D_FRAME = D_PAYLOAD_LSB + COUNT_W;
-  localparam DESC_W = D_FRAME + 1;
+  localparam D_NAMED_LSB = D_FRAME + 1;
+  localparam DESC_W = D_NAMED_LSB + COUNT_W;
 
   localparam P_LEN_LSB = 0;
   localparam P_KEEP_LSB = 3;
@@ -81,7 +86,11 @@ module ctc_derand_queue (
   localparam [DESC_COUNT_W-1:0] DESC_LAST_FREE = DESC_DEPTH - 1;
   localparam [DESC_COUNT_W-1:0] DESC_RUNS_FROM = DESC_SINGLE;
   localparam [COUNT_W-1:0] ONE_EVENT = {{(COUNT_W - 1) {1'b0}}, 1'b1};
+  localparam [COUNT_W-1:0] NO_EVENTS = {COUNT_W{1'b0}};
+  localparam [COUNT_W-1:0] FULL_RUN = {COUNT_W{1'b1}};
   localparam [EVF_W-1:0] L1ID_NA_FLAG = {1'b1, {(EVF_W - 1) {1'b0}}};
+  localparam [EVF_W-1:0] BCID_NA_FLAG = {{(EVF_W - 1 - `CTC_EVF_BCID_NA) {1'b0}}, 1'b1,
+                                         {`CTC_EVF_BCID_NA{1'b0}}};
 
   // ---------------------------------------------------------------------------
   // Enqueue stage
@@ -100,6 +109,9 @@ module ctc_derand_queue (
   reg [WIN_MAX-1:0] enq_keep_reg;
   reg [WIN_MAX-1:0] enq_xonly_reg;
   reg [        2:0] enq_len_reg;
+  reg [COUNT_W-1:0] enq_count_reg;
+  reg [COUNT_W-1:0] enq_named_reg;
+  reg               enq_l1id_na_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -122,6 +134,9 @@ module ctc_derand_queue (
       enq_keep_reg    <= s_enq_keep;
       enq_xonly_reg   <= s_enq_xing_only;
       enq_len_reg     <= s_enq_len;
+      enq_count_reg   <= s_enq_count;
+      enq_named_reg   <= s_enq_named;
+      enq_l1id_na_reg <= s_enq_l1id_na;
     end
   end
 
@@ -136,6 +151,7 @@ module ctc_derand_queue (
   reg  [      BCID_W-1:0] tail_bcid_reg;
   reg  [       EVF_W-1:0] tail_flags_reg;
   reg  [     COUNT_W-1:0] tail_count_reg;
+  reg  [     COUNT_W-1:0] tail_named_reg;
   reg                     run_lost_reg;
 
   wire                    demote;
@@ -151,7 +167,11 @@ module ctc_derand_queue (
   wire [       EVF_W-1:0] busy_flags;
   wire [       EVF_W-1:0] join_flags;
   wire [     COUNT_W-1:0] single_payload;
-  wire [     COUNT_W-1:0] tail_count_inc;
+  wire [     COUNT_W-1:0] single_named;
+  wire [       COUNT_W:0] tail_sum;
+  wire                    tail_room;
+  wire [     COUNT_W-1:0] join_count;
+  wire [     COUNT_W-1:0] join_named;
   wire [      DESC_W-1:0] single_entry;
   wire [      DESC_W-1:0] run_entry;
   wire [      DESC_W-1:0] join_entry;
@@ -159,6 +179,7 @@ module ctc_derand_queue (
   wire [ DESC_ADDR_W-1:0] desc_waddr;
   wire [      DESC_W-1:0] desc_wdata;
   wire                    desc_pop;
+  wire                    desc_leave;
 
   // A slotted event that would take one of the last two entries is sent as a
   // busy event instead and gives its slot back. This keeps the tail a busy
@@ -170,32 +191,44 @@ module ctc_derand_queue (
   assign event_busy = enq_busy_reg | demote;
   assign queue_high = desc_count_reg >= DESC_RUNS_FROM;
   assign queue_full = desc_count_reg == DESC_FULL;
+  // A refused run brings all its L1As at once, so room is judged on the sum
+  assign tail_sum = {1'b0, tail_count_reg} + {1'b0, enq_count_reg};
+  assign tail_room = ~tail_sum[COUNT_W];
   assign tail_joinable = tail_run_reg & ~tail_flags_reg[`CTC_EVF_L1ID_NA] &
-      (enq_l1id_reg == tail_next_reg) & ~(&tail_count_reg);
+      (enq_l1id_reg == tail_next_reg) & tail_room;
 
   assign push_single = enq_valid_reg & (~event_busy | ~queue_high);
   assign join_run = enq_valid_reg & event_busy & queue_high & (tail_joinable | queue_full);
   assign push_run = enq_valid_reg & event_busy & queue_high & ~tail_joinable & ~queue_full;
   assign desc_push = push_single | push_run;
 
-  // Frame flags: LOST in place of BUSY, and BCID_NA always 0
-  assign busy_flags = {2'b01, enq_bcid_na_reg, 5'b00000};
+  // Frame flags: LOST in place of BUSY, and BCID_NA always 0. A demoted
+  // event brings one L1A, as the request stage gives it.
+  assign busy_flags = {enq_l1id_na_reg, 1'b1, enq_bcid_na_reg, 5'b00000};
   assign single_flags = enq_frame_reg ? {1'b0, enq_lost_reg, 1'b0, enq_flags_reg} :
       (event_busy ? busy_flags : {2'b00, enq_bcid_na_reg, enq_flags_reg});
-  assign single_payload = event_busy ? ONE_EVENT :
+  assign single_payload = event_busy ? enq_count_reg :
       {{(COUNT_W - P_USED) {1'b0}}, enq_slot_reg, enq_xonly_reg, enq_keep_reg, enq_len_reg};
-  assign tail_count_inc = tail_count_reg + {{(COUNT_W - 1) {1'b0}}, ~(&tail_count_reg)};
+  assign single_named = event_busy ? enq_named_reg : ONE_EVENT;
 
   assign single_entry = {
-    enq_frame_reg, single_payload, single_flags, enq_bcid_reg, enq_l1id_reg, 1'b0
+    single_named, enq_frame_reg, single_payload, single_flags, enq_bcid_reg, enq_l1id_reg, 1'b0
   };
-  assign run_entry = {1'b0, ONE_EVENT, busy_flags, enq_bcid_reg, enq_l1id_reg, 1'b1};
-  assign join_entry = {1'b0, tail_count_inc, join_flags, tail_bcid_reg, tail_l1id_reg, 1'b1};
+  assign run_entry = {
+    enq_named_reg, 1'b0, enq_count_reg, busy_flags, enq_bcid_reg, enq_l1id_reg, 1'b1
+  };
+  assign join_entry = {
+    join_named, 1'b0, join_count, join_flags, tail_bcid_reg, tail_l1id_reg, 1'b1
+  };
 
-  // A busy L1A that joins a full queue's tail run out of sequence takes the
-  // run's L1IDs away. The run is flagged instead, so the packer sends its
-  // events without an L1ID rather than with wrong ones.
-  assign join_flags = tail_flags_reg | (tail_joinable ? {EVF_W{1'b0}} : L1ID_NA_FLAG);
+  // A busy L1A that joins a full queue's tail run out of sequence would take
+  // the run's L1IDs away. The run keeps the count of L1As that hold theirs,
+  // and the joining L1A and every later one go out without an L1ID. A run
+  // holds at most 2^32 - 1 L1As, and those beyond that yield no event.
+  assign join_flags = tail_flags_reg | ((tail_joinable ? enq_l1id_na_reg : (tail_count_reg != FULL_RUN)) ?
+      L1ID_NA_FLAG : {EVF_W{1'b0}});
+  assign join_count = tail_room ? tail_sum[COUNT_W-1:0] : FULL_RUN;
+  assign join_named = tail_joinable ? tail_count_reg + enq_named_reg : tail_named_reg;
 
   // A join rewrites the tail entry in place
   assign desc_we = rst_n & (desc_push | join_run);
@@ -209,7 +242,7 @@ module ctc_derand_queue (
       tail_run_reg    <= 1'b0;
     end else begin
       desc_count_reg <= desc_count_reg + {{(DESC_COUNT_W - 1) {1'b0}}, desc_push} -
-          {{(DESC_COUNT_W - 1) {1'b0}}, desc_pop};
+          {{(DESC_COUNT_W - 1) {1'b0}}, desc_leave};
       if (desc_push) begin
         desc_wr_ptr_reg <= desc_wr_ptr_reg + 1'b1;
         tail_run_reg    <= push_run;
@@ -220,14 +253,16 @@ module ctc_derand_queue (
   always @(posedge clk) begin
     if (push_run) begin
       tail_l1id_reg  <= enq_l1id_reg;
-      tail_next_reg  <= enq_l1id_reg + 1'b1;
+      tail_next_reg  <= enq_l1id_reg + enq_count_reg[L1ID_W-1:0];
       tail_bcid_reg  <= enq_bcid_reg;
       tail_flags_reg <= busy_flags;
-      tail_count_reg <= ONE_EVENT;
+      tail_count_reg <= enq_count_reg;
+      tail_named_reg <= enq_named_reg;
     end else if (join_run) begin
-      tail_next_reg  <= tail_next_reg + 1'b1;
+      tail_next_reg  <= tail_next_reg + enq_count_reg[L1ID_W-1:0];
       tail_flags_reg <= join_flags;
-      tail_count_reg <= tail_count_inc;
+      tail_count_reg <= join_count;
+      tail_named_reg <= join_named;
     end
   end
 
@@ -249,19 +284,36 @@ module ctc_derand_queue (
   // Queue and output stage
   // ---------------------------------------------------------------------------
   // The register file output is the packer's descriptor. It is read again
-  // only once the packer has taken it, so it holds in between.
+  // only once the packer has taken it, so it holds in between. A run with
+  // L1As both with and without their L1IDs is offered in two parts, the
+  // named L1As first, and its entry leaves with the second take.
   reg  [DESC_COUNT_W-1:0] ram_count_reg;
   reg  [ DESC_ADDR_W-1:0] desc_rd_ptr_reg;
   reg                     out_valid_reg;
+  reg                     out_rest_reg;
 
   wire                    desc_re;
   wire [      DESC_W-1:0] desc_rdata;
   wire [     COUNT_W-1:0] out_payload;
+  wire [     COUNT_W-1:0] out_named;
+  wire [       EVF_W-1:0] out_flags;
   wire                    out_frame;
   wire                    out_busy;
+  wire                    out_split;
+  wire                    out_nameless;
+  wire [     COUNT_W-1:0] out_count;
 
-  assign desc_pop = out_valid_reg & m_desc_ready & rst_n;
-  assign desc_re  = rst_n & (~out_valid_reg | desc_pop) & (ram_count_reg != {DESC_COUNT_W{1'b0}});
+  assign out_payload  = desc_rdata[D_PAYLOAD_LSB+:COUNT_W];
+  assign out_named    = desc_rdata[D_NAMED_LSB+:COUNT_W];
+  assign out_flags    = desc_rdata[D_FLAGS_LSB+:EVF_W];
+  assign out_frame    = desc_rdata[D_FRAME];
+  assign out_busy     = out_flags[`CTC_EVF_BUSY] & ~out_frame;
+  assign out_split    = out_busy & out_flags[`CTC_EVF_L1ID_NA] & (out_named != NO_EVENTS);
+  assign out_nameless = out_rest_reg | (out_busy & out_flags[`CTC_EVF_L1ID_NA] & ~out_split);
+
+  assign desc_pop   = out_valid_reg & m_desc_ready & rst_n;
+  assign desc_leave = desc_pop & ~(out_split & ~out_rest_reg);
+  assign desc_re    = rst_n & (~out_valid_reg | desc_leave) & (ram_count_reg != {DESC_COUNT_W{1'b0}});
 
   ctc_ram_1r1w #(
       .WIDTH (DESC_W),
@@ -282,32 +334,39 @@ module ctc_derand_queue (
       ram_count_reg   <= {DESC_COUNT_W{1'b0}};
       desc_rd_ptr_reg <= {DESC_ADDR_W{1'b0}};
       out_valid_reg   <= 1'b0;
+      out_rest_reg    <= 1'b0;
     end else begin
       ram_count_reg <= ram_count_reg + {{(DESC_COUNT_W - 1) {1'b0}}, desc_push} -
           {{(DESC_COUNT_W - 1) {1'b0}}, desc_re};
       if (desc_re) desc_rd_ptr_reg <= desc_rd_ptr_reg + 1'b1;
       if (desc_re) begin
         out_valid_reg <= 1'b1;
-      end else if (desc_pop) begin
+      end else if (desc_leave) begin
         out_valid_reg <= 1'b0;
+      end
+      if (desc_leave) begin
+        out_rest_reg <= 1'b0;
+      end else if (desc_pop) begin
+        out_rest_reg <= 1'b1;
       end
     end
   end
 
-  // Bit 6 of a frame's flags is LOST, never BUSY
-  assign out_payload      = desc_rdata[D_PAYLOAD_LSB+:COUNT_W];
-  assign out_frame        = desc_rdata[D_FRAME];
-  assign out_busy         = desc_rdata[D_FLAGS_LSB+`CTC_EVF_BUSY] & ~out_frame;
+  // Named part, then the rest with L1ID_NA and no BCID
+  assign out_count = out_rest_reg ? out_payload - out_named : (out_split ? out_named : out_payload);
 
+  // Bit 6 of a frame's flags is LOST, never BUSY
   assign m_desc_valid     = out_valid_reg & rst_n;
-  assign m_desc_l1id      = desc_rdata[D_L1ID_LSB+:L1ID_W];
-  assign m_desc_bcid      = desc_rdata[D_BCID_LSB+:BCID_W];
-  assign m_desc_flags     = desc_rdata[D_FLAGS_LSB+:EVF_W];
+  assign m_desc_l1id      = desc_rdata[D_L1ID_LSB+:L1ID_W] +
+      (out_rest_reg ? out_named[L1ID_W-1:0] : {L1ID_W{1'b0}});
+  assign m_desc_bcid      = out_rest_reg ? {BCID_W{1'b0}} : desc_rdata[D_BCID_LSB+:BCID_W];
+  assign m_desc_flags     = out_nameless ? (out_flags | L1ID_NA_FLAG | (out_rest_reg ? BCID_NA_FLAG : {EVF_W{1'b0}})) :
+      (out_flags & ~(out_busy ? L1ID_NA_FLAG : {EVF_W{1'b0}}));
   assign m_desc_len       = out_busy ? 3'd0 : out_payload[P_LEN_LSB+:3];
   assign m_desc_keep      = out_busy ? {WIN_MAX{1'b0}} : out_payload[P_KEEP_LSB+:WIN_MAX];
   assign m_desc_xing_only = out_busy ? {WIN_MAX{1'b0}} : out_payload[P_XONLY_LSB+:WIN_MAX];
   assign m_desc_slot      = out_busy ? {SLOT_W{1'b0}} : out_payload[P_SLOT_LSB+:SLOT_W];
-  assign m_desc_count     = out_busy ? out_payload : ONE_EVENT;
+  assign m_desc_count     = out_busy ? out_count : ONE_EVENT;
   assign m_desc_frame     = out_frame;
 
 endmodule

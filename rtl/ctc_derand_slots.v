@@ -59,13 +59,6 @@ module ctc_derand_slots (
   localparam [WAIT_W-1:0] REQ_LIMIT = `CTC_REQ_LIMIT;
   localparam [SLOTS-1:0] ONE_SLOT = {{(SLOTS - 1) {1'b0}}, 1'b1};
 
-  // The phase input describes the previous port cycle, so a request released
-  // in crossing r is decided at (r,9) for an L1A and at (r,2) for a frame.
-  // A request held since that phase, or whose crossing ended before it, is
-  // due and goes at once, so a cut crossing adds no lag to later requests.
-  localparam [`CTC_PHASE_W-1:0] L1A_PHASE = 4'd8;
-  localparam [`CTC_PHASE_W-1:0] FRAME_PHASE = 4'd1;
-
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
@@ -105,8 +98,10 @@ module ctc_derand_slots (
   wire [ SLOTS-1:0] alloc_onehot;
   wire [SLOT_W-1:0] alloc_slot;
 
-  assign decide_l1a = s_req_valid & ~s_req_frame & (s_req_due | (i_phase == L1A_PHASE));
-  assign decide_frame = s_req_valid & s_req_frame & (s_req_due | (i_phase == FRAME_PHASE));
+  // A request held since its phase, or whose crossing ended before it, is
+  // due and goes at once, so a cut crossing adds no lag to later requests
+  assign decide_l1a = s_req_valid & ~s_req_frame & (s_req_due | (i_phase == `CTC_L1A_PHASE));
+  assign decide_frame = s_req_valid & s_req_frame & (s_req_due | (i_phase == `CTC_FRAME_PHASE));
   assign decide = decide_l1a | decide_frame;
   assign slot_available = |free_mask_reg;
   assign frame_room = frames_held_reg < i_stream_slots;

@@ -13,7 +13,32 @@ module ctc_derand_sva #(
     input wire                           s_str_valid,
     input wire                           s_r3_valid,
     input wire [                    2:0] o_admit,
-    input wire                           head_refused,
+    input wire                           run_ready,
+    input wire                           next_refused,
+    input wire                           r3_from_ref,
+    input wire                           ref_pair_ok,
+    input wire [                    4:0] pend_dec_ptr_reg,
+    input wire [                    4:0] pend_wr_ptr_reg,
+    input wire [                    4:0] pend_rd_ptr_reg,
+    input wire [                    4:0] ref_tag,
+    input wire [                    4:0] ref_count_reg,
+    input wire [                    1:0] ref_arrive,
+    input wire [                    1:0] ref_decided,
+    input wire [                    5:0] run_q_count_reg,
+    input wire                           run_open,
+    input wire                           run_open_follow,
+    input wire                           run_join_named,
+    input wire                           run_join_nameless,
+    input wire                           run_lost_event,
+    input wire                           run_s_valid,
+    input wire [                    4:0] run_anchor,
+    input wire [                    3:0] follow_count_reg,
+    input wire [                   15:0] run_head_count,
+    input wire [                   15:0] run_head_named,
+    input wire                           run_head_na,
+    input wire                           desc_leave,
+    input wire                           out_split,
+    input wire                           out_rest_reg,
     input wire                           r3_refused,
     input wire [      `CTC_R3_NUM_W-1:0] s_r3_num,
     input wire [`CTC_STREAM_SLOTS_W-1:0] i_stream_slots,
@@ -112,7 +137,9 @@ module ctc_derand_sva #(
     input wire [         `CTC_EVF_W-1:0] tail_flags_reg,
     input wire [     `CTC_RUN_CNT_W-1:0] tail_count_reg,
     input wire                           tail_joinable,
-    input wire                           run_lost
+    input wire                           run_lost,
+    input wire                           enq_l1id_na_reg,
+    input wire [     `CTC_RUN_CNT_W-1:0] tail_named_reg
 );
 
   localparam [`CTC_PHASE_W-1:0] PHASE_ZERO = 4'd0;
@@ -246,10 +273,76 @@ module ctc_derand_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) !head_known |-> decided_now == 2'd0)
   else $error("ctc_derand: decision with no request in the model");
 
+  // The request queue holds admitted requests only, at most 16
   a_pend_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      {4'd0, arrive_count} + pend_count_reg <= 6'd32 + {5'd0, rec_done})
+      {4'd0, arrive_count} + pend_count_reg <= 6'd16 + {5'd0, rec_done})
   else $error("ctc_derand: request queue overflow");
+
+  // ---------------------------------------------------------------------------
+  // Refused requests and refused runs
+  // ---------------------------------------------------------------------------
+  localparam [4:0] REFUSED_DEPTH = `CTC_REFUSED_DEPTH;
+  localparam [5:0] RUNQ_DEPTH = `CTC_RUNQ_DEPTH;
+  localparam [3:0] FOLLOW_LIMIT = `CTC_RUNQ_FOLLOW;
+
+  a_refused_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {3'd0, ref_arrive} + ref_count_reg <= REFUSED_DEPTH + {3'd0, ref_decided})
+  else $error("ctc_derand: refused queue overflow, %0d held and %0d arriving", ref_count_reg,
+               ref_arrive);
+
+  a_refused_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) {3'd0, ref_decided} <= ref_count_reg)
+  else $error("ctc_derand: refused request decided from an empty queue");
+
+  // A refused request lies between the decision pointer and the write pointer
+  a_refused_tag_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_count_reg != 5'd0 |-> 5'(ref_tag - pend_dec_ptr_reg) <= 5'(pend_wr_ptr_reg - pend_dec_ptr_reg))
+  else $error("ctc_derand: refused request tagged %0d outside %0d to %0d", ref_tag, pend_dec_ptr_reg,
+               pend_wr_ptr_reg);
+
+  // An R3 decided with a refused L1A is the next refused request
+  a_refused_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r3_decide && decide && next_refused |-> r3_from_ref && ref_pair_ok)
+  else $error("ctc_derand: R3 of a refused L1A is not next in the refused queue");
+
+  a_run_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_q_count_reg <= RUNQ_DEPTH && !(run_open && run_q_count_reg == RUNQ_DEPTH && !run_ready))
+  else $error("ctc_derand: refused run queue overflow at %0d runs", run_q_count_reg);
+
+  // At most one run per anchor and 15 follow-on runs are held, so 32 entries
+  // always suffice: 17 anchors, 16 admitted requests and the queue's end
+  a_run_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_q_count_reg <= 6'd17 + {2'd0, follow_count_reg} && follow_count_reg <= FOLLOW_LIMIT)
+  else $error("ctc_derand: %0d runs with %0d follow-on runs", run_q_count_reg, follow_count_reg);
+
+  a_run_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_s_valid |-> ($countones({run_open, run_join_named, run_join_nameless}) == 1) ||
+      (run_lost_event && !run_join_nameless && !run_open && !run_join_named))
+  else $error("ctc_derand: refused L1A with no single run outcome");
+
+  a_run_lost_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_lost_event |-> run_s_valid && !run_open_follow && !run_join_named)
+  else $error("ctc_derand: RUN_LOST from a refused L1A that had room");
+
+  a_run_leaves_at_anchor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_ready |-> run_anchor == pend_rd_ptr_reg && !s_rec_ready)
+  else $error("ctc_derand: run anchored at %0d leaves at %0d", run_anchor, pend_rd_ptr_reg);
+
+  a_run_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_ready |-> run_head_count != 16'd0 && run_head_named <= run_head_count &&
+      (run_head_na ? run_head_named < run_head_count : run_head_named == run_head_count))
+  else $error("ctc_derand: run of %0d L1As with %0d named, L1ID_NA %0d", run_head_count,
+               run_head_named, run_head_na);
 
   // Admission. The checker counts admitted requests whose last record has
   // not been taken. A request is admitted exactly when that count and the
@@ -296,7 +389,7 @@ module ctc_derand_sva #(
 
   a_decide_has_request :
   assert property (@(posedge clk) disable iff (!rst_n)
-      {5'd0, decide} + {5'd0, r3_decide} <= pend_wait_count_reg)
+      {5'd0, decide} + {5'd0, r3_decide} <= pend_wait_count_reg + {1'b0, ref_count_reg})
   else $error("ctc_derand: decision with no request");
 
   // ---------------------------------------------------------------------------
@@ -420,7 +513,7 @@ module ctc_derand_sva #(
 
   a_rec_taken_when_decided :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_rec_valid && pend_count_reg != pend_wait_count_reg && !head_refused |-> s_rec_ready)
+      s_rec_valid && pend_count_reg != pend_wait_count_reg && !run_ready |-> s_rec_ready)
   else $error("ctc_derand: record held back after the slot decision of its request");
 
   // ---------------------------------------------------------------------------
@@ -471,6 +564,18 @@ module ctc_derand_sva #(
   a_desc_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) desc_pop |-> desc_count_reg != 8'd0)
   else $error("ctc_derand: descriptor taken from an empty queue");
+
+  // A run with and without L1IDs is offered twice, its named part first
+  a_desc_split :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_pop && out_split && !out_rest_reg |-> !desc_leave ##1 m_desc_valid && out_rest_reg &&
+      m_desc_flags[`CTC_EVF_L1ID_NA] && m_desc_flags[`CTC_EVF_BCID_NA])
+  else $error("ctc_derand: second part of a run with L1ID_NA not offered");
+
+  a_desc_leave :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_leave == (desc_pop && !(out_split && !out_rest_reg)))
+  else $error("ctc_derand: descriptor entry left at the wrong take");
 
   a_desc_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -539,10 +644,11 @@ module ctc_derand_sva #(
       enq_valid_reg && event_busy && desc_count_reg == ALL_ENTRIES && !tail_joinable |=> run_lost)
   else $error("ctc_derand: L1A joined a full queue's tail run without RUN_LOST");
 
-  // A run loses its L1IDs only to a join out of sequence at 128 entries
+  // A run loses L1IDs only to a join out of sequence at 128 entries, or to a
+  // refused run that brings L1As without them
   a_l1id_na_at_full_join :
   assert property (@(posedge clk) disable iff (!rst_n)
-      enq_valid_reg && event_busy && queue_full && !tail_joinable |=>
+      enq_valid_reg && event_busy && queue_full && !tail_joinable && !(&tail_count_reg) |=>
       tail_flags_reg[`CTC_EVF_L1ID_NA])
   else $error("ctc_derand: run joined out of sequence without L1ID_NA");
 
@@ -550,8 +656,18 @@ module ctc_derand_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       tail_run_reg && tail_flags_reg[`CTC_EVF_L1ID_NA] |->
       $past(tail_run_reg && tail_flags_reg[`CTC_EVF_L1ID_NA]) ||
-      $past(enq_valid_reg && event_busy && queue_full && !tail_joinable))
+      $past(enq_valid_reg && event_busy && queue_full && !tail_joinable) ||
+      $past(enq_valid_reg && enq_l1id_na_reg))
   else $error("ctc_derand: L1ID_NA set on a run below 128 entries");
+
+  // The L1As that keep their L1ID are the first of the run, all of them
+  // unless the run has L1ID_NA
+  a_tail_named :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tail_run_reg |-> (tail_flags_reg[`CTC_EVF_L1ID_NA] ? tail_named_reg < tail_count_reg :
+                        tail_named_reg == tail_count_reg))
+  else $error("ctc_derand: tail run of %0d L1As with %0d named, flags %h", tail_count_reg,
+               tail_named_reg, tail_flags_reg);
 
   a_l1id_na_not_joinable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -581,7 +697,7 @@ module ctc_derand_sva #(
         enqueue_cycle[enqueued%256] <= cycle_count;
         enqueued <= enqueued + 1;
       end
-      if (desc_pop) taken <= taken + 1;
+      if (desc_leave) taken <= taken + 1;
     end
   end
 
@@ -841,7 +957,34 @@ bind ctc_derand ctc_derand_sva #(
     .pend_wait_count_reg(pend_wait_count_reg),
     .arrive_count       (arrive_count),
     .o_admit            (o_admit),
-    .head_refused       (head_refused),
+    .run_ready          (run_ready),
+    .next_refused       (next_refused),
+    .r3_from_ref        (r3_from_ref),
+    .ref_pair_ok        (u_refused.ref_count_reg > 5'd1 &&
+                         u_refused.ref_r3_reg[u_refused.ref_second_ptr] &&
+                         u_refused.ref_tag_mem[u_refused.ref_second_ptr] == ref_tag),
+    .pend_dec_ptr_reg   (pend_dec_ptr_reg),
+    .pend_wr_ptr_reg    (pend_wr_ptr_reg),
+    .pend_rd_ptr_reg    (pend_rd_ptr_reg),
+    .ref_tag            (ref_tag),
+    .ref_count_reg      (u_refused.ref_count_reg),
+    .ref_arrive         (u_refused.refused_count),
+    .ref_decided        (ref_decided),
+    .run_q_count_reg    (u_refused.run_q_count_reg),
+    .run_open           (u_refused.open_run),
+    .run_open_follow    (u_refused.open_follow),
+    .run_join_named     (u_refused.join_named),
+    .run_join_nameless  (u_refused.join_nameless),
+    .run_lost_event     (u_refused.run_lost_event),
+    .run_s_valid        (u_refused.s_run_valid),
+    .run_anchor         (u_refused.run_anchor_mem[u_refused.run_rd_ptr_reg]),
+    .follow_count_reg   (u_refused.follow_count_reg),
+    .run_head_count     (u_refused.run_count_mem[u_refused.run_rd_ptr_reg]),
+    .run_head_named     (u_refused.run_named_mem[u_refused.run_rd_ptr_reg]),
+    .run_head_na        (u_refused.run_na_reg[u_refused.run_rd_ptr_reg]),
+    .desc_leave         (u_queue.desc_leave),
+    .out_split          (u_queue.out_split),
+    .out_rest_reg       (u_queue.out_rest_reg),
     .r3_refused         (r3_refused),
     .r3_decide          (r3_decide),
     .r3_take            (r3_take),
@@ -897,5 +1040,7 @@ bind ctc_derand ctc_derand_sva #(
     .tail_flags_reg     (u_queue.tail_flags_reg),
     .tail_count_reg     (u_queue.tail_count_reg),
     .tail_joinable      (u_queue.tail_joinable),
-    .run_lost           (u_queue.run_lost_reg)
+    .run_lost           (run_lost),
+    .enq_l1id_na_reg    (u_queue.enq_l1id_na_reg),
+    .tail_named_reg     (u_queue.tail_named_reg)
 );

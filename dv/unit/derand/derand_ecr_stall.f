@@ -3,6 +3,7 @@ rtl/ctc_ram_1r1w.v
 rtl/ctc_ram_sp.v
 rtl/ctc_derand_slots.v
 rtl/ctc_derand_queue.v
+rtl/ctc_derand_refused.v
 rtl/ctc_derand_store.v
 rtl/ctc_derand.v
 rtl/ctc_pack.v

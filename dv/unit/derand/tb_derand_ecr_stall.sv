@@ -221,6 +221,7 @@ module tb_derand_ecr_stall #(
     bit          l1id_na;
     logic [23:0] first;
     longint      count;
+    longint      named;
     longint      enqueue_cycle;
     l1a_item     members      [$];
   endclass
@@ -235,6 +236,7 @@ module tb_derand_ecr_stall #(
   int slots_held = 0;
   bit run_lost_model = 0;
   int na_events = 0;
+  int named_in_flagged = 0;
   int runs_opened = 0;
 
   // Counter of released events: an ECR loads ECR_RESET and an L1A of the
@@ -258,10 +260,13 @@ module tb_derand_ecr_stall #(
     joinable = tail != null && tail.run && !tail.l1id_na && tail.count < RUN_MAX &&
         it.l1id == 24'(tail.first + tail.count);
 
+    // A join out of sequence at 128 entries flags the run from this L1A on,
+    // and the L1As that joined before keep their L1IDs
     if (!it.busy || n < RUNS_FROM) begin
       made = new();
       made.first = it.l1id;
       made.count = 1;
+      made.named = 1;
     end else if (joinable || n == DEPTH) begin
       if (!joinable) begin
         tail.l1id_na = 1;
@@ -269,6 +274,7 @@ module tb_derand_ecr_stall #(
       end
       if (tail.count < RUN_MAX) begin
         tail.count++;
+        if (!tail.l1id_na) tail.named++;
         tail.members.push_back(it);
       end
     end else begin
@@ -276,6 +282,7 @@ module tb_derand_ecr_stall #(
       made.run = 1;
       made.first = it.l1id;
       made.count = 1;
+      made.named = 1;
       runs_opened++;
     end
     if (made != null) begin
@@ -358,7 +365,8 @@ module tb_derand_ecr_stall #(
       if (k < seen + entries[e].members.size()) begin
         l1a_item it;
         it = entries[e].members[k-seen];
-        it.l1id_na = entries[e].l1id_na;
+        it.l1id_na = entries[e].l1id_na && (k - seen) >= entries[e].named;
+        if (entries[e].l1id_na && !it.l1id_na) named_in_flagged++;
         it.bcid_na = entries[e].run && (k - seen) > 0;
         return it;
       end
@@ -482,12 +490,12 @@ module tb_derand_ecr_stall #(
     if (events_seen != L1AS) fail($sformatf("%0d events for %0d L1As", events_seen, L1AS));
     if (expected_event(L1AS - 1) == null) fail("model lost an L1A");
     // The case must reach the full queue, or it shows nothing
-    if (!run_lost_model || na_events == 0 || runs_opened < 16)
-      fail($sformatf("stall did not fill the queue: runs opened %0d, L1ID_NA events %0d",
-                     runs_opened, na_events));
+    if (!run_lost_model || na_events == 0 || runs_opened < 16 || named_in_flagged == 0)
+      fail($sformatf("stall did not fill the queue: runs opened %0d, L1ID_NA events %0d, named events of flagged runs %0d",
+                     runs_opened, na_events, named_in_flagged));
 
-    $display("tb_derand_ecr_stall: events=%0d checks=%0d runs opened=%0d L1ID_NA events=%0d",
-             events_seen, checks, runs_opened, na_events);
+    $display("tb_derand_ecr_stall: events=%0d checks=%0d runs opened=%0d L1ID_NA events=%0d named events of flagged runs=%0d",
+             events_seen, checks, runs_opened, na_events, named_in_flagged);
     if (errors == 0) $display("TEST PASSED tb_derand_ecr_stall");
     else $error("TEST FAILED tb_derand_ecr_stall: errors=%0d", errors);
     $finish;

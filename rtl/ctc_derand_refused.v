@@ -1,0 +1,328 @@
+// =============================================================================
+// ctc_derand_refused.v : refused requests and refused runs
+// =============================================================================
+`include "ctc_defs.vh"
+
+module ctc_derand_refused (
+    input wire clk,
+    input wire rst_n,
+
+    // Time base
+    input wire [`CTC_PHASE_W-1:0] i_phase,
+
+    // Arrival lanes, refused ones marked
+    input wire [                 2:0] s_lane_refused,
+    input wire [                 2:0] s_lane_admitted,
+    input wire [                 2:0] s_lane_frame,
+    input wire [                 2:0] s_lane_r3,
+    input wire [                 2:0] s_lane_pair,
+    input wire [                 2:0] s_lane_overdue,
+    input wire [   `CTC_L1ID_W*3-1:0] s_lane_id,
+    input wire                        s_r3_floss,
+    input wire [`CTC_PEND_ADDR_W-1:0] s_tag_base,
+
+    // Oldest and second oldest undecided refused requests
+    output wire                        o_head_valid,
+    output wire [`CTC_PEND_ADDR_W-1:0] o_head_tag,
+    output wire                        o_head_frame,
+    output wire                        o_head_r3,
+    output wire                        o_head_pair,
+    output wire                        o_head_due,
+    output wire                        o_head_floss,
+    output wire [     `CTC_L1ID_W-1:0] o_head_id,
+    output wire                        o_second_floss,
+    input  wire [                 1:0] i_decided,
+
+    // Refused L1A decided, with its place among the admitted requests
+    input wire                        s_run_valid,
+    input wire [`CTC_PEND_ADDR_W-1:0] s_run_tag,
+    input wire [     `CTC_L1ID_W-1:0] s_run_l1id,
+
+    // Oldest run, ready once every admitted request ahead of it has left
+    input  wire [`CTC_PEND_ADDR_W-1:0] i_pend_rd,
+    output wire                        o_run_ready,
+    output wire [     `CTC_L1ID_W-1:0] o_run_l1id,
+    output wire [  `CTC_RUN_CNT_W-1:0] o_run_count,
+    output wire [  `CTC_RUN_CNT_W-1:0] o_run_named,
+    output wire                        o_run_l1id_na,
+
+    // Status
+    input  wire i_clear,
+    output wire o_run_lost
+);
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam L1ID_W = `CTC_L1ID_W;
+  localparam TAG_W = `CTC_PEND_ADDR_W;
+  localparam COUNT_W = `CTC_RUN_CNT_W;
+  localparam RUN_W = `CTC_REFUSED_CNT_W;
+
+  localparam REF_DEPTH = `CTC_REFUSED_DEPTH;
+  localparam REF_ADDR_W = 4;
+  localparam REF_COUNT_W = REF_ADDR_W + 1;
+  localparam [REF_DEPTH-1:0] ONE_REF = {{(REF_DEPTH - 1) {1'b0}}, 1'b1};
+  localparam [REF_ADDR_W:0] REF_SPAN = REF_DEPTH;
+
+  localparam RUNQ_DEPTH = `CTC_RUNQ_DEPTH;
+  localparam RUNQ_ADDR_W = 5;
+  localparam RUNQ_COUNT_W = RUNQ_ADDR_W + 1;
+  localparam FOLLOW_W = 4;
+  localparam [FOLLOW_W-1:0] FOLLOW_LIMIT = `CTC_RUNQ_FOLLOW;
+  localparam [RUN_W-1:0] ONE_L1A = {{(RUN_W - 1) {1'b0}}, 1'b1};
+  localparam [RUN_W-1:0] FULL_RUN = {RUN_W{1'b1}};
+
+  // ---------------------------------------------------------------------------
+  // Undecided refused requests
+  // ---------------------------------------------------------------------------
+  // Refused lanes are the last of their cycle, so lane k goes k - a places
+  // after the write pointer, a being the number of admitted lanes. Each
+  // entry is tagged with the request queue's write pointer after those
+  // admitted lanes, which is where it falls among the admitted requests.
+  reg  [     L1ID_W-1:0] ref_id_mem     [0:REF_DEPTH-1];
+  reg  [      TAG_W-1:0] ref_tag_mem    [0:REF_DEPTH-1];
+  reg  [  REF_DEPTH-1:0] ref_frame_reg;
+  reg  [  REF_DEPTH-1:0] ref_r3_reg;
+  reg  [  REF_DEPTH-1:0] ref_pair_reg;
+  reg  [  REF_DEPTH-1:0] ref_floss_reg;
+  reg  [  REF_DEPTH-1:0] ref_due_reg;
+  reg  [ REF_ADDR_W-1:0] ref_wr_ptr_reg;
+  reg  [ REF_ADDR_W-1:0] ref_rd_ptr_reg;
+  reg  [REF_COUNT_W-1:0] ref_count_reg;
+
+  wire [            1:0] admitted_count;
+  wire [            1:0] refused_count;
+  wire [      TAG_W-1:0] tag;
+  wire [  REF_DEPTH-1:0] ref_wr_place;
+  wire [  REF_DEPTH-1:0] lane_place     [0:2];
+  wire [  REF_DEPTH-1:0] arrive_place;
+  wire [  REF_DEPTH-1:0] overdue_place;
+  wire [ REF_ADDR_W-1:0] ref_second_ptr;
+  wire                   crossing_start;
+  wire                   l1a_phase;
+  wire                   frame_phase;
+  wire [  REF_DEPTH-1:0] phase_due;
+
+  assign admitted_count = {1'b0, s_lane_admitted[0]} + {1'b0, s_lane_admitted[1]} +
+      {1'b0, s_lane_admitted[2]};
+  assign refused_count = {1'b0, s_lane_refused[0]} + {1'b0, s_lane_refused[1]} +
+      {1'b0, s_lane_refused[2]};
+  assign tag = s_tag_base + {{(TAG_W - 2) {1'b0}}, admitted_count};
+  assign ref_wr_place = ONE_REF << ref_wr_ptr_reg;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < 3; lane = lane + 1) begin : g_lane
+      wire [1:0] offset = lane[1:0] - admitted_count;
+      wire [REF_DEPTH-1:0] rotated = (ref_wr_place << offset) |
+          (ref_wr_place >> (REF_SPAN - {{(REF_ADDR_W - 1) {1'b0}}, offset}));
+      assign lane_place[lane] = s_lane_refused[lane] ? rotated : {REF_DEPTH{1'b0}};
+    end
+  endgenerate
+
+  assign arrive_place = lane_place[0] | lane_place[1] | lane_place[2];
+  assign overdue_place = (s_lane_overdue[0] ? lane_place[0] : {REF_DEPTH{1'b0}}) |
+      (s_lane_overdue[1] ? lane_place[1] : {REF_DEPTH{1'b0}}) |
+      (s_lane_overdue[2] ? lane_place[2] : {REF_DEPTH{1'b0}});
+
+  // Due marks, as in the request queue
+  assign crossing_start = (i_phase == {`CTC_PHASE_W{1'b0}});
+  assign l1a_phase = (i_phase == `CTC_L1A_PHASE);
+  assign frame_phase = (i_phase == `CTC_FRAME_PHASE);
+  assign phase_due = (ref_frame_reg & {REF_DEPTH{frame_phase}}) |
+      (~ref_frame_reg & {REF_DEPTH{l1a_phase}});
+
+  integer entry;
+
+  always @(posedge clk) begin
+    for (entry = 0; entry < REF_DEPTH; entry = entry + 1) begin
+      if (lane_place[0][entry]) ref_id_mem[entry] <= s_lane_id[0+:L1ID_W];
+      if (lane_place[1][entry]) ref_id_mem[entry] <= s_lane_id[L1ID_W+:L1ID_W];
+      if (lane_place[2][entry]) ref_id_mem[entry] <= s_lane_id[2*L1ID_W+:L1ID_W];
+      if (arrive_place[entry]) ref_tag_mem[entry] <= tag;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ref_frame_reg      <= {REF_DEPTH{1'b0}};
+      ref_r3_reg         <= {REF_DEPTH{1'b0}};
+      ref_pair_reg       <= {REF_DEPTH{1'b0}};
+      ref_floss_reg      <= {REF_DEPTH{1'b0}};
+      ref_due_reg        <= {REF_DEPTH{1'b0}};
+      ref_wr_ptr_reg     <= {REF_ADDR_W{1'b0}};
+      ref_rd_ptr_reg     <= {REF_ADDR_W{1'b0}};
+      ref_count_reg      <= {REF_COUNT_W{1'b0}};
+    end else begin
+      for (entry = 0; entry < REF_DEPTH; entry = entry + 1) begin
+        if (lane_place[0][entry]) begin
+          ref_frame_reg[entry] <= s_lane_frame[0];
+          ref_r3_reg[entry]    <= s_lane_r3[0];
+          ref_pair_reg[entry]  <= s_lane_pair[0];
+          ref_floss_reg[entry] <= s_lane_r3[0] & s_r3_floss;
+        end
+        if (lane_place[1][entry]) begin
+          ref_frame_reg[entry] <= s_lane_frame[1];
+          ref_r3_reg[entry]    <= s_lane_r3[1];
+          ref_pair_reg[entry]  <= s_lane_pair[1];
+          ref_floss_reg[entry] <= s_lane_r3[1] & s_r3_floss;
+        end
+        if (lane_place[2][entry]) begin
+          ref_frame_reg[entry] <= s_lane_frame[2];
+          ref_r3_reg[entry]    <= s_lane_r3[2];
+          ref_pair_reg[entry]  <= s_lane_pair[2];
+          ref_floss_reg[entry] <= s_lane_r3[2] & s_r3_floss;
+        end
+      end
+      ref_due_reg <= ((ref_due_reg | {REF_DEPTH{crossing_start}} | phase_due) & ~arrive_place) |
+          overdue_place;
+      ref_wr_ptr_reg <= ref_wr_ptr_reg + {{(REF_ADDR_W - 2) {1'b0}}, refused_count};
+      ref_rd_ptr_reg <= ref_rd_ptr_reg + {{(REF_ADDR_W - 2) {1'b0}}, i_decided};
+      ref_count_reg <= ref_count_reg + {{(REF_COUNT_W - 2) {1'b0}}, refused_count} -
+          {{(REF_COUNT_W - 2) {1'b0}}, i_decided};
+    end
+  end
+
+  assign ref_second_ptr = ref_rd_ptr_reg + 1'b1;
+
+  assign o_head_valid   = ref_count_reg != {REF_COUNT_W{1'b0}};
+  assign o_head_tag     = ref_tag_mem[ref_rd_ptr_reg];
+  assign o_head_frame   = ref_frame_reg[ref_rd_ptr_reg];
+  assign o_head_r3      = ref_r3_reg[ref_rd_ptr_reg];
+  assign o_head_pair    = ref_pair_reg[ref_rd_ptr_reg];
+  assign o_head_due     = ref_due_reg[ref_rd_ptr_reg] | crossing_start;
+  assign o_head_floss   = ref_floss_reg[ref_rd_ptr_reg];
+  assign o_head_id      = ref_id_mem[ref_rd_ptr_reg];
+  assign o_second_floss = ref_floss_reg[ref_second_ptr];
+
+  // ---------------------------------------------------------------------------
+  // Refused runs
+  // ---------------------------------------------------------------------------
+  // A run is anchored at the tag of its L1As and leaves once the request
+  // queue's read pointer reaches that tag, before the admitted request
+  // there takes a record. Runs at one anchor after the first are follow-on
+  // runs, and at most 15 are held.
+  reg  [       TAG_W-1:0] run_anchor_mem  [0:RUNQ_DEPTH-1];
+  reg  [      L1ID_W-1:0] run_l1id_mem    [0:RUNQ_DEPTH-1];
+  reg  [       RUN_W-1:0] run_count_mem   [0:RUNQ_DEPTH-1];
+  reg  [       RUN_W-1:0] run_named_mem   [0:RUNQ_DEPTH-1];
+  reg  [  RUNQ_DEPTH-1:0] run_na_reg;
+  reg  [  RUNQ_DEPTH-1:0] run_follow_reg;
+  reg  [ RUNQ_ADDR_W-1:0] run_wr_ptr_reg;
+  reg  [ RUNQ_ADDR_W-1:0] run_rd_ptr_reg;
+  reg  [RUNQ_COUNT_W-1:0] run_q_count_reg;
+  reg  [    FOLLOW_W-1:0] follow_count_reg;
+  reg  [       TAG_W-1:0] tail_anchor_reg;
+  reg  [      L1ID_W-1:0] tail_next_reg;
+  reg  [       RUN_W-1:0] tail_count_reg;
+  reg  [       RUN_W-1:0] tail_named_reg;
+  reg                     tail_na_reg;
+  reg                     run_lost_reg;
+
+  wire                    run_q_valid;
+  wire                    run_ready;
+  wire                    tail_leaving;
+  wire                    same_anchor;
+  wire                    tail_full;
+  wire                    tail_joinable;
+  wire                    follow_room;
+  wire                    join_named;
+  wire                    join_nameless;
+  wire                    open_run;
+  wire                    open_follow;
+  wire                    run_lost_event;
+  wire [ RUNQ_ADDR_W-1:0] run_tail_ptr;
+  wire [       RUN_W-1:0] count_next;
+  wire [       RUN_W-1:0] named_next;
+
+  assign run_q_valid   = run_q_count_reg != {RUNQ_COUNT_W{1'b0}};
+  assign run_ready     = rst_n & run_q_valid & (run_anchor_mem[run_rd_ptr_reg] == i_pend_rd);
+  assign tail_leaving  = run_ready & (run_q_count_reg == {{(RUNQ_COUNT_W - 1) {1'b0}}, 1'b1});
+  assign same_anchor   = run_q_valid & ~tail_leaving & (tail_anchor_reg == s_run_tag);
+  assign tail_full     = tail_count_reg == FULL_RUN;
+  assign tail_joinable = same_anchor & ~tail_na_reg & ~tail_full & (tail_next_reg == s_run_l1id);
+  assign follow_room   = follow_count_reg != FOLLOW_LIMIT;
+
+  // A refused L1A that cannot join its anchor's run opens a follow-on run
+  // while there is room for one. Otherwise it joins the run anyway without
+  // an L1ID, or yields no event when the run is full.
+  assign join_named     = s_run_valid & tail_joinable;
+  assign open_follow    = s_run_valid & same_anchor & ~tail_joinable & follow_room;
+  assign join_nameless  = s_run_valid & same_anchor & ~tail_joinable & ~follow_room & ~tail_full;
+  assign open_run       = (s_run_valid & ~same_anchor) | open_follow;
+  assign run_lost_event = s_run_valid & same_anchor & ~tail_joinable & ~follow_room;
+
+  assign run_tail_ptr = run_wr_ptr_reg - 1'b1;
+  assign count_next   = tail_count_reg + ONE_L1A;
+  assign named_next   = join_named ? tail_named_reg + ONE_L1A : tail_named_reg;
+
+  always @(posedge clk) begin
+    if (open_run) begin
+      run_anchor_mem[run_wr_ptr_reg] <= s_run_tag;
+      run_l1id_mem[run_wr_ptr_reg]   <= s_run_l1id;
+      run_count_mem[run_wr_ptr_reg]  <= ONE_L1A;
+      run_named_mem[run_wr_ptr_reg]  <= ONE_L1A;
+    end else if (join_named | join_nameless) begin
+      run_count_mem[run_tail_ptr] <= count_next;
+      run_named_mem[run_tail_ptr] <= named_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (open_run) begin
+      tail_anchor_reg <= s_run_tag;
+      tail_next_reg   <= s_run_l1id + 1'b1;
+      tail_count_reg  <= ONE_L1A;
+      tail_named_reg  <= ONE_L1A;
+      tail_na_reg     <= 1'b0;
+    end else if (join_named | join_nameless) begin
+      tail_next_reg  <= tail_next_reg + 1'b1;
+      tail_count_reg <= count_next;
+      tail_named_reg <= named_next;
+      tail_na_reg    <= tail_na_reg | join_nameless;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_na_reg       <= {RUNQ_DEPTH{1'b0}};
+      run_follow_reg   <= {RUNQ_DEPTH{1'b0}};
+      run_wr_ptr_reg   <= {RUNQ_ADDR_W{1'b0}};
+      run_rd_ptr_reg   <= {RUNQ_ADDR_W{1'b0}};
+      run_q_count_reg  <= {RUNQ_COUNT_W{1'b0}};
+      follow_count_reg <= {FOLLOW_W{1'b0}};
+    end else begin
+      if (open_run) begin
+        run_na_reg[run_wr_ptr_reg]     <= 1'b0;
+        run_follow_reg[run_wr_ptr_reg] <= open_follow;
+        run_wr_ptr_reg                 <= run_wr_ptr_reg + 1'b1;
+      end else if (join_nameless) begin
+        run_na_reg[run_tail_ptr] <= 1'b1;
+      end
+      if (run_ready) run_rd_ptr_reg <= run_rd_ptr_reg + 1'b1;
+      run_q_count_reg <= run_q_count_reg + {{(RUNQ_COUNT_W - 1) {1'b0}}, open_run} -
+          {{(RUNQ_COUNT_W - 1) {1'b0}}, run_ready};
+      follow_count_reg <= follow_count_reg + {{(FOLLOW_W - 1) {1'b0}}, open_follow} -
+          {{(FOLLOW_W - 1) {1'b0}}, run_ready & run_follow_reg[run_rd_ptr_reg]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_lost_reg <= 1'b0;
+    end else if (run_lost_event) begin
+      run_lost_reg <= 1'b1;
+    end else if (i_clear) begin
+      run_lost_reg <= 1'b0;
+    end
+  end
+
+  assign o_run_ready   = run_ready;
+  assign o_run_l1id    = run_l1id_mem[run_rd_ptr_reg];
+  assign o_run_count   = {{(COUNT_W - RUN_W) {1'b0}}, run_count_mem[run_rd_ptr_reg]};
+  assign o_run_named   = {{(COUNT_W - RUN_W) {1'b0}}, run_named_mem[run_rd_ptr_reg]};
+  assign o_run_l1id_na = run_na_reg[run_rd_ptr_reg];
+  assign o_run_lost    = run_lost_reg;
+
+endmodule
