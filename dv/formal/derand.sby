@@ -33,11 +33,11 @@ count: smtbmc boolector
 store: smtbmc boolector
 
 [script]
-order: read_slang -DFV_ORDER -I. ctc_defs.vh ctc_ram_1r1w.v ctc_fv_ram_sp_free.v ctc_derand_store.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
-stream: read_slang -DFV_STREAM -I. ctc_defs.vh ctc_ram_1r1w.v ctc_fv_ram_sp_free.v ctc_derand_store.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
-outcome: read_slang -DFV_OUTCOME -I. ctc_defs.vh ctc_ram_1r1w.v ctc_fv_ram_sp_free.v ctc_derand_store.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
-slots: read_slang -DFV_SLOTS -I. ctc_defs.vh ctc_ram_1r1w.v ctc_fv_ram_sp_free.v ctc_derand_store.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
-count: read_slang -DFV_COUNT -I. ctc_defs.vh ctc_ram_1r1w.v ctc_fv_ram_sp_free.v ctc_derand_store.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
+order: read_slang -DFV_ORDER -I. ctc_defs.vh ctc_ram_1r1w.v ctc_fv_ram_sp_free.v ctc_derand_store.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand_refused.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
+stream: read_slang -DFV_STREAM -I. ctc_defs.vh ctc_ram_1r1w.v ctc_fv_ram_sp_free.v ctc_derand_store.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand_refused.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
+outcome: read_slang -DFV_OUTCOME -I. ctc_defs.vh ctc_ram_1r1w.v ctc_fv_ram_sp_free.v ctc_derand_store.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand_refused.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
+slots: read_slang -DFV_SLOTS -I. ctc_defs.vh ctc_ram_1r1w.v ctc_fv_ram_sp_free.v ctc_derand_store.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand_refused.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
+count: read_slang -DFV_COUNT -I. ctc_defs.vh ctc_ram_1r1w.v ctc_fv_ram_sp_free.v ctc_derand_store.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand_refused.v ctc_derand.v ctc_fv_derand.sv --top ctc_fv_derand
 # The store proof keeps the rows of the derandomizer and 8 data bits, since
 # every data bit takes the same path
 store: read_slang ctc_ram_sp.v ctc_derand_store.v ctc_fv_derand_store.sv --top ctc_fv_derand_store
@@ -62,6 +62,7 @@ store: prep -top ctc_fv_derand_store
 ../../rtl/ctc_derand_store.v
 ../../rtl/ctc_derand_slots.v
 ../../rtl/ctc_derand_queue.v
+../../rtl/ctc_derand_refused.v
 ../../rtl/ctc_derand.v
 ctc_fv_derand.sv
 ctc_fv_derand_store.sv

@@ -32,9 +32,9 @@ buffers: timeout 1200
 smtbmc bitwuzla
 
 [script]
-buffers: read_slang -DFV_OUTCOME -DFV_R3_ONLY -I. ctc_defs.vh ctc_ram_1r1w.v ctc_fv_ram_sp_free.v ctc_derand_store.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand.v ctc_fv_r3_derand.sv --top ctc_fv_r3_derand
-order: read_slang -DFV_ORDER -DFV_R3_ONLY -I. ctc_defs.vh ctc_ram_1r1w.v ctc_fv_ram_sp_free.v ctc_derand_store.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand.v ctc_fv_r3_derand.sv --top ctc_fv_r3_derand
-mixed: read_slang -DFV_OUTCOME -DFV_ORDER -I. ctc_defs.vh ctc_ram_1r1w.v ctc_fv_ram_sp_free.v ctc_derand_store.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand.v ctc_fv_r3_derand.sv --top ctc_fv_r3_derand
+buffers: read_slang -DFV_OUTCOME -DFV_R3_ONLY -I. ctc_defs.vh ctc_ram_1r1w.v ctc_fv_ram_sp_free.v ctc_derand_store.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand_refused.v ctc_derand.v ctc_fv_r3_derand.sv --top ctc_fv_r3_derand
+order: read_slang -DFV_ORDER -DFV_R3_ONLY -I. ctc_defs.vh ctc_ram_1r1w.v ctc_fv_ram_sp_free.v ctc_derand_store.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand_refused.v ctc_derand.v ctc_fv_r3_derand.sv --top ctc_fv_r3_derand
+mixed: read_slang -DFV_OUTCOME -DFV_ORDER -I. ctc_defs.vh ctc_ram_1r1w.v ctc_fv_ram_sp_free.v ctc_derand_store.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand_refused.v ctc_derand.v ctc_fv_r3_derand.sv --top ctc_fv_r3_derand
 packets: read_slang -DFV_PACKETS -I. ctc_defs.vh ctc_pack.v ctc_fv_r3_pack.sv --top ctc_fv_r3_pack
 wait: read_slang -DFV_WAIT -I. ctc_defs.vh ctc_pack.v ctc_fv_r3_pack.sv --top ctc_fv_r3_pack
 buffers: prep -top ctc_fv_r3_derand
@@ -49,6 +49,7 @@ wait: prep -top ctc_fv_r3_pack
 ../../rtl/ctc_derand_store.v
 ../../rtl/ctc_derand_slots.v
 ../../rtl/ctc_derand_queue.v
+../../rtl/ctc_derand_refused.v
 ../../rtl/ctc_derand.v
 ../../rtl/ctc_pack.v
 ctc_fv_r3_derand.sv

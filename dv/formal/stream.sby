@@ -42,7 +42,7 @@ timeout 170
 smtbmc --nomem bitwuzla
 
 [script]
-read_slang -I. ctc_defs.vh ctc_ram_1r1w.v ctc_fv_ram_sp_free.v ctc_derand_store.v ctc_match.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand.v ctc_pack.v ctc_fv_stream.sv ctc_fv_stream_sva.sv --top ctc_fv_stream
+read_slang -I. ctc_defs.vh ctc_ram_1r1w.v ctc_fv_ram_sp_free.v ctc_derand_store.v ctc_match.v ctc_derand_slots.v ctc_derand_queue.v ctc_derand_refused.v ctc_derand.v ctc_pack.v ctc_fv_stream.sv ctc_fv_stream_sva.sv --top ctc_fv_stream
 prep -flatten -top ctc_fv_stream
 order: chformal -remove *a_fv_stream_lost_* *a_fv_stream_once %u
 outcome: chformal -remove *a_fv_stream_header_* *a_fv_stream_in_place *a_fv_stream_not_early %u
@@ -57,6 +57,7 @@ ctc_fv_ram_sp_free.v
 ../../rtl/ctc_match.v
 ../../rtl/ctc_derand_slots.v
 ../../rtl/ctc_derand_queue.v
+../../rtl/ctc_derand_refused.v
 ../../rtl/ctc_derand.v
 ../../rtl/ctc_pack.v
 ctc_fv_stream.sv

@@ -7,6 +7,7 @@ rtl/ctc_l1buf.v
 rtl/ctc_match.v
 rtl/ctc_derand_slots.v
 rtl/ctc_derand_queue.v
+rtl/ctc_derand_refused.v
 rtl/ctc_derand_store.v
 rtl/ctc_derand.v
 rtl/ctc_pack.v
