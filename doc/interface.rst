@@ -842,11 +842,11 @@ waits in the refused queue of 16 entries until its decision and keeps its
 place in the decision order. A refused stream request or R3 has its whole
 outcome at the decision. A refused L1A then waits in the run queue of 32
 entries as part of a refused run, which holds the first L1ID, a count of up
-to 65535 L1As, the count of those that keep their L1ID and the L1ID_NA
+to 65536 L1As, the count of those that keep their L1ID and the L1ID_NA
 flag. A run is anchored at the admitted request that follows its L1As in
 release order, or at the end of the request queue. A refused L1A decided in
 cycle d joins the run at the run queue's tail (the newest entry) when that
-run has the same anchor, leaves after d, holds fewer than 65535 L1As and
+run has the same anchor, leaves after d, holds fewer than 65536 L1As and
 has no L1ID_NA, and the L1ID is the run's next one (first + count, modulo
 2^24). Otherwise it opens a new run. A run opened behind a run of the same
 anchor that stays, after an ECR for example, is a follow-on run.
@@ -856,9 +856,9 @@ and one for the end of the request queue, and the follow-on runs. At most
 15 follow-on runs are held, so at most 32 runs are ever held. A refused L1A
 that would open a sixteenth follow-on run joins the tail run anyway, and
 this L1A and every later one of the run carry L1ID_NA. When the tail run
-already holds 65535 L1As, the L1A yields no event instead. Both cases set
+already holds 65536 L1As, the L1A yields no event instead. Both cases set
 ``RUN_LOST`` (section 9.2). A follow-on run needs an ECR or a tail run of
-65535 L1As, so these cases need more than 15 ECRs, or that many refused
+65536 L1As, so these cases need more than 15 ECRs, or that many refused
 L1As, while the admitted requests ahead wait.
 
 A run leaves the run queue in the cycle after the later of the decision

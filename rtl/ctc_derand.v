@@ -529,8 +529,8 @@ module ctc_derand #(
   // ---------------------------------------------------------------------------
   wire                       run_ready;
   wire [         L1ID_W-1:0] run_l1id;
-  wire [ `CTC_RUN_CNT_W-1:0] run_count;
-  wire [ `CTC_RUN_CNT_W-1:0] run_named;
+  wire [`CTC_REFUSED_CNT_W-1:0] run_more;
+  wire [`CTC_REFUSED_CNT_W-1:0] run_named_more;
   wire                       run_l1id_na;
   wire                       refused_run_lost;
 
@@ -563,8 +563,8 @@ module ctc_derand #(
       .i_pend_rd      (pend_rd_ptr_reg),
       .o_run_ready    (run_ready),
       .o_run_l1id     (run_l1id),
-      .o_run_count    (run_count),
-      .o_run_named    (run_named),
+      .o_run_more      (run_more),
+      .o_run_named_more(run_named_more),
       .o_run_l1id_na  (run_l1id_na),
       .i_clear        (i_clear),
       .o_run_lost     (refused_run_lost)
@@ -760,7 +760,7 @@ module ctc_derand #(
   wire run_lost;
 
   // A refused run's L1As are busy events without a BCID
-  localparam [`CTC_RUN_CNT_W-1:0] ONE_L1A = {{(`CTC_RUN_CNT_W - 1) {1'b0}}, 1'b1};
+  localparam [`CTC_REFUSED_CNT_W-1:0] NO_MORE = {`CTC_REFUSED_CNT_W{1'b0}};
 
   assign enq_valid = (rec_done & ~head_r3 & ~(head_frame & head_drop)) | run_done;
 
@@ -779,8 +779,8 @@ module ctc_derand #(
       .s_enq_keep      (fin_keep),
       .s_enq_xing_only (fin_xonly),
       .s_enq_len       (fin_len),
-      .s_enq_count     (run_done ? run_count : ONE_L1A),
-      .s_enq_named     (run_done ? run_named : ONE_L1A),
+      .s_enq_more      (run_done ? run_more : NO_MORE),
+      .s_enq_named_more(run_done ? run_named_more : NO_MORE),
       .s_enq_l1id_na   (run_done & run_l1id_na),
       .o_demote        (demote),
       .o_demote_slot   (demote_slot),

@@ -20,8 +20,8 @@ module ctc_derand_queue (
     input wire [  `CTC_WIN_MAX-1:0] s_enq_keep,
     input wire [  `CTC_WIN_MAX-1:0] s_enq_xing_only,
     input wire [               2:0] s_enq_len,
-    input wire [`CTC_RUN_CNT_W-1:0] s_enq_count,
-    input wire [`CTC_RUN_CNT_W-1:0] s_enq_named,
+    input wire [`CTC_REFUSED_CNT_W-1:0] s_enq_more,
+    input wire [`CTC_REFUSED_CNT_W-1:0] s_enq_named_more,
     input wire                      s_enq_l1id_na,
 
     // Slot given back by a demoted event
@@ -55,6 +55,7 @@ module ctc_derand_queue (
   localparam BCID_W = `CTC_BCID_W;
   localparam EVF_W = `CTC_EVF_W;
   localparam COUNT_W = `CTC_RUN_CNT_W;
+  localparam MORE_W = `CTC_REFUSED_CNT_W;
 
   localparam DESC_DEPTH = `CTC_DESC_DEPTH;
   localparam DESC_SINGLE = `CTC_DESC_SINGLE;
@@ -109,9 +110,16 @@ module ctc_derand_queue (
   reg [WIN_MAX-1:0] enq_keep_reg;
   reg [WIN_MAX-1:0] enq_xonly_reg;
   reg [        2:0] enq_len_reg;
-  reg [COUNT_W-1:0] enq_count_reg;
-  reg [COUNT_W-1:0] enq_named_reg;
+  reg [ MORE_W-1:0] enq_more_reg;
+  reg [ MORE_W-1:0] enq_named_more_reg;
   reg               enq_l1id_na_reg;
+
+  // A push brings one L1A and the count after it, so it never brings none
+  wire [COUNT_W-1:0] enq_count;
+  wire [COUNT_W-1:0] enq_named;
+
+  assign enq_count = {{(COUNT_W - MORE_W) {1'b0}}, enq_more_reg} + ONE_EVENT;
+  assign enq_named = {{(COUNT_W - MORE_W) {1'b0}}, enq_named_more_reg} + ONE_EVENT;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -134,8 +142,8 @@ module ctc_derand_queue (
       enq_keep_reg    <= s_enq_keep;
       enq_xonly_reg   <= s_enq_xing_only;
       enq_len_reg     <= s_enq_len;
-      enq_count_reg   <= s_enq_count;
-      enq_named_reg   <= s_enq_named;
+      enq_more_reg       <= s_enq_more;
+      enq_named_more_reg <= s_enq_named_more;
       enq_l1id_na_reg <= s_enq_l1id_na;
     end
   end
@@ -192,7 +200,7 @@ module ctc_derand_queue (
   assign queue_high = desc_count_reg >= DESC_RUNS_FROM;
   assign queue_full = desc_count_reg == DESC_FULL;
   // A refused run brings all its L1As at once, so room is judged on the sum
-  assign tail_sum = {1'b0, tail_count_reg} + {1'b0, enq_count_reg};
+  assign tail_sum = {1'b0, tail_count_reg} + {1'b0, enq_count};
   assign tail_room = ~tail_sum[COUNT_W];
   assign tail_joinable = tail_run_reg & ~tail_flags_reg[`CTC_EVF_L1ID_NA] &
       (enq_l1id_reg == tail_next_reg) & tail_room;
@@ -207,15 +215,15 @@ module ctc_derand_queue (
   assign busy_flags = {enq_l1id_na_reg, 1'b1, enq_bcid_na_reg, 5'b00000};
   assign single_flags = enq_frame_reg ? {1'b0, enq_lost_reg, 1'b0, enq_flags_reg} :
       (event_busy ? busy_flags : {2'b00, enq_bcid_na_reg, enq_flags_reg});
-  assign single_payload = event_busy ? enq_count_reg :
+  assign single_payload = event_busy ? enq_count :
       {{(COUNT_W - P_USED) {1'b0}}, enq_slot_reg, enq_xonly_reg, enq_keep_reg, enq_len_reg};
-  assign single_named = event_busy ? enq_named_reg : ONE_EVENT;
+  assign single_named = event_busy ? enq_named : ONE_EVENT;
 
   assign single_entry = {
     single_named, enq_frame_reg, single_payload, single_flags, enq_bcid_reg, enq_l1id_reg, 1'b0
   };
   assign run_entry = {
-    enq_named_reg, 1'b0, enq_count_reg, busy_flags, enq_bcid_reg, enq_l1id_reg, 1'b1
+    enq_named, 1'b0, enq_count, busy_flags, enq_bcid_reg, enq_l1id_reg, 1'b1
   };
   assign join_entry = {
     join_named, 1'b0, join_count, join_flags, tail_bcid_reg, tail_l1id_reg, 1'b1
@@ -228,7 +236,7 @@ module ctc_derand_queue (
   assign join_flags = tail_flags_reg | ((tail_joinable ? enq_l1id_na_reg : (tail_count_reg != FULL_RUN)) ?
       L1ID_NA_FLAG : {EVF_W{1'b0}});
   assign join_count = tail_room ? tail_sum[COUNT_W-1:0] : FULL_RUN;
-  assign join_named = tail_joinable ? tail_count_reg + enq_named_reg : tail_named_reg;
+  assign join_named = tail_joinable ? tail_count_reg + enq_named : tail_named_reg;
 
   // A join rewrites the tail entry in place
   assign desc_we = rst_n & (desc_push | join_run);
@@ -253,13 +261,13 @@ module ctc_derand_queue (
   always @(posedge clk) begin
     if (push_run) begin
       tail_l1id_reg  <= enq_l1id_reg;
-      tail_next_reg  <= enq_l1id_reg + enq_count_reg[L1ID_W-1:0];
+      tail_next_reg  <= enq_l1id_reg + enq_count[L1ID_W-1:0];
       tail_bcid_reg  <= enq_bcid_reg;
       tail_flags_reg <= busy_flags;
-      tail_count_reg <= enq_count_reg;
-      tail_named_reg <= enq_named_reg;
+      tail_count_reg <= enq_count;
+      tail_named_reg <= enq_named;
     end else if (join_run) begin
-      tail_next_reg  <= tail_next_reg + enq_count_reg[L1ID_W-1:0];
+      tail_next_reg  <= tail_next_reg + enq_count[L1ID_W-1:0];
       tail_flags_reg <= join_flags;
       tail_count_reg <= join_count;
       tail_named_reg <= join_named;

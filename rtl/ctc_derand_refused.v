@@ -42,8 +42,8 @@ module ctc_derand_refused (
     input  wire [`CTC_PEND_ADDR_W-1:0] i_pend_rd,
     output wire                        o_run_ready,
     output wire [     `CTC_L1ID_W-1:0] o_run_l1id,
-    output wire [  `CTC_RUN_CNT_W-1:0] o_run_count,
-    output wire [  `CTC_RUN_CNT_W-1:0] o_run_named,
+    output wire [`CTC_REFUSED_CNT_W-1:0] o_run_more,
+    output wire [`CTC_REFUSED_CNT_W-1:0] o_run_named_more,
     output wire                        o_run_l1id_na,
 
     // Status
@@ -56,7 +56,6 @@ module ctc_derand_refused (
   // ---------------------------------------------------------------------------
   localparam L1ID_W = `CTC_L1ID_W;
   localparam TAG_W = `CTC_PEND_ADDR_W;
-  localparam COUNT_W = `CTC_RUN_CNT_W;
   localparam RUN_W = `CTC_REFUSED_CNT_W;
 
   localparam REF_DEPTH = `CTC_REFUSED_DEPTH;
@@ -70,7 +69,8 @@ module ctc_derand_refused (
   localparam RUNQ_COUNT_W = RUNQ_ADDR_W + 1;
   localparam FOLLOW_W = 4;
   localparam [FOLLOW_W-1:0] FOLLOW_LIMIT = `CTC_RUNQ_FOLLOW;
-  localparam [RUN_W-1:0] ONE_L1A = {{(RUN_W - 1) {1'b0}}, 1'b1};
+  localparam [RUN_W-1:0] ONE_MORE = {{(RUN_W - 1) {1'b0}}, 1'b1};
+  localparam [RUN_W-1:0] NO_MORE = {RUN_W{1'b0}};
   localparam [RUN_W-1:0] FULL_RUN = {RUN_W{1'b1}};
 
   // ---------------------------------------------------------------------------
@@ -202,10 +202,12 @@ module ctc_derand_refused (
   // A run is anchored at the tag of its L1As and leaves once the request
   // queue's read pointer reaches that tag, before the admitted request
   // there takes a record. Runs at one anchor after the first are follow-on
-  // runs, and at most 15 are held.
+  // runs, and at most 15 are held. A run keeps the number of its L1As after
+  // the first, and likewise for those that keep their L1ID, so that no
+  // state of its counts means an empty run.
   reg  [       TAG_W-1:0] run_anchor_mem  [0:RUNQ_DEPTH-1];
   reg  [      L1ID_W-1:0] run_l1id_mem    [0:RUNQ_DEPTH-1];
-  reg  [       RUN_W-1:0] run_count_mem   [0:RUNQ_DEPTH-1];
+  reg  [       RUN_W-1:0] run_more_mem    [0:RUNQ_DEPTH-1];
   reg  [       RUN_W-1:0] run_named_mem   [0:RUNQ_DEPTH-1];
   reg  [  RUNQ_DEPTH-1:0] run_na_reg;
   reg  [  RUNQ_DEPTH-1:0] run_follow_reg;
@@ -215,7 +217,7 @@ module ctc_derand_refused (
   reg  [    FOLLOW_W-1:0] follow_count_reg;
   reg  [       TAG_W-1:0] tail_anchor_reg;
   reg  [      L1ID_W-1:0] tail_next_reg;
-  reg  [       RUN_W-1:0] tail_count_reg;
+  reg  [       RUN_W-1:0] tail_more_reg;
   reg  [       RUN_W-1:0] tail_named_reg;
   reg                     tail_na_reg;
   reg                     run_lost_reg;
@@ -233,14 +235,14 @@ module ctc_derand_refused (
   wire                    open_follow;
   wire                    run_lost_event;
   wire [ RUNQ_ADDR_W-1:0] run_tail_ptr;
-  wire [       RUN_W-1:0] count_next;
+  wire [       RUN_W-1:0] more_next;
   wire [       RUN_W-1:0] named_next;
 
   assign run_q_valid   = run_q_count_reg != {RUNQ_COUNT_W{1'b0}};
   assign run_ready     = rst_n & run_q_valid & (run_anchor_mem[run_rd_ptr_reg] == i_pend_rd);
   assign tail_leaving  = run_ready & (run_q_count_reg == {{(RUNQ_COUNT_W - 1) {1'b0}}, 1'b1});
   assign same_anchor   = run_q_valid & ~tail_leaving & (tail_anchor_reg == s_run_tag);
-  assign tail_full     = tail_count_reg == FULL_RUN;
+  assign tail_full     = tail_more_reg == FULL_RUN;
   assign tail_joinable = same_anchor & ~tail_na_reg & ~tail_full & (tail_next_reg == s_run_l1id);
   assign follow_room   = follow_count_reg != FOLLOW_LIMIT;
 
@@ -254,17 +256,17 @@ module ctc_derand_refused (
   assign run_lost_event = s_run_valid & same_anchor & ~tail_joinable & ~follow_room;
 
   assign run_tail_ptr = run_wr_ptr_reg - 1'b1;
-  assign count_next   = tail_count_reg + ONE_L1A;
-  assign named_next   = join_named ? tail_named_reg + ONE_L1A : tail_named_reg;
+  assign more_next    = tail_more_reg + ONE_MORE;
+  assign named_next   = join_named ? tail_named_reg + ONE_MORE : tail_named_reg;
 
   always @(posedge clk) begin
     if (open_run) begin
       run_anchor_mem[run_wr_ptr_reg] <= s_run_tag;
       run_l1id_mem[run_wr_ptr_reg]   <= s_run_l1id;
-      run_count_mem[run_wr_ptr_reg]  <= ONE_L1A;
-      run_named_mem[run_wr_ptr_reg]  <= ONE_L1A;
+      run_more_mem[run_wr_ptr_reg]   <= NO_MORE;
+      run_named_mem[run_wr_ptr_reg]  <= NO_MORE;
     end else if (join_named | join_nameless) begin
-      run_count_mem[run_tail_ptr] <= count_next;
+      run_more_mem[run_tail_ptr]  <= more_next;
       run_named_mem[run_tail_ptr] <= named_next;
     end
   end
@@ -273,12 +275,12 @@ module ctc_derand_refused (
     if (open_run) begin
       tail_anchor_reg <= s_run_tag;
       tail_next_reg   <= s_run_l1id + 1'b1;
-      tail_count_reg  <= ONE_L1A;
-      tail_named_reg  <= ONE_L1A;
+      tail_more_reg   <= NO_MORE;
+      tail_named_reg  <= NO_MORE;
       tail_na_reg     <= 1'b0;
     end else if (join_named | join_nameless) begin
       tail_next_reg  <= tail_next_reg + 1'b1;
-      tail_count_reg <= count_next;
+      tail_more_reg  <= more_next;
       tail_named_reg <= named_next;
       tail_na_reg    <= tail_na_reg | join_nameless;
     end
@@ -320,8 +322,8 @@ module ctc_derand_refused (
 
   assign o_run_ready   = run_ready;
   assign o_run_l1id    = run_l1id_mem[run_rd_ptr_reg];
-  assign o_run_count   = {{(COUNT_W - RUN_W) {1'b0}}, run_count_mem[run_rd_ptr_reg]};
-  assign o_run_named   = {{(COUNT_W - RUN_W) {1'b0}}, run_named_mem[run_rd_ptr_reg]};
+  assign o_run_more       = run_more_mem[run_rd_ptr_reg];
+  assign o_run_named_more = run_named_mem[run_rd_ptr_reg];
   assign o_run_l1id_na = run_na_reg[run_rd_ptr_reg];
   assign o_run_lost    = run_lost_reg;
 

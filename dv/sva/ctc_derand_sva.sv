@@ -337,9 +337,10 @@ module ctc_derand_sva #(
       run_ready |-> run_anchor == pend_rd_ptr_reg && !s_rec_ready)
   else $error("ctc_derand: run anchored at %0d leaves at %0d", run_anchor, pend_rd_ptr_reg);
 
+  // Counts of the L1As after the first
   a_run_counts :
   assert property (@(posedge clk) disable iff (!rst_n)
-      run_ready |-> run_head_count != 16'd0 && run_head_named <= run_head_count &&
+      run_ready |-> run_head_named <= run_head_count &&
       (run_head_na ? run_head_named < run_head_count : run_head_named == run_head_count))
   else $error("ctc_derand: run of %0d L1As with %0d named, L1ID_NA %0d", run_head_count,
                run_head_named, run_head_na);
@@ -979,7 +980,7 @@ bind ctc_derand ctc_derand_sva #(
     .run_s_valid        (u_refused.s_run_valid),
     .run_anchor         (u_refused.run_anchor_mem[u_refused.run_rd_ptr_reg]),
     .follow_count_reg   (u_refused.follow_count_reg),
-    .run_head_count     (u_refused.run_count_mem[u_refused.run_rd_ptr_reg]),
+    .run_head_count     (u_refused.run_more_mem[u_refused.run_rd_ptr_reg]),
     .run_head_named     (u_refused.run_named_mem[u_refused.run_rd_ptr_reg]),
     .run_head_na        (u_refused.run_na_reg[u_refused.run_rd_ptr_reg]),
     .desc_leave         (u_queue.desc_leave),
