@@ -861,6 +861,12 @@ already holds 65536 L1As, the L1A yields no event instead. Both cases set
 65536 L1As, so these cases need more than 15 ECRs, or that many refused
 L1As, while the admitted requests ahead wait.
 
+Decisions keep pace with arrivals while crossings average more than 1.25
+cycles, because requests of every kind in every crossing need 1.25 decision
+cycles per crossing. Only wrong-phase strobes in most cycles can fill the
+refused queue. A refused request that finds it full is dropped without an
+outcome and sets ``RUN_LOST``.
+
 A run leaves the run queue in the cycle after the later of the decision
 that opened it and the cycle in which the request or run ahead of it in
 release order left. An admitted request leaves the request queue in the

@@ -80,6 +80,9 @@ module ctc_derand_refused (
   // after the write pointer, a being the number of admitted lanes. Each
   // entry is tagged with the request queue's write pointer after those
   // admitted lanes, which is where it falls among the admitted requests.
+  // Decisions keep pace with arrivals unless nearly every crossing is cut
+  // to one cycle. A refused request that finds the queue full is dropped
+  // and sets RUN_LOST, so that no later request takes its outcome.
   reg  [     L1ID_W-1:0] ref_id_mem     [0:REF_DEPTH-1];
   reg  [      TAG_W-1:0] ref_tag_mem    [0:REF_DEPTH-1];
   reg  [  REF_DEPTH-1:0] ref_frame_reg;
@@ -93,6 +96,9 @@ module ctc_derand_refused (
 
   wire [            1:0] admitted_count;
   wire [            1:0] refused_count;
+  wire [REF_COUNT_W-1:0] ref_room;
+  wire [            2:0] lane_kept;
+  wire                   ref_drop;
   wire [      TAG_W-1:0] tag;
   wire [  REF_DEPTH-1:0] ref_wr_place;
   wire [  REF_DEPTH-1:0] lane_place     [0:2];
@@ -106,8 +112,9 @@ module ctc_derand_refused (
 
   assign admitted_count = {1'b0, s_lane_admitted[0]} + {1'b0, s_lane_admitted[1]} +
       {1'b0, s_lane_admitted[2]};
-  assign refused_count = {1'b0, s_lane_refused[0]} + {1'b0, s_lane_refused[1]} +
-      {1'b0, s_lane_refused[2]};
+  assign ref_room = REF_SPAN - ref_count_reg;
+  assign refused_count = {1'b0, lane_kept[0]} + {1'b0, lane_kept[1]} + {1'b0, lane_kept[2]};
+  assign ref_drop = |(s_lane_refused & ~lane_kept);
   assign tag = s_tag_base + {{(TAG_W - 2) {1'b0}}, admitted_count};
   assign ref_wr_place = ONE_REF << ref_wr_ptr_reg;
 
@@ -117,7 +124,9 @@ module ctc_derand_refused (
       wire [1:0] offset = lane[1:0] - admitted_count;
       wire [REF_DEPTH-1:0] rotated = (ref_wr_place << offset) |
           (ref_wr_place >> (REF_SPAN - {{(REF_ADDR_W - 1) {1'b0}}, offset}));
-      assign lane_place[lane] = s_lane_refused[lane] ? rotated : {REF_DEPTH{1'b0}};
+      assign lane_kept[lane] = s_lane_refused[lane] &
+          ({{(REF_COUNT_W - 2) {1'b0}}, offset} < ref_room);
+      assign lane_place[lane] = lane_kept[lane] ? rotated : {REF_DEPTH{1'b0}};
     end
   endgenerate
 
@@ -313,7 +322,7 @@ module ctc_derand_refused (
   always @(posedge clk) begin
     if (!rst_n) begin
       run_lost_reg <= 1'b0;
-    end else if (run_lost_event) begin
+    end else if (run_lost_event | ref_drop) begin
       run_lost_reg <= 1'b1;
     end else if (i_clear) begin
       run_lost_reg <= 1'b0;

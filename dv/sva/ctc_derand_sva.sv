@@ -23,6 +23,7 @@ module ctc_derand_sva #(
     input wire [                    4:0] ref_tag,
     input wire [                    4:0] ref_count_reg,
     input wire [                    1:0] ref_arrive,
+    input wire                           ref_drop,
     input wire [                    1:0] ref_decided,
     input wire [                    5:0] run_q_count_reg,
     input wire                           run_open,
@@ -291,6 +292,12 @@ module ctc_derand_sva #(
       {3'd0, ref_arrive} + ref_count_reg <= REFUSED_DEPTH + {3'd0, ref_decided})
   else $error("ctc_derand: refused queue overflow, %0d held and %0d arriving", ref_count_reg,
                ref_arrive);
+
+  // A full refused queue drops the request and sets RUN_LOST. That needs
+  // crossings of one cycle in a row, which no test drives.
+  a_refused_not_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) !ref_drop)
+  else $error("ctc_derand: refused queue full, a refused request dropped");
 
   a_refused_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) {3'd0, ref_decided} <= ref_count_reg)
@@ -970,6 +977,7 @@ bind ctc_derand ctc_derand_sva #(
     .ref_tag            (ref_tag),
     .ref_count_reg      (u_refused.ref_count_reg),
     .ref_arrive         (u_refused.refused_count),
+    .ref_drop           (u_refused.ref_drop),
     .ref_decided        (ref_decided),
     .run_q_count_reg    (u_refused.run_q_count_reg),
     .run_open           (u_refused.open_run),
