@@ -983,8 +983,8 @@ first event and again for its first event without an L1ID, and its entry is
 in use until the second take. A run takes no more
 than 2^32 - 1 L1As, so at 128 entries the L1As beyond that yield no event.
 
-Every L1A yields exactly one event, in order, except in that case and the
-one of section 9.1, and no event carries an L1ID other than its own L1A's.
+Every L1A yields exactly one event, in order, except in that case and those
+of section 9.1, and no event carries an L1ID other than its own L1A's.
 Every L1ID appears exactly once and in order, except that the events with
 L1ID_NA carry none.
 

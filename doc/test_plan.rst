@@ -1405,8 +1405,7 @@ The misses, limits and weaknesses known in release 1.5 are listed in this
 section. Every test of the lists passes in ``make test`` except
 failover_both_triple, which is listed as a known issue in
 ``dv/tb/tests.list`` for KI-55, fv_stream_stall, listed in
-``dv/formal/tests.list`` for KI-67, derand_refuse, listed in
-``dv/unit/derand/tests.list`` for KI-70, fv_stream_random, fv_stream_slots and fv_stream_busy, listed in
+``dv/formal/tests.list`` for KI-67, fv_stream_random, fv_stream_slots and fv_stream_busy, listed in
 ``dv/formal/tests.list`` for KI-75, and drift_coarse_limits,
 drift_commit_meet, drift_sw_pending, hist_swap, noise_bcr, noise_clear_meet, noise_commits and
 scan_corners, listed in
@@ -1512,10 +1511,11 @@ The limits of the block's own behaviour are listed in the following table.
           values while the others load, and ``LOAD_ERR`` and ``LOAD_ERR_CNT``
           report it.
    KI-12  A readout stall can hold only 16 busy runs, so with more than 15 ECRs
-          within one stall the events of the last run carry L1ID_NA and L1ID 0
-          instead of their L1IDs, including the events that joined it before
-          (specification, section 9.2). A busy L1A that meets a full tail run of
-          2^32 - 1 L1As at 128 entries yields no event.
+          within one stall the event of the L1A that joins the last run out of
+          sequence and every later event of that run carry L1ID_NA and L1ID 0
+          instead of their L1IDs (specification, section 9.2). The events that
+          joined the run before keep theirs. A busy L1A that meets a full tail
+          run of 2^32 - 1 L1As at 128 entries yields no event.
    KI-13  Wrong-phase strobes closer than two full crossings in ten can let a
           window record be read before it is written (specification, section
           2.1). The record then reads as no data and is not counted in
@@ -1573,15 +1573,17 @@ The limits of the block's own behaviour are listed in the following table.
           run saturates the lost-frame count that the checker follows. The
           busy mode of the same testbench now runs 1,200,000 cycles to reach
           its minimum of 20 lost frames.
-   KI-70  A request is refused while 16 admitted requests wait for records
-          (specification, section 8.3), so the matcher's queue never
-          overflows, but a refused request still takes an entry of the
-          derandomizer's request queue of 32 until the admitted requests
-          ahead of it have taken their records. Under a sustained backlog,
-          for example requests of every kind in every crossing at
-          ``WIN_LEN`` 5 with a cut every 3 to 12 crossings, that queue
-          overflows and later requests are paired with the wrong records.
-          ``derand_refuse`` fails on this (request queue overflow checker).
+   KI-70  Refused L1As wait as refused runs, at most one per admitted request
+          and 15 follow-on runs (specification, section 9.1). More than 15 ECRs
+          among refused L1As while admitted requests wait flag the later
+          refused L1As with L1ID_NA and set ``RUN_LOST``. A refused run of
+          65536 L1As, or a refused queue filled by crossings cut to one cycle
+          in most cycles, drops further refused requests with ``RUN_LOST``
+          set. An L1A dropped at a full run was decided, so the count of
+          requests waiting for header 0 (specification, section 9.4) stays one
+          too high until reset. No test drives these cases, and the
+          derandomizer's checker reports a dropped refused request as an
+          error.
    =====  =========================================================================
 
 8.3 Reference model and checks
