@@ -13,6 +13,8 @@ module ctc_intake_sva (
     input wire                     s_r3_valid,
     input wire                     r3_decide,
     input wire                     rec_done,
+    input wire                     run_ready,
+    input wire [             16:0] run_size,
     input wire [              2:0] rec_pos_reg,
     input wire                     s_l1a_valid,
     input wire [              2:0] l1a_len,
@@ -56,8 +58,11 @@ module ctc_intake_sva (
   // The reads of each admitted request are issued, refused, reserved, offered
   // and taken by the rules of the record timing table, and the last record
   // taken must fall in the cycle of the block's own. A refused request has no
-  // reads and no records. It leaves in the first cycle after its decision in
-  // which every request ahead of it has left, in a cycle of its own.
+  // reads and no records. Refused stream requests and R3s leave at their
+  // decision. Refused L1As leave as runs, each in a cycle of its own in which
+  // no record is taken, and only once every request ahead has left. The run
+  // sizes are the block's, checked here to be decided refused L1As with no
+  // admitted request between them.
   localparam int RESERVED    = 6;
   localparam int ADMIT_LIMIT = 16;
 
@@ -117,14 +122,26 @@ module ctc_intake_sva (
       request_t head;
       record_t  record;
 
-      // Take, or retire a refused request
+      // Take, or let a refused run leave
       model_done    = 1'b0;
       admitted_done = 1'b0;
-      if (leaving.size() > 0 && leaving[0] < decided) begin
+      if (run_ready) begin
+        bit run_ok;
+        run_ok = 1'b1;
+        for (longint member = 0; member < longint'(run_size); member++) begin
+          if (leaving.size() == 0 || leaving[0] >= decided || admitted_of[leaving[0]]) begin
+            run_ok = 1'b0;
+            break;
+          end
+          admitted_of.delete(leaving[0]);
+          void'(leaving.pop_front());
+        end
+        a_run_schedule :
+        assert (run_ok)
+        else $error("ctc_intake: run of %0d refused L1As leaves ahead of the read schedule", run_size);
+      end else if (leaving.size() > 0 && leaving[0] < decided && admitted_of[leaving[0]]) begin
         order = leaving[0];
-        if (!admitted_of[order]) begin
-          model_done = 1'b1;
-        end else if (offers.size() > 0 && offers[0].order == order &&
+        if (offers.size() > 0 && offers[0].order == order &&
                      offers[0].offer <= cycle_count) begin
           model_done    = offers[0].last;
           admitted_done = offers[0].last;
@@ -207,7 +224,7 @@ module ctc_intake_sva (
           ahead++;
         end
         admitted_of[order] = admit;
-        leaving.push_back(order);
+        if (admit || kind == 1) leaving.push_back(order);
         order++;
       end
 
@@ -268,6 +285,8 @@ bind ctc_top ctc_intake_sva u_ctc_intake_sva (
     .s_r3_valid  (r3_valid),
     .r3_decide   (u_derand.r3_decide),
     .rec_done    (u_derand.rec_done),
+    .run_ready   (u_derand.run_ready),
+    .run_size    ({1'b0, u_derand.run_more} + 17'd1),
     .rec_pos_reg (u_derand.rec_pos_reg),
     .s_l1a_valid (l1a_valid),
     .l1a_len     (l1a_len),
