@@ -851,6 +851,13 @@ has no L1ID_NA, and the L1ID is the run's next one (first + count, modulo
 2^24). Otherwise it opens a new run. A run opened behind a run of the same
 anchor that stays, after an ECR for example, is a follow-on run.
 
+A run leaves the run queue in the cycle after the later of the decision
+that opened it and the cycle in which the request or run ahead of it in
+release order left. An admitted request leaves the request queue in the
+cycle in which its last record is taken, and no record is taken in a cycle
+in which a run leaves. The run enters the descriptor queue whole in the
+next cycle, its enqueue cycle (section 9.2).
+
 The run queue holds at most one run for each of the 16 admitted requests
 and one for the end of the request queue, and the follow-on runs. At most
 15 follow-on runs are held, so at most 32 runs are ever held. A refused L1A
@@ -866,13 +873,6 @@ cycles, because requests of every kind in every crossing need 1.25 decision
 cycles per crossing. Only wrong-phase strobes in most cycles can fill the
 refused queue. A refused request that finds it full is dropped without an
 outcome and sets ``RUN_LOST``.
-
-A run leaves the run queue in the cycle after the later of the decision
-that opened it and the cycle in which the request or run ahead of it in
-release order left. An admitted request leaves the request queue in the
-cycle in which its last record is taken, and no record is taken in a cycle
-in which a run leaves. The run enters the descriptor queue whole in the
-next cycle, its enqueue cycle (section 9.2).
 
 Requests are decided one per cycle in the order in which they reach the
 derandomizer (section 4.4). An R3 released with an L1A is decided in the

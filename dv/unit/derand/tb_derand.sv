@@ -618,7 +618,7 @@ module tb_derand #(
   localparam ADMIT_LIMIT = 16;
   int admitted_held = 0;
   int refused_by_kind[3];
-  int refused_decided = 0;
+  int refused_l1as_decided = 0;
   int intake_holds = 0;
 
   function automatic void admit(l1a_item it, input int kind);
@@ -850,8 +850,9 @@ module tb_derand #(
   task automatic check_intake();
     if (!rec_valid || match_q.size() == 0 || !match_q[0].decided) return;
     intake_checks++;
-    // Each refused request retired ahead may hold a record back one cycle
-    if (!rec_ready && intake_holds < refused_decided) begin
+    // Only refused L1As wait for the records ahead of them, in runs that
+    // each hold a record back one cycle
+    if (!rec_ready && intake_holds < refused_l1as_decided) begin
       intake_holds++;
       return;
     end
@@ -898,7 +899,6 @@ module tb_derand #(
     if (it.refused) begin
       // No records and no slot or buffer: a busy event without a BCID, a
       // lost frame or a lost R3
-      refused_decided++;
       it.dropped = 1;
       if (it.r3) begin
         r3_lost_pending = 1;
@@ -910,6 +910,7 @@ module tb_derand #(
         stream_lost_flag = 1;
         if (lost_model < 65535) lost_model++;
       end else begin
+        refused_l1as_decided++;
         it.dropped = 0;
         it.busy = 1;
         it.bcid_na = 1;
@@ -1086,6 +1087,8 @@ module tb_derand #(
   int seen_busy = 0;
   bit seen_event_busy;
   int demotions = 0;
+  int refused_joins = 0;
+  int refused_runs_left = 0;
 
   task automatic monitor_structure();
     checks++;
@@ -1235,6 +1238,8 @@ module tb_derand #(
 
   // Coverage probes only, never an expected value
   always @(posedge clk) if (rst_n && u_derand.demote) demotions++;
+  always @(posedge clk) if (rst_n && u_derand.u_refused.join_named) refused_joins++;
+  always @(posedge clk) if (rst_n && u_derand.run_done) refused_runs_left++;
   always @(posedge clk) if (rst_n && drd_valid && rec_valid && rec_ready) reads_met++;
 
   // Slot reads inside a run of record writes in consecutive cycles
@@ -2103,10 +2108,12 @@ module tb_derand #(
     end
     $display("tb_derand %s: refused frames/L1As/R3s=%0d/%0d/%0d, records held by refusals=%0d",
              mode, refused_by_kind[0], refused_by_kind[1], refused_by_kind[2], intake_holds);
+    $display("tb_derand %s: refused runs left=%0d, refused L1As joining a run=%0d", mode,
+             refused_runs_left, refused_joins);
     if (mode == "refuse" && (refused_by_kind[0] < 5 || refused_by_kind[1] < 20 ||
-                             refused_by_kind[2] < 20)) begin
+                             refused_by_kind[2] < 20 || refused_joins < 3)) begin
       enough = 0;
-      why = {why, " too few refused requests of some kind"};
+      why = {why, " too few refused requests of some kind, or too few joining a run"};
     end
     if (mode != "refuse" && refused_by_kind[0] + refused_by_kind[1] + refused_by_kind[2] != 0) begin
       enough = 0;
