@@ -325,7 +325,8 @@ module ctc_derand #(
   assign next_frame     = next_refused ? ref_frame : pend_frame_reg[pend_dec_ptr_reg];
   assign next_r3        = next_refused ? ref_r3 : pend_r3_reg[pend_dec_ptr_reg];
   assign next_pair      = next_refused ? ref_pair : pend_pair_reg[pend_dec_ptr_reg];
-  assign next_due       = next_refused ? ref_due : (pend_due_reg[pend_dec_ptr_reg] | crossing_start);
+  assign next_due       = next_refused ? ref_due :
+      (pend_due_reg[pend_dec_ptr_reg] | crossing_start);
 
   assign pend_valid = pend_count_reg != pend_wait_count_reg;
   assign head_frame = pend_frame_reg[pend_rd_ptr_reg];

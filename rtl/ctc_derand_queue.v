@@ -180,6 +180,7 @@ module ctc_derand_queue (
   wire                    tail_room;
   wire [     COUNT_W-1:0] join_count;
   wire [     COUNT_W-1:0] join_named;
+  wire                    join_without_l1id;
   wire [      DESC_W-1:0] single_entry;
   wire [      DESC_W-1:0] run_entry;
   wire [      DESC_W-1:0] join_entry;
@@ -210,8 +211,7 @@ module ctc_derand_queue (
   assign push_run = enq_valid_reg & event_busy & queue_high & ~tail_joinable & ~queue_full;
   assign desc_push = push_single | push_run;
 
-  // Frame flags: LOST in place of BUSY, and BCID_NA always 0. A demoted
-  // event brings one L1A, as the request stage gives it.
+  // Frame flags: LOST in place of BUSY, and BCID_NA always 0
   assign busy_flags = {enq_l1id_na_reg, 1'b1, enq_bcid_na_reg, 5'b00000};
   assign single_flags = enq_frame_reg ? {1'b0, enq_lost_reg, 1'b0, enq_flags_reg} :
       (event_busy ? busy_flags : {2'b00, enq_bcid_na_reg, enq_flags_reg});
@@ -233,8 +233,8 @@ module ctc_derand_queue (
   // the run's L1IDs away. The run keeps the count of L1As that hold theirs,
   // and the joining L1A and every later one go out without an L1ID. A run
   // holds at most 2^32 - 1 L1As, and those beyond that yield no event.
-  assign join_flags = tail_flags_reg | ((tail_joinable ? enq_l1id_na_reg : (tail_count_reg != FULL_RUN)) ?
-      L1ID_NA_FLAG : {EVF_W{1'b0}});
+  assign join_without_l1id = tail_joinable ? enq_l1id_na_reg : (tail_count_reg != FULL_RUN);
+  assign join_flags = tail_flags_reg | (join_without_l1id ? L1ID_NA_FLAG : {EVF_W{1'b0}});
   assign join_count = tail_room ? tail_sum[COUNT_W-1:0] : FULL_RUN;
   assign join_named = tail_joinable ? tail_count_reg + enq_named : tail_named_reg;
 
@@ -321,7 +321,8 @@ module ctc_derand_queue (
 
   assign desc_pop   = out_valid_reg & m_desc_ready & rst_n;
   assign desc_leave = desc_pop & ~(out_split & ~out_rest_reg);
-  assign desc_re    = rst_n & (~out_valid_reg | desc_leave) & (ram_count_reg != {DESC_COUNT_W{1'b0}});
+  assign desc_re    = rst_n & (~out_valid_reg | desc_leave) &
+      (ram_count_reg != {DESC_COUNT_W{1'b0}});
 
   ctc_ram_1r1w #(
       .WIDTH (DESC_W),
@@ -368,7 +369,8 @@ module ctc_derand_queue (
   assign m_desc_l1id      = desc_rdata[D_L1ID_LSB+:L1ID_W] +
       (out_rest_reg ? out_named[L1ID_W-1:0] : {L1ID_W{1'b0}});
   assign m_desc_bcid      = out_rest_reg ? {BCID_W{1'b0}} : desc_rdata[D_BCID_LSB+:BCID_W];
-  assign m_desc_flags     = out_nameless ? (out_flags | L1ID_NA_FLAG | (out_rest_reg ? BCID_NA_FLAG : {EVF_W{1'b0}})) :
+  assign m_desc_flags     = out_nameless ?
+      (out_flags | L1ID_NA_FLAG | (out_rest_reg ? BCID_NA_FLAG : {EVF_W{1'b0}})) :
       (out_flags & ~(out_busy ? L1ID_NA_FLAG : {EVF_W{1'b0}}));
   assign m_desc_len       = out_busy ? 3'd0 : out_payload[P_LEN_LSB+:3];
   assign m_desc_keep      = out_busy ? {WIN_MAX{1'b0}} : out_payload[P_KEEP_LSB+:WIN_MAX];

@@ -728,6 +728,7 @@ module tb_derand #(
       cut_len = 0;
       xings_to_cut = 0;
       l1a_valid <= 1'b0;
+      str_valid <= 1'b0;
       r3_valid <= 1'b0;
       rec_valid <= 1'b0;
       if (reset_cycles_left > 0) reset_cycles_left--;
@@ -778,6 +779,7 @@ module tb_derand #(
       rst_n <= 1'b0;
       reset_cycles_left = $urandom_range(2, 8);
       l1a_valid <= 1'b0;
+      str_valid <= 1'b0;
       r3_valid <= 1'b0;
       rec_valid <= 1'b0;
       flush_model();
