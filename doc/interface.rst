@@ -980,8 +980,8 @@ flag and every later event of the run are sent with L1ID_NA and L1ID 0
 it the same way from its own first flagged L1A on. The descriptor of a run
 with L1ID_NA in which some L1As keep their L1ID is taken twice, for its
 first event and again for its first event without an L1ID, and its entry is
-in use until the second take. A run takes no more
-than 2^32 - 1 L1As, so at 128 entries the L1As beyond that yield no event.
+in use until the second take. A run takes no more than 2^32 - 1 L1As, so at
+128 entries the L1As beyond that yield no event.
 
 Every L1A yields exactly one event, in order, except in that case and those
 of section 9.1, and no event carries an L1ID other than its own L1A's.
