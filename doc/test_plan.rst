@@ -605,6 +605,8 @@ each of their features are given in the following table.
    ``RUN_LOST`` and its clear                     run_lost
    More than 15 ECRs in one stall, L1ID_NA        derand_ecr_stall,
                                                   derand_ecr_stall_macros
+   Refused L1As out of sequence behind 16         derand_refused_ecr
+   admitted requests, follow-on runs, L1ID_NA
    I2C and fast-command write on one address      write_race
    I2C START after reset in each bus state        i2c_reset_states
    SDA hold and valid time after SCL falls        i2c_sda_hold
@@ -1581,9 +1583,9 @@ The limits of the block's own behaviour are listed in the following table.
           in most cycles, drops further refused requests with ``RUN_LOST``
           set. An L1A dropped at a full run was decided, so the count of
           requests waiting for header 0 (specification, section 9.4) stays one
-          too high until reset. No test drives these cases, and the
-          derandomizer's checker reports a dropped refused request as an
-          error.
+          too high until reset. derand_refused_ecr drives the first case.
+          No test drives the others, and the derandomizer's checker reports
+          a dropped refused request as an error.
    =====  =========================================================================
 
 8.3 Reference model and checks
