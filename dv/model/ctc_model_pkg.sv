@@ -41,6 +41,9 @@ package ctc_model_pkg;
   localparam int FIRST_READ   = 2;
   localparam int ADMIT_LIMIT  = 16;
   localparam int REQUEST_QUEUE = 32;
+  localparam int RECORD_QUEUE = 48;
+  localparam int FOLLOW_ON_MAX = 15;
+  localparam int REFUSED_RUN_MAX = 65535;
   localparam int PACKER_TAKE  = 2;
   localparam int R3_QUEUE     = 16;
   localparam int R3_BUFFERS   = 16;
@@ -1667,6 +1670,21 @@ package ctc_model_pkg;
   // =========================================================================
   // Record intake and descriptor queue
   // =========================================================================
+  // Refused L1As that wait in the record queue as one entry: the decision
+  // that opened it, the cycle it left, its L1As and how many of them keep
+  // their L1ID, and the events of those L1As
+  class ctc_refused_run;
+    longint   opened;
+    longint   left;
+    bit       follow_on;
+    bit       entered;
+    int       count;
+    int       keep;
+    bit       l1id_na;
+    int       next_l1id;
+    ctc_event events[$];
+  endclass
+
   // A request from its release to its enqueue cycle: the level-1 reads it
   // issues (T-1, window, T+1), the window records taken, and its slot
   // decision
@@ -1689,6 +1707,7 @@ package ctc_model_pkg;
     bit       refused;
     longint   trig;
     ctc_event ev;
+    ctc_refused_run run;
   } ctc_request;
 
   // One choice of the packer: its cycle, the kind of unit, and whether it
@@ -1940,6 +1959,13 @@ package ctc_model_pkg;
     longint       last_refusal;
     int           request_queue_most;
 
+    // Refused runs in the record queue, the newest entry when it is a run,
+    // and the most entries of the record queue
+    ctc_refused_run refused_runs[$];
+    ctc_refused_run record_tail_run;
+    int           record_queue_most;
+    int           follow_on_most;
+
     // Start, phase 1 and phase 8 cycles of recent crossings for the slot
     // decisions
     longint       due_start[longint];
@@ -2134,6 +2160,10 @@ package ctc_model_pkg;
       first_refusal    = -1;
       last_refusal     = -1;
       request_queue_most = 0;
+      refused_runs.delete();
+      record_tail_run  = null;
+      record_queue_most = 0;
+      follow_on_most   = 0;
       due_start.delete();
       due_phase1.delete();
       due_phase8.delete();
@@ -4184,24 +4214,104 @@ package ctc_model_pkg;
     // are judged at the enqueue cycle.
     function void decide_l1a(ctc_l1a cmd, longint cycle);
       ctc_event e;
-      bit busy, refused;
+      bit busy, refused, kept;
       refused = request_refused(REQ_L1A, cmd.release_xing);
       busy = refused || (slots_used >= EVENT_SLOTS);
+      e = build_event(cmd, busy);
+      kept = 1;
+      if (refused) begin
+        e.busy_header1 = e.run_header1;
+        e.words[1]     = e.run_header1;
+        kept = refused_run_step(cmd.release_xing, e, cycle);
+      end
       if (!busy) begin
         slots_used++;
         slot_change_cycle = cycle;
       end
-      else if (busy_event_cnt < 65535) busy_event_cnt++;
+      else if (kept && busy_event_cnt < 65535) busy_event_cnt++;
       requests_decided++;
       if (cmd.release_xing == last_stream_xing) stream_cover.push_back(STREAM_SAME_XING);
-      e = build_event(cmd, busy);
-      if (refused) begin
-        e.busy_header1 = e.run_header1;
-        e.words[1]     = e.run_header1;
-      end
-      request_decided(REQ_L1A, cmd.release_xing, cycle, 0, e);
+      request_decided(REQ_L1A, cmd.release_xing, cycle, 0, kept ? e : null);
+      if (!kept) return;
       event_queue.push_back(e);
       events_total++;
+    endfunction
+
+    // A refused L1A decided in cycle d joins the tail run of the record
+    // queue or opens a run. Past FOLLOW_ON_MAX follow-on runs it joins the
+    // tail run anyway with L1ID_NA, or yields no event when that run is full.
+    function bit refused_run_step(longint r, ctc_event e, longint d);
+      ctc_refused_run run;
+      int at, follow_ons;
+      at = -1;
+      foreach (intake[i]) if (intake[i].kind == REQ_L1A && intake[i].release_xing == r) at = i;
+      if (at < 0) begin
+        warnings.push_back($sformatf("refused L1A released in %0d that the intake does not hold", r));
+        return 1;
+      end
+      run = record_tail_run;
+      if (run != null && run_stays(run, d)) begin
+        if (run.count < REFUSED_RUN_MAX && !run.l1id_na && run.next_l1id == e.l1id) begin
+          join_refused_run(run, e);
+          intake[at].run = run;
+          return 1;
+        end
+        follow_ons = 0;
+        foreach (refused_runs[i]) if (refused_runs[i].follow_on && run_stays(refused_runs[i], d)) follow_ons++;
+        if (follow_ons >= FOLLOW_ON_MAX) begin
+          run_lost = 1;
+          intake[at].run = run;
+          if (run.count >= REFUSED_RUN_MAX) return 0;
+          run.l1id_na = 1;
+          mark_l1id_na(e);
+          join_refused_run(run, e);
+          return 1;
+        end
+      end
+
+      // A new run, a follow-on run when the tail run stays
+      run = new();
+      run.opened    = d;
+      run.left      = -1;
+      run.follow_on = record_tail_run != null && run_stays(record_tail_run, d);
+      run.entered   = 0;
+      run.count     = 0;
+      run.keep      = 0;
+      run.l1id_na   = 0;
+      join_refused_run(run, e);
+      refused_runs.push_back(run);
+      record_tail_run = run;
+      intake[at].run  = run;
+      follow_ons = 0;
+      foreach (refused_runs[i]) if (refused_runs[i].follow_on && run_stays(refused_runs[i], d)) follow_ons++;
+      if (follow_ons > follow_on_most) follow_on_most = follow_ons;
+      return 1;
+    endfunction
+
+    function void join_refused_run(ctc_refused_run run, ctc_event e);
+      run.count++;
+      if (!run.l1id_na) run.keep++;
+      run.next_l1id = (e.l1id + 1) % L1ID_MOD;
+      run.events.push_back(e);
+    endfunction
+
+    // Whether a refused run has not left the record queue by cycle n. It
+    // leaves in the first cycle after its opening decision in which every
+    // entry ahead of it has left.
+    function bit run_stays(ctc_refused_run run, longint n);
+      if (run.left >= 0) return run.left > n;
+      return !run_leaves_at(run, n);
+    endfunction
+
+    function bit run_leaves_at(ctc_refused_run run, longint n);
+      if (run.left >= 0 || run.opened >= n) return 0;
+      foreach (intake[j]) begin
+        if (intake[j].refused && intake[j].kind != REQ_L1A) continue;
+        if (!intake[j].refused && intake[j].taken >= intake[j].reads_window) continue;
+        if (intake[j].refused && intake[j].enqueue >= 0) continue;
+        return intake[j].refused && intake[j].run == run;
+      end
+      return 0;
     endfunction
 
     // Slot rule of a stream request; a lost frame's records are still read
@@ -4288,6 +4398,8 @@ package ctc_model_pkg;
         intake[i].decided = cycle;
         intake[i].lost    = lost;
         intake[i].ev      = e;
+        if (!intake[i].refused) record_tail_run = null;
+        else if (kind != REQ_L1A) intake[i].enqueue = cycle + 1;
         return;
       end
       warnings.push_back($sformatf("decision of a request released in %0d that the intake does not hold", r));
@@ -4451,31 +4563,30 @@ package ctc_model_pkg;
       // after its arrival, in a crossing that a wrong-phase strobe inserted,
       // is read late, and its enqueue cycle is not exact.
       // A request is admitted while fewer than ADMIT_LIMIT admitted ones,
-      // those ahead of it in this cycle included, wait for records. The
-      // derandomizer's request queue holds REQUEST_QUEUE of either kind.
+      // those ahead of it in this cycle included, wait for records
       waiting = 0;
-      held    = 0;
       foreach (intake[i]) begin
         if (intake[i].arrive >= 0 && !intake[i].refused && intake[i].taken < intake[i].reads_window) waiting++;
-        if (intake[i].arrive >= 0 && (intake[i].refused ? intake[i].enqueue < 0 :
-                                      intake[i].taken < intake[i].reads_window)) held++;
         if (intake[i].arrive >= 0 || n < intake[i].arrival) continue;
         intake[i].arrive = n;
         if (intake[i].arrival < n) begin
           intake[i].late = 1;
           loose_until = n + 1000;
         end
-        held++;
-        if (held > request_queue_most) request_queue_most = held;
-        if (held == REQUEST_QUEUE + 1)
-          warnings.push_back($sformatf("request released in %0d finds the derandomizer's request queue of %0d full in cycle %0d",
-                                       intake[i].release_xing, REQUEST_QUEUE, n));
         if (waiting < ADMIT_LIMIT) begin
           waiting++;
           continue;
         end
         refuse(i, n);
       end
+
+      // The request queue holds every request from arrival to decision
+      held = 0;
+      foreach (intake[i]) if (intake[i].arrive >= 0 && intake[i].decided < 0) held++;
+      if (held > request_queue_most) request_queue_most = held;
+      if (held > REQUEST_QUEUE && request_queue_most == held)
+        warnings.push_back($sformatf("%0d requests wait for their decision in cycle %0d, more than the request queue of %0d",
+                                     held, n, REQUEST_QUEUE));
 
       // Requests whose last window record was taken in the cycle before
       while (intake.size() > 0 && intake[0].enqueue >= 0 && intake[0].enqueue <= n)
@@ -4520,18 +4631,25 @@ package ctc_model_pkg;
         end
       end
 
-      // A refused request at the head of those still taking records is
-      // retired in a cycle of its own, after its slot decision, and enters
-      // the descriptor queue in that cycle
+      // A refused run at the head of the record queue leaves in a cycle of
+      // its own, after the decision that opened it, and enters the
+      // descriptor queue in the next cycle. Refused stream requests and R3s
+      // take no entry.
       retiring = 0;
       foreach (intake[j]) begin
+        if (intake[j].refused && intake[j].kind != REQ_L1A) continue;
         if (!intake[j].refused && intake[j].taken >= intake[j].reads_window) continue;
         if (intake[j].refused && intake[j].enqueue >= 0) continue;
         if (intake[j].refused) begin
+          ctc_refused_run run;
           retiring = 1;
-          if (intake[j].decided >= 0 && intake[j].decided < n) begin
-            intake[j].last_take = n;
-            intake[j].enqueue   = n;
+          run = intake[j].run;
+          if (run != null && run_leaves_at(run, n)) begin
+            run.left = n;
+            foreach (intake[k]) if (intake[k].refused && intake[k].run == run) begin
+              intake[k].last_take = n;
+              intake[k].enqueue   = n + 1;
+            end
           end
         end
         break;
@@ -4555,6 +4673,20 @@ package ctc_model_pkg;
       end
       while (window_reads.size() > 0 && window_reads[0].take >= 0 && window_reads[0].take < n - 1)
         void'(window_reads.pop_front());
+
+      // The record queue holds admitted requests from their decision to
+      // their last record and refused runs until they leave
+      while (refused_runs.size() > 0 && refused_runs[0].left >= 0 && refused_runs[0].left <= n)
+        void'(refused_runs.pop_front());
+      held = refused_runs.size();
+      foreach (intake[i])
+        if (intake[i].decided >= 0 && !intake[i].refused && intake[i].taken < intake[i].reads_window) held++;
+      if (held > record_queue_most) begin
+        record_queue_most = held;
+        if (held > RECORD_QUEUE)
+          warnings.push_back($sformatf("%0d entries of the record queue in use in cycle %0d, more than %0d", held, n,
+                                       RECORD_QUEUE));
+      end
     endfunction
 
     // A refused request issues no read, and a refused L1A takes back its
@@ -4601,6 +4733,13 @@ package ctc_model_pkg;
       end
       last_enqueue = enqueue;
       if (q.lost) return;
+      if (q.refused) begin
+        if (q.run == null)
+          warnings.push_back($sformatf("refused L1A released in %0d enters the queue before its decision",
+                                       q.release_xing));
+        else if (!q.run.entered) enter_run(q.run, enqueue);
+        return;
+      end
       if (q.ev == null) begin
         warnings.push_back($sformatf("request released in %0d enters the queue before its decision",
                                      q.release_xing));
@@ -4656,18 +4795,72 @@ package ctc_model_pkg;
       end else if (used < DESC_ENTRIES) begin
         add_entry(enqueue, 1, (e.l1id + 1) % L1ID_MOD);
       end else if (tail >= 0 && entries[tail].run) begin
-        // No entry left: the L1A joins the tail run anyway, and every event
-        // of that run, earlier members included, is sent without an L1ID
+        // No entry left: the L1A joins the tail run anyway and is sent
+        // without an L1ID, as is every later member of that run
         busy_words(e);
         join_tail(e);
         entries[$].l1id_na = 1;
-        foreach (event_queue[i])
-          if (event_queue[i].ordinal >= entries[$].first) mark_l1id_na(event_queue[i]);
+        mark_l1id_na(e);
         run_lost = 1;
       end else begin
         warnings.push_back($sformatf("L1ID %06h finds %0d entries in use and no run at the tail", e.l1id, used));
         add_entry(enqueue, 0, 0);
       end
+    endfunction
+
+    // A refused run enters at E as one busy L1A that brings all its L1As.
+    // Below DESC_SINGLE it is one single busy entry, which no L1A joins.
+    function void enter_run(ctc_refused_run run, longint enqueue);
+      int  used, tail;
+      bit  joins;
+      ctc_event e;
+      run.entered = 1;
+      if (run.events.size() == 0) return;
+      while (entries.size() > 0) begin
+        longint take;
+        take = take_cycle(entries[0]);
+        if (take < 0 || take >= enqueue) break;
+        if (entries[0].first > 0) offer_cycle.delete(entries[0].first - 1);
+        void'(entries.pop_front());
+      end
+      used = entries.size();
+      tail = used - 1;
+      if (used > most_entries) most_entries = used;
+      e = run.events[0];
+      if (enqueue < loose_until && used >= DESC_SINGLE - 2)
+        warnings.push_back($sformatf("refused run from L1ID %06h enters at %0d entries while a late request near a wrong-phase strobe leaves its enqueue cycle approximate",
+                                     e.l1id, used));
+      foreach (run.events[i]) begin
+        run.events[i].enqueue_cycle  = enqueue;
+        run.events[i].entries_in_use = used;
+      end
+      joins = used >= DESC_SINGLE && tail >= 0 && entries[tail].run && !entries[tail].l1id_na &&
+              entries[tail].run_next == e.l1id;
+      if (used < DESC_SINGLE || (!joins && used < DESC_ENTRIES)) begin
+        e.ordinal = events_entered;
+        add_entry(enqueue, used >= DESC_SINGLE, (e.l1id + 1) % L1ID_MOD);
+        for (int i = 1; i < run.events.size(); i++) begin
+          run.events[i].ordinal = events_entered;
+          join_tail(run.events[i]);
+        end
+        entries[$].l1id_na = run.l1id_na;
+        return;
+      end
+      if (!joins && !(tail >= 0 && entries[tail].run)) begin
+        warnings.push_back($sformatf("refused run from L1ID %06h finds %0d entries in use and no run at the tail",
+                                     e.l1id, used));
+        return;
+      end
+
+      // Joins the tail run, or at the last entry joins it anyway and is
+      // sent without an L1ID from its first L1A on
+      foreach (run.events[i]) begin
+        run.events[i].ordinal = events_entered;
+        join_tail(run.events[i]);
+        if (!joins) mark_l1id_na(run.events[i]);
+      end
+      if (run.l1id_na || !joins) entries[$].l1id_na = 1;
+      if (!joins) run_lost = 1;
     endfunction
 
     // Header-only words of a busy event: header 0, header 1 of the busy

@@ -573,10 +573,10 @@ module tb_model;
       check("entries full again", model.entries.size(), 128);
     end
 
-    // The 16th run after an ECR finds no entry: the L1A joins the tail run,
-    // which is then sent with L1ID_NA and L1ID 0 from its first event on,
-    // and sets RUN_LOST. The next L1A, whose L1ID would follow the run's
-    // last one, joins the same way.
+    // The 16th run after an ECR finds no entry: the L1A joins the tail run
+    // and is sent with L1ID_NA and L1ID 0, and sets RUN_LOST. The members
+    // that joined before keep their L1IDs. The next L1A, whose L1ID would
+    // follow the run's last one, joins the same way.
     model.reset();
     model.event_queue.delete();
     cycle += 1000;
@@ -596,7 +596,8 @@ module tb_model;
     check("lost L1A header 1", model.event_queue[$].words[1], 32'hBC00_0000);
     check("lost L1A trailer", model.event_queue[$].words[2], 32'hE000_0003);
     check("lost L1A keeps its own L1ID", model.event_queue[$].l1id, 0);
-    check("first of the flagged run header 0", model.event_queue[$-1].words[0], 32'hA800_0000);
+    check("first of the flagged run header 0", model.event_queue[$-1].words[0], 32'hA000_0000);
+    check("first of the flagged run keeps its L1ID", model.event_queue[$-1].l1id_na, 0);
     check("first of the flagged run opened it", model.event_queue[$-1].run_form, 0);
     check("first of the flagged run trailer", model.event_queue[$-1].words[2], 32'hE000_0003);
     check("run before the flagged one header 0", model.event_queue[$-2].words[0], 32'hA000_0000);
