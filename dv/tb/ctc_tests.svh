@@ -109,6 +109,8 @@ class ctc_tests extends ctc_env;
       "strobe_cut_single": test_strobe_cut_single();
       "strobe_phases":   test_strobe_phases();
       "strobe_cut_refuse": test_strobe_cut_refuse();
+      "refuse_sustained": test_refuse_sustained();
+      "busy_ecr_na":     test_busy_ecr_na();
       default: begin
         bit found;
         run_more(test_name, found);
