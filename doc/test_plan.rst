@@ -272,6 +272,14 @@ fixed seed of the following table.
                                        drains, ``CMD.CLEAR``, and 600 crossings of the same
                                        load with no refusal. ``REFUSED`` is read after the cuts
                                        and after the clear
+   refuse_sustained            4       The load of strobe_cut_refuse with a cut to one cycle
+                                       every 3 to 12 crossings, drawn at random, for
+                                       4,000 crossings, then regular strobes and a drain. Apart
+                                       from the model, the events are checked for consecutive
+                                       L1IDs from 0, the frames and packets for rising numbers
+                                       with LOST exactly after a gap, and the frames and packets
+                                       sent and lost against those numbered
+   refuse_sustained_16         16      The same at full size
    l1a_dense                   4       L1As in every crossing and every second crossing, window
                                        length 5 with WIN_PRE 0, 2 and 4, no-data windows from
                                        the first crossing after reset, records at 5% and 40%
@@ -297,6 +305,10 @@ fixed seed of the following table.
                                        an L1A and followed by a frame with an L1A. Every
                                        header 0 is checked against the L1ID its L1A took at
                                        release, or L1ID_NA with L1ID 0
+   busy_ecr_na                 4       The stall of busy_run_ecr. A count of the descriptor
+                                       entries made by the test from the stall alone
+                                       gives the events with L1ID_NA and ``RUN_LOST``, and every
+                                       header 0 and trailer must match it exactly
    busy_run_random             4       Four to six stalls of 150 to 700 crossings under random
                                        L1As and ECRs, one with an L1A in every crossing and an
                                        ECR in 90% of them, each followed by a release of one
@@ -594,12 +606,13 @@ each of their features are given in the following table.
    Crossings cut short, decisions of cut          strobe_cut_repeat,
    crossings, requests in arrival order           strobe_cut_single,
                                                   strobe_phases
-   Requests refused under dense cuts, their       strobe_cut_refuse
-   outcomes, ``REFUSED`` and its clear
+   Requests refused under dense cuts, their       strobe_cut_refuse,
+   outcomes, ``REFUSED`` and its clear            refuse_sustained
    L1As in every crossing, matcher queue          l1a_dense
    Demotion at 127 or 128 entries, busy runs      derand_last_two,
                                                   stream_lost_limit
-   L1ID_NA runs, L1IDs over many ECRs in a stall  busy_run_ecr, busy_run_random
+   L1ID_NA runs, L1IDs over many ECRs in a stall  busy_run_ecr, busy_run_random,
+                                                  busy_ecr_na
    ``L1_STALE_CNT``                               every test (final reads),
                                                   ready_held
    ``RUN_LOST`` and its clear                     run_lost
