@@ -1965,6 +1965,7 @@ package ctc_model_pkg;
     ctc_refused_run record_tail_run;
     int           record_queue_most;
     int           follow_on_most;
+    int           refused_run_most;
 
     // Start, phase 1 and phase 8 cycles of recent crossings for the slot
     // decisions
@@ -2164,6 +2165,7 @@ package ctc_model_pkg;
       record_tail_run  = null;
       record_queue_most = 0;
       follow_on_most   = 0;
+      refused_run_most = 0;
       due_start.delete();
       due_phase1.delete();
       due_phase8.delete();
@@ -4290,6 +4292,7 @@ package ctc_model_pkg;
 
     function void join_refused_run(ctc_refused_run run, ctc_event e);
       run.count++;
+      if (run.count > refused_run_most) refused_run_most = run.count;
       if (!run.l1id_na) run.keep++;
       run.next_l1id = (e.l1id + 1) % L1ID_MOD;
       run.events.push_back(e);
