@@ -280,6 +280,8 @@ fixed seed of the following table.
                                        with LOST exactly after a gap, and the frames and packets
                                        sent and lost against those numbered
    refuse_sustained_16         16      The same at full size
+   refuse_dense                4       The same with a cut every 2 or 3 crossings, so that
+                                       refused L1As merge into refused runs
    l1a_dense                   4       L1As in every crossing and every second crossing, window
                                        length 5 with WIN_PRE 0, 2 and 4, no-data windows from
                                        the first crossing after reset, records at 5% and 40%

@@ -291,17 +291,20 @@
   // =========================================================================
   // Sustained backlog: requests of every kind in every crossing at WIN_LEN
   // 5, a cut every 3 to 12 crossings for several thousand crossings, then
-  // regular strobes and a drain. Three crossings or more between cuts leave
-  // at least seven of full length in every ten.
+  // regular strobes and a drain. Two crossings or more between cuts leave
+  // at least five of full length in every ten.
   // =========================================================================
   // Each cut is at phase 1, leaving one cycle, because cuts at later phases
   // at this spacing take fewer reads than the margin gives back and no
-  // request is refused. +CUT_PHASE_MAX=p draws the phase from 1 to p.
+  // request is refused. +CUT_PHASE_MAX=p draws the phase from 1 to p, and
+  // +CUT_GAP_MIN and +CUT_GAP_MAX the gap between cuts in crossings.
   localparam int SUSTAINED_XINGS = 4000;
 
   task automatic test_refuse_sustained();
-    int cuts, waited, busy_na, frame_gaps, packet_gaps, events, frames, packets, phase_max;
+    int cuts, waited, busy_na, frame_gaps, packet_gaps, events, frames, packets, phase_max, gap_min, gap_max;
     if (!$value$plusargs("CUT_PHASE_MAX=%d", phase_max)) phase_max = 1;
+    if (!$value$plusargs("CUT_GAP_MIN=%d", gap_min)) gap_min = 3;
+    if (!$value$plusargs("CUT_GAP_MAX=%d", gap_max)) gap_max = 12;
     r3_begin(300_000);
     units_begin();
     ready_mode = READY_ALWAYS;
@@ -325,7 +328,7 @@
     // Cuts
     refuse_cuts_on = 1;
     fork
-      refuse_cut_source(3, 12, phase_max);
+      refuse_cut_source(gap_min, gap_max, phase_max);
     join_none
     wait_crossings(SUSTAINED_XINGS);
     refuse_cuts_on = 0;
@@ -383,6 +386,7 @@
     if (model.run_lost) fail("RUN_LOST set with the serializer always ready");
     require(model.refusals[REQ_L1A] > 0, "a refused L1A");
     require(model.refusals[REQ_R3] > 0, "a refused R3");
+    if (gap_max <= 3) require(model.refused_run_most >= 2, "a refused run of two L1As");
   endtask
 
   // =========================================================================
