@@ -40,8 +40,8 @@ package ctc_model_pkg;
   localparam int FRAME_ARRIVAL = 1;
   localparam int FIRST_READ   = 2;
   localparam int ADMIT_LIMIT  = 16;
-  localparam int REQUEST_QUEUE = 32;
-  localparam int RECORD_QUEUE = 48;
+  localparam int REFUSED_QUEUE = 16;
+  localparam int RUN_QUEUE    = 32;
   localparam int FOLLOW_ON_MAX = 15;
   localparam int REFUSED_RUN_MAX = 65535;
   localparam int PACKER_TAKE  = 2;
@@ -808,7 +808,8 @@ package ctc_model_pkg;
     longint    release_xing;
     bit [31:0] words[$];
     // Header 1 of the busy form, of a busy event in a run after its first
-    // L1ID, and the form taken at the enqueue cycle: 0 own BCID, 1 run
+    // L1ID, and the form taken at the enqueue cycle: 0 own BCID, 1 run,
+    // 2 run member that takes the descriptor again after L1ID_NA splits it
     bit [31:0] busy_header1;
     bit [31:0] run_header1;
     int        run_form;
@@ -1670,7 +1671,7 @@ package ctc_model_pkg;
   // =========================================================================
   // Record intake and descriptor queue
   // =========================================================================
-  // Refused L1As that wait in the record queue as one entry: the decision
+  // Refused L1As that wait in the run queue as one entry: the decision
   // that opened it, the cycle it left, its L1As and how many of them keep
   // their L1ID, and the events of those L1As
   class ctc_refused_run;
@@ -1728,10 +1729,12 @@ package ctc_model_pkg;
     longint take;
   } ctc_window_read;
 
-  // A descriptor entry, with the ordinal of its first event since reset
+  // A descriptor entry, with the ordinal of its first event since reset,
+  // and of its first event without an L1ID when L1ID_NA splits it
   typedef struct {
     longint enqueue;
     longint first;
+    longint split;
     bit     run;
     int     run_next;
     bit     l1id_na;
@@ -1959,11 +1962,12 @@ package ctc_model_pkg;
     longint       last_refusal;
     int           request_queue_most;
 
-    // Refused runs in the record queue, the newest entry when it is a run,
-    // and the most entries of the record queue
+    // Refused runs in the run queue, the newest one while no admitted
+    // request follows it, and the most refused requests and runs held
     ctc_refused_run refused_runs[$];
-    ctc_refused_run record_tail_run;
-    int           record_queue_most;
+    ctc_refused_run tail_run;
+    int           refused_queue_most;
+    int           run_queue_most;
     int           follow_on_most;
     int           refused_run_most;
 
@@ -2162,8 +2166,9 @@ package ctc_model_pkg;
       last_refusal     = -1;
       request_queue_most = 0;
       refused_runs.delete();
-      record_tail_run  = null;
-      record_queue_most = 0;
+      tail_run  = null;
+      refused_queue_most = 0;
+      run_queue_most   = 0;
       follow_on_most   = 0;
       refused_run_most = 0;
       due_start.delete();
@@ -4239,9 +4244,11 @@ package ctc_model_pkg;
       events_total++;
     endfunction
 
-    // A refused L1A decided in cycle d joins the tail run of the record
-    // queue or opens a run. Past FOLLOW_ON_MAX follow-on runs it joins the
-    // tail run anyway with L1ID_NA, or yields no event when that run is full.
+    // A refused L1A decided in cycle d joins the tail run or opens a run.
+    // The tail run is kept only until an admitted request is decided, so it
+    // is always of the same anchor as the L1A. Past FOLLOW_ON_MAX follow-on
+    // runs the L1A joins the tail run anyway with L1ID_NA, or yields no event
+    // when that run is full.
     function bit refused_run_step(longint r, ctc_event e, longint d);
       ctc_refused_run run;
       int at, follow_ons;
@@ -4251,7 +4258,7 @@ package ctc_model_pkg;
         warnings.push_back($sformatf("refused L1A released in %0d that the intake does not hold", r));
         return 1;
       end
-      run = record_tail_run;
+      run = tail_run;
       if (run != null && run_stays(run, d)) begin
         if (run.count < REFUSED_RUN_MAX && !run.l1id_na && run.next_l1id == e.l1id) begin
           join_refused_run(run, e);
@@ -4275,14 +4282,14 @@ package ctc_model_pkg;
       run = new();
       run.opened    = d;
       run.left      = -1;
-      run.follow_on = record_tail_run != null && run_stays(record_tail_run, d);
+      run.follow_on = tail_run != null && run_stays(tail_run, d);
       run.entered   = 0;
       run.count     = 0;
       run.keep      = 0;
       run.l1id_na   = 0;
       join_refused_run(run, e);
       refused_runs.push_back(run);
-      record_tail_run = run;
+      tail_run = run;
       intake[at].run  = run;
       follow_ons = 0;
       foreach (refused_runs[i]) if (refused_runs[i].follow_on && run_stays(refused_runs[i], d)) follow_ons++;
@@ -4298,7 +4305,7 @@ package ctc_model_pkg;
       run.events.push_back(e);
     endfunction
 
-    // Whether a refused run has not left the record queue by cycle n. It
+    // Whether a refused run has not left the run queue by cycle n. It
     // leaves in the first cycle after its opening decision in which every
     // entry ahead of it has left.
     function bit run_stays(ctc_refused_run run, longint n);
@@ -4401,7 +4408,7 @@ package ctc_model_pkg;
         intake[i].decided = cycle;
         intake[i].lost    = lost;
         intake[i].ev      = e;
-        if (!intake[i].refused) record_tail_run = null;
+        if (!intake[i].refused) tail_run = null;
         else if (kind != REQ_L1A) intake[i].enqueue = cycle + 1;
         return;
       end
@@ -4535,13 +4542,14 @@ package ctc_model_pkg;
     // the packer's choices are not stepped, no packet is sent, and the
     // entry is taken at the later of its wait and the trailer before it.
     function longint take_cycle(ctc_descriptor d);
-      longint take;
-      if (take_of.exists(d.first)) return take_of[d.first];
+      longint take, last;
+      last = (d.split >= 0) ? d.split : d.first;
+      if (take_of.exists(last)) return take_of[last];
       if (arb_driven) return -1;
       take = d.enqueue + PACKER_TAKE;
-      if (d.first == 0) return take;
-      if (!offer_cycle.exists(d.first - 1)) return -1;
-      return (offer_cycle[d.first - 1] > take) ? offer_cycle[d.first - 1] : take;
+      if (last == 0) return take;
+      if (!offer_cycle.exists(last - 1)) return -1;
+      return (offer_cycle[last - 1] > take) ? offer_cycle[last - 1] : take;
     endfunction
 
     // Cycle n of the block, in phase p of crossing x: the level-1 reads of
@@ -4583,13 +4591,19 @@ package ctc_model_pkg;
         refuse(i, n);
       end
 
-      // The request queue holds every request from arrival to decision
+      // The request queue holds the admitted requests until their last
+      // record, the refused queue the refused ones until their decision
       held = 0;
-      foreach (intake[i]) if (intake[i].arrive >= 0 && intake[i].decided < 0) held++;
+      foreach (intake[i]) if (intake[i].arrive >= 0 && !intake[i].refused && intake[i].taken < intake[i].reads_window) held++;
       if (held > request_queue_most) request_queue_most = held;
-      if (held > REQUEST_QUEUE && request_queue_most == held)
-        warnings.push_back($sformatf("%0d requests wait for their decision in cycle %0d, more than the request queue of %0d",
-                                     held, n, REQUEST_QUEUE));
+      held = 0;
+      foreach (intake[i]) if (intake[i].arrive >= 0 && intake[i].refused && intake[i].decided < 0) held++;
+      if (held > refused_queue_most) begin
+        refused_queue_most = held;
+        if (held > REFUSED_QUEUE)
+          warnings.push_back($sformatf("%0d refused requests wait for their decision in cycle %0d, more than the refused queue of %0d",
+                                       held, n, REFUSED_QUEUE));
+      end
 
       // Requests whose last window record was taken in the cycle before
       while (intake.size() > 0 && intake[0].enqueue >= 0 && intake[0].enqueue <= n)
@@ -4634,7 +4648,7 @@ package ctc_model_pkg;
         end
       end
 
-      // A refused run at the head of the record queue leaves in a cycle of
+      // A refused run with every request and run ahead gone leaves in a cycle of
       // its own, after the decision that opened it, and enters the
       // descriptor queue in the next cycle. Refused stream requests and R3s
       // take no entry.
@@ -4677,18 +4691,14 @@ package ctc_model_pkg;
       while (window_reads.size() > 0 && window_reads[0].take >= 0 && window_reads[0].take < n - 1)
         void'(window_reads.pop_front());
 
-      // The record queue holds admitted requests from their decision to
-      // their last record and refused runs until they leave
+      // Refused runs held until they leave
       while (refused_runs.size() > 0 && refused_runs[0].left >= 0 && refused_runs[0].left <= n)
         void'(refused_runs.pop_front());
-      held = refused_runs.size();
-      foreach (intake[i])
-        if (intake[i].decided >= 0 && !intake[i].refused && intake[i].taken < intake[i].reads_window) held++;
-      if (held > record_queue_most) begin
-        record_queue_most = held;
-        if (held > RECORD_QUEUE)
-          warnings.push_back($sformatf("%0d entries of the record queue in use in cycle %0d, more than %0d", held, n,
-                                       RECORD_QUEUE));
+      if (refused_runs.size() > run_queue_most) begin
+        run_queue_most = refused_runs.size();
+        if (run_queue_most > RUN_QUEUE)
+          warnings.push_back($sformatf("%0d refused runs held in cycle %0d, more than the run queue of %0d",
+                                       run_queue_most, n, RUN_QUEUE));
       end
     endfunction
 
@@ -4753,6 +4763,7 @@ package ctc_model_pkg;
         take = take_cycle(entries[0]);
         if (take < 0 || take >= enqueue) break;
         if (entries[0].first > 0) offer_cycle.delete(entries[0].first - 1);
+        if (entries[0].split > 0) offer_cycle.delete(entries[0].split - 1);
         void'(entries.pop_front());
       end
       used = entries.size();
@@ -4804,6 +4815,7 @@ package ctc_model_pkg;
         join_tail(e);
         entries[$].l1id_na = 1;
         mark_l1id_na(e);
+        split_entry(e);
         run_lost = 1;
       end else begin
         warnings.push_back($sformatf("L1ID %06h finds %0d entries in use and no run at the tail", e.l1id, used));
@@ -4824,6 +4836,7 @@ package ctc_model_pkg;
         take = take_cycle(entries[0]);
         if (take < 0 || take >= enqueue) break;
         if (entries[0].first > 0) offer_cycle.delete(entries[0].first - 1);
+        if (entries[0].split > 0) offer_cycle.delete(entries[0].split - 1);
         void'(entries.pop_front());
       end
       used = entries.size();
@@ -4847,6 +4860,7 @@ package ctc_model_pkg;
           join_tail(run.events[i]);
         end
         entries[$].l1id_na = run.l1id_na;
+        if (run.l1id_na && run.keep < run.events.size()) split_entry(run.events[run.keep]);
         return;
       end
       if (!joins && !(tail >= 0 && entries[tail].run)) begin
@@ -4863,7 +4877,17 @@ package ctc_model_pkg;
         if (!joins) mark_l1id_na(run.events[i]);
       end
       if (run.l1id_na || !joins) entries[$].l1id_na = 1;
+      if (!joins) split_entry(run.events[0]);
+      else if (run.l1id_na && run.keep < run.events.size()) split_entry(run.events[run.keep]);
       if (!joins) run_lost = 1;
+    endfunction
+
+    // The first event without an L1ID of an entry whose earlier events keep
+    // theirs takes the entry's descriptor a second time
+    function void split_entry(ctc_event e);
+      if (entries[$].split >= 0 || e.ordinal <= entries[$].first) return;
+      entries[$].split = e.ordinal;
+      e.run_form = 2;
     endfunction
 
     // Header-only words of a busy event: header 0, header 1 of the busy
@@ -4884,6 +4908,7 @@ package ctc_model_pkg;
     function void add_entry(longint enqueue, bit run, int run_next);
       ctc_descriptor d;
       d.enqueue  = enqueue;
+      d.split    = -1;
       d.first    = events_entered++;
       d.run      = run;
       d.run_next = run_next;

@@ -334,10 +334,10 @@
     refuse_cuts_on = 0;
     while (cuts_done != refuse_cuts_planned) wait_crossings(1);
     cuts = cuts_done;
-    $display("SUSTAINED %0d cuts, closest %0d cycles apart: %0d L1As, %0d stream requests and %0d R3s refused, request queue up to %0d, record queue up to %0d with up to %0d follow-on runs, refused runs of up to %0d L1As, %0d admitted waiting",
+    $display("SUSTAINED %0d cuts, closest %0d cycles apart: %0d L1As, %0d stream requests and %0d R3s refused, request queue up to %0d, refused queue up to %0d, run queue up to %0d with up to %0d follow-on runs, refused runs of up to %0d L1As, %0d admitted waiting",
              cuts, refuse_cut_gap_min, model.refusals[REQ_L1A], model.refusals[REQ_STREAM], model.refusals[REQ_R3],
-             model.request_queue_most, model.record_queue_most, model.follow_on_most, model.refused_run_most,
-             model.admitted_waiting());
+             model.request_queue_most, model.refused_queue_most, model.run_queue_most, model.follow_on_most,
+             model.refused_run_most, model.admitted_waiting());
     waited = 0;
     while (clock.cycle - model.last_refusal < 200 && waited < 2000) begin
       wait_crossings(1);
