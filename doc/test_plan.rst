@@ -282,6 +282,10 @@ fixed seed of the following table.
    refuse_sustained_16         16      The same at full size
    refuse_dense                4       The same with a cut every 2 or 3 crossings, so that
                                        refused L1As merge into refused runs
+   refuse_stall                4       refuse_dense with ``m_data_ready`` held low for 400
+                                       crossings from the 1,000th, so that refused runs enter
+                                       the descriptor queue at 112 entries or more and join
+                                       busy runs
    l1a_dense                   4       L1As in every crossing and every second crossing, window
                                        length 5 with WIN_PRE 0, 2 and 4, no-data windows from
                                        the first crossing after reset, records at 5% and 40%

@@ -1970,6 +1970,7 @@ package ctc_model_pkg;
     int           run_queue_most;
     int           follow_on_most;
     int           refused_run_most;
+    int           refused_runs_high;
 
     // Start, phase 1 and phase 8 cycles of recent crossings for the slot
     // decisions
@@ -2171,6 +2172,7 @@ package ctc_model_pkg;
       run_queue_most   = 0;
       follow_on_most   = 0;
       refused_run_most = 0;
+      refused_runs_high = 0;
       due_start.delete();
       due_phase1.delete();
       due_phase8.delete();
@@ -4850,6 +4852,7 @@ package ctc_model_pkg;
         run.events[i].enqueue_cycle  = enqueue;
         run.events[i].entries_in_use = used;
       end
+      if (used >= DESC_SINGLE) refused_runs_high++;
       joins = used >= DESC_SINGLE && tail >= 0 && entries[tail].run && !entries[tail].l1id_na &&
               entries[tail].run_next == e.l1id;
       if (used < DESC_SINGLE || (!joins && used < DESC_ENTRIES)) begin

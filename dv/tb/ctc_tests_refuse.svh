@@ -298,13 +298,18 @@
   // at this spacing take fewer reads than the margin gives back and no
   // request is refused. +CUT_PHASE_MAX=p draws the phase from 1 to p, and
   // +CUT_GAP_MIN and +CUT_GAP_MAX the gap between cuts in crossings.
+  // +STALL_XINGS=n holds m_data_ready low for n crossings from the 1000th
+  // crossing of cuts, so that refused runs meet busy runs in the descriptor
+  // queue.
   localparam int SUSTAINED_XINGS = 4000;
 
   task automatic test_refuse_sustained();
     int cuts, waited, busy_na, frame_gaps, packet_gaps, events, frames, packets, phase_max, gap_min, gap_max;
+    int stall_xings;
     if (!$value$plusargs("CUT_PHASE_MAX=%d", phase_max)) phase_max = 1;
     if (!$value$plusargs("CUT_GAP_MIN=%d", gap_min)) gap_min = 3;
     if (!$value$plusargs("CUT_GAP_MAX=%d", gap_max)) gap_max = 12;
+    if (!$value$plusargs("STALL_XINGS=%d", stall_xings)) stall_xings = 0;
     r3_begin(300_000);
     units_begin();
     ready_mode = READY_ALWAYS;
@@ -330,14 +335,20 @@
     fork
       refuse_cut_source(gap_min, gap_max, phase_max);
     join_none
-    wait_crossings(SUSTAINED_XINGS);
+    if (stall_xings > 0) begin
+      wait_crossings(1000);
+      ready_mode = READY_STALL;
+      wait_crossings(stall_xings);
+      ready_mode = READY_ALWAYS;
+      wait_crossings(SUSTAINED_XINGS - 1000 - stall_xings);
+    end else wait_crossings(SUSTAINED_XINGS);
     refuse_cuts_on = 0;
     while (cuts_done != refuse_cuts_planned) wait_crossings(1);
     cuts = cuts_done;
-    $display("SUSTAINED %0d cuts, closest %0d cycles apart: %0d L1As, %0d stream requests and %0d R3s refused, request queue up to %0d, refused queue up to %0d, run queue up to %0d with up to %0d follow-on runs, refused runs of up to %0d L1As, %0d admitted waiting",
+    $display("SUSTAINED %0d cuts, closest %0d cycles apart: %0d L1As, %0d stream requests and %0d R3s refused, request queue up to %0d, refused queue up to %0d, run queue up to %0d with up to %0d follow-on runs, refused runs of up to %0d L1As, %0d of them entered at 112 entries or more, %0d admitted waiting",
              cuts, refuse_cut_gap_min, model.refusals[REQ_L1A], model.refusals[REQ_STREAM], model.refusals[REQ_R3],
              model.request_queue_most, model.refused_queue_most, model.run_queue_most, model.follow_on_most,
-             model.refused_run_most, model.admitted_waiting());
+             model.refused_run_most, model.refused_runs_high, model.admitted_waiting());
     waited = 0;
     while (clock.cycle - model.last_refusal < 200 && waited < 2000) begin
       wait_crossings(1);
@@ -383,10 +394,11 @@
                      model.r3_accepted));
     if (packet_gaps > model.r3_lost_total)
       fail($sformatf("%0d request numbers skipped for %0d R3s lost", packet_gaps, model.r3_lost_total));
-    if (model.run_lost) fail("RUN_LOST set with the serializer always ready");
+    if (model.run_lost) fail("RUN_LOST set with no ECR sent");
     require(model.refusals[REQ_L1A] > 0, "a refused L1A");
     require(model.refusals[REQ_R3] > 0, "a refused R3");
     if (gap_max <= 3) require(model.refused_run_most >= 2, "a refused run of two L1As");
+    if (stall_xings > 0) require(model.refused_runs_high > 0, "a refused run entering at 112 entries or more");
   endtask
 
   // =========================================================================
