@@ -286,6 +286,11 @@ fixed seed of the following table.
                                        crossings from the 1,000th, so that refused runs enter
                                        the descriptor queue at 112 entries or more and join
                                        busy runs
+   refuse_stall_ecr            4       refuse_stall with ``ECR_RESET`` 0x6303bb and an ECR in
+                                       every crossing of the stall, so that runs fill all 128
+                                       entries, refused runs join the tail run anyway and
+                                       ``RUN_LOST`` is set. Only events with L1ID_NA are
+                                       checked apart from the model, for L1ID 0
    l1a_dense                   4       L1As in every crossing and every second crossing, window
                                        length 5 with WIN_PRE 0, 2 and 4, no-data windows from
                                        the first crossing after reset, records at 5% and 40%

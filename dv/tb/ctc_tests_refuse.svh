@@ -236,9 +236,11 @@
   endtask
 
   // Events carry consecutive L1IDs from 0 and never L1ID_NA, frames and
-  // packets rising numbers with LOST set exactly after a gap
-  function void check_numbering(output int busy_na, output int frame_gaps, output int packet_gaps,
-                                output int events, output int frames, output int packets);
+  // packets rising numbers with LOST set exactly after a gap. After ECRs
+  // only an event with L1ID_NA is checked, for L1ID 0.
+  function void check_numbering(input bit after_ecrs, output int busy_na, output int frame_gaps,
+                                output int packet_gaps, output int events, output int frames,
+                                output int packets);
     longint next_l1id, next_frame, next_packet;
     next_l1id   = 0;
     next_frame  = 0;
@@ -256,7 +258,10 @@
       number = u.head0[23:0];
       case (u.head0[31:28])
         WT_HDR0: begin
-          if (u.head0[27] || number != next_l1id % L1ID_MOD || u.trailer[27:16] != 12'(next_l1id))
+          if (after_ecrs) begin
+            if (u.head0[27] && (number != 0 || u.trailer[27:16] != 0))
+              fail($sformatf("event %0d: header 0 %08h and trailer %08h with L1ID_NA", events, u.head0, u.trailer));
+          end else if (u.head0[27] || number != next_l1id % L1ID_MOD || u.trailer[27:16] != 12'(next_l1id))
             fail($sformatf("event %0d: header 0 %08h and trailer %08h, expected L1ID %06h", events, u.head0,
                            u.trailer, next_l1id % L1ID_MOD));
           if (u.head1[27] && u.head1[26]) busy_na++;
@@ -300,16 +305,20 @@
   // +CUT_GAP_MIN and +CUT_GAP_MAX the gap between cuts in crossings.
   // +STALL_XINGS=n holds m_data_ready low for n crossings from the 1000th
   // crossing of cuts, so that refused runs meet busy runs in the descriptor
-  // queue.
+  // queue, and +STALL_ECR sends an ECR in every crossing of the stall, so
+  // that runs fill the last entries and L1As join the tail run anyway.
+  localparam bit [23:0] STALL_ECR_RESET = 24'h6303bb;
   localparam int SUSTAINED_XINGS = 4000;
 
   task automatic test_refuse_sustained();
     int cuts, waited, busy_na, frame_gaps, packet_gaps, events, frames, packets, phase_max, gap_min, gap_max;
     int stall_xings;
+    bit stall_ecr;
     if (!$value$plusargs("CUT_PHASE_MAX=%d", phase_max)) phase_max = 1;
     if (!$value$plusargs("CUT_GAP_MIN=%d", gap_min)) gap_min = 3;
     if (!$value$plusargs("CUT_GAP_MAX=%d", gap_max)) gap_max = 12;
     if (!$value$plusargs("STALL_XINGS=%d", stall_xings)) stall_xings = 0;
+    stall_ecr = $test$plusargs("STALL_ECR");
     r3_begin(300_000);
     units_begin();
     ready_mode = READY_ALWAYS;
@@ -317,6 +326,10 @@
     fc_write(A_L1_LATENCY, 16'd30);
     fc_write(A_WINDOW, 16'h0005);
     fc_write(A_DEAD_TIME, 16'd1);
+    if (stall_ecr) begin
+      fc_write(A_ECR_RESET_LO, STALL_ECR_RESET[15:0]);
+      fc_write(A_ECR_RESET_HI, 16'(STALL_ECR_RESET[23:16]));
+    end
     r3_settings(40, 16);
     stream_start(8);
     pulse_every_crossing = 1;
@@ -338,7 +351,10 @@
     if (stall_xings > 0) begin
       wait_crossings(1000);
       ready_mode = READY_STALL;
-      wait_crossings(stall_xings);
+      for (int i = 0; i < stall_xings; i++) begin
+        if (stall_ecr) extra_bits[FC_ECR] = 1;
+        wait_crossings(1);
+      end
       ready_mode = READY_ALWAYS;
       wait_crossings(SUSTAINED_XINGS - 1000 - stall_xings);
     end else wait_crossings(SUSTAINED_XINGS);
@@ -373,13 +389,13 @@
     // Drain and every register against the model
     r3_source_on = 0;
     r3_end(1000);
-    check_numbering(busy_na, frame_gaps, packet_gaps, events, frames, packets);
+    check_numbering(stall_ecr, busy_na, frame_gaps, packet_gaps, events, frames, packets);
     $display("SUSTAINED %0d L1As, %0d events (%0d busy, %0d with BCID_NA), %0d frames with %0d numbers skipped, %0d lost (%0d refused), %0d packets with %0d numbers skipped, %0d R3s lost, %0d open events",
              l1a_sent, events, busy_events_seen, busy_na, frames, frame_gaps, model.frames_lost, model.lost_refused,
              packets, packet_gaps, model.r3_lost_total, open_events_checked);
     if (events != l1a_sent || events_checked != l1a_sent)
       fail($sformatf("%0d events on m_data, %0d compared, for %0d L1As", events, events_checked, l1a_sent));
-    if (busy_na < model.refusals[REQ_L1A] || busy_na > model.refusals[REQ_L1A] + model.run_members)
+    if (!stall_ecr && (busy_na < model.refusals[REQ_L1A] || busy_na > model.refusals[REQ_L1A] + model.run_members))
       fail($sformatf("%0d busy events with BCID_NA for %0d refused L1As and %0d run members", busy_na,
                      model.refusals[REQ_L1A], model.run_members));
     if (frames + model.frames_lost != model.frame_counter)
@@ -394,7 +410,8 @@
                      model.r3_accepted));
     if (packet_gaps > model.r3_lost_total)
       fail($sformatf("%0d request numbers skipped for %0d R3s lost", packet_gaps, model.r3_lost_total));
-    if (model.run_lost) fail("RUN_LOST set with no ECR sent");
+    if (model.run_lost && !stall_ecr) fail("RUN_LOST set with no ECR sent");
+    if (stall_ecr) require(model.run_lost, "RUN_LOST after ECRs in every crossing of a stall");
     require(model.refusals[REQ_L1A] > 0, "a refused L1A");
     require(model.refusals[REQ_R3] > 0, "a refused R3");
     if (gap_max <= 3) require(model.refused_run_most >= 2, "a refused run of two L1As");
