@@ -43,7 +43,7 @@ package ctc_model_pkg;
   localparam int REFUSED_QUEUE = 16;
   localparam int RUN_QUEUE    = 32;
   localparam int FOLLOW_ON_MAX = 15;
-  localparam int REFUSED_RUN_MAX = 65535;
+  localparam int REFUSED_RUN_MAX = 65536;
   localparam int PACKER_TAKE  = 2;
   localparam int R3_QUEUE     = 16;
   localparam int R3_BUFFERS   = 16;
@@ -4603,7 +4603,7 @@ package ctc_model_pkg;
       if (held > refused_queue_most) begin
         refused_queue_most = held;
         if (held > REFUSED_QUEUE)
-          warnings.push_back($sformatf("%0d refused requests wait for their decision in cycle %0d, more than the refused queue of %0d",
+          warnings.push_back($sformatf("%0d refused requests wait for their decision in cycle %0d, more than the refused queue of %0d, whose drops the model does not follow",
                                        held, n, REFUSED_QUEUE));
       end
 
