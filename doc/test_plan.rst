@@ -267,7 +267,7 @@ fixed seed of the following table.
                                        streaming, an L1A and an R3 in every crossing and one
                                        pulse in every crossing, ready always high, and a cut at
                                        phase 1 to 5 every 3 to 6 crossings until every kind of
-                                       request is refused twice or 2,000 cuts are taken (2,000
+                                       request is refused twice or 2,000 cuts are taken (1,017
                                        at seed 235). Then regular strobes until the backlog
                                        drains, ``CMD.CLEAR``, and 600 crossings of the same
                                        load with no refusal. ``REFUSED`` is read after the cuts
