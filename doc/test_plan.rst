@@ -283,7 +283,7 @@ fixed seed of the following table.
                                        streaming, an L1A and an R3 in every crossing and one
                                        pulse in every crossing, ready always high, and a cut at
                                        phase 1 to 5 every 3 to 6 crossings until every kind of
-                                       request is refused twice or 2,000 cuts are taken (2,000
+                                       request is refused twice or 2,000 cuts are taken (1,017
                                        at seed 235). Then regular strobes until the backlog
                                        drains, ``CMD.CLEAR``, and 600 crossings of the same
                                        load with no refusal. ``REFUSED`` is read after the cuts
@@ -298,6 +298,25 @@ fixed seed of the following table.
                                        has BCID 3563 and once so that it has BCID 0.
                                        ``TIMING_STATUS`` to ``STROBE_ERR_CNT`` are read after
                                        each case, then ``CMD.CLEAR``
+   refuse_sustained            4       The load of strobe_cut_refuse with a cut to one cycle
+                                       every 3 to 12 crossings, drawn at random, for
+                                       4,000 crossings, then regular strobes and a drain. Apart
+                                       from the model, the events are checked for consecutive
+                                       L1IDs from 0, the frames and packets for rising numbers
+                                       with LOST exactly after a gap, and the frames and packets
+                                       sent and lost against those numbered
+   refuse_sustained_16         16      The same at full size
+   refuse_dense                4       The same with a cut every 2 or 3 crossings, so that
+                                       refused L1As merge into refused runs
+   refuse_stall                4       refuse_dense with ``m_data_ready`` held low for 400
+                                       crossings from the 1,000th, so that refused runs enter
+                                       the descriptor queue at 112 entries or more and join
+                                       busy runs
+   refuse_stall_ecr            4       refuse_stall with ``ECR_RESET`` 0x6303bb and an ECR in
+                                       every crossing of the stall, so that runs fill all 128
+                                       entries, refused runs join the tail run anyway and
+                                       ``RUN_LOST`` is set. Only events with L1ID_NA are
+                                       checked apart from the model, for L1ID 0
    l1a_dense                   4       L1As in every crossing and every second crossing, window
                                        length 5 with WIN_PRE 0, 2 and 4, no-data windows from
                                        the first crossing after reset, records at 5% and 40%
@@ -323,6 +342,10 @@ fixed seed of the following table.
                                        an L1A and followed by a frame with an L1A. Every
                                        header 0 is checked against the L1ID its L1A took at
                                        release, or L1ID_NA with L1ID 0
+   busy_ecr_na                 4       The stall of busy_run_ecr. A count of the descriptor
+                                       entries made by the test from the stall alone
+                                       gives the events with L1ID_NA and ``RUN_LOST``, and every
+                                       header 0 and trailer must match it exactly
    busy_run_random             4       Four to six stalls of 150 to 700 crossings under random
                                        L1As and ECRs, one with an L1A in every crossing and an
                                        ECR in 90% of them, each followed by a release of one
@@ -620,15 +643,16 @@ each of their features are given in the following table.
    Crossings cut short, decisions of cut          strobe_cut_repeat,
    crossings, requests in arrival order           strobe_cut_single,
                                                   strobe_phases
-   Requests refused under dense cuts, their       strobe_cut_refuse
-   outcomes, ``REFUSED`` and its clear
+   Requests refused under dense cuts, their       strobe_cut_refuse,
+   outcomes, ``REFUSED`` and its clear            refuse_sustained
    BCR released in a crossing cut short or        strobe_bcr_cut
    inserted, the orbit check at the wrap and
    past it
    L1As in every crossing, matcher queue          l1a_dense
    Demotion at 127 or 128 entries, busy runs      derand_last_two,
                                                   stream_lost_limit
-   L1ID_NA runs, L1IDs over many ECRs in a stall  busy_run_ecr, busy_run_random
+   L1ID_NA runs, L1IDs over many ECRs in a stall  busy_run_ecr, busy_run_random,
+                                                  busy_ecr_na
    ``L1_STALE_CNT``                               every test (final reads),
                                                   ready_held
    ``RUN_LOST`` and its clear                     run_lost
@@ -1436,8 +1460,9 @@ The misses, limits and weaknesses known in release 1.5 are listed in this
 section. Every test of the lists passes in ``make test`` except
 failover_both_triple, which is listed as a known issue in
 ``dv/tb/tests.list`` for KI-55, fv_stream_stall, listed in
-``dv/formal/tests.list`` for KI-67, and fv_stream_random, fv_stream_slots and fv_stream_busy, listed in
-``dv/formal/tests.list`` for KI-75.
+``dv/formal/tests.list`` for KI-67, fv_stream_random, fv_stream_slots and fv_stream_busy, listed in
+``dv/formal/tests.list`` for KI-75, and refuse_sustained_16, listed in
+``dv/tb/tests.list`` for KI-76.
 failover_target_seed2 is listed for KI-55 and passes at present, as its
 crossing without a used frame carries no command. Each issue carries a label
 that later changes cite. A label stays with its issue when the issue changes
@@ -1612,6 +1637,16 @@ The limits of the block's own behaviour are listed in the following table.
           too high until reset. derand_refused_ecr drives the first case.
           No test drives the others, and the derandomizer's checker reports
           a dropped refused request as an error.
+   KI-76  After a crossing cut short, the matcher's queue bound of N = 4
+          (specification, sections 8.3 and 18.3) is asserted from the first
+          cycle in which the queue is empty. With requests of every kind in
+          every crossing at ``WIN_LEN`` 5 and a cut every 3 to 12 crossings,
+          the queue then holds 5 requests before the next cut, at 16 boards
+          with cuts to one cycle and at 4 boards with cuts at phase 1 to 3
+          (refuse_sustained with ``+CUT_PHASE_MAX=3``). Whether the bound or
+          the matcher is wrong was not traced.
+          refuse_sustained_16 fails on the matcher's bound checker and is
+          listed as a known issue.
    =====  =========================================================================
 
 8.3 Reference model and checks
