@@ -1324,7 +1324,11 @@ descriptor until it is taken and sends a count of one with every slotted
 descriptor and every frame. The progress figure is the 178 words of the longest event, as every
 slot read returns in the next cycle. The derandomizer proofs other than
 ``derand:store`` read the slot store's banks as RAMs of free contents,
-because their properties depend on no stored record. The release-queue
+because their properties depend on no stored record. They release
+requests in crossings of full length and assume every request admitted,
+as section 8.3 of the specification gives for such crossings, so the
+refused queue and the run queue stay empty there and refusals are
+checked in simulation only. The release-queue
 proof assumes one step per crossing and runs one queue, the one with the
 payload, because the five queues are copies of one generate body that
 share only the step and the crossing, and each other copy is that one

@@ -278,6 +278,7 @@ module ctc_fv_derand #(
     if (rst_n && enq_valid && enq_frame) assume (desc_count_q < 8'd112);
 `endif
     if (rec_valid && rec_pos == 3'd4) assume (rec_last);
+    if (rst_n && (l1a_valid || str_valid)) assume (&u_derand.o_admit);
     if (free_valid) assume (held_reg[free_slot]);
   end
 
@@ -554,6 +555,20 @@ module ctc_fv_derand #(
       assert (desc_count_q <= 8'd128);
       if (u_derand.u_queue.desc_push) assert (desc_count_q != 8'd128);
       assert (pend_count <= 6'd32);
+      assert (u_derand.u_refused.ref_count_reg == 5'd0);
+      assert (u_derand.u_refused.run_q_count_reg == 6'd0);
+      // With every request admitted no push brings more than one L1A or
+      // an L1A without its L1ID, and no run is split
+      if (enq_valid) assert (u_derand.u_queue.enq_more_reg == 16'd0 &&
+                             u_derand.u_queue.enq_named_more_reg == 16'd0 &&
+                             !u_derand.u_queue.enq_l1id_na_reg);
+`ifdef FV_PAIR
+      assert (!u_derand.u_queue.out_rest_reg);
+      if (tail_run) assert (!u_derand.u_queue.tail_flags_reg[`CTC_EVF_L1ID_NA]);
+      if (out_valid) assert (!out_entry[D_BUSY - `CTC_EVF_BUSY + `CTC_EVF_L1ID_NA]);
+      if (at1 == AT_DESC) assert (!entry1[D_BUSY - `CTC_EVF_BUSY + `CTC_EVF_L1ID_NA]);
+      if (at2 == AT_DESC) assert (!entry2[D_BUSY - `CTC_EVF_BUSY + `CTC_EVF_L1ID_NA]);
+`endif
     end
   end
 
@@ -743,6 +758,20 @@ module ctc_fv_derand #(
       if (enq_slotted) assume (frame_mask[enq_slot] == enq_frame);
     end
   end
+`endif
+
+`ifdef FV_PAIR
+  genvar na;
+  generate
+    for (na = 0; na < (1 << DESC_ADDR_W); na = na + 1) begin : g_no_l1id_na
+      localparam [DESC_ADDR_W-1:0] ADDR = na;
+      wire [DESC_W-1:0] entry = u_derand.u_queue.u_desc.g_array.memory[na];
+      always @(*) begin
+        if (checking && desc_in_range(ADDR, desc_rd, ram_count))
+          assert (!entry[D_BUSY - `CTC_EVF_BUSY + `CTC_EVF_L1ID_NA]);
+      end
+    end
+  endgenerate
 `endif
 
 `ifdef FV_ORDER

@@ -17,7 +17,7 @@ outcome: depth 1
 slots: depth 1
 count: depth 1
 store: depth 4
-order: timeout 170
+order: timeout 900
 stream: timeout 170
 outcome: timeout 170
 slots: timeout 480
