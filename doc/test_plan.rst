@@ -283,7 +283,7 @@ fixed seed of the following table.
                                        streaming, an L1A and an R3 in every crossing and one
                                        pulse in every crossing, ready always high, and a cut at
                                        phase 1 to 5 every 3 to 6 crossings until every kind of
-                                       request is refused twice or 2,000 cuts are taken (2,000
+                                       request is refused twice or 2,000 cuts are taken (1,017
                                        at seed 235). Then regular strobes until the backlog
                                        drains, ``CMD.CLEAR``, and 600 crossings of the same
                                        load with no refusal. ``REFUSED`` is read after the cuts
@@ -298,6 +298,25 @@ fixed seed of the following table.
                                        has BCID 3563 and once so that it has BCID 0.
                                        ``TIMING_STATUS`` to ``STROBE_ERR_CNT`` are read after
                                        each case, then ``CMD.CLEAR``
+   refuse_sustained            4       The load of strobe_cut_refuse with a cut to one cycle
+                                       every 3 to 12 crossings, drawn at random, for
+                                       4,000 crossings, then regular strobes and a drain. Apart
+                                       from the model, the events are checked for consecutive
+                                       L1IDs from 0, the frames and packets for rising numbers
+                                       with LOST exactly after a gap, and the frames and packets
+                                       sent and lost against those numbered
+   refuse_sustained_16         16      The same at full size
+   refuse_dense                4       The same with a cut every 2 or 3 crossings, so that
+                                       refused L1As merge into refused runs
+   refuse_stall                4       refuse_dense with ``m_data_ready`` held low for 400
+                                       crossings from the 1,000th, so that refused runs enter
+                                       the descriptor queue at 112 entries or more and join
+                                       busy runs
+   refuse_stall_ecr            4       refuse_stall with ``ECR_RESET`` 0x6303bb and an ECR in
+                                       every crossing of the stall, so that runs fill all 128
+                                       entries, refused runs join the tail run anyway and
+                                       ``RUN_LOST`` is set. Only events with L1ID_NA are
+                                       checked apart from the model, for L1ID 0
    l1a_dense                   4       L1As in every crossing and every second crossing, window
                                        length 5 with WIN_PRE 0, 2 and 4, no-data windows from
                                        the first crossing after reset, records at 5% and 40%
@@ -323,6 +342,10 @@ fixed seed of the following table.
                                        an L1A and followed by a frame with an L1A. Every
                                        header 0 is checked against the L1ID its L1A took at
                                        release, or L1ID_NA with L1ID 0
+   busy_ecr_na                 4       The stall of busy_run_ecr. A count of the descriptor
+                                       entries made by the test from the stall alone
+                                       gives the events with L1ID_NA and ``RUN_LOST``, and every
+                                       header 0 and trailer must match it exactly
    busy_run_random             4       Four to six stalls of 150 to 700 crossings under random
                                        L1As and ECRs, one with an L1A in every crossing and an
                                        ECR in 90% of them, each followed by a release of one
@@ -620,15 +643,16 @@ each of their features are given in the following table.
    Crossings cut short, decisions of cut          strobe_cut_repeat,
    crossings, requests in arrival order           strobe_cut_single,
                                                   strobe_phases
-   Requests refused under dense cuts, their       strobe_cut_refuse
-   outcomes, ``REFUSED`` and its clear
+   Requests refused under dense cuts, their       strobe_cut_refuse,
+   outcomes, ``REFUSED`` and its clear            refuse_sustained
    BCR released in a crossing cut short or        strobe_bcr_cut
    inserted, the orbit check at the wrap and
    past it
    L1As in every crossing, matcher queue          l1a_dense
    Demotion at 127 or 128 entries, busy runs      derand_last_two,
                                                   stream_lost_limit
-   L1ID_NA runs, L1IDs over many ECRs in a stall  busy_run_ecr, busy_run_random
+   L1ID_NA runs, L1IDs over many ECRs in a stall  busy_run_ecr, busy_run_random,
+                                                  busy_ecr_na
    ``L1_STALE_CNT``                               every test (final reads),
                                                   ready_held
    ``RUN_LOST`` and its clear                     run_lost
@@ -1436,7 +1460,8 @@ failover_both_triple, which is listed as a known issue in
 ``dv/tb/tests.list`` for KI-55, fv_stream_stall, listed in
 ``dv/formal/tests.list`` for KI-67, derand_refuse, listed in
 ``dv/unit/derand/tests.list`` for KI-70, fv_stream_random, fv_stream_slots and fv_stream_busy, listed in
-``dv/formal/tests.list`` for KI-75.
+``dv/formal/tests.list`` for KI-75, and refuse_sustained_16, listed in
+``dv/tb/tests.list`` for KI-76.
 failover_target_seed2 is listed for KI-55 and passes at present, as its
 crossing without a used frame carries no command. Each issue carries a label
 that later changes cite. A label stays with its issue when the issue changes
@@ -1538,10 +1563,11 @@ The limits of the block's own behaviour are listed in the following table.
           values while the others load, and ``LOAD_ERR`` and ``LOAD_ERR_CNT``
           report it.
    KI-12  A readout stall can hold only 16 busy runs, so with more than 15 ECRs
-          within one stall the events of the last run carry L1ID_NA and L1ID 0
-          instead of their L1IDs, including the events that joined it before
-          (specification, section 9.2). A busy L1A that meets a full tail run of
-          2^32 - 1 L1As at 128 entries yields no event.
+          within one stall the event of the L1A that joins the last run out of
+          sequence and every later event of that run carry L1ID_NA and L1ID 0
+          instead of their L1IDs (specification, section 9.2). The events that
+          joined the run before keep theirs. A busy L1A that meets a full tail
+          run of 2^32 - 1 L1As at 128 entries yields no event.
    KI-13  Wrong-phase strobes closer than two full crossings in ten can let a
           window record be read before it is written (specification, section
           2.1). The record then reads as no data and is not counted in
@@ -1599,15 +1625,27 @@ The limits of the block's own behaviour are listed in the following table.
           run saturates the lost-frame count that the checker follows. The
           busy mode of the same testbench now runs 1,200,000 cycles to reach
           its minimum of 20 lost frames.
-   KI-70  A request is refused while 16 admitted requests wait for records
-          (specification, section 8.3), so the matcher's queue never
-          overflows, but a refused request still takes an entry of the
-          derandomizer's request queue of 32 until the admitted requests
-          ahead of it have taken their records. Under a sustained backlog,
-          for example requests of every kind in every crossing at
-          ``WIN_LEN`` 5 with a cut every 3 to 12 crossings, that queue
-          overflows and later requests are paired with the wrong records.
-          ``derand_refuse`` fails on this (request queue overflow checker).
+   KI-70  Refused L1As wait as refused runs, at most one per admitted request
+          and 15 follow-on runs (specification, section 9.1). More than 15 ECRs
+          among refused L1As while admitted requests wait flag the later
+          refused L1As with L1ID_NA and set ``RUN_LOST``. A refused run of
+          65536 L1As, or a refused queue filled by crossings cut to one cycle
+          in most cycles, drops further refused requests with ``RUN_LOST``
+          set. An L1A dropped at a full run was decided, so the count of
+          requests waiting for header 0 (specification, section 9.4) stays one
+          too high until reset. No test drives these cases, and the
+          derandomizer's checker reports a dropped refused request as an
+          error.
+   KI-76  After a crossing cut short, the matcher's queue bound of N = 4
+          (specification, sections 8.3 and 18.3) is asserted from the first
+          cycle in which the queue is empty. With requests of every kind in
+          every crossing at ``WIN_LEN`` 5 and a cut every 3 to 12 crossings,
+          the queue then holds 5 requests before the next cut, at 16 boards
+          with cuts to one cycle and at 4 boards with cuts at phase 1 to 3
+          (refuse_sustained with ``+CUT_PHASE_MAX=3``). Whether the bound or
+          the matcher is wrong was not traced.
+          refuse_sustained_16 fails on the matcher's bound checker and is
+          listed as a known issue.
    =====  =========================================================================
 
 8.3 Reference model and checks
