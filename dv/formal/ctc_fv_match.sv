@@ -82,6 +82,22 @@ module ctc_fv_match #(
   end
 
   // ---------------------------------------------------------------------------
+  // Admission
+  // ---------------------------------------------------------------------------
+  // As in the derandomizer: fewer than 16 admitted requests with records
+  // still to take, counting the requests ahead in the same cycle
+  localparam [5:0] ADMIT_LIMIT = 6'd16;
+
+  reg  [5:0] held_reg;
+  wire       str_admit = held_reg < ADMIT_LIMIT;
+  wire       l1a_admit = held_reg + {5'd0, str_valid} < ADMIT_LIMIT;
+  wire       r3_admit = held_reg + {5'd0, str_valid} + {5'd0, l1a_valid} < ADMIT_LIMIT;
+  wire [2:0] admit = {r3_admit, l1a_admit, str_admit};
+  wire       str_in = str_valid && str_admit;
+  wire       l1a_in = l1a_valid && l1a_admit;
+  wire       r3_in = r3_valid && r3_admit;
+
+  // ---------------------------------------------------------------------------
   // Unit under proof
   // ---------------------------------------------------------------------------
   wire                   rec_valid;
@@ -110,6 +126,7 @@ module ctc_fv_match #(
       .s_str_bcid   (str_bcid),
       .s_r3_valid   (r3_valid),
       .s_r3_trig    (r3_trig),
+      .i_admit      (admit),
       .m_rd_valid   (rd_valid),
       .m_rd_ready   (rd_ready),
       .m_rd_xing    (rd_xing),
@@ -135,8 +152,7 @@ module ctc_fv_match #(
   // request, in release order, as the derandomizer takes them. The requests
   // waiting for a decision all belong to one crossing and one phase: a frame
   // to phase 2, an L1A and the regional request behind it to phase 9.
-  wire [1:0] arrivals = {1'b0, str_valid} + {1'b0, l1a_valid} + {1'b0, r3_valid};
-  reg  [5:0] held_reg;
+  wire [1:0] arrivals = {1'b0, str_in} + {1'b0, l1a_in} + {1'b0, r3_in};
   reg  [5:0] undecided_reg;
   reg        newest_frame_reg;
   wire       decide = (undecided_reg != 6'd0) &&
@@ -153,7 +169,7 @@ module ctc_fv_match #(
     end else begin
       held_reg      <= held_reg + {4'd0, arrivals} - {5'd0, take_last};
       undecided_reg <= (decide ? 6'd0 : undecided_reg) + {4'd0, arrivals};
-      if (arrivals != 2'd0) newest_frame_reg <= !(l1a_valid || r3_valid);
+      if (arrivals != 2'd0) newest_frame_reg <= !(l1a_in || r3_in);
     end
   end
 
