@@ -759,9 +759,7 @@ record still waits at most B = 1 cycle. Both bounds are asserted by the
 matcher's bound checker, with L1As in every crossing and stream requests
 that tile the crossings.
 
-The bounds on N hold while crossings have full length. After a crossing cut
-short they hold again from the first cycle in which the queue is empty until
-the next cut, and the bound checker asserts them over that span. A crossing
+The bounds on N hold while crossings have full length. A crossing
 cut to L cycles leaves 10-L fewer cycles for reads while its requests still
 arrive (section 4.4), and requests of every kind in every crossing leave a
 margin of one read in 4 crossings (section 18.3), so dense wrong-phase strobes
@@ -772,6 +770,35 @@ admitted requests only, which are among those 16, so its queue is never full.
 A refused request gets no reads and no three-bunch update, and the
 derandomizer gives it the outcome of section 9.1. In crossings of full length
 no request is refused.
+
+After a crossing c cut short, the bounds on N hold again, up to the next
+crossing cut short, from the first cycle that meets all of the following
+conditions:
+
+* it lies in crossing c+4 or later;
+* the queue is empty;
+* a record has been taken for an admitted request that arrived after every
+  refused request.
+
+The bound checker asserts them over that span. An empty queue alone is not
+enough, because the requests of c reach the matcher as late as (c+1, 2),
+closer to those of c+1 than in crossings of full length, and a queue that
+empties before they arrive can then hold more than N requests.
+
+The conditions rest on the following rules. From (c+4, 0) every request
+arrives in the phase of section 4.4 and is decided in the phase of section
+9.1, and the level-1 buffer refuses reads in one cycle per crossing at a
+fixed phase, because the last write that the cut moves, that of record c-2,
+is made by (c+3, 2). The derandomizer retires a refused request before it
+takes a record of the next admitted request, so the third condition leaves
+no refused request to delay a record, and every record is then taken from
+the cycle after its slot decision (section 9.3). A search of every timing
+state of the matcher and the record intake, started from every state with
+an empty queue (any reads in flight, any reserved and waiting output
+entries, and the requests still to take records decided except those of the
+current crossing before their decision phase), finds at most N requests in
+the queue for each of the loads above. At most N + 6 admitted requests then
+have records still to take, so no request is refused before the next cut.
 
 The record wait B = 1 holds with wrong-phase strobes too. The first record
 of a request is offered no earlier than six cycles after the request

@@ -1460,8 +1460,7 @@ failover_both_triple, which is listed as a known issue in
 ``dv/tb/tests.list`` for KI-55, fv_stream_stall, listed in
 ``dv/formal/tests.list`` for KI-67, derand_refuse, listed in
 ``dv/unit/derand/tests.list`` for KI-70, fv_stream_random, fv_stream_slots and fv_stream_busy, listed in
-``dv/formal/tests.list`` for KI-75, and refuse_sustained_16, listed in
-``dv/tb/tests.list`` for KI-76.
+``dv/formal/tests.list`` for KI-75.
 failover_target_seed2 is listed for KI-55 and passes at present, as its
 crossing without a used frame carries no command. Each issue carries a label
 that later changes cite. A label stays with its issue when the issue changes
@@ -1636,16 +1635,6 @@ The limits of the block's own behaviour are listed in the following table.
           too high until reset. No test drives these cases, and the
           derandomizer's checker reports a dropped refused request as an
           error.
-   KI-76  After a crossing cut short, the matcher's queue bound of N = 4
-          (specification, sections 8.3 and 18.3) is asserted from the first
-          cycle in which the queue is empty. With requests of every kind in
-          every crossing at ``WIN_LEN`` 5 and a cut every 3 to 12 crossings,
-          the queue then holds 5 requests before the next cut, at 16 boards
-          with cuts to one cycle and at 4 boards with cuts at phase 1 to 3
-          (refuse_sustained with ``+CUT_PHASE_MAX=3``). Whether the bound or
-          the matcher is wrong was not traced.
-          refuse_sustained_16 fails on the matcher's bound checker and is
-          listed as a known issue.
    =====  =========================================================================
 
 8.3 Reference model and checks

@@ -13,6 +13,17 @@ crossings and BCIDs are left out. Phases are those of the proof harness, one
 behind the port phase: a stream request arrives in phase 0, an L1A and a
 regional request in phase 2.
 
+The search starts from every phase and refused phase with the matcher and
+the consumer empty, as after reset. With --empty-queue it starts instead
+from every state with an empty queue: any reads in issue and in flight,
+any output entries reserved or waiting, and any requests with records still
+to take. Those requests are decided, except for those of the current
+crossing that have not reached their decision phase and have no record
+offered. These states hold every state in which the queue can empty once
+the lag of a crossing cut short has passed. The record wait printed from
+them overstates the design's, because they let the records of an undecided
+request be in flight in any phase.
+
 The script prints the largest queue occupancy and record wait over every
 reachable state, with their limits by phase. A state whose queue holds more
 than --cap requests is not explored further and the bounds are then reported
@@ -20,6 +31,7 @@ as unbounded, because the read backlog can grow without end.
 """
 
 import argparse
+import itertools
 import sys
 
 LAST_PHASE = 9
@@ -31,6 +43,9 @@ FRAME_XINGS = 4
 OUT_DEPTH = 6
 WIN_MAX = 5
 IDLE = (False, False, False)
+READ_PLAIN = (True, False, False)
+READ_WINDOW = (True, True, False)
+READ_WINDOW_LAST = (True, True, True)
 R3_PLAN = (0, 0, 0, False)
 
 
@@ -121,10 +136,50 @@ def step(state, frame, l1a, r3, ready):
             next_reserved, next_queue, next_out, next_pending, next_waiting, next_rec_wait)
 
 
-def explore(lengths, stream, r3, cap):
+def decided_on_time(phase, waiting, pending):
+    # Undecided requests all arrived in the current crossing
+    if waiting == 0:
+        return True
+    if pending[-1]:
+        return waiting == 1 and phase == FRAME_DECIDE
+    return waiting <= 2 and RELEASE_PHASE < phase <= L1A_DECIDE
+
+
+def reset_starts():
+    return [(phase, refused, FRAME_XINGS, (IDLE,) * 3, IDLE, 0, 0, (), (), (), 0, 0)
+            for phase in range(LAST_PHASE + 1) for refused in range(LAST_PHASE + 1)]
+
+
+def empty_queue_starts():
+    # Reads from oldest to newest: output entries, answers, the read in issue.
+    # An answer that is not a window record never reaches the output.
+    starts = []
+    for out_length in range(OUT_DEPTH + 1):
+        for out in itertools.product((False, True), repeat=out_length):
+            for answers in itertools.product((IDLE, READ_WINDOW, READ_WINDOW_LAST), repeat=3):
+                for issue in (IDLE, READ_PLAIN, READ_WINDOW, READ_WINDOW_LAST):
+                    lasts = list(out) + [answer[2] for answer in reversed(answers) if answer[0]]
+                    if issue[1]:
+                        lasts.append(issue[2])
+                    if len(lasts) > OUT_DEPTH or (lasts and not lasts[-1]):
+                        continue
+                    requests = sum(lasts)
+                    offered = sum(out) + (1 if out and not out[-1] else 0)
+                    for newest_frame in ((False, True) if requests else (None,)):
+                        pending = (False,) * (requests - 1) + (newest_frame,) if requests else ()
+                        for waiting in range(requests - offered + 1):
+                            for phase in range(LAST_PHASE + 1):
+                                if not decided_on_time(phase, waiting, pending):
+                                    continue
+                                for refused in range(LAST_PHASE + 1):
+                                    starts.append((phase, refused, FRAME_XINGS, answers, issue, 0,
+                                                   len(lasts), (), tuple(out), pending, waiting, 0))
+    return starts
+
+
+def explore(lengths, stream, r3, cap, empty_queue):
     plans = l1a_plans(lengths)
-    start = [(phase, refused, FRAME_XINGS, (IDLE,) * 3, IDLE, 0, 0, (), (), (), 0, 0)
-             for phase in range(LAST_PHASE + 1) for refused in range(LAST_PHASE + 1)]
+    start = empty_queue_starts() if empty_queue else reset_starts()
     seen = set(start)
     frontier = list(start)
     capped = False
@@ -161,12 +216,15 @@ def main():
     parser.add_argument("--r3", action="store_true", help="regional requests in any crossing")
     parser.add_argument("--cap", type=int, default=12,
                         help="queue occupancy beyond which the backlog counts as unbounded")
+    parser.add_argument("--empty-queue", action="store_true",
+                        help="start from every state with an empty queue")
     args = parser.parse_args()
 
-    seen, capped = explore(args.win_len, not args.no_stream, args.r3, args.cap)
+    seen, capped = explore(args.win_len, not args.no_stream, args.r3, args.cap, args.empty_queue)
     print("window lengths      %s" % " ".join(str(length) for length in args.win_len))
     print("stream requests     %s" % ("no" if args.no_stream else "yes"))
     print("regional requests   %s" % ("yes" if args.r3 else "no"))
+    print("start               %s" % ("empty queue" if args.empty_queue else "reset"))
     print("states              %d" % len(seen))
     if capped:
         print("queue occupancy     unbounded (more than %d)" % args.cap)

@@ -92,28 +92,9 @@ module ctc_match_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) queue_count_reg <= QUEUE_DEPTH)
   else $error("ctc_match: request queue count beyond its depth");
 
-  // The next two hold with the derandomizer as the record consumer. A
-  // testbench that stalls m_rec_ready at random turns them off.
-  //
-  // The occupancy bound holds in crossings of full length. A crossing cut
-  // short lets requests accumulate up to the queue depth, so each cut lifts
-  // the bound until the queue has emptied again.
-  reg [`CTC_PHASE_W-1:0] phase_before_reg;
-  reg                    bound_armed_reg;
-  wire                   crossing_cut = i_phase == {`CTC_PHASE_W{1'b0}} &&
-                                        phase_before_reg != `CTC_PHASE_W'(9);
-
-  always @(posedge clk) begin
-    phase_before_reg <= i_phase;
-    if (!rst_n || (!crossing_cut && queue_count_reg == 5'd0)) bound_armed_reg <= 1'b1;
-    else if (crossing_cut) bound_armed_reg <= 1'b0;
-  end
-
-  a_queue_occupancy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bound_armed_reg |-> queue_count_reg <= QUEUE_BOUND)
-  else $error("ctc_match: %0d requests queued, more than %0d", queue_count_reg, QUEUE_BOUND);
-
+  // The wait bound and the occupancy bound hold with the derandomizer as
+  // the record consumer. A testbench that stalls m_rec_ready at random turns
+  // them off.
   int unsigned rec_wait;
   int          rec_wait_extra;
 
@@ -320,6 +301,60 @@ module ctc_match_sva #(
       m_rec_bcid_na == (m_rec_flags[`CTC_REC_FLAG_NODATA] || m_rec_flags[`CTC_REC_FLAG_DBE]))
   else $error("ctc_match: regional record with last %b and BCID %h/%b", m_rec_last, m_rec_bcid,
                 m_rec_bcid_na);
+
+  // ---------------------------------------------------------------------------
+  // Queue occupancy bound
+  // ---------------------------------------------------------------------------
+  // The occupancy bound holds in crossings of full length. A crossing cut
+  // short lets requests accumulate, so each cut lifts the bound. It returns
+  // in the fourth crossing after the cut crossing, in the first cycle in
+  // which the queue is empty and every refused request lies ahead of a
+  // request that has had a record taken, since a refused request still in
+  // the derandomizer delays the records behind it.
+  localparam [1:0] SETTLE_XINGS = 2'd3;
+
+  reg [`CTC_PHASE_W-1:0] phase_before_reg;
+  reg [             1:0] cut_age_reg;
+  reg                    refused_wait_reg;
+  reg [             4:0] refused_next_reg;
+  reg                    bound_armed_reg;
+  wire                   crossing_cut = i_phase == {`CTC_PHASE_W{1'b0}} &&
+                                        phase_before_reg != `CTC_PHASE_W'(9);
+  wire                   crossing_start = i_phase == {`CTC_PHASE_W{1'b0}} && !crossing_cut;
+  wire                   refused_any = s_str_valid && !str_in || s_l1a_valid && !l1a_in ||
+                                       s_r3_valid && !r3_in;
+  wire                   refused_clear = refused_wait_reg && rec_take && order_known &&
+                                         order_rd_reg == refused_next_reg;
+  wire                   bound_settled = cut_age_reg == SETTLE_XINGS && !crossing_cut &&
+                                         queue_count_reg == 5'd0 && !refused_any &&
+                                         (!refused_wait_reg || refused_clear);
+
+  // Refused requests wait until the next admitted request gives a record
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      refused_wait_reg <= 1'b0;
+      refused_next_reg <= 5'd0;
+    end else if (refused_any) begin
+      refused_wait_reg <= 1'b1;
+      refused_next_reg <= order_wr_reg + {3'd0, requests};
+    end else if (refused_clear) begin
+      refused_wait_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    phase_before_reg <= i_phase;
+    if (!rst_n) cut_age_reg <= SETTLE_XINGS;
+    else if (crossing_cut) cut_age_reg <= 2'd0;
+    else if (crossing_start && cut_age_reg != SETTLE_XINGS) cut_age_reg <= cut_age_reg + 2'd1;
+    if (!rst_n || bound_settled) bound_armed_reg <= 1'b1;
+    else if (crossing_cut) bound_armed_reg <= 1'b0;
+  end
+
+  a_queue_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bound_armed_reg |-> queue_count_reg <= QUEUE_BOUND)
+  else $error("ctc_match: %0d requests queued, more than %0d", queue_count_reg, QUEUE_BOUND);
 
   // ---------------------------------------------------------------------------
   // Read bound
