@@ -307,7 +307,7 @@ module ctc_match_sva #(
   // ---------------------------------------------------------------------------
   // The occupancy bound holds in crossings of full length. A crossing cut
   // short lets requests accumulate, so each cut lifts the bound. It returns
-  // in the fourth crossing after the cut crossing, in the first cycle in
+  // from the fourth crossing after the one cut short, in the first cycle in
   // which the queue is empty and every refused request lies ahead of a
   // request that has had a record taken, since a refused request still in
   // the derandomizer delays the records behind it.
@@ -325,11 +325,14 @@ module ctc_match_sva #(
                                        s_r3_valid && !r3_in;
   wire                   refused_clear = refused_wait_reg && rec_take && order_known &&
                                          order_rd_reg == refused_next_reg;
-  wire                   bound_settled = cut_age_reg == SETTLE_XINGS && !crossing_cut &&
+  wire                   cut_settled = cut_age_reg == SETTLE_XINGS ||
+                                       crossing_start && cut_age_reg == SETTLE_XINGS - 2'd1;
+  wire                   bound_settled = cut_settled && !crossing_cut &&
                                          queue_count_reg == 5'd0 && !refused_any &&
                                          (!refused_wait_reg || refused_clear);
 
-  // Refused requests wait until the next admitted request gives a record
+  // A refused request is retired before the next admitted request gives a
+  // record
   always @(posedge clk) begin
     if (!rst_n) begin
       refused_wait_reg <= 1'b0;
