@@ -800,7 +800,7 @@ current crossing before their decision phase), finds at most N requests in
 the queue for each of the loads above. At most N + 6 admitted requests then
 have records still to take, so no request is refused before the next cut.
 
-The record wait B = 1 holds with wrong-phase strobes too. The first record
+With wrong-phase strobes the record wait stays bounded. The first record
 of a request is offered no earlier than six cycles after the request
 arrives, and after the first record of the request before it. A request is
 due no later than that (section 9.1), and decisions keep pace with records
@@ -868,7 +868,7 @@ The derandomizer holds 16 slots, each holding the records of one event or
 frame. An L1A released in crossing r takes a slot at (r, 9) if one is free.
 A slot is free again once the trailer of its event or frame has transferred,
 for decisions made two cycles or more after the transfer. An L1A that finds
-no free slot yields a busy event, which is header only. ``BUSY_EVENT_CNT``
+no free slot yields a busy event, which has no data words. ``BUSY_EVENT_CNT``
 counts busy events.
 
 A request refused by the matcher (section 8.3) has no records and never
