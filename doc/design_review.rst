@@ -390,8 +390,8 @@ following table.
           link's timing, which a transaction-level model             for frames.
           cannot predict.
    DR-46  Repeated cut crossings with an L1A in every      High      A request whose crossing ended before its   ``derand_cut``,
-          crossing: a request of a cut crossing waits for            decision phase is due at once and goes as   ``derand_refuse``
-          its phase in the next crossing, each cut adds a            soon as it is the oldest undecided one.     (KI-70)
+          crossing: a request of a cut crossing waits for            decision phase is due at once and goes as   ``derand_refuse``,
+          its phase in the next crossing, each cut adds a            soon as it is the oldest undecided one.     ``refuse_sustained``
           crossing of lag that never drains, and at the              Decisions in crossings of full length keep
           16th cut the matcher's queue drops a request,              their cycles. A request is admitted only
           so events read other requests' records.                    while fewer than 16 admitted requests wait
@@ -399,6 +399,7 @@ following table.
                                                                      overflows, and a refused request becomes a
                                                                      busy event, a lost frame or a lost R3 with
                                                                      the sticky REFUSED flag. Refused requests
-                                                                     can still overflow the derandomizer's
-                                                                     request queue (KI-70).
+                                                                     wait outside the request queue for their
+                                                                     decision, and refused L1As then leave as
+                                                                     refused runs.
    =====  ===============================================  ========  ==========================================  ==============================
