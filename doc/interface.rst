@@ -1165,8 +1165,8 @@ busy event is the two header words and the trailer.
 A record with a double error is sent as its crossing word alone, with DBE
 set, its position, and every other field 0. A single error is corrected and
 sets the header's SBE flag. A busy event's header 1 carries BUSY, BCID_NA and
-the BCID only, with every other flag 0. An event of a busy run with L1ID_NA
-(section 9.2) carries L1ID_NA and L1ID 0 in header 0, and L1ID 0 in its
+the BCID only, with every other flag 0. An event that section 9.2 sends
+without its L1ID carries L1ID_NA and L1ID 0 in header 0, and L1ID 0 in its
 trailer.
 
 A frame has the structure of an event, with its own header markers, the
