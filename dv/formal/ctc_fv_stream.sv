@@ -149,6 +149,7 @@ module ctc_fv_stream #(
   wire                   tb_valid;
   wire [     XING_W-1:0] tb_trig;
   wire [15*N_BOARDS-1:0] tb_counts;
+  wire [             2:0] admit;
 
   ctc_match #(
       .N_BOARDS(N_BOARDS)
@@ -165,6 +166,7 @@ module ctc_fv_stream #(
       .s_str_bcid   (str_bcid),
       .s_r3_valid   (1'b0),
       .s_r3_trig    ({XING_W{1'b0}}),
+      .i_admit      (admit),
       .m_rd_valid   (rd_valid),
       .m_rd_ready   (rd_ready),
       .m_rd_xing    (rd_xing),
@@ -243,6 +245,7 @@ module ctc_fv_stream #(
       .s_r3_num        ({`CTC_R3_NUM_W{1'b0}}),
       .s_r3_mask       ({`CTC_R3_MASK_W{1'b0}}),
       .s_r3_floss      (1'b0),
+      .o_admit         (admit),
       .i_r3_buffers    (5'd8),
       .m_pkt_valid     (pkt_valid),
       .m_pkt_ready     (pkt_ready),
