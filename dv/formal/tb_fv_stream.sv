@@ -163,12 +163,15 @@ module tb_fv_stream #(
       "random": begin
         stream_slots_raw = 5'($urandom_range(1, 16));
       end
+      // Stalls of 50 to 2000 cycles fill about half of the run. More often
+      // they keep the readout port below the L1A rate, the waiting requests
+      // stay above their limit of 112 and nearly every frame is lost.
       "stall": begin
         cycles           = 400000;
         pick_pct         = 60;
         min_frames       = 10;
         min_lost         = 20;
-        stall_pct        = 2;
+        stall_pct        = 1;
         l1a_pct          = 60;
         ready_pct        = 70;
         stream_slots_raw = 5'd8;
