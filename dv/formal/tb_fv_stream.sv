@@ -184,6 +184,9 @@ module tb_fv_stream #(
         ready_pct        = 60;
         hits_max         = 12;
       end
+      // L1As in every crossing keep the slots full. The ready rate lets
+      // the busy runs drain between stalls, so watched requests still
+      // reach their outcomes.
       "busy": begin
         cycles           = 1200000;
         pick_pct         = 60;
@@ -192,7 +195,7 @@ module tb_fv_stream #(
         min_lost         = 20;
         l1a_pct          = 100;
         str_pct          = 30;
-        ready_pct        = 65;
+        ready_pct        = 80;
         stall_pct        = 1;
         busy_threshold_raw = 5'($urandom_range(0, 16));
       end
