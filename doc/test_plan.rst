@@ -1404,10 +1404,8 @@ Check, section 3).
 The misses, limits and weaknesses known in release 1.5 are listed in this
 section. Every test of the lists passes in ``make test`` except
 failover_both_triple, which is listed as a known issue in
-``dv/tb/tests.list`` for KI-55, fv_stream_stall, listed in
-``dv/formal/tests.list`` for KI-67, derand_refuse, listed in
-``dv/unit/derand/tests.list`` for KI-70, fv_stream_random, fv_stream_slots and fv_stream_busy, listed in
-``dv/formal/tests.list`` for KI-75, and drift_coarse_limits,
+``dv/tb/tests.list`` for KI-55, derand_refuse, listed in
+``dv/unit/derand/tests.list`` for KI-70, and drift_coarse_limits,
 drift_commit_meet, drift_sw_pending, hist_swap, noise_bcr, noise_clear_meet, noise_commits and
 scan_corners, listed in
 ``dv/tb/tests.list`` for KI-74.
@@ -1564,15 +1562,6 @@ The limits of the block's own behaviour are listed in the following table.
           event of a run waits only from the cycle after the trailer before it
           (specification, section 18.5). A run of busy events therefore drains
           at three words in four cycles.
-   KI-67  fv_stream_stall fails its own minimum of outcomes and is listed as a
-          known issue. The stream checker runs with no error, but the stall mode
-          sees only 4 frames reach a checked header against a minimum of 10,
-          with 73 lost frames and 59 events checked, where release 1.4 met it.
-          Frames are lost more often behind busy runs that drain more slowly
-          (KI-66), which is the likely cause and was not confirmed. A longer
-          run saturates the lost-frame count that the checker follows. The
-          busy mode of the same testbench now runs 1,200,000 cycles to reach
-          its minimum of 20 lost frames.
    KI-70  A request is refused while 16 admitted requests wait for records
           (specification, section 8.3), so the matcher's queue never
           overflows, but a refused request still takes an entry of the
@@ -1678,14 +1667,6 @@ in the following table.
           The matcher's queue bound of 4 is not checked from a crossing cut
           short until the queue is next empty, where up to 16 requests may
           legally wait and only the queue depth is checked.
-   KI-75  fv_stream_random, fv_stream_slots and fv_stream_busy, the
-          simulations of the stream proof harness, fail since the slot
-          decisions take overdue requests at once and requests are admitted
-          (specification, sections 8.3 and 9.1): requests end without an
-          outcome after the drain, or a frame header carries a frame number
-          other than the one due. The harness drives the derandomizer alone,
-          and whether it or the design is at fault was not traced. The stream
-          proofs themselves run as bounded checks (KI-67) and pass.
    KI-73  Several top-level tests run above the occupancy at which section 12.1
           of the specification has the scan monitor count every hit (60,000 and
           30,000 ppm stretches in the main and regional readout test files) and
