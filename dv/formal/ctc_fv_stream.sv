@@ -51,6 +51,10 @@ module ctc_fv_stream #(
   localparam [PHASE_W-1:0] LAST_PHASE = 4'd9;
   localparam READ_LATENCY = 3;
 
+  // Admission bits of the derandomizer
+  localparam ADMIT_STR = 0;
+  localparam ADMIT_L1A = 1;
+
   // ---------------------------------------------------------------------------
   // Time base
   // ---------------------------------------------------------------------------
@@ -344,5 +348,11 @@ module ctc_fv_stream #(
       assert (write_phase_reg <= LAST_PHASE);
     end
   end
+
+  // Crossings here are never cut short, so no request is refused
+  a_fv_stream_admitted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(str_valid && !admit[ADMIT_STR]) && !(l1a_valid && !admit[ADMIT_L1A]))
+  else $error("stream: request refused in a crossing of full length");
 
 endmodule
