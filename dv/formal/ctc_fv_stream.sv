@@ -153,7 +153,7 @@ module ctc_fv_stream #(
   wire                   tb_valid;
   wire [     XING_W-1:0] tb_trig;
   wire [15*N_BOARDS-1:0] tb_counts;
-  wire [             2:0] admit;
+  wire [            2:0] admit;
 
   ctc_match #(
       .N_BOARDS(N_BOARDS)
