@@ -23,6 +23,7 @@ module ctc_derand_sva #(
     input wire [                    4:0] ref_tag,
     input wire [                    4:0] ref_count_reg,
     input wire [                    1:0] ref_arrive,
+    input wire                           ref_drop,
     input wire [                    1:0] ref_decided,
     input wire [                    5:0] run_q_count_reg,
     input wire                           run_open,
@@ -292,6 +293,12 @@ module ctc_derand_sva #(
   else $error("ctc_derand: refused queue overflow, %0d held and %0d arriving", ref_count_reg,
                ref_arrive);
 
+  // A full refused queue drops the request and sets RUN_LOST. That needs
+  // crossings of one cycle in a row, which no test drives.
+  a_refused_not_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) !ref_drop)
+  else $error("ctc_derand: refused queue full, a refused request dropped");
+
   a_refused_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) {3'd0, ref_decided} <= ref_count_reg)
   else $error("ctc_derand: refused request decided from an empty queue");
@@ -337,9 +344,10 @@ module ctc_derand_sva #(
       run_ready |-> run_anchor == pend_rd_ptr_reg && !s_rec_ready)
   else $error("ctc_derand: run anchored at %0d leaves at %0d", run_anchor, pend_rd_ptr_reg);
 
+  // Counts of the L1As after the first
   a_run_counts :
   assert property (@(posedge clk) disable iff (!rst_n)
-      run_ready |-> run_head_count != 16'd0 && run_head_named <= run_head_count &&
+      run_ready |-> run_head_named <= run_head_count &&
       (run_head_na ? run_head_named < run_head_count : run_head_named == run_head_count))
   else $error("ctc_derand: run of %0d L1As with %0d named, L1ID_NA %0d", run_head_count,
                run_head_named, run_head_na);
@@ -969,6 +977,7 @@ bind ctc_derand ctc_derand_sva #(
     .ref_tag            (ref_tag),
     .ref_count_reg      (u_refused.ref_count_reg),
     .ref_arrive         (u_refused.refused_count),
+    .ref_drop           (u_refused.ref_drop),
     .ref_decided        (ref_decided),
     .run_q_count_reg    (u_refused.run_q_count_reg),
     .run_open           (u_refused.open_run),
@@ -979,7 +988,7 @@ bind ctc_derand ctc_derand_sva #(
     .run_s_valid        (u_refused.s_run_valid),
     .run_anchor         (u_refused.run_anchor_mem[u_refused.run_rd_ptr_reg]),
     .follow_count_reg   (u_refused.follow_count_reg),
-    .run_head_count     (u_refused.run_count_mem[u_refused.run_rd_ptr_reg]),
+    .run_head_count     (u_refused.run_more_mem[u_refused.run_rd_ptr_reg]),
     .run_head_named     (u_refused.run_named_mem[u_refused.run_rd_ptr_reg]),
     .run_head_na        (u_refused.run_na_reg[u_refused.run_rd_ptr_reg]),
     .desc_leave         (u_queue.desc_leave),
