@@ -1463,9 +1463,7 @@ Check, section 3).
 The misses, limits and weaknesses known in release 1.5 are listed in this
 section. Every test of the lists passes in ``make test`` except
 failover_both_triple, which is listed as a known issue in
-``dv/tb/tests.list`` for KI-55, fv_stream_stall, listed in
-``dv/formal/tests.list`` for KI-67, and fv_stream_random, fv_stream_slots and fv_stream_busy, listed in
-``dv/formal/tests.list`` for KI-75.
+``dv/tb/tests.list`` for KI-55.
 failover_target_seed2 is listed for KI-55 and passes at present, as its
 crossing without a used frame carries no command. Each issue carries a label
 that later changes cite. A label stays with its issue when the issue changes
@@ -1620,15 +1618,6 @@ The limits of the block's own behaviour are listed in the following table.
           event of a run waits only from the cycle after the trailer before it
           (specification, section 18.5). A run of busy events therefore drains
           at three words in four cycles.
-   KI-67  fv_stream_stall fails its own minimum of outcomes and is listed as a
-          known issue. The stream checker runs with no error, but the stall mode
-          sees only 4 frames reach a checked header against a minimum of 10,
-          with 73 lost frames and 59 events checked, where release 1.4 met it.
-          Frames are lost more often behind busy runs that drain more slowly
-          (KI-66), which is the likely cause and was not confirmed. A longer
-          run saturates the lost-frame count that the checker follows. The
-          busy mode of the same testbench now runs 1,200,000 cycles to reach
-          its minimum of 20 lost frames.
    KI-70  Refused L1As wait as refused runs, at most one per admitted request
           and 15 follow-on runs (specification, section 9.1). More than 15 ECRs
           among refused L1As while admitted requests wait flag the later
@@ -1733,17 +1722,10 @@ in the following table.
           model accepts the unit the block sends. The packet words and their
           order are still checked there. The record intake checker times an
           R3's record take only through the request order it shares with L1As.
-          The matcher's queue bound of 4 is not checked from a crossing cut
-          short until the queue is next empty, where up to 16 requests may
-          legally wait and only the queue depth is checked.
-   KI-75  fv_stream_random, fv_stream_slots and fv_stream_busy, the
-          simulations of the stream proof harness, fail since the slot
-          decisions take overdue requests at once and requests are admitted
-          (specification, sections 8.3 and 9.1): requests end without an
-          outcome after the drain, or a frame header carries a frame number
-          other than the one due. The harness drives the derandomizer alone,
-          and whether it or the design is at fault was not traced. The stream
-          proofs themselves run as bounded checks (KI-67) and pass.
+          After a crossing cut short the matcher's queue bound of 4 is not
+          checked until the cycle that section 8.3 of the specification gives,
+          before which up to 16 requests may legally wait and only the queue
+          depth is checked.
    =====  =========================================================================
 
 8.4 Stimulus
@@ -1860,8 +1842,14 @@ table.
           composition rests on the matcher's queue bound, which is not proved
           (KI-44). The port-level tasks ``stream:order`` and ``stream:outcome``,
           which run the three units together, run as bounded checks of 12 cycles
-          and are listed as known issues in ``dv/formal/stream.sby``. The
-          port-level property runs in the simulator in the ``fv_stream`` tests.
+          and are listed as known issues in ``dv/formal/stream.sby``. A cover
+          of a header 0 at the port is first reached in step 13 of a trace
+          from reset, so within 12 cycles no header property can fail.
+          ``stream:order`` then checks only the phase range and the admission
+          of every request, and ``stream:outcome`` adds the lost counts. At
+          depth 20 ``stream:order`` took about 50 s, and at depth 30 it
+          exceeded the time-out of 170 s. The port-level property runs in the
+          simulator in the ``fv_stream`` tests.
    KI-46  The proof ``cfg_move:move`` shows that an active offset never changes
           except at a commit load or by one bin at a move, for one channel the
           solver picks, with upsets excluded. It does not show that a move that

@@ -51,6 +51,10 @@ module ctc_fv_stream #(
   localparam [PHASE_W-1:0] LAST_PHASE = 4'd9;
   localparam READ_LATENCY = 3;
 
+  // Admission bits of the derandomizer
+  localparam ADMIT_STR = 0;
+  localparam ADMIT_L1A = 1;
+
   // ---------------------------------------------------------------------------
   // Time base
   // ---------------------------------------------------------------------------
@@ -149,6 +153,7 @@ module ctc_fv_stream #(
   wire                   tb_valid;
   wire [     XING_W-1:0] tb_trig;
   wire [15*N_BOARDS-1:0] tb_counts;
+  wire [            2:0] admit;
 
   ctc_match #(
       .N_BOARDS(N_BOARDS)
@@ -165,6 +170,7 @@ module ctc_fv_stream #(
       .s_str_bcid   (str_bcid),
       .s_r3_valid   (1'b0),
       .s_r3_trig    ({XING_W{1'b0}}),
+      .i_admit      (admit),
       .m_rd_valid   (rd_valid),
       .m_rd_ready   (rd_ready),
       .m_rd_xing    (rd_xing),
@@ -243,6 +249,7 @@ module ctc_fv_stream #(
       .s_r3_num        ({`CTC_R3_NUM_W{1'b0}}),
       .s_r3_mask       ({`CTC_R3_MASK_W{1'b0}}),
       .s_r3_floss      (1'b0),
+      .o_admit         (admit),
       .i_r3_buffers    (5'd8),
       .m_pkt_valid     (pkt_valid),
       .m_pkt_ready     (pkt_ready),
@@ -341,5 +348,11 @@ module ctc_fv_stream #(
       assert (write_phase_reg <= LAST_PHASE);
     end
   end
+
+  // Crossings here are never cut short, so no request is refused
+  a_fv_stream_admitted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(str_valid && !admit[ADMIT_STR]) && !(l1a_valid && !admit[ADMIT_L1A]))
+  else $error("stream: request refused in a crossing of full length");
 
 endmodule

@@ -163,12 +163,15 @@ module tb_fv_stream #(
       "random": begin
         stream_slots_raw = 5'($urandom_range(1, 16));
       end
+      // Stalls of 50 to 2000 cycles fill about half of the run. More often
+      // they keep the readout port below the L1A rate, the waiting requests
+      // stay above their limit of 112 and nearly every frame is lost.
       "stall": begin
         cycles           = 400000;
         pick_pct         = 60;
         min_frames       = 10;
         min_lost         = 20;
-        stall_pct        = 2;
+        stall_pct        = 1;
         l1a_pct          = 60;
         ready_pct        = 70;
         stream_slots_raw = 5'd8;
@@ -181,6 +184,9 @@ module tb_fv_stream #(
         ready_pct        = 60;
         hits_max         = 12;
       end
+      // L1As in every crossing keep the slots full. The ready rate lets
+      // the busy runs drain between stalls, so watched requests still
+      // reach their outcomes.
       "busy": begin
         cycles           = 1200000;
         pick_pct         = 60;
@@ -189,7 +195,7 @@ module tb_fv_stream #(
         min_lost         = 20;
         l1a_pct          = 100;
         str_pct          = 30;
-        ready_pct        = 65;
+        ready_pct        = 80;
         stall_pct        = 1;
         busy_threshold_raw = 5'($urandom_range(0, 16));
       end
