@@ -378,6 +378,20 @@ module ctc_derand #(
   assign lane_kept = lane_valid & lane_admit;
   assign lane_refused = lane_valid & ~lane_admit;
 
+  // The refused queue places its lanes from the valids before reset gating,
+  // which keeps the reset input off its write enables. Its pointers and
+  // count are reset, so an arrival in reset leaves no entry.
+  wire [2:0] place_valid;
+  wire [2:0] place_kept;
+  wire [2:0] place_refused;
+
+  assign place_valid[0] = s_str_valid | s_l1a_valid | s_r3_valid;
+  assign place_valid[1] = (s_str_valid & s_l1a_valid) | (s_str_valid & s_r3_valid) |
+      (s_l1a_valid & s_r3_valid);
+  assign place_valid[2] = s_str_valid & s_l1a_valid & s_r3_valid;
+  assign place_kept = place_valid & lane_admit;
+  assign place_refused = place_valid & ~lane_admit;
+
   assign o_admit[ADMIT_STR] = lane_admit[0];
   assign o_admit[ADMIT_L1A] = s_str_valid ? lane_admit[1] : lane_admit[0];
   assign o_admit[ADMIT_R3] = (s_str_valid & s_l1a_valid) ? lane_admit[2] :
@@ -539,8 +553,8 @@ module ctc_derand #(
       .clk            (clk),
       .rst_n          (rst_n),
       .i_phase        (i_phase),
-      .s_lane_refused (lane_refused),
-      .s_lane_admitted(lane_kept),
+      .s_lane_refused (place_refused),
+      .s_lane_admitted(place_kept),
       .s_lane_frame   (lane_frame),
       .s_lane_r3      (lane_r3),
       .s_lane_pair    (lane_pair),

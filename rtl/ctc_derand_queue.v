@@ -176,7 +176,7 @@ module ctc_derand_queue (
   wire [       EVF_W-1:0] join_flags;
   wire [     COUNT_W-1:0] single_payload;
   wire [     COUNT_W-1:0] single_named;
-  wire [       COUNT_W:0] tail_sum;
+  wire [     COUNT_W-1:0] tail_sum;
   wire                    tail_room;
   wire [     COUNT_W-1:0] join_count;
   wire [     COUNT_W-1:0] join_named;
@@ -200,9 +200,18 @@ module ctc_derand_queue (
   assign event_busy = enq_busy_reg | demote;
   assign queue_high = desc_count_reg >= DESC_RUNS_FROM;
   assign queue_full = desc_count_reg == DESC_FULL;
-  // A refused run brings all its L1As at once, so room is judged on the sum
-  assign tail_sum = {1'b0, tail_count_reg} + {1'b0, enq_count};
-  assign tail_room = ~tail_sum[COUNT_W];
+  // A refused run brings all its L1As at once, so room is judged on the sum.
+  // A push brings at most 2^16 L1As, so the sum overflows only with the
+  // tail's upper half all ones and a carry out of its lower half, which
+  // keeps the long carry off the push decision.
+  wire            tail_high;
+  wire [MORE_W:0] tail_low_sum;
+
+  assign tail_sum = tail_count_reg + enq_count;
+  assign tail_high = &tail_count_reg[COUNT_W-1:MORE_W];
+  assign tail_low_sum = {1'b0, tail_count_reg[MORE_W-1:0]} + {1'b0, enq_more_reg} +
+      {{MORE_W{1'b0}}, 1'b1};
+  assign tail_room = ~(tail_high & tail_low_sum[MORE_W]);
   assign tail_joinable = tail_run_reg & ~tail_flags_reg[`CTC_EVF_L1ID_NA] &
       (enq_l1id_reg == tail_next_reg) & tail_room;
 
@@ -235,7 +244,7 @@ module ctc_derand_queue (
   // holds at most 2^32 - 1 L1As, and those beyond that yield no event.
   assign join_without_l1id = tail_joinable ? enq_l1id_na_reg : (tail_count_reg != FULL_RUN);
   assign join_flags = tail_flags_reg | (join_without_l1id ? L1ID_NA_FLAG : {EVF_W{1'b0}});
-  assign join_count = tail_room ? tail_sum[COUNT_W-1:0] : FULL_RUN;
+  assign join_count = tail_room ? tail_sum : FULL_RUN;
   assign join_named = tail_joinable ? tail_count_reg + enq_named : tail_named_reg;
 
   // A join rewrites the tail entry in place
@@ -299,6 +308,11 @@ module ctc_derand_queue (
   reg  [ DESC_ADDR_W-1:0] desc_rd_ptr_reg;
   reg                     out_valid_reg;
   reg                     out_rest_reg;
+  reg  [     COUNT_W-1:0] rest_payload_reg;
+  reg  [     COUNT_W-1:0] rest_named_reg;
+  reg  [      L1ID_W-1:0] rest_first_reg;
+  wire [     COUNT_W-1:0] rest_count;
+  wire [      L1ID_W-1:0] rest_l1id;
 
   wire                    desc_re;
   wire [      DESC_W-1:0] desc_rdata;
@@ -361,13 +375,25 @@ module ctc_derand_queue (
     end
   end
 
+  // The fields of a split run are held from its first take, so the rest is
+  // worked out from flops rather than from the register file's output
+  always @(posedge clk) begin
+    if (desc_pop & ~desc_leave) begin
+      rest_payload_reg <= out_payload;
+      rest_named_reg   <= out_named;
+      rest_first_reg   <= desc_rdata[D_L1ID_LSB+:L1ID_W];
+    end
+  end
+
+  assign rest_count = rest_payload_reg - rest_named_reg;
+  assign rest_l1id  = rest_first_reg + rest_named_reg[L1ID_W-1:0];
+
   // Named part, then the rest with L1ID_NA and no BCID
-  assign out_count = out_rest_reg ? out_payload - out_named : (out_split ? out_named : out_payload);
+  assign out_count = out_rest_reg ? rest_count : (out_split ? out_named : out_payload);
 
   // Bit 6 of a frame's flags is LOST, never BUSY
   assign m_desc_valid     = out_valid_reg & rst_n;
-  assign m_desc_l1id      = desc_rdata[D_L1ID_LSB+:L1ID_W] +
-      (out_rest_reg ? out_named[L1ID_W-1:0] : {L1ID_W{1'b0}});
+  assign m_desc_l1id      = out_rest_reg ? rest_l1id : desc_rdata[D_L1ID_LSB+:L1ID_W];
   assign m_desc_bcid      = out_rest_reg ? {BCID_W{1'b0}} : desc_rdata[D_BCID_LSB+:BCID_W];
   assign m_desc_flags     = out_nameless ?
       (out_flags | L1ID_NA_FLAG | (out_rest_reg ? BCID_NA_FLAG : {EVF_W{1'b0}})) :
