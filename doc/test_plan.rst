@@ -465,7 +465,8 @@ that hits a line or branch point that no other build of the list hits, each
 build with all its tests but those named below, and the 4-board top-level
 tests derand_full, window_sweep,
 stream_lost_slots, failover_target, noise_smoke, noise_mask_pulse, r3_l1a,
-r3_lost and r3_records. The coverage build runs a top-level test about ten
+r3_lost, r3_records, strobe_cut_single, strobe_cut_refuse, strobe_bcr_cut and
+busy_run_ecr. The coverage build runs a top-level test about ten
 times as long as the simulator, so the top-level tests are chosen for the
 units that no unit test holds (the top level itself, the scan monitor's
 wiring, the streaming path from frame to packer, both command inputs, the

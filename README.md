@@ -233,7 +233,7 @@ their pins, and repairs hold with a 20 ps margin (`make pnr-ctc_top`).
 | Block | Routed cells | DRC | WC setup | WC hold | BC setup | BC hold | Equivalence |
 |---|---|---|---|---|---|---|---|
 | ctc_top, 4 boards | 310,103 | 0 | 86.5 | 53.9 | 276.6 | 8.7 | proved |
-| ctc_timing | 14,041 | 0 | 790.0 | 16.3 | 1208.3 | 6.3 | proved |
+| ctc_timing | 13,990 | 0 | 771.9 | 16.8 | 1182.8 | 6.4 | proved |
 | ctc_cfg, 4 boards | 41,983 | 0 | 560.1 | 15.9 | 1269.4 | 6.7 | proved |
 | ctc_noise, 8 boards | 32,400 | 0 | 1074.5 | 13.4 | 1525.0 | 5.3 | proved |
 | ctc_edge, 128 channels | 34,548 | 0 | 821.3 | 17.1 | 1400.4 | 5.2 | proved |
