@@ -562,6 +562,7 @@ module ctc_derand #(
       .s_lane_id      ({s_r3_num, id1, id0}),
       .s_r3_floss     (s_r3_floss),
       .s_tag_base     (pend_wr_ptr_reg),
+      .i_lane_open    (lane_admit),
       .o_head_valid   (ref_valid),
       .o_head_tag     (ref_tag),
       .o_head_frame   (ref_frame),
@@ -1043,20 +1044,28 @@ module ctc_derand #(
   // ---------------------------------------------------------------------------
   // Busy event count
   // ---------------------------------------------------------------------------
+  // The events are added one cycle late, off the decision's path, and the
+  // read adds those still on their way, as for the lost regional requests.
+  // A clear empties the count and then counts the events of its own cycle.
   reg  [REG_DW-1:0] busy_events_reg;
-  wire [REG_DW-1:0] busy_events_base;
+  reg  [       1:0] busy_events_add_reg;
+
   wire [       1:0] busy_events_add;
   wire [  REG_DW:0] busy_events_sum;
+  wire [REG_DW-1:0] busy_events;
 
-  assign busy_events_base = i_clear ? {REG_DW{1'b0}} : busy_events_reg;
-  assign busy_events_add  = {1'b0, decide_busy} + {1'b0, demote};
-  assign busy_events_sum  = {1'b0, busy_events_base} + {{(REG_DW - 1) {1'b0}}, busy_events_add};
+  assign busy_events_add = {1'b0, decide_busy} + {1'b0, demote};
+  assign busy_events_sum = {1'b0, busy_events_reg} +
+      {{(REG_DW - 1) {1'b0}}, busy_events_add_reg};
+  assign busy_events = busy_events_sum[REG_DW] ? {REG_DW{1'b1}} : busy_events_sum[REG_DW-1:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      busy_events_reg <= {REG_DW{1'b0}};
+      busy_events_reg     <= {REG_DW{1'b0}};
+      busy_events_add_reg <= 2'd0;
     end else begin
-      busy_events_reg <= busy_events_sum[REG_DW] ? {REG_DW{1'b1}} : busy_events_sum[REG_DW-1:0];
+      busy_events_add_reg <= busy_events_add;
+      busy_events_reg     <= i_clear ? {REG_DW{1'b0}} : busy_events;
     end
   end
 
@@ -1096,7 +1105,7 @@ module ctc_derand #(
       if (read_status) begin
         reg_rdata_reg <= status_word;
       end else if (read_busy_events) begin
-        reg_rdata_reg <= busy_events_reg;
+        reg_rdata_reg <= busy_events;
       end else if (read_lost_frames) begin
         reg_rdata_reg <= lost_count;
       end else if (read_lost_r3) begin

@@ -20,6 +20,7 @@ module ctc_derand_refused (
     input wire [   `CTC_L1ID_W*3-1:0] s_lane_id,
     input wire                        s_r3_floss,
     input wire [`CTC_PEND_ADDR_W-1:0] s_tag_base,
+    input wire [                 2:0] i_lane_open,
 
     // Oldest and second oldest undecided refused requests
     output wire                        o_head_valid,
@@ -104,7 +105,6 @@ module ctc_derand_refused (
   wire [  REF_DEPTH-1:0] lane_place     [0:2];
   wire [  REF_DEPTH-1:0] arrive_place;
   wire [  REF_DEPTH-1:0] overdue_place;
-  wire [ REF_ADDR_W-1:0] ref_second_ptr;
   wire                   crossing_start;
   wire                   l1a_phase;
   wire                   frame_phase;
@@ -193,17 +193,147 @@ module ctc_derand_refused (
     end
   end
 
-  assign ref_second_ptr = ref_rd_ptr_reg + 1'b1;
+  // ---------------------------------------------------------------------------
+  // Head entries
+  // ---------------------------------------------------------------------------
+  // The oldest entry, and the floss bit of the one after it, are held in
+  // registers so that the decisions read no 16-entry mux. Each cycle they
+  // load the entries that the queue holds at the next read pointer in the
+  // next cycle. Up to two requests are decided in a cycle, so the next head
+  // lies zero to two places on and the next second one to three.
+  //
+  // A place at or past the write pointer can only take an arrival of this
+  // cycle. Refused lanes follow the lanes with room in the matcher's queue,
+  // and a place within four of the read pointer always has room here, so
+  // its lane and tag come from registers alone and the arrival valids stay
+  // off these loads. A place that takes no arrival is empty and its value
+  // does not matter.
+  localparam PEEK = 4;
+
+  reg  [     L1ID_W-1:0] head_id_reg;
+  reg  [      TAG_W-1:0] head_tag_reg;
+  reg                    head_frame_reg;
+  reg                    head_r3_reg;
+  reg                    head_pair_reg;
+  reg                    head_floss_reg;
+  reg                    head_due_reg;
+  reg                    second_floss_reg;
+
+  wire [            1:0] open_lanes;
+  wire [      TAG_W-1:0] refused_tag;
+  wire [ REF_ADDR_W-1:0] peek_ptr       [0:PEEK-1];
+  wire [     L1ID_W-1:0] peek_id        [0:PEEK-2];
+  wire [      TAG_W-1:0] peek_tag       [0:PEEK-2];
+  wire [       PEEK-2:0] peek_frame;
+  wire [       PEEK-2:0] peek_r3;
+  wire [       PEEK-2:0] peek_pair;
+  wire [       PEEK-2:0] peek_due;
+  wire [       PEEK-1:0] peek_floss;
+  wire [            1:0] second_pick;
+
+  assign open_lanes = {1'b0, i_lane_open[0]} + {1'b0, i_lane_open[1]} + {1'b0, i_lane_open[2]};
+  assign refused_tag = s_tag_base + {{(TAG_W - 2) {1'b0}}, open_lanes};
+
+  genvar peek;
+  generate
+    for (peek = 0; peek < PEEK; peek = peek + 1) begin : g_peek
+      localparam [REF_ADDR_W-1:0] STEP = peek;
+      localparam [REF_COUNT_W-1:0] REACH = peek;
+
+      wire [REF_COUNT_W-1:0] lane_index;
+      wire                   arriving;
+      wire                   from_lane0;
+      wire                   from_lane1;
+      wire                   held_floss;
+
+      assign peek_ptr[peek] = ref_rd_ptr_reg + STEP;
+      assign lane_index = {{(REF_COUNT_W - 2) {1'b0}}, open_lanes} + REACH - ref_count_reg;
+      assign arriving = ref_count_reg <= REACH;
+      assign from_lane0 = lane_index == {REF_COUNT_W{1'b0}};
+      assign from_lane1 = lane_index == {{(REF_COUNT_W - 1) {1'b0}}, 1'b1};
+
+      // The head registers stand in for the entry at the read pointer
+      assign held_floss = (peek == 0) ? head_floss_reg : ref_floss_reg[peek_ptr[peek]];
+      assign peek_floss[peek] = ~arriving ? held_floss :
+          from_lane0 ? s_lane_r3[0] & s_r3_floss :
+          from_lane1 ? s_lane_r3[1] & s_r3_floss : s_lane_r3[2] & s_r3_floss;
+
+      if (peek < PEEK - 1) begin : g_whole
+        wire [L1ID_W-1:0] held_id;
+        wire [ TAG_W-1:0] held_tag;
+        wire              held_frame;
+        wire              held_r3;
+        wire              held_pair;
+        wire              held_due;
+
+        if (peek == 0) begin : g_held
+          assign held_id    = head_id_reg;
+          assign held_tag   = head_tag_reg;
+          assign held_frame = head_frame_reg;
+          assign held_r3    = head_r3_reg;
+          assign held_pair  = head_pair_reg;
+          assign held_due   = head_due_reg;
+        end else begin : g_stored
+          assign held_id    = ref_id_mem[peek_ptr[peek]];
+          assign held_tag   = ref_tag_mem[peek_ptr[peek]];
+          assign held_frame = ref_frame_reg[peek_ptr[peek]];
+          assign held_r3    = ref_r3_reg[peek_ptr[peek]];
+          assign held_pair  = ref_pair_reg[peek_ptr[peek]];
+          assign held_due   = ref_due_reg[peek_ptr[peek]];
+        end
+
+        assign peek_id[peek] = ~arriving ? held_id :
+            from_lane0 ? s_lane_id[0+:L1ID_W] :
+            from_lane1 ? s_lane_id[L1ID_W+:L1ID_W] : s_lane_id[2*L1ID_W+:L1ID_W];
+        assign peek_tag[peek] = arriving ? refused_tag : held_tag;
+        assign peek_frame[peek] = ~arriving ? held_frame :
+            from_lane0 ? s_lane_frame[0] : from_lane1 ? s_lane_frame[1] : s_lane_frame[2];
+        assign peek_r3[peek] = ~arriving ? held_r3 :
+            from_lane0 ? s_lane_r3[0] : from_lane1 ? s_lane_r3[1] : s_lane_r3[2];
+        assign peek_pair[peek] = ~arriving ? held_pair :
+            from_lane0 ? s_lane_pair[0] : from_lane1 ? s_lane_pair[1] : s_lane_pair[2];
+        assign peek_due[peek] = ~arriving ?
+            (held_due | crossing_start | (held_frame ? frame_phase : l1a_phase)) :
+            from_lane0 ? s_lane_overdue[0] :
+            from_lane1 ? s_lane_overdue[1] : s_lane_overdue[2];
+      end
+    end
+  endgenerate
+
+  assign second_pick = i_decided + 2'd1;
+
+  always @(posedge clk) begin
+    head_id_reg  <= peek_id[i_decided];
+    head_tag_reg <= peek_tag[i_decided];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_frame_reg   <= 1'b0;
+      head_r3_reg      <= 1'b0;
+      head_pair_reg    <= 1'b0;
+      head_floss_reg   <= 1'b0;
+      head_due_reg     <= 1'b0;
+      second_floss_reg <= 1'b0;
+    end else begin
+      head_frame_reg   <= peek_frame[i_decided];
+      head_r3_reg      <= peek_r3[i_decided];
+      head_pair_reg    <= peek_pair[i_decided];
+      head_floss_reg   <= peek_floss[i_decided];
+      head_due_reg     <= peek_due[i_decided];
+      second_floss_reg <= peek_floss[second_pick];
+    end
+  end
 
   assign o_head_valid   = ref_count_reg != {REF_COUNT_W{1'b0}};
-  assign o_head_tag     = ref_tag_mem[ref_rd_ptr_reg];
-  assign o_head_frame   = ref_frame_reg[ref_rd_ptr_reg];
-  assign o_head_r3      = ref_r3_reg[ref_rd_ptr_reg];
-  assign o_head_pair    = ref_pair_reg[ref_rd_ptr_reg];
-  assign o_head_due     = ref_due_reg[ref_rd_ptr_reg] | crossing_start;
-  assign o_head_floss   = ref_floss_reg[ref_rd_ptr_reg];
-  assign o_head_id      = ref_id_mem[ref_rd_ptr_reg];
-  assign o_second_floss = ref_floss_reg[ref_second_ptr];
+  assign o_head_tag     = head_tag_reg;
+  assign o_head_frame   = head_frame_reg;
+  assign o_head_r3      = head_r3_reg;
+  assign o_head_pair    = head_pair_reg;
+  assign o_head_due     = head_due_reg | crossing_start;
+  assign o_head_floss   = head_floss_reg;
+  assign o_head_id      = head_id_reg;
+  assign o_second_floss = second_floss_reg;
 
   // ---------------------------------------------------------------------------
   // Refused runs

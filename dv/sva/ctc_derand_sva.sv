@@ -17,6 +17,8 @@ module ctc_derand_sva #(
     input wire                           next_refused,
     input wire                           r3_from_ref,
     input wire                           ref_pair_ok,
+    input wire                           ref_head_same,
+    input wire                           ref_second_same,
     input wire [                    4:0] pend_dec_ptr_reg,
     input wire [                    4:0] pend_wr_ptr_reg,
     input wire [                    4:0] pend_rd_ptr_reg,
@@ -302,6 +304,15 @@ module ctc_derand_sva #(
   a_refused_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) {3'd0, ref_decided} <= ref_count_reg)
   else $error("ctc_derand: refused request decided from an empty queue");
+
+  // The head registers hold the queue's own entries at the read pointer
+  a_refused_head_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_count_reg != 5'd0 |-> ref_head_same)
+  else $error("ctc_derand: refused queue head register differs from its entry");
+
+  a_refused_second_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_count_reg > 5'd1 |-> ref_second_same)
+  else $error("ctc_derand: refused queue second floss register differs from its entry");
 
   // A refused request lies between the decision pointer and the write pointer
   a_refused_tag_range :
@@ -969,8 +980,17 @@ bind ctc_derand ctc_derand_sva #(
     .next_refused       (next_refused),
     .r3_from_ref        (r3_from_ref),
     .ref_pair_ok        (u_refused.ref_count_reg > 5'd1 &&
-                         u_refused.ref_r3_reg[u_refused.ref_second_ptr] &&
-                         u_refused.ref_tag_mem[u_refused.ref_second_ptr] == ref_tag),
+                         u_refused.ref_r3_reg[u_refused.peek_ptr[1]] &&
+                         u_refused.ref_tag_mem[u_refused.peek_ptr[1]] == ref_tag),
+    .ref_head_same      (u_refused.head_id_reg == u_refused.ref_id_mem[u_refused.ref_rd_ptr_reg] &&
+                         u_refused.head_tag_reg == u_refused.ref_tag_mem[u_refused.ref_rd_ptr_reg] &&
+                         u_refused.head_frame_reg == u_refused.ref_frame_reg[u_refused.ref_rd_ptr_reg] &&
+                         u_refused.head_r3_reg == u_refused.ref_r3_reg[u_refused.ref_rd_ptr_reg] &&
+                         u_refused.head_pair_reg == u_refused.ref_pair_reg[u_refused.ref_rd_ptr_reg] &&
+                         u_refused.head_floss_reg == u_refused.ref_floss_reg[u_refused.ref_rd_ptr_reg] &&
+                         u_refused.head_due_reg == u_refused.ref_due_reg[u_refused.ref_rd_ptr_reg]),
+    .ref_second_same    (u_refused.second_floss_reg ==
+                         u_refused.ref_floss_reg[u_refused.peek_ptr[1]]),
     .pend_dec_ptr_reg   (pend_dec_ptr_reg),
     .pend_wr_ptr_reg    (pend_wr_ptr_reg),
     .pend_rd_ptr_reg    (pend_rd_ptr_reg),
