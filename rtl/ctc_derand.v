@@ -521,6 +521,20 @@ module ctc_derand #(
     end
   end
 
+  // The decision pointer and the count of undecided requests step from
+  // values worked out ahead of the decisions
+  wire [ PEND_ADDR_W-1:0] dec_ptr_one;
+  wire [ PEND_ADDR_W-1:0] dec_ptr_two;
+  wire [PEND_COUNT_W-1:0] wait_arrived;
+  wire [PEND_COUNT_W-1:0] wait_less_one;
+  wire [PEND_COUNT_W-1:0] wait_less_two;
+
+  assign dec_ptr_one   = pend_dec_ptr_reg + 1'b1;
+  assign dec_ptr_two   = pend_dec_ptr_reg + {{(PEND_ADDR_W - 2) {1'b0}}, 2'd2};
+  assign wait_arrived  = pend_wait_count_reg + {{(PEND_COUNT_W - 2) {1'b0}}, arrive_count};
+  assign wait_less_one = wait_arrived - 1'b1;
+  assign wait_less_two = wait_arrived - {{(PEND_COUNT_W - 2) {1'b0}}, 2'd2};
+
   always @(posedge clk) begin
     if (!rst_n) begin
       pend_wr_ptr_reg     <= {PEND_ADDR_W{1'b0}};
@@ -530,12 +544,13 @@ module ctc_derand #(
       pend_wait_count_reg <= {PEND_COUNT_W{1'b0}};
     end else begin
       pend_wr_ptr_reg <= pend_wr_ptr_reg + {{(PEND_ADDR_W - 2) {1'b0}}, arrive_count};
-      pend_dec_ptr_reg <= pend_dec_ptr_reg + {{(PEND_ADDR_W - 2) {1'b0}}, decide_count};
+      pend_dec_ptr_reg <= decide_count[1] ? dec_ptr_two :
+          (decide_count[0] ? dec_ptr_one : pend_dec_ptr_reg);
       if (rec_done) pend_rd_ptr_reg <= pend_rd_ptr_reg + 1'b1;
       pend_count_reg <= pend_count_reg + {{(PEND_COUNT_W - 2) {1'b0}}, arrive_count} -
           {{(PEND_COUNT_W - 1) {1'b0}}, rec_done};
-      pend_wait_count_reg <= pend_wait_count_reg + {{(PEND_COUNT_W - 2) {1'b0}}, arrive_count} -
-          {{(PEND_COUNT_W - 2) {1'b0}}, decide_count};
+      pend_wait_count_reg <= decide_count[1] ? wait_less_two :
+          (decide_count[0] ? wait_less_one : wait_arrived);
     end
   end
 

@@ -203,15 +203,33 @@ module ctc_derand_queue (
   // A refused run brings all its L1As at once, so room is judged on the sum.
   // A push brings at most 2^16 L1As, so the sum overflows only with the
   // tail's upper half all ones and a carry out of its lower half, which
-  // keeps the long carry off the push decision.
-  wire            tail_high;
-  wire [MORE_W:0] tail_low_sum;
+  // keeps the long carry off the push decision. That carry is looked ahead
+  // over groups of four bits rather than rippled through all sixteen.
+  localparam GROUP_W = 4;
+  localparam GROUPS = MORE_W / GROUP_W;
 
-  assign tail_sum = tail_count_reg + enq_count;
+  wire              tail_high;
+  wire              tail_carry;
+  wire [GROUPS-1:0] group_carry;
+  wire [GROUPS-1:0] group_pass;
+  wire [  GROUPS:0] low_carry;
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_carry
+      wire [GROUP_W:0] group_sum = {1'b0, tail_count_reg[GROUP_W*group+:GROUP_W]} +
+          {1'b0, enq_more_reg[GROUP_W*group+:GROUP_W]};
+
+      assign group_carry[group] = group_sum[GROUP_W];
+      assign group_pass[group]  = &group_sum[GROUP_W-1:0];
+      assign low_carry[group+1] = group_carry[group] | (group_pass[group] & low_carry[group]);
+    end
+  endgenerate
+
+  assign low_carry[0] = 1'b1;
+  assign {tail_carry, tail_sum} = {1'b0, tail_count_reg} + {1'b0, enq_count};
   assign tail_high = &tail_count_reg[COUNT_W-1:MORE_W];
-  assign tail_low_sum = {1'b0, tail_count_reg[MORE_W-1:0]} + {1'b0, enq_more_reg} +
-      {{MORE_W{1'b0}}, 1'b1};
-  assign tail_room = ~(tail_high & tail_low_sum[MORE_W]);
+  assign tail_room = ~(tail_high & low_carry[GROUPS]);
   assign tail_joinable = tail_run_reg & ~tail_flags_reg[`CTC_EVF_L1ID_NA] &
       (enq_l1id_reg == tail_next_reg) & tail_room;
 
@@ -242,14 +260,28 @@ module ctc_derand_queue (
   // the run's L1IDs away. The run keeps the count of L1As that hold theirs,
   // and the joining L1A and every later one go out without an L1ID. A run
   // holds at most 2^32 - 1 L1As, and those beyond that yield no event.
+  // The count saturates on the sum's own carry, which is the room check
+  // inverted, so that the room check drives no data mux.
   assign join_without_l1id = tail_joinable ? enq_l1id_na_reg : (tail_count_reg != FULL_RUN);
   assign join_flags = tail_flags_reg | (join_without_l1id ? L1ID_NA_FLAG : {EVF_W{1'b0}});
-  assign join_count = tail_room ? tail_sum : FULL_RUN;
+  assign join_count = tail_carry ? FULL_RUN : tail_sum;
   assign join_named = tail_joinable ? tail_count_reg + enq_named : tail_named_reg;
 
-  // A join rewrites the tail entry in place
+  // The counts step from values worked out ahead of the push decision
+  wire [DESC_COUNT_W-1:0] desc_count_up;
+  wire [DESC_COUNT_W-1:0] desc_count_down;
+
+  assign desc_count_up   = desc_leave ? desc_count_reg : desc_count_reg + 1'b1;
+  assign desc_count_down = desc_leave ? desc_count_reg - 1'b1 : desc_count_reg;
+
+  // A join rewrites the tail entry in place. The address takes the join
+  // without the enqueue valid, which matters only when nothing is written,
+  // so that its select is not the join's own heavily loaded net.
+  wire join_place;
+
+  assign join_place = event_busy & queue_high & (tail_joinable | queue_full);
   assign desc_we = rst_n & (desc_push | join_run);
-  assign desc_waddr = join_run ? desc_wr_ptr_reg - 1'b1 : desc_wr_ptr_reg;
+  assign desc_waddr = join_place ? desc_wr_ptr_reg - 1'b1 : desc_wr_ptr_reg;
   assign desc_wdata = join_run ? join_entry : (push_run ? run_entry : single_entry);
 
   always @(posedge clk) begin
@@ -258,8 +290,7 @@ module ctc_derand_queue (
       desc_wr_ptr_reg <= {DESC_ADDR_W{1'b0}};
       tail_run_reg    <= 1'b0;
     end else begin
-      desc_count_reg <= desc_count_reg + {{(DESC_COUNT_W - 1) {1'b0}}, desc_push} -
-          {{(DESC_COUNT_W - 1) {1'b0}}, desc_leave};
+      desc_count_reg <= desc_push ? desc_count_up : desc_count_down;
       if (desc_push) begin
         desc_wr_ptr_reg <= desc_wr_ptr_reg + 1'b1;
         tail_run_reg    <= push_run;
@@ -333,6 +364,12 @@ module ctc_derand_queue (
   assign out_split    = out_busy & out_flags[`CTC_EVF_L1ID_NA] & (out_named != NO_EVENTS);
   assign out_nameless = out_rest_reg | (out_busy & out_flags[`CTC_EVF_L1ID_NA] & ~out_split);
 
+  wire [DESC_COUNT_W-1:0] ram_count_up;
+  wire [DESC_COUNT_W-1:0] ram_count_down;
+
+  assign ram_count_up   = desc_re ? ram_count_reg : ram_count_reg + 1'b1;
+  assign ram_count_down = desc_re ? ram_count_reg - 1'b1 : ram_count_reg;
+
   assign desc_pop   = out_valid_reg & m_desc_ready & rst_n;
   assign desc_leave = desc_pop & ~(out_split & ~out_rest_reg);
   assign desc_re    = rst_n & (~out_valid_reg | desc_leave) &
@@ -359,8 +396,7 @@ module ctc_derand_queue (
       out_valid_reg   <= 1'b0;
       out_rest_reg    <= 1'b0;
     end else begin
-      ram_count_reg <= ram_count_reg + {{(DESC_COUNT_W - 1) {1'b0}}, desc_push} -
-          {{(DESC_COUNT_W - 1) {1'b0}}, desc_re};
+      ram_count_reg <= desc_push ? ram_count_up : ram_count_down;
       if (desc_re) desc_rd_ptr_reg <= desc_rd_ptr_reg + 1'b1;
       if (desc_re) begin
         out_valid_reg <= 1'b1;

@@ -344,6 +344,11 @@ module ctc_derand_refused (
   // runs, and at most 15 are held. A run keeps the number of its L1As after
   // the first, and likewise for those that keep their L1ID, so that no
   // state of its counts means an empty run.
+  //
+  // The newest run lives in the tail registers, and its entry copies them a
+  // cycle later at every cycle, so the decisions drive no enable of the
+  // entries. An entry is final from the cycle after the next run opens, and
+  // the oldest run is read from the tail registers while it is the only one.
   reg  [       TAG_W-1:0] run_anchor_mem  [0:RUNQ_DEPTH-1];
   reg  [      L1ID_W-1:0] run_l1id_mem    [0:RUNQ_DEPTH-1];
   reg  [       RUN_W-1:0] run_more_mem    [0:RUNQ_DEPTH-1];
@@ -355,6 +360,7 @@ module ctc_derand_refused (
   reg  [RUNQ_COUNT_W-1:0] run_q_count_reg;
   reg  [    FOLLOW_W-1:0] follow_count_reg;
   reg  [       TAG_W-1:0] tail_anchor_reg;
+  reg  [      L1ID_W-1:0] tail_l1id_reg;
   reg  [      L1ID_W-1:0] tail_next_reg;
   reg  [       RUN_W-1:0] tail_more_reg;
   reg  [       RUN_W-1:0] tail_named_reg;
@@ -362,6 +368,8 @@ module ctc_derand_refused (
   reg                     run_lost_reg;
 
   wire                    run_q_valid;
+  wire                    run_only;
+  wire [       TAG_W-1:0] head_anchor;
   wire                    run_ready;
   wire                    tail_leaving;
   wire                    same_anchor;
@@ -378,8 +386,10 @@ module ctc_derand_refused (
   wire [       RUN_W-1:0] named_next;
 
   assign run_q_valid   = run_q_count_reg != {RUNQ_COUNT_W{1'b0}};
-  assign run_ready     = rst_n & run_q_valid & (run_anchor_mem[run_rd_ptr_reg] == i_pend_rd);
-  assign tail_leaving  = run_ready & (run_q_count_reg == {{(RUNQ_COUNT_W - 1) {1'b0}}, 1'b1});
+  assign run_only      = run_q_count_reg == {{(RUNQ_COUNT_W - 1) {1'b0}}, 1'b1};
+  assign head_anchor   = run_only ? tail_anchor_reg : run_anchor_mem[run_rd_ptr_reg];
+  assign run_ready     = rst_n & run_q_valid & (head_anchor == i_pend_rd);
+  assign tail_leaving  = run_ready & run_only;
   assign same_anchor   = run_q_valid & ~tail_leaving & (tail_anchor_reg == s_run_tag);
   assign tail_full     = tail_more_reg == FULL_RUN;
   assign tail_joinable = same_anchor & ~tail_na_reg & ~tail_full & (tail_next_reg == s_run_l1id);
@@ -399,20 +409,16 @@ module ctc_derand_refused (
   assign named_next   = join_named ? tail_named_reg + ONE_MORE : tail_named_reg;
 
   always @(posedge clk) begin
-    if (open_run) begin
-      run_anchor_mem[run_wr_ptr_reg] <= s_run_tag;
-      run_l1id_mem[run_wr_ptr_reg]   <= s_run_l1id;
-      run_more_mem[run_wr_ptr_reg]   <= NO_MORE;
-      run_named_mem[run_wr_ptr_reg]  <= NO_MORE;
-    end else if (join_named | join_nameless) begin
-      run_more_mem[run_tail_ptr]  <= more_next;
-      run_named_mem[run_tail_ptr] <= named_next;
-    end
+    run_anchor_mem[run_tail_ptr] <= tail_anchor_reg;
+    run_l1id_mem[run_tail_ptr]   <= tail_l1id_reg;
+    run_more_mem[run_tail_ptr]   <= tail_more_reg;
+    run_named_mem[run_tail_ptr]  <= tail_named_reg;
   end
 
   always @(posedge clk) begin
     if (open_run) begin
       tail_anchor_reg <= s_run_tag;
+      tail_l1id_reg   <= s_run_l1id;
       tail_next_reg   <= s_run_l1id + 1'b1;
       tail_more_reg   <= NO_MORE;
       tail_named_reg  <= NO_MORE;
@@ -460,9 +466,9 @@ module ctc_derand_refused (
   end
 
   assign o_run_ready   = run_ready;
-  assign o_run_l1id    = run_l1id_mem[run_rd_ptr_reg];
-  assign o_run_more       = run_more_mem[run_rd_ptr_reg];
-  assign o_run_named_more = run_named_mem[run_rd_ptr_reg];
+  assign o_run_l1id    = run_only ? tail_l1id_reg : run_l1id_mem[run_rd_ptr_reg];
+  assign o_run_more       = run_only ? tail_more_reg : run_more_mem[run_rd_ptr_reg];
+  assign o_run_named_more = run_only ? tail_named_reg : run_named_mem[run_rd_ptr_reg];
   assign o_run_l1id_na = run_na_reg[run_rd_ptr_reg];
   assign o_run_lost    = run_lost_reg;
 
