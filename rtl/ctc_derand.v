@@ -292,6 +292,13 @@ module ctc_derand #(
   wire                    rec_done;
   wire                    run_done;
 
+  reg                     dec_frame_reg;
+  reg                     dec_r3_reg;
+  reg                     dec_pair_reg;
+  reg                     dec_due_reg;
+  reg                     dec_floss_reg;
+  reg                     dec_second_floss_reg;
+
   assign str_arrive   = rst_n & s_str_valid;
   assign l1a_arrive   = rst_n & s_l1a_valid;
   assign r3_arrive    = rst_n & s_r3_valid;
@@ -322,11 +329,10 @@ module ctc_derand #(
   assign next_refused   = ref_valid & (ref_tag == pend_dec_ptr_reg);
   assign ref_behind     = ref_valid & (ref_tag == pend_dec_ptr_reg + 1'b1);
   assign undecided      = next_refused | pend_undecided;
-  assign next_frame     = next_refused ? ref_frame : pend_frame_reg[pend_dec_ptr_reg];
-  assign next_r3        = next_refused ? ref_r3 : pend_r3_reg[pend_dec_ptr_reg];
-  assign next_pair      = next_refused ? ref_pair : pend_pair_reg[pend_dec_ptr_reg];
-  assign next_due       = next_refused ? ref_due :
-      (pend_due_reg[pend_dec_ptr_reg] | crossing_start);
+  assign next_frame     = next_refused ? ref_frame : dec_frame_reg;
+  assign next_r3        = next_refused ? ref_r3 : dec_r3_reg;
+  assign next_pair      = next_refused ? ref_pair : dec_pair_reg;
+  assign next_due       = next_refused ? ref_due : (dec_due_reg | crossing_start);
 
   assign pend_valid = pend_count_reg != pend_wait_count_reg;
   assign head_frame = pend_frame_reg[pend_rd_ptr_reg];
@@ -346,7 +352,7 @@ module ctc_derand #(
   assign r3_dec_place = next_r3 ? pend_dec_place : dec_place_1;
   assign r3_refused = r3_from_ref;
   assign r3_floss = r3_from_ref ? ((next_refused & ~next_r3) ? ref_second_floss : ref_floss) :
-      (|(pend_floss_reg & r3_dec_place));
+      (next_r3 ? dec_floss_reg : dec_second_floss_reg);
   assign decide_count = {1'b0, decide & ~next_refused} + {1'b0, r3_decide & ~r3_from_ref};
   assign ref_decided = {1'b0, decide & next_refused} + {1'b0, r3_decide & r3_from_ref};
 
@@ -518,6 +524,102 @@ module ctc_derand #(
       pend_due_reg <= ((pend_due_reg | {PEND_DEPTH{crossing_start}} | phase_due) & ~arrive_place) |
           overdue_place;
       crossing_start_reg <= crossing_start;
+    end
+  end
+
+  // Entry at the decision pointer. Its kind, pair and due bits, and the
+  // floss bits of it and the entry after it, are held in registers so that
+  // the decisions read no 32-entry mux. Each cycle they load the entries
+  // that the queue holds at the next decision pointer in the next cycle, as
+  // the refused queue's head does. A place at or past the write pointer can
+  // only take an admitted lane of this cycle, found from the undecided count
+  // alone. A floss bit is kept for regional requests only, and a place that
+  // takes no arrival is empty, so neither value matters otherwise.
+  localparam PEEK = 4;
+
+  wire [PEEK-2:0] peek_frame;
+  wire [PEEK-2:0] peek_r3;
+  wire [PEEK-2:0] peek_pair;
+  wire [PEEK-2:0] peek_due;
+  wire [PEEK-1:0] peek_floss;
+  wire [     1:0] second_pick;
+  wire [PEND_ADDR_W-1:0] peek_ptr[1:PEEK-1];
+
+  genvar peek;
+  generate
+    for (peek = 0; peek < PEEK; peek = peek + 1) begin : g_peek
+      localparam [PEND_ADDR_W-1:0] STEP = peek;
+      localparam [PEND_COUNT_W-1:0] REACH = peek;
+
+      wire [PEND_COUNT_W-1:0] lane_index;
+      wire                    arriving;
+      wire                    from_lane0;
+      wire                    from_lane1;
+      wire                    lane_r3_bit;
+      wire                    held_floss;
+
+      assign lane_index = REACH - pend_wait_count_reg;
+      assign arriving = pend_wait_count_reg <= REACH;
+      assign from_lane0 = lane_index == {PEND_COUNT_W{1'b0}};
+      assign from_lane1 = lane_index == {{(PEND_COUNT_W - 1) {1'b0}}, 1'b1};
+      assign lane_r3_bit = from_lane0 ? lane_r3[0] : (from_lane1 ? lane_r3[1] : lane_r3[2]);
+
+      // The registers stand in for the entry at the decision pointer
+      if (peek == 0) begin : g_held_floss
+        assign held_floss = dec_floss_reg;
+      end else begin : g_stored_floss
+        assign peek_ptr[peek] = pend_dec_ptr_reg + STEP;
+        assign held_floss = pend_floss_reg[peek_ptr[peek]];
+      end
+      assign peek_floss[peek] = (arriving & lane_r3_bit) ? s_r3_floss : held_floss;
+
+      if (peek < PEEK - 1) begin : g_whole
+        wire held_frame;
+        wire held_r3;
+        wire held_pair;
+        wire held_due;
+
+        if (peek == 0) begin : g_held
+          assign held_frame = dec_frame_reg;
+          assign held_r3    = dec_r3_reg;
+          assign held_pair  = dec_pair_reg;
+          assign held_due   = dec_due_reg;
+        end else begin : g_stored
+          assign held_frame = pend_frame_reg[peek_ptr[peek]];
+          assign held_r3    = pend_r3_reg[peek_ptr[peek]];
+          assign held_pair  = pend_pair_reg[peek_ptr[peek]];
+          assign held_due   = pend_due_reg[peek_ptr[peek]];
+        end
+
+        assign peek_frame[peek] = ~arriving ? held_frame :
+            from_lane0 ? lane_frame[0] : from_lane1 ? lane_frame[1] : lane_frame[2];
+        assign peek_r3[peek] = ~arriving ? held_r3 : lane_r3_bit;
+        assign peek_pair[peek] = ~arriving ? held_pair :
+            from_lane0 ? lane_pair[0] : from_lane1 ? lane_pair[1] : lane_pair[2];
+        assign peek_due[peek] = ~arriving ?
+            (held_due | crossing_start | (held_frame ? frame_phase : l1a_phase)) :
+            from_lane0 ? lane_overdue[0] : from_lane1 ? lane_overdue[1] : lane_overdue[2];
+      end
+    end
+  endgenerate
+
+  assign second_pick = decide_count + 2'd1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dec_frame_reg        <= 1'b0;
+      dec_r3_reg           <= 1'b0;
+      dec_pair_reg         <= 1'b0;
+      dec_due_reg          <= 1'b0;
+      dec_floss_reg        <= 1'b0;
+      dec_second_floss_reg <= 1'b0;
+    end else begin
+      dec_frame_reg        <= peek_frame[decide_count];
+      dec_r3_reg           <= peek_r3[decide_count];
+      dec_pair_reg         <= peek_pair[decide_count];
+      dec_due_reg          <= peek_due[decide_count];
+      dec_floss_reg        <= peek_floss[decide_count];
+      dec_second_floss_reg <= peek_floss[second_pick];
     end
   end
 

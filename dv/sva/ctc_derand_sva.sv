@@ -19,6 +19,8 @@ module ctc_derand_sva #(
     input wire                           ref_pair_ok,
     input wire                           ref_head_same,
     input wire                           ref_second_same,
+    input wire                           dec_head_same,
+    input wire                           dec_second_same,
     input wire [                    4:0] pend_dec_ptr_reg,
     input wire [                    4:0] pend_wr_ptr_reg,
     input wire [                    4:0] pend_rd_ptr_reg,
@@ -313,6 +315,16 @@ module ctc_derand_sva #(
   a_refused_second_held :
   assert property (@(posedge clk) disable iff (!rst_n) ref_count_reg > 5'd1 |-> ref_second_same)
   else $error("ctc_derand: refused queue second floss register differs from its entry");
+
+  // The decision registers hold the request queue's own entries, and the
+  // floss bits of regional requests
+  a_dec_head_held :
+  assert property (@(posedge clk) disable iff (!rst_n) pend_wait_count_reg != 6'd0 |-> dec_head_same)
+  else $error("ctc_derand: decision register differs from the entry at the decision pointer");
+
+  a_dec_second_held :
+  assert property (@(posedge clk) disable iff (!rst_n) pend_wait_count_reg > 6'd1 |-> dec_second_same)
+  else $error("ctc_derand: second floss register differs from the entry after the decision pointer");
 
   // A refused request lies between the decision pointer and the write pointer
   a_refused_tag_range :
@@ -991,6 +1003,14 @@ bind ctc_derand ctc_derand_sva #(
                          u_refused.head_due_reg == u_refused.ref_due_reg[u_refused.ref_rd_ptr_reg]),
     .ref_second_same    (u_refused.second_floss_reg ==
                          u_refused.ref_floss_reg[u_refused.peek_ptr[1]]),
+    .dec_head_same      (dec_frame_reg == pend_frame_reg[pend_dec_ptr_reg] &&
+                         dec_r3_reg == pend_r3_reg[pend_dec_ptr_reg] &&
+                         dec_pair_reg == pend_pair_reg[pend_dec_ptr_reg] &&
+                         dec_due_reg == pend_due_reg[pend_dec_ptr_reg] &&
+                         (!pend_r3_reg[pend_dec_ptr_reg] ||
+                          dec_floss_reg == pend_floss_reg[pend_dec_ptr_reg])),
+    .dec_second_same    (!pend_r3_reg[peek_ptr[1]] ||
+                         dec_second_floss_reg == pend_floss_reg[peek_ptr[1]]),
     .pend_dec_ptr_reg   (pend_dec_ptr_reg),
     .pend_wr_ptr_reg    (pend_wr_ptr_reg),
     .pend_rd_ptr_reg    (pend_rd_ptr_reg),
