@@ -705,6 +705,13 @@ module ctc_fv_derand #(
       assert (wait_count <= 6'd1);
       if (wait_count != 6'd0)
         assert (wait_frame ? phase_reg == 4'd1 : (phase_reg >= 4'd3 && phase_reg <= 4'd8));
+      // The decision registers hold the entry at the decision pointer
+      if (wait_count != 6'd0) begin
+        assert (u_derand.dec_frame_reg == wait_frame);
+        assert (u_derand.dec_r3_reg == u_derand.pend_r3_reg[pend_dec]);
+        assert (u_derand.dec_pair_reg == u_derand.pend_pair_reg[pend_dec]);
+        assert (u_derand.dec_due_reg == u_derand.pend_due_reg[pend_dec]);
+      end
 
       // Busy run at the tail
       if (desc_count_q == 8'd128) assert (tail_run);
