@@ -1775,6 +1775,11 @@ following table.
           one monitor setting with streaming off. The gate-level upset run
           flips no ``AUTO_MASK`` copy, and it flips the six ``NOISE_*`` words
           of the copies but does not read them back.
+   KI-77  No derandomizer unit test was seen to hold an L1A behind an
+          undecided stream request in the L1A's own decision phase. A planted
+          fault that drops the phase term of the due mark when an entry moves
+          into the registers at the decision pointer passed derand_random,
+          derand_dense, derand_cut, derand_stall and derand_stream_l1a.
    =====  =========================================================================
 
 8.5 Coverage
