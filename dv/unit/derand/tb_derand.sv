@@ -68,6 +68,7 @@ module tb_derand #(
   int                pct_floss;  // R3s carrying FRAME_LOSS from the decoder
   int unsigned       r3_num_start;
   bit                check_priority;  // descriptor take cycles and the packet priority
+  bit                held_bursts;  // planned bursts of one-cycle crossings
 
   // ---------------------------------------------------------------------------
   // Clock, reset and time base
@@ -654,6 +655,21 @@ module tb_derand #(
   int overdue_decisions = 0;
   bit l1a_pushed_now = 0;
 
+  // Crossing plans: length and requests of each crossing, by index
+  typedef struct {
+    int len;
+    bit stream;
+    bit l1a;
+    bit r3;
+  } plan_t;
+  plan_t plan_q[$];  // crossings not yet started
+  plan_t plan_of[longint];
+  int bursts_planned = 0;
+  int held_l1as = 0;
+  int held_l1a_pairs = 0;
+  int held_frames = 0;
+  int held_behind_stream = 0;
+
   // Register reads
   bit reg_busy = 0;
   longint reg_started;
@@ -818,8 +834,107 @@ module tb_derand #(
     xing_hist[2] = xing_hist[1];
     xing_hist[1] = xing_hist[0];
     if (next_phase == 0) xing_hist[0]++;
+    if (next_phase == 0 && held_bursts && traffic_on) begin
+      if (plan_q.size() == 0) plan_burst();
+      plan_of[xing_hist[0]] = plan_q.pop_front();
+      cut_len = (plan_of[xing_hist[0]].len == 10) ? 0 : plan_of[xing_hist[0]].len;
+      if (plan_of.exists(xing_hist[0] - 8)) plan_of.delete(xing_hist[0] - 8);
+    end
     zero_hist = {zero_hist[1:0], next_phase == 0};
     port_phase = next_phase;
+  endtask
+
+  // Requests planned for a crossing: 0 stream, 1 L1A, 2 R3
+  function automatic bit planned(input longint xing, input int kind);
+    if (!plan_of.exists(xing)) return 0;
+    if (kind == 0) return plan_of[xing].stream;
+    if (kind == 1) return plan_of[xing].l1a;
+    return plan_of[xing].r3;
+  endfunction
+
+  // Full crossings to drain the output, a burst of short crossings, and the
+  // full crossing after it. Every burst sits between full crossings, so ten
+  // consecutive crossings always include two of full length.
+  task automatic plan_burst();
+    plan_t burst[$];
+    plan_t p;
+    int    style;
+    int    short_count;
+    int    wanted;
+    int    decisions_ahead;
+    int    pick;
+    int    candidates[$];
+    int    drain;
+    bit    more;
+
+    more  = released < n_l1a || frames_released < n_frames || r3_released < n_r3;
+    drain = $urandom_range(5, 8);
+    repeat (drain) begin
+      p.len = 10;
+      p.stream = more && $urandom_range(99) < 30;
+      p.l1a = more && $urandom_range(99) < 30;
+      p.r3 = p.l1a && $urandom_range(99) < 30;
+      plan_q.push_back(p);
+    end
+    if (!more) return;
+    bursts_planned++;
+
+    style = $urandom_range(9);
+    if (style < 4) begin
+      // Eight one-cycle crossings with every request leave seventeen
+      // decisions ahead of the L1A of the full crossing after them. One is
+      // left out, so the last of them falls in that L1A's phase cycle. It is
+      // never a stream request, which would take nine such crossings. The
+      // short crossings carry no R3, so the records keep pace with the
+      // decisions and the L1A's record is offered in the cycle after its
+      // decision.
+      short_count = 8;
+      wanted = 16;
+    end else if (style < 8) begin
+      // The same for the stream request of the full crossing: k one-cycle
+      // crossings leave 2k - 2 decisions ahead of it, and k + 1 of them end
+      // in its phase cycle
+      short_count = $urandom_range(3, 8);
+      wanted = short_count + 1;
+    end else begin
+      short_count = $urandom_range(1, 8);
+      wanted = -1;
+    end
+
+    for (int j = 0; j < short_count; j++) begin
+      p.len = (wanted >= 0 || $urandom_range(99) < 60) ? 1 : $urandom_range(2, 9);
+      p.stream = wanted >= 0 || $urandom_range(99) < 60;
+      p.l1a = wanted >= 0 || $urandom_range(99) < 60;
+      p.r3 = p.l1a && wanted < 0 && $urandom_range(99) < 20;
+      burst.push_back(p);
+    end
+    p.len = 10;
+    p.stream = wanted >= 0 || $urandom_range(99) < 50;
+    p.l1a = 1;
+    p.r3 = $urandom_range(99) < 70;
+    burst.push_back(p);
+
+    // Leave out decisions at random. The first two streams start the run of
+    // decisions, so they stay, and L1As released behind the stream request
+    // in question do not count. L1As are listed as negative places.
+    if (wanted >= 0) begin
+      for (int j = 2; j < short_count; j++) candidates.push_back(j);
+      if (style < 4) candidates.push_back(short_count);
+      for (int j = 0; j < short_count - ((style < 4) ? 0 : 2); j++) candidates.push_back(-1 - j);
+      candidates.shuffle();
+      decisions_ahead = (style < 4) ? 2 * short_count + 1 : 2 * short_count - 2;
+      for (int n = 0; n < decisions_ahead - wanted; n++) begin
+        pick = candidates[n];
+        if (pick >= 0) begin
+          burst[pick].stream = 0;
+        end else begin
+          burst[-1-pick].l1a = 0;
+          burst[-1-pick].r3  = 0;
+        end
+      end
+    end
+
+    foreach (burst[j]) plan_q.push_back(burst[j]);
   endtask
 
   // m_busy must follow the free slot count within 2 cycles
@@ -850,6 +965,10 @@ module tb_derand #(
   // A record whose L1A has its slot decision is taken in the cycle it is
   // offered, whatever the packer does
   task automatic check_intake();
+    if (held_bursts && rec_valid && rec_ready && match_q.size() != 0 && !match_q[0].decided) begin
+      fail($sformatf("record of %s %0d taken before the decision",
+                     match_q[0].r3 ? "R3" : match_q[0].frame ? "frame" : "L1ID", match_q[0].l1id));
+    end
     if (!rec_valid || match_q.size() == 0 || !match_q[0].decided) return;
     intake_checks++;
     // Only refused L1As wait for the records ahead of them, in runs that
@@ -870,6 +989,7 @@ module tb_derand #(
   // arrived.
   task automatic decide();
     bit done;
+    l1a_item ahead;
     // A clear empties the lost counts and flags, and a loss in its cycle counts
     if (clear) begin
       lost_model = 0;
@@ -878,9 +998,26 @@ module tb_derand #(
       r3_lost_flag = 0;
     end
     // An R3 is decided in the cycle of the L1A of its crossing, after it
+    ahead = (undecided_q.size() != 0) ? undecided_q[0] : null;
     decide_one(done, 0);
     if (done && undecided_q.size() != 0 && undecided_q[0].pair) decide_one(done, 1);
+    if (held_bursts) count_held(ahead);
   endtask
+
+  // Coverage of a request that becomes the oldest undecided one in its own
+  // phase cycle, behind one decided in that cycle, in a crossing that goes on
+  function automatic void count_held(l1a_item ahead);
+    l1a_item head;
+    if (ahead == null || undecided_q.size() == 0 || undecided_q[0] == ahead) return;
+    head = undecided_q[0];
+    if (head.r3 || head.queued > cycle || xing_hist[1] != head.xing || port_phase == 0) return;
+    if (head.frame && phase == 4'd1) held_frames++;
+    if (!head.frame && phase == 4'd8) begin
+      held_l1as++;
+      if (undecided_q.size() > 1 && undecided_q[1].pair) held_l1a_pairs++;
+      if (ahead.frame) held_behind_stream++;
+    end
+  endfunction
 
   task automatic decide_one(output bit done, input bit paired);
     l1a_item it;
@@ -1301,7 +1438,9 @@ module tb_derand #(
     if (!zero_hist[2]) return;
     if (!traffic_on && !force_l1a) return;
     if (!l1a_on) return;
-    if (!force_l1a) begin
+    if (!force_l1a && held_bursts) begin
+      if (!planned(xing_hist[2], 1) || released >= n_l1a) return;
+    end else if (!force_l1a) begin
       xing_to_next--;
       if (xing_to_next > 0) return;
       if (released >= n_l1a) return;
@@ -1330,6 +1469,7 @@ module tb_derand #(
     it.bcid = it.rec[it.win_pre][R_BCID+:12];
     it.bcid_na = it.flags[it.win_pre][F_NODATA];
     it.start = cycle + $urandom_range(1, 24);
+    if (held_bursts) it.start = cycle + 1;
     it.xing = xing_hist[2];
     it.queued = cycle + 2;
     admit(it, 1);
@@ -1355,14 +1495,19 @@ module tb_derand #(
     l1a_item it;
     str_valid <= 1'b0;
     str_num   <= 24'($urandom);
-    if (!zero_hist[0] || !traffic_on || stream_every == 0) return;
-    xing_to_frame--;
-    if (xing_to_frame > 0 || frames_released >= n_frames) return;
+    if (held_bursts) begin
+      if (!zero_hist[0] || !planned(xing_hist[0], 0) || frames_released >= n_frames) return;
+    end else begin
+      if (!zero_hist[0] || !traffic_on || stream_every == 0) return;
+      xing_to_frame--;
+      if (xing_to_frame > 0 || frames_released >= n_frames) return;
+    end
     it = new();
     it.frame = 1;
     it.l1id = next_frame;
     // Frames end early now and then, as after a BCR at a wrong count
     it.win_len = ($urandom_range(7) == 0) ? $urandom_range(1, 3) : 4;
+    if (held_bursts) it.win_len = 1;
     xing_to_frame = (stream_every == 4) ? it.win_len : stream_every;
     for (int p = 0; p < 5; p++) begin
       it.rec[p]   = '0;
@@ -1372,6 +1517,7 @@ module tb_derand #(
     it.bcid = 12'($urandom_range(890) * 4);
     it.bcid_na = 0;
     it.start = cycle + $urandom_range(1, 24);
+    if (held_bursts) it.start = cycle + 1;
     it.xing = xing_hist[0];
     it.queued = cycle + 2;
     admit(it, 0);
@@ -1394,10 +1540,14 @@ module tb_derand #(
     r3_num   <= 24'($urandom);
     r3_mask  <= 4'($urandom);
     r3_floss <= 1'($urandom);
-    if (!zero_hist[2] || !traffic_on || r3_gap_max == 0) return;
-    xing_to_r3--;
-    if (xing_to_r3 > 0 || r3_released >= n_r3) return;
-    xing_to_r3 = $urandom_range(r3_gap_min, r3_gap_max);
+    if (held_bursts) begin
+      if (!zero_hist[2] || !planned(xing_hist[2], 2) || r3_released >= n_r3) return;
+    end else begin
+      if (!zero_hist[2] || !traffic_on || r3_gap_max == 0) return;
+      xing_to_r3--;
+      if (xing_to_r3 > 0 || r3_released >= n_r3) return;
+      xing_to_r3 = $urandom_range(r3_gap_min, r3_gap_max);
+    end
     it = new();
     it.r3 = 1;
     it.l1id = next_r3_num;
@@ -1413,6 +1563,7 @@ module tb_derand #(
     it.bcid = it.rec[0][R_BCID+:12];
     it.bcid_na = it.flags[0][F_NODATA] || it.flags[0][F_DBE];
     it.start = cycle + $urandom_range(1, 24);
+    if (held_bursts) it.start = cycle + 1;
     it.xing = xing_hist[2];
     it.queued = cycle + 2;
     it.pair = l1a_pushed_now;
@@ -1552,6 +1703,7 @@ module tb_derand #(
     pct_floss = 10;
     r3_num_start = 24'hFFFF80;
     check_priority = 0;
+    held_bursts = 0;
     case (mode)
       "random": ;
       "win1": begin
@@ -1769,6 +1921,22 @@ module tb_derand #(
         stream_slots_set = 16;
         cut_every_min = 5;
         cut_every_max = 12;
+      end
+      "held_due": begin
+        // Bursts of one-cycle crossings that hold L1As, R3s and stream
+        // requests behind decisions falling in their own phase cycle, with
+        // every record offered as soon as it may be taken
+        held_bursts = 1;
+        n_frames = 1500;
+        n_l1a = 1500;
+        n_r3 = 300;
+        win_min = 1;
+        win_max = 1;
+        back_to_back = 1;
+        ready_pct = 100;
+        density = 2;
+        stream_slots_set = 16;
+        r3_buffers_set = 16;
       end
       "refuse": begin
         // Requests of every kind in every crossing at WIN_LEN 5, dense cuts
@@ -2120,6 +2288,14 @@ module tb_derand #(
     if (mode != "refuse" && refused_by_kind[0] + refused_by_kind[1] + refused_by_kind[2] != 0) begin
       enough = 0;
       why = {why, " requests refused"};
+    end
+    if (held_bursts)
+      $display("tb_derand %s: bursts=%0d held L1As/with R3/behind stream=%0d/%0d/%0d frames=%0d",
+               mode, bursts_planned, held_l1as, held_l1a_pairs, held_behind_stream, held_frames);
+    if (held_bursts && (held_l1as < 50 || held_l1a_pairs < 30 || held_frames < 40 ||
+                        frames_sent < 200 || packets_sent < 50)) begin
+      enough = 0;
+      why = {why, " few requests held at their phase, frames or packets"};
     end
     if (mode == "stream_l1a" && frame_then_l1a < 20) begin
       enough = 0;
