@@ -661,6 +661,9 @@ each of their features are given in the following table.
                                                   derand_ecr_stall_macros
    Refused L1As out of sequence behind 16         derand_refused_ecr
    admitted requests, follow-on runs, L1ID_NA
+   L1As, R3s and stream requests that become the  derand_held_due
+   oldest undecided request in their own phase
+   cycle, behind runs of one-cycle crossings
    I2C and fast-command write on one address      write_race
    I2C START after reset in each bus state        i2c_reset_states
    SDA hold and valid time after SCL falls        i2c_sda_hold
@@ -1775,11 +1778,12 @@ following table.
           one monitor setting with streaming off. The gate-level upset run
           flips no ``AUTO_MASK`` copy, and it flips the six ``NOISE_*`` words
           of the copies but does not read them back.
-   KI-77  No derandomizer unit test was seen to hold an L1A behind an
-          undecided stream request in the L1A's own decision phase. A planted
-          fault that drops the phase term of the due mark when an entry moves
-          into the registers at the decision pointer passed derand_random,
-          derand_dense, derand_cut, derand_stall and derand_stream_l1a.
+   KI-77  No derandomizer unit test holds an L1A directly behind a stream
+          request that is decided in the L1A's own phase cycle. That takes at
+          least nine crossings of one cycle in a row, beyond the strobe rule of
+          section 2.1 of the specification. derand_held_due holds L1As behind
+          L1As, and stream requests behind L1As, in their own phase cycle,
+          which reaches the same due term of the decision registers.
    =====  =========================================================================
 
 8.5 Coverage
