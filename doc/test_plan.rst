@@ -478,6 +478,10 @@ The tests of the lists that the coverage list leaves out are the following,
 with their reasons. Their points are not counted.
 
 * model_selfcheck checks the reference model alone and holds no RTL.
+* derand_refused_ecr builds the derandomizer and the packer in a
+  testbench of its own, whose module copies the merge counts apart from
+  those of the other builds, so its run adds new points rather than hits
+  of the lines the derandomizer's testbench counts.
 * cfg_seed2, cfg_seed3, cfg_boards2 and cfg_boards16 repeat the scenarios
   of cfg_seed1 at other seeds and sizes, and fv_automask_cfg and
   fv_automask_cfg_boards16 repeat them with the automatic-mask checker.
