@@ -1544,11 +1544,8 @@ the following table.
           between units inside the top is therefore not in the units' figures,
           and the paths between units are timed whole only by ``make synth``,
           with ideal clocks (KI-5).
-   KI-65  No gate-level run sends an R3. On the netlist of the current top
-          layout the reset check and the smoke test pass, and the upset run
-          had not finished when the figures were taken, so it is not
-          reported. The upset run reads back ``R3_LATENCY`` and
-          ``R3_BUFFERS`` among the static registers.
+   KI-65  No gate-level run sends an R3. The upset run reads back
+          ``R3_LATENCY`` and ``R3_BUFFERS`` among the static registers.
    =====  =========================================================================
 
 8.2 Design
