@@ -167,24 +167,24 @@ The test figures of the lists, coverage, proofs and mutants are those of one `.c
 |---|---|---|---|
 | Channels within ±2.5 ns after one calibration pass, 16 boards | 99% | 256 of 256 (100%), no misses | `make test T=cal_align` |
 | Trigger-primitive latency from the start of the assigned crossing | one constant, at most 30 cycles | 24 cycles for every primitive | `make test T=trig_latency` |
-| Lost or busy events at 1 MHz Poisson L1As, 2-crossing spacing, serializer at one word per two cycles, 16 boards | 0 | 20,001 events, 0 lost, 0 busy | `make test T=zero_loss` |
-| Phase scan with the three-bunch counters | within 2 bins | -4 bins injected, -3.4 found | `make test T=phase_scan` |
-| BCR placement from the hits-versus-BCID histogram | found | 988 injected, 988 found | `make test T=bcr_place` |
-| Streaming with a serializer at one word per cycle, 1 MHz Poisson L1As, 2-crossing spacing, 2% occupancy, 16 boards, every frame and event matching the model | 0 lost frames, 0 busy events | 21,367 crossings, 5,342 frames and 513 events, 0 lost frames, 0 busy events | `make test T=stream_target_full` |
-| Streaming as above with a serializer at one word per two cycles | lost frames counted and flagged as the model predicts, 0 busy events | 3,383 frames and 531 events, 1,959 lost frames each counted and flagged as predicted, 0 busy events | `make test T=stream_target_half` |
-| Readout words while `m_data_ready` is high and a word is due | one per cycle | no drop in 155,857 cycles | `make test T=stream_target_full` |
+| Lost or busy events at 1 MHz Poisson L1As, 2-crossing spacing, serializer at one word per two cycles, 16 boards | 0 | 20,000 events, 0 lost, 0 busy | `make test T=zero_loss` |
+| Phase scan with the three-bunch counters | within 2 bins | -10 bins injected, -9.4 found | `make test T=phase_scan` |
+| BCR placement from the hits-versus-BCID histogram | found | 2,468 injected, 2,468 found | `make test T=bcr_place` |
+| Streaming with a serializer at one word per cycle, 1 MHz Poisson L1As, 2-crossing spacing, 2% occupancy, 16 boards, every frame and event matching the model | 0 lost frames, 0 busy events | 21,971 crossings, 5,493 frames and 563 events, 0 lost frames, 0 busy events | `make test T=stream_target_full` |
+| Streaming as above with a serializer at one word per two cycles | lost frames counted and flagged as the model predicts, 0 busy events | 3,487 frames and 542 events, 2,006 lost frames each counted and flagged as predicted, 0 busy events | `make test T=stream_target_half` |
+| Readout words while `m_data_ready` is high and a word is due | one per cycle | no drop in 161,568 cycles | `make test T=stream_target_full` |
 | Channels within ±2.5 ns at every check after the first convergence, drift tracking on, boards drifting up to ±6 bins at most one bin per four tracking periods, 16 boards | 99% | 53 checks, 256 of 256 channels (100%) at every check, worst 2 bins, no misses | `make test T=drift_target` |
-| Channels outside ±2.5 ns with the same drift and tracking off, 16 boards | more than 1% | 62.5% at the worst check, worst 6 bins | `make test T=drift_target_off` |
-| Phase scan with drift tracking on | within 2 bins | -6 bins injected, -5.4 found | `make test T=drift_phase_scan` |
-| Failover at 4 boards: input A with random missing, single-, double- and triple-error frames, a stuck-at-zero period and a dead period of 1,000 crossings, input B clean, 1 MHz L1As, BCRs, ECRs and addressed writes | every command as the model predicts, every L1A an event with consecutive L1IDs, failover within `FAILOVER_LIMIT` + 1 crossings of A going down | seed 422: 11,386 crossings, 263 of 263 L1As acted and gave events, every command as predicted, 188 substitutions, 2 switches, worst failover 16 crossings (limit 16). Seed 503: 11,652 crossings, 245 of 245 L1As acted, worst failover 16 crossings; one idle crossing had A missing while B was clean but untrusted after a triple-error mismatch (KI-55) | `make test T=failover_target`, `make test T=failover_target_seed2` |
-| Independent random missing, single- and double-error frames on both inputs | commands lost only in crossings where neither input is usable | 706 substitutions, 20 crossings without a usable frame on either input, no command lost in any other | `make test T=failover_both_faults` |
-| The same with triple-error frames on both inputs | as above | 72 crossings without a used frame while the standby's frame was usable, one of them carrying a command, each after a triple-error mismatch (KI-55) | `make test T=failover_both_triple` |
-| Input B one crossing late, then early, with faults on A | no command repeated or dropped | 140 of 140 and 165 of 165 L1As usable on A acted once, B never used, `OFFSET` read back | `make test T=failover_b_late`, `make test T=failover_b_early` |
-| Noise monitor at 16 boards: 2% occupancy in colliding crossings, a noise floor on every channel, 10 channels turning noisy at random times at ten times the threshold rate, calibration bursts and gap pulses running | every noisy channel masked at the boundary of its first interval above the threshold as the model predicts, no quiet channel masked (early channels included), no test-pulse edge counted, the limit held, no hit of a masked channel after its mask, every count read back equal to the model | 10 of 10 noisy channels masked at the model's boundary, 4,116 to 9,790 crossings after their noise began; none of the 246 quiet channels masked or flagged, the 7 quiet early channels at `COARSE_OFF` 13 to 15 included; 19,296 test-pulse edges in busy windows and 6,048 in the 8 crossings after them, none counted; at most 10 `AUTO_MASK` bits against a limit of 16; 1,723 hits of noisy channels read out before their masks and none after; 3 banks read, one whole, and 474 noise register words equal to the model | `make test T=noise_target` |
-| Regional readout at 16 boards, 2% occupancy, 1 MHz Poisson L1As at 2-crossing spacing, R3s at a Poisson mean of one per 10 crossings with random masks, streaming off, serializer at one word per two cycles, 20,000 L1As, every event and packet matching the model | 0 lost or busy events, 0 lost packets | 20,000 events, 0 lost, 0 busy; 80,521 packets, 0 lost | `make test T=r3_target_half` |
-| Packet trailer after its R3's release, same run | within 64 crossings, maximum and mean printed | 17.3 crossings at most, 3.30 on average | `make test T=r3_target_half` |
-| Regional readout as above with streaming on, serializer at one word per cycle, at least 20,000 crossings | 0 lost frames, 0 lost packets, 0 busy events | 21,367 crossings, 0 lost frames, 0 lost packets, 0 busy events | `make test T=r3_target_stream` |
-| An R3 in every crossing with mask 0xF, serializer at one word per two cycles | 0 busy events, packets lost only as the model predicts | 0 busy events, 11,528 packets lost, each as the model predicts | `make test T=r3_target_every` |
+| Channels outside ±2.5 ns with the same drift and tracking off, 16 boards | more than 1% | 56.25% at the worst check, worst 6 bins | `make test T=drift_target_off` |
+| Phase scan with drift tracking on | within 2 bins | 13 bins injected, 13.5 found | `make test T=drift_phase_scan` |
+| Failover at 4 boards: input A with random missing, single-, double- and triple-error frames, a stuck-at-zero period and a dead period of 1,000 crossings, input B clean, 1 MHz L1As, BCRs, ECRs and addressed writes | every command as the model predicts, every L1A an event with consecutive L1IDs, failover within `FAILOVER_LIMIT` + 1 crossings of A going down | seed 422: 15,527 crossings, 372 of 372 L1As acted and gave events, every command as predicted, 202 substitutions, 2 switches, worst failover 16 crossings (limit 16); five idle crossings had A missing or carrying a double error while B was clean but untrusted after a triple-error mismatch (KI-55). Seed 503: 15,428 crossings, 391 of 391 L1As acted, worst failover 16 crossings | `make test T=failover_target`, `make test T=failover_target_seed2` |
+| Independent random missing, single- and double-error frames on both inputs | commands lost only in crossings where neither input is usable | 855 substitutions, 24 crossings without a usable frame on either input, no command lost in any other | `make test T=failover_both_faults` |
+| The same with triple-error frames on both inputs | as above | 146 crossings without a used frame while the standby's frame was usable, 11 of them carrying a command, each after a triple-error mismatch (KI-55) | `make test T=failover_both_triple` |
+| Input B one crossing late, then early, with faults on A | no command repeated or dropped | 202 of 202 and 200 of 200 L1As usable on A acted once, B never used, `OFFSET` read back | `make test T=failover_b_late`, `make test T=failover_b_early` |
+| Noise monitor at 16 boards: 2% occupancy in colliding crossings, a noise floor on every channel, 10 channels turning noisy at random times at ten times the threshold rate, calibration bursts and gap pulses running | every noisy channel masked at the boundary of its first interval above the threshold as the model predicts, no quiet channel masked (early channels included), no test-pulse edge counted, the limit held, no hit of a masked channel after its mask, every count read back equal to the model | 10 of 10 noisy channels masked at the model's boundary, 3,762 to 9,278 crossings after their noise began; none of the 246 quiet channels masked or flagged, the 7 quiet early channels at `COARSE_OFF` 14 to 15 included; 29,472 test-pulse edges in busy windows and 8,928 in the 8 crossings after them, none counted; at most 10 `AUTO_MASK` bits against a limit of 16; 1,585 hits of noisy channels read out before their masks and none after; 2 banks read, one whole, and 400 noise register words equal to the model | `make test T=noise_target` |
+| Regional readout at 16 boards, 2% occupancy, 1 MHz Poisson L1As at 2-crossing spacing, R3s at a Poisson mean of one per 10 crossings with random masks, streaming off, serializer at one word per two cycles, 20,000 L1As, every event and packet matching the model | 0 lost or busy events, 0 lost packets | 20,002 events, 0 lost, 0 busy; 79,575 packets, 0 lost | `make test T=r3_target_half` |
+| Packet trailer after its R3's release, same run | within 64 crossings, maximum and mean printed | 18.1 crossings at most, 3.30 on average | `make test T=r3_target_half` |
+| Regional readout as above with streaming on, serializer at one word per cycle, at least 20,000 crossings | 0 lost frames, 0 lost packets, 0 busy events | 21,971 crossings, 0 lost frames, 0 lost packets, 0 busy events | `make test T=r3_target_stream` |
+| An R3 in every crossing with mask 0xF, serializer at one word per two cycles | 0 busy events, packets lost only as the model predicts | 0 busy events, 12,344 packets lost, each as the model predicts | `make test T=r3_target_every` |
 | Tests of the lists | | 326 pass; 14 fail and are listed as known issues: failover_both_triple (KI-55), fv_stream_stall (KI-67), derand_refuse (KI-70), fv_stream_random, fv_stream_slots and fv_stream_busy (KI-75), and drift_coarse_limits, drift_commit_meet, drift_sw_pending, hist_swap, noise_bcr, noise_clear_meet, noise_commits and scan_corners, whose sequences were timed for the faster I2C master of the earlier release (KI-74) | `make test` |
 | Line coverage of the RTL by the coverage list | 90% | 96.0%, 2,009 of 2,092 points, 145 runs | `make coverage` |
 | Branch coverage of the RTL by the coverage list | 90% | 92.3%, 3,718 of 4,026 points | `make coverage` |
