@@ -1472,8 +1472,8 @@ The misses, limits and weaknesses known in release 1.5 are listed in this
 section. Every test of the lists passes in ``make test`` except
 failover_both_triple, which is listed as a known issue in
 ``dv/tb/tests.list`` for KI-55.
-failover_target_seed2 is listed for KI-55 and passes at present, as its
-crossing without a used frame carries no command. Each issue carries a label
+failover_target_seed2 is listed for KI-55 and passes at present, as no
+crossing of its run loses a command. Each issue carries a label
 that later changes cite. A label stays with its issue when the issue changes
 and is not reused once the issue is closed.
 
@@ -1588,18 +1588,18 @@ The limits of the block's own behaviour are listed in the following table.
           so until both inputs next carry a clean command frame, a crossing whose
           active frame is missing or double loses its commands although the
           standby's frame is clean. failover_both_triple (``make test
-          T=failover_both_triple``) counts 97 such crossings in 11,904, one of
-          them with an L1A, at 0.5% triple errors on each input. The failover
-          target meets its figures at seed 422, but of five seeds tried in
-          release 1.3, two lost one L1A sent in this way (seeds 503 and 504,
-          0.1% triple errors on A), and failover_a_faults, which does not check
-          it, loses two command frames so. The testbench's random streams
-          changed in release 1.4, and seed 503 now loses an idle crossing only.
+          T=failover_both_triple``) counts 146 such crossings in 13,856, 11
+          of them with commands, at 0.5% triple errors on each input. The
+          failover target meets its figures at seed 422, where five idle
+          crossings are lost in this way, and at seed 503, where none is. Of
+          five seeds tried in release 1.3, two lost one L1A sent in this way
+          (seeds 503 and 504, 0.1% triple errors on A). failover_a_faults,
+          which does not check it, loses 53 idle crossings so.
           failover_both_triple and failover_target_seed2 (seed 503) are listed
           as known issues in ``dv/tb/tests.list``.
    KI-56  A three-bit error decodes as a single error at a wrong position, so a
           frame with wrong data is used wherever no clean frame comes before it,
-          and its commands act (failover_both_triple has 310 events for 303 L1As
+          and its commands act (failover_both_triple has 333 events for 332 L1As
           sent). Such a frame also sets ``OFFSET`` when its data equal the other
           input's previous command frame, and no switch is then made until the
           next agreement, which a dead active input never gives. No test builds
