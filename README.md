@@ -161,7 +161,7 @@ requirements' own figures. The known issues of this release are listed, each
 under a KI label, in the Clarksdale-TTC Top-Level Test Plan, section 8
 (Known Issues).
 
-The test figures of the lists, coverage, proofs and mutants are those of one `.ci/run` of a clean clone of this state. The target figures are those of earlier runs of their own `make test` targets, which that run passed again.
+The figures of the lists, coverage, proofs and mutants, and the wall time, are those of one `.ci/run` of a clean clone of this state. The target figures are those of the logs of an earlier clean `.ci/run` with the same RTL and testbench, whose coverage list held one more test.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
