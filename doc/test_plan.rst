@@ -600,24 +600,24 @@ derand_full l1_upset"``.
 The bins of value 0 of every event flag, and events of 4 to 40 words, are
 reached by every test with L1As.
 
-The feature tests print ``FEATURE`` lines with what they reached. The
-figures of the same run are given in the following table, with the wall
-time of each test at two tests at a time.
+The feature tests print ``FEATURE`` lines with what they reached. Their
+figures and wall times in the ``make test`` stage of one clean ``.ci/run``,
+which runs eight tests at a time, are given in the following table.
 
 .. table:: Features reached
 
    ===============  ===============================================================  =========
    Test             Result                                                           Wall time
    ===============  ===============================================================  =========
-   coinc_features   14 primitives with overflow at each road width, 12 of 12          37 s
+   coinc_features   14 primitives with overflow at each road width, 12 of 12         55 s
                     crossings of 5 to 7 tracks with overflow, 16 of 16 touching
-                    pairs at each width giving both candidates, 3 events with a
-                    256-hit crossing, 15,789 primitives compared
-   trunc_windows    24 events with TRUNC, a block of 33, 64 and 256 hits at each     26 s
+                    pairs at each width giving both candidates, 4 events with a
+                    256-hit crossing, 29,002 primitives compared
+   trunc_windows    24 events with TRUNC, a block of 33, 64 and 256 hits at each     60 s
                     of positions 0, WIN_PRE and WIN_LEN - 1 of all four windows, 3
                     hits dropped and one event with OVERFLOW
-   window_sweep     580 events, 21 to 53 per setting, at least 4 pairs two           7 s
-                    crossings apart per setting and at least 2 one apart at
+   window_sweep     870 events, 41 to 66 per setting, at least 5 pairs two           27 s
+                    crossings apart per setting and at least 5 one apart at
                     lengths 1 and 2, every carry and coarse offset
    ===============  ===============================================================  =========
 
@@ -737,32 +737,32 @@ the following table shows.
    Swap under traffic     Every entry in exactly one bank     hist_swap
    =====================  ==================================  ===================
 
-The figures measured by ``python3 scripts/run_tests.py --list dv/tb/tests.list
---only "trig_latency zero_loss"`` are given in the following table.
+The figures and wall times of trig_latency and zero_loss in the ``make
+test`` stage of one clean ``.ci/run``, which runs eight tests at a time, are
+given in the following table.
 
 .. table:: Measured targets
 
    =================  ==============================================  ===========
    Test               Result                                          Wall time
    =================  ==============================================  ===========
-   trig_latency       K = 24 cycles for all 5,622 primitives          27 s
-   zero_loss          20,000 events, 0 lost, 0 busy (8.08 M cycles)   238 s
+   trig_latency       K = 24 cycles for all 5,622 primitives          20 s
+   zero_loss          20,000 events, 0 lost, 0 busy (8.25 M cycles)   1,200 s
    =================  ==============================================  ===========
 
-The figures measured by ``python3 scripts/run_tests.py --list dv/tb/tests.list
---only "cal_align phase_scan bcr_place hist_swap"`` are given in the
-following table.
+The figures and wall times of cal_align, phase_scan, bcr_place and
+hist_swap in the same ``make test`` stage are given in the following table.
 
 .. table:: Measured scan targets
 
    =================  ==============================================  ===========
    Test               Result                                          Wall time
    =================  ==============================================  ===========
-   cal_align          256 of 256 channels within 4 bins, 0 misses     40 s
+   cal_align          256 of 256 channels within 4 bins, 0 misses     151 s
                       (16 boards)
-   phase_scan         Shift 4 bins injected, 4.5 found                31 s
-   bcr_place          Offset 2546 injected, 2546 found                31 s
-   hist_swap          433,847 entries of 18 channels over four        245 s
+   phase_scan         Shift -10 bins injected, -9.4 found             185 s
+   bcr_place          Offset 2468 injected, 2468 found                272 s
+   hist_swap          433,899 entries of 18 channels over four        509 s
                       banks, each counted exactly once
    =================  ==============================================  ===========
 
@@ -935,21 +935,22 @@ predicts, and no event may be busy. Each test prints one ``TARGET`` line
 with the crossings streamed, the frames and events compared, the lost
 frames, the busy events and the most slots that frames held.
 
-The figures measured by ``python3 scripts/run_tests.py --list
-dv/tb/tests.list``, two tests at a time, are given in the following table.
+The figures and wall times of the ``make test`` stage of one clean
+``.ci/run``, which runs eight tests at a time, are given in the following
+table.
 
 .. table:: Measured streaming targets
 
    ==================  ===========================================================  =========
    Test                Result                                                       Wall time
    ==================  ===========================================================  =========
-   stream_target_full  21,367 crossings, 5,342 frames and 546 events compared, 0    45 s
+   stream_target_full  21,971 crossings, 5,493 frames and 563 events compared, 0    94 s
                        frames lost, 0 busy events, at most 3 slots held by frames,
-                       no drop of ``m_data_valid`` in 156,554 cycles with a word
+                       no drop of ``m_data_valid`` in 161,568 cycles with a word
                        due
-   stream_target_half  21,367 crossings, 3,361 frames and 519 events compared,      50 s
-                       1,981 frames lost (all at the frame-slot cap) and counted,
-                       1,682 frames carrying LOST, 0 busy events, at most 8 slots
+   stream_target_half  21,971 crossings, 3,487 frames and 542 events compared,      104 s
+                       2,006 frames lost (all at the frame-slot cap) and counted,
+                       1,719 frames carrying LOST, 0 busy events, at most 8 slots
                        held by frames
    ==================  ===========================================================  =========
 
@@ -962,13 +963,14 @@ following table.
    Test                Result
    ==================  ==============================================================
    stream_trunc        Two truncated blocks at each of the four frame positions
-   stream_dbe          40 double-error and 38 corrected records read by frames,
-                       double-error blocks at positions 0 to 3: 13, 9, 9 and 9
-   stream_lost_slots   2,417 frames lost (2,132 at the cap, 285 with no slot free),
-                       670 frames carrying LOST, 74 busy events at 16 frame slots
-   stream_lost_limit   71 frames lost at the 112-request limit, 268 busy events, 18
-                       L1As demoted, 151 run members, 128 entries in use at most
-   stream_word_rate    2,509 frames and 256 events, 73,165 cycles with a word due, no
+   stream_dbe          40 double-error and 46 corrected records read by frames,
+                       double-error blocks at positions 0 to 3: 8, 12, 15 and 5
+   stream_lost_slots   3,080 frames lost (2,577 at the cap, 503 with no slot free),
+                       854 frames carrying LOST, 113 busy events, at most 16 slots
+                       held by frames
+   stream_lost_limit   77 frames lost at the 112-request limit, 276 busy events, 23
+                       L1As demoted, 159 run members, 128 entries in use at most
+   stream_word_rate    2,941 frames and 287 events, 85,734 cycles with a word due, no
                        drop
    stream_strobe       Four missing and four wrong-phase strobes, frames holding
                        void records and hits left open compared
@@ -1131,25 +1133,24 @@ The targets are given in the following table.
    Phase scan         Injected shift found within 2 bins        drift_phase_scan
    =================  ========================================  ================
 
-The figures measured by ``python3 scripts/run_tests.py --only "drift_target
-drift_target_off drift_phase_scan drift_phase_tpdelay drift_mask_noise
-drift_gap_late drift_cal_meet drift_strobe drift_upset" --jobs 2`` are given
-in the following table.
+The figures and wall times of the ``make test`` stage of one clean
+``.ci/run``, which runs eight tests at a time, are given in the following
+table.
 
 .. table:: Measured drift targets
 
    ================  ==============================================  =========
    Test              Result                                          Wall time
    ================  ==============================================  =========
-   drift_target      53 checks of 256 channels, every check 100%     280 s
-                     within 4 bins, worst error 2 bins, 1,440 moves
+   drift_target      53 checks of 256 channels, every check 100%     373 s
+                     within 4 bins, worst error 2 bins, 1,662 moves
                      applied, boards drifting up to 6 bins
-                     (2.05 M cycles)
-   drift_target_off  52 checks, 85.0% within 4 bins over all         265 s
-                     checks, 37.5% at the worst check, worst error
+                     (2.24 M cycles)
+   drift_target_off  52 checks, 83.9% within 4 bins over all         321 s
+                     checks, 43.8% at the worst check, worst error
                      6 bins, no move
-   drift_phase_scan  Shift -4 bins injected, -3.4 found, 82 gap      149 s
-                     pulses and 5,239 samples during the scan
+   drift_phase_scan  Shift 13 bins injected, 13.5 found, 164 gap     239 s
+                     pulses and 10,486 samples during the scan
    ================  ==============================================  =========
 
 The directed drift tests of the same run reached the features of the
@@ -1163,7 +1164,7 @@ following table.
    drift_phase_tpdelay  128 moves applied around a PHASE and a TP change, no
                         offset moved by either, untracked board kept
    drift_mask_noise     160 noise pulses near the target on the untracked board,
-                        none taken, 155 entries rejected as the model counted
+                        none taken, 161 entries rejected as the model counted
    drift_gap_late       Late pulses skipped at D = 20, 31 and 10, pulses at each
                         limit fired, 16 moves of the pulse at the D = 20 limit
                         applied at the next boundary
@@ -2081,23 +2082,23 @@ prints one ``FAILOVER TARGET`` line with the crossings, L1As sent, acted,
 lost and acted without being sent, events, substitutions, switches and the
 worst failover delay.
 
-The figures measured by ``make test T="..."`` with every failover test of
-``dv/tb/tests.list``, two tests at a time, are given in the following table.
-The whole group took 59 s of wall time.
+The figures and wall times of the failover tests in the ``make test`` stage
+of one clean ``.ci/run``, which runs eight tests at a time, are given in the
+following table.
 
 .. table:: Measured failover target
 
    =====================  ==========================================================  =========
    Test                   Result                                                      Wall time
    =====================  ==========================================================  =========
-   failover_target        11,393 crossings, 238 L1As sent, all acted, 238 events in   8.6 s
-                          L1ID sequence, 224 substitutions, 2 switches, worst
+   failover_target        15,527 crossings, 372 L1As sent, all acted, 372 events in   22.6 s
+                          L1ID sequence, 202 substitutions, 2 switches, worst
                           failover delay 16 crossings at ``FAILOVER_LIMIT`` 16 (17
-                          allowed), 6 mismatches, no crossing lost with a usable
-                          standby
-   failover_target_seed2  11,506 crossings, 287 L1As sent, 286 acted, one lost in a   10.7 s
-                          crossing with A missing and B untrusted (KI-55), worst
-                          failover delay 16 crossings, 12 mismatches
+                          allowed), 16 mismatches, 5 crossings lost with a clean
+                          untrusted standby (KI-55), none of them with a command
+   failover_target_seed2  15,428 crossings, 391 L1As sent, all acted, 391 events in   23.8 s
+                          L1ID sequence, no crossing lost with a usable standby,
+                          worst failover delay 16 crossings, 20 mismatches
    =====================  ==========================================================  =========
 
 The directed failover tests of the same run reached the features of the
@@ -2108,34 +2109,34 @@ following table.
    ====================  ==============================================================  =========
    Test                  Result                                                          Wall time
    ====================  ==============================================================  =========
-   failover_clean        11,915 crossings, 519 agreements, 316 L1As and events, 28 ECRs  9.0 s
-                         and 28 writes, no switch, substitution or mismatch
-   failover_a_faults     471 missing, 509 single-, 390 double- and 21 triple-error       7.2 s
-                         frames on A, 483 substitutions, 21 mismatches, 1 switch, 283
-                         L1As and events, 11 crossings lost with a clean untrusted
-                         standby, 2 of them with commands (KI-55)
-   failover_stuck        2 failovers 16 crossings after the start of a stuck period,     7.1 s
-                         1,000 stuck frames counted as double errors, 183 L1As and
+   failover_clean        15,044 crossings, 590 agreements, 337 L1As and events, 36 ECRs  25.5 s
+                         and 36 writes, no switch, substitution or mismatch
+   failover_a_faults     535 missing, 586 single-, 425 double- and 36 triple-error       27.4 s
+                         frames on A, 592 substitutions, 36 mismatches, 1 switch, 310
+                         L1As and events, 53 crossings lost with a clean untrusted
+                         standby, none of them with commands (KI-55)
+   failover_stuck        2 failovers 16 crossings after the start of a stuck period,     27.8 s
+                         1,000 stuck frames counted as double errors, 302 L1As and
                          events
-   failover_dead         Switch 16 crossings after the start of the dead period, A up    6.9 s
-                         16 crossings after its return, 171 L1As and events
-   failover_both_faults  11,690 crossings, 697 substitutions, 13 crossings with no       7.1 s
-                         usable frame, none lost with a usable frame, 281 L1As sent
-                         and 280 events
-   failover_both_triple  11,904 crossings, 105 mismatches, 97 crossings lost with a      7.8 s
-                         usable standby, one of them with an L1A (KI-55), 310 events
-                         for 303 L1As sent (KI-56)
-   failover_b_late       6,845 crossings with ``OFFSET`` set, 661 mismatches, no frame   5.7 s
-                         of B used, 145 events for 145 L1As in usable frames of A
-   failover_b_early      6,763 crossings with ``OFFSET`` set, 682 mismatches, no frame   6.2 s
-                         of B used, 157 events for 157 L1As in usable frames of A
-   failover_late_switch  A down with ``OFFSET`` set, no change of the active input,      8.4 s
-                         113 L1As sent, acted and read out
-   failover_write        11 failovers inside write sequences, 16 crossings each, no      9.2 s
+   failover_dead         Switch 16 crossings after the start of the dead period, A up    22.6 s
+                         16 crossings after its return, 266 L1As and events
+   failover_both_faults  13,700 crossings, 855 substitutions, 24 crossings with no       27.7 s
+                         usable frame, none lost with a usable frame, 296 L1As sent
+                         and 295 events
+   failover_both_triple  13,856 crossings, 123 mismatches, 146 crossings lost with a     26.5 s
+                         usable standby, 11 of them with commands (KI-55), 333 events
+                         for 332 L1As sent (KI-56)
+   failover_b_late       8,868 crossings with ``OFFSET`` set, 768 mismatches, no frame   32.5 s
+                         of B used, 202 events for 202 L1As in usable frames of A
+   failover_b_early      8,831 crossings with ``OFFSET`` set, 769 mismatches, no frame   25.8 s
+                         of B used, 200 events for 200 L1As in usable frames of A
+   failover_late_switch  A down with ``OFFSET`` set, no change of the active input,      28.2 s
+                         145 L1As sent, acted and read out
+   failover_write        11 failovers inside write sequences, 16 crossings each, no      38.4 s
                          write broken, 44 registers read back
-   failover_commits      10 changes of the active input over 19 commits, every           6.0 s
+   failover_commits      10 changes of the active input over 19 commits, every           26.4 s
                          boundary step as expected
-   failover_reset        3 resets under traffic, the failover after the first 16         8.6 s
+   failover_reset        3 resets under traffic, the failover after the first 16         25.1 s
                          crossings after reset
    ====================  ==============================================================  =========
 
@@ -2398,28 +2399,26 @@ The targets are given in the following table.
                          after its mask
    ====================  ===========================================  ============
 
-The figures measured by ``make test T="noise_target noise_smoke noise_main
-noise_main_seed2 noise_limit noise_commits noise_release" TEST_JOBS=1`` are
-given in the following table. The run took 258 s of wall time. The
-noise_target row is that of a later run of the same test on the final
-model and RTL, with the other noise tests on two jobs.
+The figures and wall times of the ``make test`` stage of one clean
+``.ci/run``, which runs eight tests at a time, are given in the following
+table.
 
 .. table:: Measured noise monitor target
 
    ============  ============================================================  =========
    Test          Result                                                        Wall time
    ============  ============================================================  =========
-   noise_target  1.12 M cycles. 10 noisy channels, each masked at the          97.8 s
+   noise_target  1.51 M cycles. 10 noisy channels, each masked at the          311.1 s
                  boundary of its first interval above the threshold (counts
-                 14 to 40 against 3), 4,116 to 9,790 crossings after its
+                 11 to 35 against 3), 3,762 to 9,278 crossings after its
                  noise began. No quiet channel of 246 masked or flagged, the
-                 7 quiet early channels included. 19,296 test-pulse edges in
-                 busy windows and 6,048 in the eight crossings after them in
-                 quiet BCIDs, none unguarded, from 27 gap pulses and 24 CAL
+                 7 quiet early channels included. 29,472 test-pulse edges in
+                 busy windows and 8,928 in the eight crossings after them in
+                 quiet BCIDs, none unguarded, from 42 gap pulses and 36 CAL
                  bursts. At most 10 ``AUTO_MASK`` bits against the limit of
-                 16. 1,723 hits of noisy channels read out before their
-                 masks and none after. 3 banks read, one of them whole, and
-                 474 noise register words equal to the model
+                 16. 1,585 hits of noisy channels read out before their
+                 masks and none after. 2 banks read, one of them whole, and
+                 400 noise register words equal to the model
    ============  ============================================================  =========
 
 The other noise tests of the same run reached the features of the following
@@ -2430,24 +2429,24 @@ table.
    ================  ==========================================================  =========
    Test              Result                                                      Wall time
    ================  ==========================================================  =========
-   noise_smoke       18 interval ends (1 cut), 4 banks taken, a release at an    17.6 s
-                     interval end, 2 decisions with room and 12 beyond the
+   noise_smoke       29 interval ends (1 cut), 4 banks taken, a release at an    49.0 s
+                     interval end, 2 decisions with room and 19 beyond the
                      limit
-   noise_main        35 interval ends (3 cut), 24 decisions checked, up to 4     35.6 s
-                     ``AUTO_MASK`` bits, 9 bank reads and releases, 6 clears, 4
-                     ``CMD.CLEAR``, 12,185 frames and 2,779 events
-   noise_main_seed2  25 interval ends (4 cut), 11 decisions checked, up to 4     36.5 s
-                     ``AUTO_MASK`` bits, 6 bank reads and releases, 4 clears, 3
-                     ``CMD.CLEAR``, 11,120 frames and 3,480 events
-   noise_limit       Channels 1, 17 and 21 masked and 25, 29, 30, 40 and 46      19.8 s
+   noise_main        60 interval ends (3 cut), 34 decisions checked, up to 3     107.5 s
+                     ``AUTO_MASK`` bits, 9 bank reads and releases, 3 clears, 4
+                     ``CMD.CLEAR``, 19,037 frames and 5,223 events
+   noise_main_seed2  52 interval ends (2 cut), 47 decisions checked, up to 7     116.7 s
+                     ``AUTO_MASK`` bits, 9 bank reads and releases, 4 clears, 4
+                     ``CMD.CLEAR``, 17,255 frames and 5,120 events
+   noise_limit       Channels 1, 4 and 16 masked and 31, 36, 40, 50 and 53       60.3 s
                      flagged, flagged again without room, 2 then 1 channels
-                     masked after the clears, 18 decisions, 36 flags counted
-   noise_commits     16 commits, 13 intervals cut (12 by a changed setting, one  25.2 s
+                     masked after the clears, 28 decisions, 51 flags counted
+   noise_commits     16 commits, 13 intervals cut (12 by a changed setting, one  67.6 s
                      at a decision's boundary), 2 commits at a length end, no
                      cut by unchanged values, 16 channels made noisy
-   noise_release     A bank held over 3 interval ends, releases completed in     18.4 s
+   noise_release     A bank held over 3 interval ends, releases completed in     44.0 s
                      the crossing before an end (taken) and in the end crossing
-                     (skipped), 11 intervals
+                     (skipped), 16 intervals
    ================  ==========================================================  =========
 
 10.4 Limits
@@ -2577,24 +2576,24 @@ a bin counts as hit when one passing test that prints it hit it.
 The targets run 16 boards at 2% occupancy with 1 MHz Poisson L1As at
 2-crossing spacing and R3s at a Poisson mean of one per 10 crossings with
 random masks, and every event, frame and packet must match the model. Their
-results are given in the following table, each measured by ``make test
-T=<test>`` on the release's RTL.
+results in the ``make test`` stage of one clean ``.ci/run`` are given in the
+following table.
 
 .. table:: Regional readout targets
 
    ================  ==================================  ===============================================
    Test              Target                              Result
    ================  ==================================  ===============================================
-   r3_target_half    1 and 2: streaming off, one word    Met. 20,000 events, none lost or busy. 80,521
-                     every two cycles, 20,000 L1As,      packets, none lost. Trailer latency 17.3
+   r3_target_half    1 and 2: streaming off, one word    Met. 20,002 events, none lost or busy. 79,575
+                     every two cycles, 20,000 L1As,      packets, none lost. Trailer latency 18.1
                      zero lost or busy events and zero   crossings at most, 3.30 on average, none over
                      lost packets, every trailer within  64
                      64 crossings of its release
-   r3_target_stream  3: streaming on, one word per       Met. 21,367 crossings, no lost frame, no lost
+   r3_target_stream  3: streaming on, one word per       Met. 21,971 crossings, no lost frame, no lost
                      cycle, 20,000 crossings or more,    packet, no busy event
                      zero lost frames, lost packets and
                      busy events
-   r3_target_every   4: an R3 in every crossing with     Met. No busy event. 11,528 packets lost, each
+   r3_target_every   4: an R3 in every crossing with     Met. No busy event. 12,344 packets lost, each
                      mask 0xF, one word every two        as the model predicts
                      cycles, zero busy events, packets
                      lost only as the model predicts
