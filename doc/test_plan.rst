@@ -1774,8 +1774,8 @@ following table.
           is fixed for a whole run, so the slip of a trusted link of section
           4.8.8 of the specification is not applied. Input B is dead in
           failover_reset only and never stuck.
-   KI-63  The noise target reads 3 of its 15 banks, one of them whole, because
-          a whole-bank read takes about 52 orbits at 16 boards. The other
+   KI-63  The noise target reads 2 of its banks, one of them whole, because
+          a whole-bank read takes many orbits at 16 boards. The other
           intervals are checked through their decisions only. The target runs
           one monitor setting with streaming off. The gate-level upset run
           flips no ``AUTO_MASK`` copy, and it flips the six ``NOISE_*`` words
@@ -2365,7 +2365,7 @@ is used with ``NOISE_PERIOD`` 1, ``NOISE_THRESHOLD`` 3, ``NOISE_MASK_LIMIT``
 16 and ``NOISE_AUTOMASK`` 1. Ten channels, one of them early, turn noisy
 at random crossings of the first eleven orbits at ten times the threshold
 rate of the quiet crossings left by the test pulses (36.6% per crossing).
-The run lasts 22 orbits under L1As, with a BCR in every orbit. The bank is
+The run lasts about 42 orbits under L1As, with a BCR in every orbit. The bank is
 read and released at interval ends, the noisy and early channels with the
 first two boards, and the whole bank once.
 
@@ -2455,9 +2455,9 @@ table.
 The readout scan sees the crossings that L1As and frames read out, about
 one in fifteen in the target. The trigger map of the other crossings is checked
 only through the primitives, which the scoreboard compares in every
-crossing. A whole-bank read takes about 10 orbits at 16 boards even at 40
-core cycles per SCL half period, and the intervals that end meanwhile are
-skipped, so the target reads 3 of its 15 banks. The counts of the other
+crossing. A whole-bank read takes many orbits at 16 boards, and the
+intervals that end meanwhile are skipped, so the target reads 2 of its
+banks. The counts of the other
 intervals are checked only against the threshold, through the decisions
 they make.
 
@@ -2477,7 +2477,7 @@ The main tests do not reach an interval cut by a waiting decision (a BCR
 at a wrong count), a reset in mid-interval, a mask or clear in the middle of
 a pulse, or a clear and a new bit of one channel at one boundary. The corner
 tests reach each of them at 4 boards (noise_bcr, noise_reset,
-noise_mask_pulse and noise_clear_meet). noise_main makes no decision beyond the limit at either seed. The target runs
+noise_mask_pulse and noise_clear_meet). The target runs
 one setting of the monitor with streaming off. Each test runs at one seed,
 noise_main at two.
 
