@@ -605,6 +605,9 @@ module ctc_derand #(
 
   assign second_pick = decide_count + 2'd1;
 
+  // At most two are decided in a cycle, so a count of 3 takes entry 2
+  // rather than reading past the end of the peek entries
+
   always @(posedge clk) begin
     if (!rst_n) begin
       dec_frame_reg        <= 1'b0;
@@ -614,10 +617,10 @@ module ctc_derand #(
       dec_floss_reg        <= 1'b0;
       dec_second_floss_reg <= 1'b0;
     end else begin
-      dec_frame_reg        <= peek_frame[decide_count];
-      dec_r3_reg           <= peek_r3[decide_count];
-      dec_pair_reg         <= peek_pair[decide_count];
-      dec_due_reg          <= peek_due[decide_count];
+      dec_frame_reg        <= decide_count[1] ? peek_frame[2] : peek_frame[{1'b0, decide_count[0]}];
+      dec_r3_reg           <= decide_count[1] ? peek_r3[2] : peek_r3[{1'b0, decide_count[0]}];
+      dec_pair_reg         <= decide_count[1] ? peek_pair[2] : peek_pair[{1'b0, decide_count[0]}];
+      dec_due_reg          <= decide_count[1] ? peek_due[2] : peek_due[{1'b0, decide_count[0]}];
       dec_floss_reg        <= peek_floss[decide_count];
       dec_second_floss_reg <= peek_floss[second_pick];
     end

@@ -302,9 +302,12 @@ module ctc_derand_refused (
 
   assign second_pick = i_decided + 2'd1;
 
+  // At most two are decided in a cycle, so a count of 3 takes entry 2
+  // rather than reading past the end of the peek entries
+
   always @(posedge clk) begin
-    head_id_reg  <= peek_id[i_decided];
-    head_tag_reg <= peek_tag[i_decided];
+    head_id_reg  <= i_decided[1] ? peek_id[2] : peek_id[{1'b0, i_decided[0]}];
+    head_tag_reg <= i_decided[1] ? peek_tag[2] : peek_tag[{1'b0, i_decided[0]}];
   end
 
   always @(posedge clk) begin
@@ -316,11 +319,11 @@ module ctc_derand_refused (
       head_due_reg     <= 1'b0;
       second_floss_reg <= 1'b0;
     end else begin
-      head_frame_reg   <= peek_frame[i_decided];
-      head_r3_reg      <= peek_r3[i_decided];
-      head_pair_reg    <= peek_pair[i_decided];
+      head_frame_reg   <= i_decided[1] ? peek_frame[2] : peek_frame[{1'b0, i_decided[0]}];
+      head_r3_reg      <= i_decided[1] ? peek_r3[2] : peek_r3[{1'b0, i_decided[0]}];
+      head_pair_reg    <= i_decided[1] ? peek_pair[2] : peek_pair[{1'b0, i_decided[0]}];
       head_floss_reg   <= peek_floss[i_decided];
-      head_due_reg     <= peek_due[i_decided];
+      head_due_reg     <= i_decided[1] ? peek_due[2] : peek_due[{1'b0, i_decided[0]}];
       second_floss_reg <= peek_floss[second_pick];
     end
   end
