@@ -201,7 +201,7 @@ PNR_PARAMS_ctc_noise   := N_BOARDS=8
 PNR_KEEP_ctc_top   := $(TMR_MODULE)
 PNR_KEEP_ctc_cfg   := $(TMR_MODULE)
 PNR_FLOW_ctc_top   := CORE_UTILIZATION=40 MACRO_PLACEMENT_TCL=$(abspath syn/pnr/macro_place.tcl) HOLD_SLACK_MARGIN=20
-PNR_FLOW_ctc_derand := 'MACRO_PLACE_HALO=10 10'
+PNR_FLOW_ctc_derand := 'MACRO_PLACE_HALO=10 10' CORE_UTILIZATION=40
 
 pnr_unit_ports = $(if $(filter ctc_top,$(1)),,1)
 pnr_fast_dir   = $(abspath $(PNR_DIR)/$(1)/fast_libs)

@@ -192,31 +192,32 @@ The figures of the lists, coverage, proofs and mutants, and the wall time, are t
 | Proofs of ordering, completeness, slot ownership, frame outcome, queue bounds, bounded progress, drift moves, the failover frame choice, the automatic mask, regional readout outcomes, order and waits, and mutant M059's equivalence | decided | 21 of 30 proved, 9 open and run as bounded checks from reset, listed as known issues, as in the release before: the matcher's `match:queue` (30 cycles) and `match:wait` (24), the stream proofs (12) and the five regional readout proofs (20 to 35) | `make formal` |
 | Mutants killed | 30 drawn, then the shares of each later feature, at most 2 waived | 57 rows: 54 killed, M059 proved equivalent, 2 waived as equivalent (M042, M052) | `make mutants` |
 | Wall time of a clean `.ci/run` on 8 cores | about 30 minutes | 41.5 minutes (coverage 2,491 s, proofs 1,965 s, tests 1,865 s, mutants 573 s, lint 439 s, elaboration 23 s) while two layouts and the gate-level runs shared the machine; that run predates the known-issue marks of drift_coarse_limits, drift_sw_pending, noise_bcr and the three stream harness tests and failed on them, and on the cover-point bins of the KI-74 tests | `make ci` |
-| Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +187.8 ps | `make synth` |
-| Cells, flops and area of the full design | | 661,493 cells, 134,474 flops, 158,423 µm² | `make synth` |
+| Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +53.3 ps | `make synth` |
+| Cells, flops and area of the full design | | 660,645 cells, 134,474 flops, 158,424 µm² | `make synth` |
 | Flops in each configuration copy | three equal copies | 3,203, 3,203, 3,203 | `make synth` |
 
 The full design of `make synth` is broken down by unit in the following
 table. Slacks are in ps with ideal clocks, before any repair. Many paths
 start at `rst_n`, whose fan-out the whole design shares, so the slacks of
 unchanged units move from run to run of the synthesis. The worst path runs
-from `rst_n` to the address pins of the derandomizer's slot store macros.
+from the configuration unit's held-write order to the parity of a channel
+register.
 
 | Unit | Cells | Flops | Macros | Area µm² | Worst slack |
 |---|---|---|---|---|---|
-| u_timing | 11,922 | 2,800 | 0 | 1,667.5 | 413.6 |
-| u_cfg | 141,360 | 19,582 | 0 | 18,424.7 | 214.2 |
-| u_edge | 68,296 | 9,235 | 0 | 8,301.1 | 661.8 |
-| u_deskew | 179,768 | 42,671 | 0 | 26,695.5 | 523.8 |
-| u_coinc | 18,001 | 3,791 | 0 | 2,639.1 | 919.6 |
-| u_l1buf | 15,741 | 3,955 | 8 | 24,396.9 | 499.6 |
-| u_match | 19,327 | 5,353 | 0 | 2,878.7 | 505.8 |
-| u_derand | 32,043 | 7,771 | 8 | 21,648.2 | 187.8 |
-| u_pack | 5,782 | 791 | 0 | 744.8 | 314.0 |
-| u_tpgen | 6,139 | 980 | 0 | 786.2 | 542.8 |
-| u_scanmon | 63,353 | 11,280 | 10 | 35,652.1 | 229.6 |
-| u_drift | 48,664 | 13,605 | 0 | 7,297.4 | 531.1 |
-| u_noise | 51,041 | 12,660 | 0 | 7,281.4 | 478.7 |
+| u_timing | 12,052 | 2,800 | 0 | 1,669.5 | 386.0 |
+| u_cfg | 141,387 | 19,582 | 0 | 18,441.7 | 53.3 |
+| u_edge | 68,547 | 9,235 | 0 | 8,305.5 | 656.0 |
+| u_deskew | 178,840 | 42,671 | 0 | 26,675.7 | 598.2 |
+| u_coinc | 18,125 | 3,791 | 0 | 2,649.1 | 1013.7 |
+| u_l1buf | 15,666 | 3,955 | 8 | 24,387.1 | 528.5 |
+| u_match | 19,307 | 5,353 | 0 | 2,878.6 | 506.0 |
+| u_derand | 32,069 | 7,771 | 8 | 21,653.6 | 162.9 |
+| u_pack | 5,671 | 791 | 0 | 739.5 | 326.5 |
+| u_tpgen | 6,190 | 980 | 0 | 788.0 | 625.8 |
+| u_scanmon | 63,483 | 11,280 | 10 | 35,655.4 | 259.6 |
+| u_drift | 48,298 | 13,605 | 0 | 7,301.1 | 390.4 |
+| u_noise | 50,954 | 12,660 | 0 | 7,270.5 | 578.6 |
 
 The layout results of `make pnr` at the slow (WC) and fast (BC) corners are
 given in the following table. Slacks are in ps after routing. Every block
@@ -227,16 +228,16 @@ delays no larger than the fast library's (test plan, KI-7 and KI-54). Each
 unit ran with 2 cores (`make pnr-<block>`), and the top with 3. The
 timing unit, the derandomizer and the top were laid out again after their
 last RTL change, and the other units' RTL is unchanged since their rows were
-taken. The derandomizer keeps a halo of 10 um round its macros, because the
-pins of its descriptor register files were hemmed in by the supply straps at
-5 um. The top places its two register files by the script
+taken. The derandomizer keeps a halo of 10 um round its macros and a core
+utilization of 40%, because the pins of its descriptor register files were
+otherwise hemmed in by the supply straps. The top places its two register files by the script
 `syn/pnr/macro_place.tcl` in a column at the core's right edge, stepped left
 until no M5 track crosses their pins, and repairs hold with a 20 ps margin
 (`make pnr-ctc_top`).
 
 | Block | Routed cells | DRC | WC setup | WC hold | BC setup | BC hold | Equivalence |
 |---|---|---|---|---|---|---|---|
-| ctc_top, 4 boards | 340,287 | 0 | 27.7 | 55.1 | 265.2 | 11.0 | proved |
+| ctc_top, 4 boards | 320,752 | 0 | 12.5 | 55.8 | 236.3 | 2.6 | proved |
 | ctc_timing | 13,990 | 0 | 771.9 | 16.8 | 1182.8 | 6.4 | proved |
 | ctc_cfg, 4 boards | 41,983 | 0 | 560.1 | 15.9 | 1269.4 | 6.7 | proved |
 | ctc_noise, 8 boards | 32,400 | 0 | 1074.5 | 13.4 | 1525.0 | 5.3 | proved |
@@ -245,7 +246,7 @@ until no M5 track crosses their pins, and repairs hold with a 20 ps margin
 | ctc_coinc | 21,186 | 0 | 1714.8 | 16.2 | 1833.3 | 5.5 | proved |
 | ctc_l1buf | 20,761 | 0 | 868.9 | 14.1 | 1241.4 | 6.0 | proved |
 | ctc_match | 27,064 | 0 | 1074.2 | 30.5 | 1352.2 | 5.4 | proved |
-| ctc_derand | 41,801 | 0 | 445.4 | 19.8 | 1210.8 | 5.9 | proved |
+| ctc_derand | 43,555 | 0 | 347.2 | 19.7 | 1183.2 | 5.7 | proved |
 | ctc_pack | 8,823 | 0 | 926.6 | 20.3 | 1250.6 | 7.2 | proved |
 | ctc_tpgen | 5,130 | 0 | 930.4 | 22.0 | 1204.5 | 7.2 | proved |
 | ctc_scanmon, 4 boards | 37,477 | 0 | 842.6 | 20.2 | 1419.8 | 6.6 | proved |
