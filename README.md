@@ -256,9 +256,10 @@ The gate-level runs of `make gls` on the four-board top are given in the
 following table, on the synthesized netlist of this release's
 `make pnr-ctc_top` (`make gls GLS_NETLIST=` its `synth/netlist.v`), the
 netlist that `make pnr` runs them on. The cells' timing is not simulated.
+The runs shared the machine with a `.ci/run`, which lengthens their times.
 
 | Run | Synthesized netlist | Make target |
 |---|---|---|
-| Reset from X: every reset flip-flop known after reset, control outputs known for 600 cycles | pass, 15,454 flip-flops, 4 s | `make gls` |
-| Top-level smoke test against the reference model | pass, 693 s | `make gls` |
-| Single-bit upsets in the configuration copies, each of the 971 bits of a copy flipped once in a random copy plus 3 fixed flips, each seen to land and be repaired by the scrub with no effect at the outputs, then every static register read back | pass, 974 flips, 865,675 cycles, 3,044 s | `make gls` |
+| Reset from X: every reset flip-flop known after reset, control outputs known for 600 cycles | pass, 15,454 flip-flops, 2 s | `make gls` |
+| Top-level smoke test against the reference model | pass, 956 s | `make gls` |
+| Single-bit upsets in the configuration copies, each of the 971 bits of a copy flipped once in a random copy plus 3 fixed flips, each seen to land and be repaired by the scrub with no effect at the outputs, then every static register read back | pass, 974 flips, 865,675 cycles, 3,715 s | `make gls` |
