@@ -1801,7 +1801,7 @@ table.
    =====  =========================================================================
    KI-40  ``make coverage`` runs the tests of ``dv/coverage.list``, which are the
           unit, wrapper and proof-harness tests of the builds that add points,
-          and nine 4-board top-level tests (section 3.1). The other tests are not
+          and thirteen 4-board top-level tests (section 3.1). The other tests are not
           run in the coverage build, so their points are not counted. A point that
           only a left-out test reaches is a miss, and the left-out builds were
           judged on the RTL of release 1.5, so a later change can make one of
@@ -1901,6 +1901,13 @@ following table.
           ``dv/models``, which compare their controls with x on purpose and are
           not synthesized (Clarksdale-TTC Tools, section 3). The elaboration
           check has no waiver, so they stay listed here.
+   KI-78  A clean ``.ci/run`` took 42.4 minutes on 8 cores, against an aim of
+          about 30 and a ceiling of 40, while the gate-level upset run shared
+          the machine for its first 20 minutes. The coverage part is the
+          longest (2,544 s), with strobe_bcr_cut at 931 s in the coverage
+          build, and the bounded check ``r3:buffers`` took 1,375 s of the
+          proofs since the derandomizer holds its decision entries in
+          registers. Neither was shortened for this release.
    =====  =========================================================================
 
 9 Failover

@@ -185,13 +185,13 @@ The figures of the lists, coverage, proofs and mutants, and the wall time, are t
 | Packet trailer after its R3's release, same run | within 64 crossings, maximum and mean printed | 18.1 crossings at most, 3.30 on average | `make test T=r3_target_half` |
 | Regional readout as above with streaming on, serializer at one word per cycle, at least 20,000 crossings | 0 lost frames, 0 lost packets, 0 busy events | 21,971 crossings, 0 lost frames, 0 lost packets, 0 busy events | `make test T=r3_target_stream` |
 | An R3 in every crossing with mask 0xF, serializer at one word per two cycles | 0 busy events, packets lost only as the model predicts | 0 busy events, 12,344 packets lost, each as the model predicts | `make test T=r3_target_every` |
-| Tests of the lists | | 326 pass; 14 fail and are listed as known issues: failover_both_triple (KI-55), fv_stream_stall (KI-67), derand_refuse (KI-70), fv_stream_random, fv_stream_slots and fv_stream_busy (KI-75), and drift_coarse_limits, drift_commit_meet, drift_sw_pending, hist_swap, noise_bcr, noise_clear_meet, noise_commits and scan_corners, whose sequences were timed for the faster I2C master of the earlier release (KI-74) | `make test` |
-| Line coverage of the RTL by the coverage list | 90% | 96.0%, 2,009 of 2,092 points, 145 runs | `make coverage` |
-| Branch coverage of the RTL by the coverage list | 90% | 92.3%, 3,718 of 4,026 points | `make coverage` |
-| Cover-point bins of the test plan | the test plan's cover points | 130 of 142 hit by passing tests of the whole list; 10 more hit only by tests listed under KI-74, and WAIT_DRAIN and noise_unmask_mid_pulse missed while their tests fail (KI-74, `dv/bins_known.txt`) | `make test` |
+| Tests of the lists | | 349 pass; failover_both_triple fails and is listed as a known issue (KI-55) | `make test` |
+| Line coverage of the RTL by the coverage list | 90% | 95.4%, 2,186 of 2,291 points, 149 runs | `make coverage` |
+| Branch coverage of the RTL by the coverage list | 90% | 90.2%, 4,694 of 5,202 points | `make coverage` |
+| Cover-point bins of the test plan | the test plan's cover points | 142 of 142 hit by passing tests of the whole list | `make test` |
 | Proofs of ordering, completeness, slot ownership, frame outcome, queue bounds, bounded progress, drift moves, the failover frame choice, the automatic mask, regional readout outcomes, order and waits, and mutant M059's equivalence | decided | 21 of 30 proved, 9 open and run as bounded checks from reset, listed as known issues, as in the release before: the matcher's `match:queue` (30 cycles) and `match:wait` (24), the stream proofs (12) and the five regional readout proofs (20 to 35) | `make formal` |
 | Mutants killed | 30 drawn, then the shares of each later feature, at most 2 waived | 57 rows: 54 killed, M059 proved equivalent, 2 waived as equivalent (M042, M052) | `make mutants` |
-| Wall time of a clean `.ci/run` on 8 cores | about 30 minutes | 41.5 minutes (coverage 2,491 s, proofs 1,965 s, tests 1,865 s, mutants 573 s, lint 439 s, elaboration 23 s) while two layouts and the gate-level runs shared the machine; that run predates the known-issue marks of drift_coarse_limits, drift_sw_pending, noise_bcr and the three stream harness tests and failed on them, and on the cover-point bins of the KI-74 tests | `make ci` |
+| Wall time of a clean `.ci/run` on 8 cores | about 30 minutes | 42.4 minutes (coverage 2,544 s, proofs 2,328 s, tests 1,735 s, mutants 420 s, lint 346 s, elaboration 9 s) while the gate-level upset run shared the machine for its first 20 minutes; the bounded check `r3:buffers` takes 1,375 s of it and `strobe_bcr_cut` 931 s of the coverage run | `make ci` |
 | Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +53.3 ps | `make synth` |
 | Cells, flops and area of the full design | | 660,645 cells, 134,474 flops, 158,424 µm² | `make synth` |
 | Flops in each configuration copy | three equal copies | 3,203, 3,203, 3,203 | `make synth` |
