@@ -607,7 +607,6 @@ module ctc_derand #(
 
   // At most two are decided in a cycle, so a count of 3 takes entry 2
   // rather than reading past the end of the peek entries
-
   always @(posedge clk) begin
     if (!rst_n) begin
       dec_frame_reg        <= 1'b0;

@@ -304,7 +304,6 @@ module ctc_derand_refused (
 
   // At most two are decided in a cycle, so a count of 3 takes entry 2
   // rather than reading past the end of the peek entries
-
   always @(posedge clk) begin
     head_id_reg  <= i_decided[1] ? peek_id[2] : peek_id[{1'b0, i_decided[0]}];
     head_tag_reg <= i_decided[1] ? peek_tag[2] : peek_tag[{1'b0, i_decided[0]}];
