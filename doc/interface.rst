@@ -2242,8 +2242,9 @@ events and frames (section 9.2) and the packet queue. A unit is an event,
 one event of a busy run, a frame or a packet. The packer chooses at every
 boundary between units and never inside one. A descriptor is waiting in a
 cycle from two cycles after its enqueue cycle on; for the second and later
-events of a busy run, from the cycle after the run's previous event's
-trailer is first offered.
+events of a busy run, except the first event without an L1ID, whose
+descriptor is taken again (section 9.2), from the cycle after the run's
+previous event's trailer is first offered.
 
 At a boundary the packer sends a waiting packet first, unless the unit it
 just sent was a packet and an event or frame is waiting. The boundary is the

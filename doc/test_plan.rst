@@ -1622,8 +1622,9 @@ The limits of the block's own behaviour are listed in the following table.
    KI-66  The packer leaves one cycle without a word between two events of a
           busy run, where release 1.4 sent them back to back, because the next
           event of a run waits only from the cycle after the trailer before it
-          (specification, section 18.5). A run of busy events therefore drains
-          at three words in four cycles.
+          (specification, section 18.5). The first event without an L1ID,
+          whose descriptor is taken again, follows with no gap. A run of busy
+          events therefore drains at three words in four cycles.
    KI-70  Refused L1As wait as refused runs, at most one per admitted request
           and 15 follow-on runs (specification, section 9.1). More than 15 ECRs
           among refused L1As while admitted requests wait flag the later

@@ -270,9 +270,9 @@ module ctc_pack #(
   // Unit choice
   // ---------------------------------------------------------------------------
   // A waiting packet goes first unless the unit before was a packet and an
-  // event or frame waits. The next event of a busy run waits from the cycle
-  // after the trailer of the run's previous event is first offered, which is
-  // the cycle after the first one spent in S_HDR0 with room.
+  // event or frame waits. The next event of a held run (cont_reg) waits from
+  // the cycle after the trailer of its previous event is first offered, which
+  // is the cycle after the first one spent in S_HDR0 with room.
   assign event_waiting = cont_reg ? cont_waiting_reg : s_desc_valid;
   assign packet_first = s_pkt_valid & ~(packet_reg & event_waiting);
   assign take_packet = at_start & packet_first;

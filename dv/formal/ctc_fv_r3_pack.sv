@@ -194,8 +194,8 @@ module ctc_fv_r3_pack #(
   // Reference choice at each boundary
   // ---------------------------------------------------------------------------
   // A choice is owed from reset and from every boundary, the first cycle in
-  // which a trailer is offered. The next event of a busy run waits from the
-  // cycle after the boundary of the event before it.
+  // which a trailer is offered. The next event of a run held since its
+  // descriptor's take waits from the cycle after the boundary before it.
   localparam [1:0] U_NONE = 2'd0;
   localparam [1:0] U_EVENT = 2'd1;
   localparam [1:0] U_PKT = 2'd2;

@@ -158,9 +158,10 @@ module ctc_pack_sva #(
   // Unit choice
   // ---------------------------------------------------------------------------
   // A unit is due from reset and from the first cycle in which the trailer
-  // of the unit before is offered. The next event of a busy run waits from
-  // the cycle after its previous event's trailer is first offered, and a new
-  // descriptor or a packet waits while its valid is high. A take is a push of
+  // of the unit before is offered. The next event of a run held since its
+  // descriptor's take waits from the cycle after its previous event's trailer
+  // is first offered, and a descriptor or a packet waits while its valid is
+  // high. A take is a push of
   // header 0, so a run's later events are seen without a handshake.
   logic                      unit_owed;
   logic                      trailer_waiting;

@@ -168,8 +168,8 @@ module ctc_r3_sva (
   // ---------------------------------------------------------------------------
   // A choice is owed from reset and from the first cycle in which a trailer
   // is offered. A waiting packet goes first unless a packet was just sent and
-  // an event or frame waits. The next event of a busy run waits from the
-  // cycle after the boundary of the event before it.
+  // an event or frame waits. The next event of a run held since its
+  // descriptor's take waits from the cycle after the boundary before it.
   bit                      due;
   bit                      last_pkt;
   bit                      run_wait;
