@@ -125,8 +125,9 @@ the covering test failed on the design as it stood.
          any value in the netlist.
    RR-8  More than 15 ECRs within one readout stall. The  High      A busy L1A that joins a full queue's tail   ``derand_ecr_stall``,
          16 run entries are used up, a busy L1A at 128              run out of sequence flags the run L1ID_NA.  ``derand_ecr_stall_macros``
-         entries joins the tail run anyway, and its                 Every event of the run carries L1ID_NA and
-         events carry other L1As' L1IDs.                            L1ID 0 in header 0 and in the trailer.
+         entries joins the tail run anyway, and its                 Its event and every later one of the run
+         events carry other L1As' L1IDs.                            carry L1ID_NA and L1ID 0 in header 0 and
+                                                                    in the trailer.
    ====  ===============================================  ========  ==========================================  ==============================
 
 5 Streaming Review

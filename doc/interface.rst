@@ -966,7 +966,7 @@ twice when L1ID_NA splits it (see below).
 
 * The first cycle in which the trailer of the event before k is offered on
   ``m_data`` (``m_data_valid`` and ``m_data_last`` high). When that event
-  belongs to a run, it is the run's last event.
+  belongs to a run, it is the run's last event before k.
 * Two cycles after the enqueue cycle of k. The first event after reset has
   no event before it, so this cycle alone applies.
 
@@ -2241,10 +2241,10 @@ The packer takes descriptors from two queues: the descriptor queue of
 events and frames (section 9.2) and the packet queue. A unit is an event,
 one event of a busy run, a frame or a packet. The packer chooses at every
 boundary between units and never inside one. A descriptor is waiting in a
-cycle from two cycles after its enqueue cycle on; for the second and later
-events of a busy run, except the first event without an L1ID, whose
-descriptor is taken again (section 9.2), from the cycle after the run's
-previous event's trailer is first offered.
+cycle from two cycles after its enqueue cycle on. The second and later
+events of a busy run wait instead from the cycle after the run's previous
+event's trailer is first offered, except the first event without an L1ID,
+whose descriptor is taken again (section 9.2).
 
 At a boundary the packer sends a waiting packet first, unless the unit it
 just sent was a packet and an event or frame is waiting. The boundary is the

@@ -1622,9 +1622,10 @@ The limits of the block's own behaviour are listed in the following table.
    KI-66  The packer leaves one cycle without a word between two events of a
           busy run, where release 1.4 sent them back to back, because the next
           event of a run waits only from the cycle after the trailer before it
-          (specification, section 18.5). The first event without an L1ID,
-          whose descriptor is taken again, follows with no gap. A run of busy
-          events therefore drains at three words in four cycles.
+          is first offered (specification, section 18.5). A run of busy
+          events therefore drains at three words in four cycles. The first
+          event without an L1ID in a run whose descriptor is taken twice
+          follows with no gap.
    KI-70  Refused L1As wait as refused runs, at most one per admitted request
           and 15 follow-on runs (specification, section 9.1). More than 15 ECRs
           among refused L1As while admitted requests wait flag the later
@@ -1677,6 +1678,9 @@ in the following table.
           20 cycles after the block sends the first word, so a late first word,
           or a gap between two events, before that cycle is not reported. Gaps
           after it, inside and between events and frames, are checked exactly.
+          The check would also report the cycle without a word that section
+          18.5 of the specification allows between two events of a busy run.
+          The tests that run it pass, so none of them meets such a pair.
    KI-25  Around a strobe at a wrong phase, the hits that the specification leaves
           open are checked only in form (channel order and field ranges), and the
           primitives of the crossings that hold them, and of crossings X-2 to X,

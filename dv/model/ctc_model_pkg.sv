@@ -1788,7 +1788,7 @@ package ctc_model_pkg;
   } ctc_request;
 
   // One choice of the packer: its cycle, the kind of unit, and whether it
-  // took a descriptor (every unit but a later event of a busy run)
+  // took a descriptor (every unit but a run's later event that takes none)
   typedef struct {
     longint cycle;
     bit     packet;

@@ -161,8 +161,8 @@ module ctc_pack_sva #(
   // of the unit before is offered. The next event of a run held since its
   // descriptor's take waits from the cycle after its previous event's trailer
   // is first offered, and a descriptor or a packet waits while its valid is
-  // high. A take is a push of
-  // header 0, so a run's later events are seen without a handshake.
+  // high. A take is a push of header 0, so a run's later events are seen
+  // without a handshake.
   logic                      unit_owed;
   logic                      trailer_waiting;
   logic                      prev_packet;

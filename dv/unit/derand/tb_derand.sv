@@ -1278,7 +1278,9 @@ module tb_derand #(
   bit due_reg = 0;
 
   // With ready high, a word leaves in every cycle after one in which a
-  // descriptor waited, a header was owed or an event was open
+  // descriptor waited, a header was owed or an event was open. The modes
+  // that check this build no busy run, whose later events may leave a cycle
+  // without a word.
   task automatic check_due_word();
     if (check_due && due_reg && data_ready) begin
       due_checks++;

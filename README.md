@@ -54,9 +54,9 @@ and software takes the register map from `sw/ctc_regs.h`.
   record, so a stale or overwritten entry reads as no data and is counted.
 - Trigger matching over 1 to 5 crossings, a 16-event derandomizer that never
   skips an L1ID, and a 32-bit valid/ready readout stream that sends one word
-  per cycle while words are queued. A busy run that a full descriptor queue
-  cannot keep in sequence is sent flagged `L1ID_NA`, so no event carries
-  another L1A's L1ID.
+  per cycle while words are queued. The L1As of a busy run that a full
+  descriptor queue cannot keep in sequence are sent flagged `L1ID_NA`, so no
+  event carries another L1A's L1ID.
 - Slot decisions that absorb crossings cut short by wrong-phase strobes, and
   request admission: while 16 admitted requests wait for records, a further
   request is refused, gets no reads and leaves as a busy event, lost frame or
