@@ -76,7 +76,7 @@ COV_VERILATE_FLAGS  ?= --cc --exe --main --timing --assert --coverage-line --cov
   -Wno-fatal -Wno-lint -Wno-style --output-split 20000
 COV_COMPILE_FLAGS   ?= OPT_FAST=-O1 OPT_SLOW=-O0
 COV_QUICK_FLAGS     ?= OPT_FAST=-O0 OPT_SLOW=-O0
-COV_RUN_TIMEOUT     ?= 1800
+COV_RUN_TIMEOUT     ?= 3600
 
 cov_verilate = $(VERILATOR) $(COV_VERILATE_FLAGS) --top-module $(2) -f $(1) $(7) \
   $(foreach d,$(3),-D$(d)) $(foreach p,$(4),-G$(p)) --Mdir $(5) -o sim
