@@ -1864,8 +1864,8 @@ table.
           from reset, so within 12 cycles no header property can fail.
           ``stream:order`` then checks only the phase range and the admission
           of every request, and ``stream:outcome`` adds the lost counts. At
-          depth 20 ``stream:order`` took about 50 s, and at depth 30 it
-          exceeded the time-out of 170 s. The port-level property runs in the
+          depth 20 ``stream:order`` took about 50 s, and at depth 30 it did
+          not end within 170 s. The port-level property runs in the
           simulator in the ``fv_stream`` tests.
    KI-46  The proof ``cfg_move:move`` shows that an active offset never changes
           except at a commit load or by one bin at a move, for one channel the
@@ -1873,14 +1873,16 @@ table.
           is neither dropped nor refused is always applied, which the top-level
           tests check against the model.
    KI-47  The time-outs of the proofs are wall-clock limits, and CI runs the
-          proofs beside the other parts. The slot proof ``derand:slots`` needs
-          about 140 s of processor time, so its time-out was raised to 480 s. The
-          regional readout checks (``r3:buffers`` about 340 s on a quiet
-          machine) timed out at 300 s to 900 s when CI ran every part with the
-          same priority, so coverage now yields to the others, and the limits
-          are 600 s, 1,200 s for ``r3:buffers`` and 900 s for the noise
-          monitor's proofs. A machine far slower than the 8-core one of the
-          README can still time one out, which fails the target. The
+          proofs beside the other parts, which stretches them several times over
+          (``r3:buffers`` takes about 340 s on a quiet machine and took 1,375 s
+          in CI). Coverage yields to the other parts. Each task's limit is set
+          in its ``.sby`` file: 480 s for most tasks, 960 s for
+          ``derand:slots``, 1,200 s for the regional readout checks, 1,800 s for
+          ``derand:order`` and the noise monitor's proofs, and 2,400 s for
+          ``r3:buffers``. The runner's own guard ends a task only 120 s after
+          that limit. A simulation ends at 5,400 s in ``make test`` and at
+          3,600 s in ``make coverage``. A machine far slower than the 8-core one
+          of the README can still time one out, which fails the target. The
           release-queue proof runs one queue, the one with the payload, because
           the five queues are copies of one generate body (section 7).
    KI-48  Mutant M042 (the reset value of the tracker's per-pulse reject count)

@@ -253,7 +253,7 @@ def main():
     parser.add_argument("--only", default="", help="names of the tests to run")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
                         help="tests at once when make gives no job server")
-    parser.add_argument("--timeout", type=int, default=3000, help="seconds per test")
+    parser.add_argument("--timeout", type=int, default=5400, help="seconds per test")
     parser.add_argument("--build", default=os.path.join("build", "test"))
     parser.add_argument("--cache", help="simulator builds, default BUILD/sim-cache")
     parser.add_argument("--record", action="store_true",

@@ -12,7 +12,7 @@ move
 [options]
 mode prove
 depth 5
-timeout 170
+timeout 480
 
 [engines]
 smtbmc bitwuzla

@@ -17,12 +17,12 @@ outcome: depth 1
 slots: depth 1
 count: depth 1
 store: depth 4
-order: timeout 900
-stream: timeout 170
-outcome: timeout 170
-slots: timeout 480
-count: timeout 170
-store: timeout 170
+order: timeout 1800
+stream: timeout 480
+outcome: timeout 480
+slots: timeout 960
+count: timeout 480
+store: timeout 480
 
 [engines]
 order: smtbmc boolector

@@ -15,7 +15,7 @@ model
 [options]
 mode prove
 depth 1
-timeout 170
+timeout 480
 
 # The active input and the whole state are proved by PDR. The harness keeps
 # the ports of the previous step, and k-induction cannot tie that record to

@@ -12,7 +12,7 @@ boards16
 [options]
 mode prove
 depth 1
-timeout 120
+timeout 480
 
 [engines]
 smtbmc bitwuzla

@@ -24,7 +24,7 @@ hold: depth 2
 limit_take: depth 1
 limit_load: depth 1
 noisy: depth 1
-timeout 900
+timeout 1800
 
 [engines]
 smtbmc bitwuzla

@@ -9,7 +9,7 @@ progress
 mode prove
 events: depth 2
 progress: depth 1
-timeout 170
+timeout 480
 
 [engines]
 smtbmc boolector

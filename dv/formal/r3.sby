@@ -25,7 +25,7 @@ order: depth 26
 mixed: depth 20
 packets: depth 20
 wait: depth 20
-timeout 600
+timeout 1200
 buffers: timeout 2400
 
 [engines]

@@ -7,7 +7,7 @@ release
 [options]
 mode prove
 depth 1
-timeout 170
+timeout 480
 
 [engines]
 smtbmc --nomem bitwuzla

@@ -30,6 +30,7 @@ STATUS = re.compile(r"DONE \((\w+), rc=(\d+)\)")
 SECTION = re.compile(r"^\[\w+\]\s*$")
 MODE = re.compile(r"^(?:(\w+):\s*)?mode\s+(\w+)")
 DEPTH = re.compile(r"^(?:(\w+):\s*)?depth\s+(\d+)")
+TIMEOUT = re.compile(r"^(?:(\w+):\s*)?timeout\s+(\d+)")
 ENGINE = re.compile(r"^(?:(\w+):\s*)?(\S.*)$")
 KNOWN = re.compile(r"^#\s*known-issue\s+(\w+)\s+depth\s+(\d+):\s*(\S.*)$")
 KNOWN_ANY = re.compile(r"^#\s*known-issue\b")
@@ -46,6 +47,7 @@ class ProofFile:
         self.tasks = []
         self.mode = {}
         self.depth = {}
+        self.timeout = {}
         self.engines = {}
         self.known = {}
         self.errors = []
@@ -75,6 +77,9 @@ class ProofFile:
                 found = DEPTH.match(text)
                 if found:
                     self.depth[found.group(1)] = int(found.group(2))
+                found = TIMEOUT.match(text)
+                if found:
+                    self.timeout[found.group(1)] = int(found.group(2))
             elif section == "[engines]":
                 found = ENGINE.match(text)
                 self.engines.setdefault(found.group(1), []).append(found.group(2))
@@ -231,7 +236,11 @@ def main():
 
     def run(job):
         proof, copy, task = job
-        return run_task(args.sby, copy, work, proof.label(task), task, args.timeout)
+        # The prover's own time-out of the task ends it first, so the guard
+        # here only catches a prover that fails to stop
+        own = proof.option(proof.timeout, task) or 0
+        limit = max(args.timeout, own + 120)
+        return run_task(args.sby, copy, work, proof.label(task), task, limit)
 
     start = time.monotonic()
     for (proof, copy, task), (status, output, seconds) in run_all(jobs, args.jobs, run):

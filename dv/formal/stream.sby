@@ -36,7 +36,7 @@ outcome
 [options]
 mode prove
 depth 24
-timeout 170
+timeout 480
 
 [engines]
 smtbmc --nomem bitwuzla
