@@ -1878,7 +1878,7 @@ table.
           in CI). Coverage yields to the other parts. Each task's limit is set
           in its ``.sby`` file: 480 s for most tasks, 960 s for
           ``derand:slots``, 1,200 s for the regional readout checks, 1,800 s for
-          ``derand:order`` and the noise monitor's proofs, and 2,400 s for
+          ``derand:order`` and the noise monitor's proofs, and 3,600 s for
           ``r3:buffers``. The runner's own guard ends a task only 120 s after
           that limit. A simulation ends at 5,400 s in ``make test`` and at
           3,600 s in ``make coverage``. A machine far slower than the 8-core one
@@ -1908,13 +1908,15 @@ following table.
           ``dv/models``, which compare their controls with x on purpose and are
           not synthesized (Clarksdale-TTC Tools, section 3). The elaboration
           check has no waiver, so they stay listed here.
-   KI-78  A clean ``.ci/run`` took 42.4 minutes on 8 cores, against an aim of
-          about 30 and a ceiling of 40, while the gate-level upset run shared
-          the machine for its first 20 minutes. The coverage part is the
-          longest (2,544 s), with strobe_bcr_cut at 931 s in the coverage
-          build, and the bounded check ``r3:buffers`` took 1,375 s of the
-          proofs since the derandomizer holds its decision entries in
-          registers. Neither was shortened for this release.
+   KI-78  A clean ``.ci/run`` took 75.7 minutes on 8 cores, against an aim of
+          about 30 and a ceiling of 40, on a machine where the tests took 1.9
+          times as long as in an earlier run of 42.4 minutes. The coverage
+          part is the longest (4,537 s, with ``cfg_seed1`` at 2,091 s), the
+          bounded check ``r3:buffers`` took 2,311 s of the proofs and
+          ``r3_target_half`` 3,025 s of the tests. The run still passed
+          because the time-outs now leave room for such a machine (KI-47).
+          The limit of ``r3:buffers`` was 2,400 s in that run and is 3,600 s
+          since. The work of CI was not reduced for this release.
    =====  =========================================================================
 
 9 Failover

@@ -26,7 +26,7 @@ mixed: depth 20
 packets: depth 20
 wait: depth 20
 timeout 1200
-buffers: timeout 2400
+buffers: timeout 3600
 
 [engines]
 smtbmc bitwuzla

@@ -191,7 +191,7 @@ The figures of the lists, coverage, proofs and mutants, and the wall time, are t
 | Cover-point bins of the test plan | the test plan's cover points | 142 of 142 hit by passing tests of the whole list | `make test` |
 | Proofs of ordering, completeness, slot ownership, frame outcome, queue bounds, bounded progress, drift moves, the failover frame choice, the automatic mask, regional readout outcomes, order and waits, and mutant M059's equivalence | decided | 21 of 30 proved, 9 open and run as bounded checks from reset, listed as known issues, as in the release before: the matcher's `match:queue` (30 cycles) and `match:wait` (24), the stream proofs (12) and the five regional readout proofs (20 to 35) | `make formal` |
 | Mutants killed | 30 drawn, then the shares of each later feature, at most 2 waived | 57 rows: 54 killed, M059 proved equivalent, 2 waived as equivalent (M042, M052) | `make mutants` |
-| Wall time of a clean `.ci/run` on 8 cores | about 30 minutes | 42.4 minutes (coverage 2,544 s, proofs 2,328 s, tests 1,735 s, mutants 420 s, lint 346 s, elaboration 9 s) while the gate-level upset run shared the machine for its first 20 minutes; the bounded check `r3:buffers` takes 1,375 s of it and `strobe_bcr_cut` 931 s of the coverage run | `make ci` |
+| Wall time of a clean `.ci/run` on 8 cores | about 30 minutes | 75.7 minutes (coverage 4,537 s, proofs 4,130 s, tests 3,275 s, mutants 855 s, lint 546 s, elaboration 22 s) on a machine where the tests took 1.9 times as long as in an earlier run of 42.4 minutes; the bounded check `r3:buffers` takes 2,311 s of it, `cfg_seed1` 2,091 s of the coverage run and `r3_target_half` 3,025 s of the tests (KI-78) | `make ci` |
 | Worst setup slack, full design, slow corner, ideal clocks | 0 ps or more at 2,495 ps | +53.3 ps | `make synth` |
 | Cells, flops and area of the full design | | 660,645 cells, 134,474 flops, 158,424 µm² | `make synth` |
 | Flops in each configuration copy | three equal copies | 3,203, 3,203, 3,203 | `make synth` |
